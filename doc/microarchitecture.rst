@@ -1,0 +1,269 @@
+===================================
+Electrum-ROC Microarchitecture
+===================================
+
+.. sectnum::
+
+This document fixes the units of the TRIG build, the signals between them and
+the timing rules that every unit relies on. Types and widths are those of
+``erc_pkg``. What is visible at the chip ports is specified in
+:doc:`interface`.
+
+Units and clock domains
+=======================
+
+The units of the TRIG build and their clock domains are listed below.
+
+================  =========  ==========================================================
+Module            Domain     Contents
+================  =========  ==========================================================
+erc_top           both       wiring only
+erc_tbase         both       crossing strobe, matrix timestamp, crossing count
+erc_bx_io         clk_bx     command nibble register, lane word registers, calibration
+erc_matrix        clk_bx     cores, DC buses, status chains, configuration buses, feet
+erc_core          clk_bx     16 regions and the spill pool of one 8x8 core
+erc_region        clk_bx     one 2x2 region
+erc_pool          clk_bx     4-entry spill pool of one core
+erc_core_bus      clk_bx     one DC slice of one core: arbiter and token chain element
+erc_eoc           clk_per    end-of-column buffer of one DC
+erc_trig          clk_per    trigger table, event queue, decisions, sweep sequencer
+erc_evb           clk_per    merge tree and event builder
+erc_enc           clk_per    core and event encoder
+erc_cmd           clk_per    command decoder
+erc_cfg           clk_per    triplicated registers, pixel configuration, readback queue
+erc_guard         clk_per    status sums, storm detector, flagged regions, error blocks
+erc_link          clk_per    packer, control blocks, scramblers, gearboxes
+================  =========  ==========================================================
+
+Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
+synchronizer, clock gate and RAM.
+
+Timing rules
+============
+
+Crossings
+---------
+
+Both clocks come from one PLL with aligned rising edges, and clk_per is ten
+times clk_bx. Edge *E* is a rising edge of clk_bx. The matrix timestamp
+``ts`` changes at every edge, and T(E) is its value in the clk_bx cycle that
+follows E.
+
+* A pixel hit of crossing T(E) is a discriminator that is sampled high at
+  edge E after being sampled low at the edge before. Its entry stores T(E).
+* The crossing strobe ``bx_stb`` is high in exactly one clk_per cycle of
+  every crossing. It is derived from a clk_bx toggle flop and is high in the
+  third clk_per cycle after edge E. ``bx_count`` changes at the clk_per edge
+  at which ``bx_stb`` rises, and from then until the next such edge it holds
+  the crossing count C whose low 9 bits equal T(E).
+* Every clk_bx register read by the periphery is sampled only in a
+  ``bx_stb`` cycle, when it has been stable for at least one clk_per period.
+* Every clk_per register read by the matrix changes only at the clk_per edge
+  that ends a ``bx_stb`` cycle. The matrix sees each value at exactly one
+  clk_bx edge, so a one-crossing pulse acts exactly once.
+
+Decision pipeline
+-----------------
+
+The ``LATENCY`` register L is the age of an entry when it is decided. In the
+crossing with count C, erc_trig drives the broadcast for expiring timestamp
+(C - L) mod 512, and regions apply it at the next clk_bx edge. Pattern bit k
+of a trigger symbol (bit 0 for the first nibble) selects the crossing
+T(E\ :sub:`k`) - (L - DEC_PIPE), where E\ :sub:`k` is the edge that sampled
+nibble k. DEC_PIPE is 8 crossings. erc_cmd gives each trigger symbol the
+crossing count of its first nibble, and erc_trig adds k.
+
+A tag accepted for crossing x covers crossings x to x + W - 1, where W is the
+window in force when it was accepted.
+
+Sweep keys
+----------
+
+A crossing that is kept is given the next 9-bit sweep key, a serial number of
+kept crossings, and its entries store that key in place of the timestamp.
+Sweeps and purges address entries by key. A tag's window crossings are kept
+in consecutive crossings, so they hold consecutive keys, and erc_trig stores
+only the key of the first. At most 64 tags of 8 crossings are in flight, so
+at most 512 keys are outstanding and keys never alias. Entries that are
+waiting compare the decision timestamp, and entries that are triggered
+compare the sweep key, so a waiting entry and a triggered entry never
+compete.
+
+Resets
+------
+
+``i_rst_bx_n`` and ``i_rst_per_n`` are synchronized by ``erc_rst_sync`` in
+their own domain. The periphery reset is also synchronized into clk_bx, and
+that copy, not the matrix reset, resets the strobe toggle flop, the command
+nibble register, the calibration register and the lane word registers, so
+a matrix reset alone leaves the command input and the lanes running.
+
+Broadcast to the matrix
+=======================
+
+erc_top joins ``bc_trig_t`` from erc_trig and ``bc_guard_t`` from erc_guard
+into ``bcast_t``. Both are registered in clk_per and change once per
+crossing. The table gives the action of each field at a region.
+
+==============  =============================================================
+Field           Action at the next clk_bx edge
+==============  =============================================================
+dec_valid       Entries in state WAIT with timestamp dec_ts are decided.
+dec_keep        Kept entries become TRIG with key dec_key and read count
+                dec_nm1 + 1, served clear. Otherwise they are freed.
+dec_storm       The decided crossing was a storm crossing. Its hits are not
+                added to the rate counter.
+sw_start        Every served bit in the region and pool is cleared.
+sw_en           A TRIG entry with key sw_key and served clear requests.
+sw_abort        The sweep ends. Requests stop, and every DC reports done.
+purge           Every TRIG entry with key sw_key and served clear takes one
+                read without the bus, and its pixel hits count as purged.
+flush_wait      Every WAIT entry is freed, and its pixel hits count as
+                flushed.
+flush_all       Every entry is freed, and its pixel hits count as flushed.
+win_stb         End of a guard window for the rate counter and stuck check.
+automask_en     Hot and stuck detection may set auto-mask bits.
+flag_clr        The hot and stuck flags of the region at flag_clr_dc,
+                flag_clr_row are cleared.
+==============  =============================================================
+
+A grant sets the entry's served bit and takes one read. The entry is freed
+after its last read. A purge does not change the served bit.
+
+Expiry counts the entry's hits into the region's rate counter unless
+dec_storm is set, so rate counting uses the storm decision of the crossing
+itself. Hits of the pool entries count in the region they came from.
+
+A sweep in the ordinary case is ``sw_start`` with ``sw_en`` in its first
+crossing and ``sw_en`` alone after it, until every DC has reported the
+sweep's ``sw_seq`` done. An aborted sweep ends with one crossing of
+``sw_abort`` and ``purge``. A sweep that is replaced by a purge is one
+crossing of ``sw_start``, ``sw_abort`` and ``purge``, so the served bits are
+cleared before the purge reads.
+
+Matrix
+======
+
+Core
+----
+
+erc_core has parameters CCOL and CROW and decodes its own addresses. Region r
+of a core is DC slice ``r / 4`` and region row ``r % 4`` in the core. Pixel
+inputs are indexed ``[row][col]`` within the core.
+
+The ports of erc_core are listed below.
+
+=================  ===  ===========================  =====================================
+Port               Dir  Type                         Meaning
+=================  ===  ===========================  =====================================
+i_clk              in   logic                        clk_bx
+i_rst_n            in   logic                        matrix reset
+i_disc             in   logic [7:0][7:0]             discriminators
+o_inj              out  logic [7:0][7:0]             injection enables
+i_ts               in   logic [TS_W-1:0]             matrix timestamp
+i_bcast            in   bcast_t                      broadcast
+i_pcfg             in   pcfg_req_t                   pixel configuration request
+o_pcfg_rsp         out  pcfg_rsp_t [3:0]             readback per DC slice
+o_req              out  logic [15:0]                 region requests the bus
+i_gnt              in   logic [15:0]                 grant, at most one per DC slice
+o_word             out  logic [15:0][19:0]           {hitmap, tot} of the requesting entry
+o_st               out  core_st_t [3:0]              counts per DC slice
+o_hot              out  logic [15:0]                 hot flag per region
+o_stuck            out  logic [15:0]                 stuck flag per region
+=================  ===  ===========================  =====================================
+
+``o_st`` is registered. Counts of leading edges sampled at edge E
+(``accepted``, ``drop_full``) are on ``o_st`` between edges E + 2 and E + 3.
+Counts caused by the broadcast (alias, purge, flush) appear with the same
+registration one cycle after the edge that acted on them. A grant in the
+cycle before edge E takes effect at edge E. A pixel configuration read is
+answered on ``o_pcfg_rsp`` one cycle after the request is sampled.
+
+Hit map bit p of a region is pixel (column ``2*dcs + (p % 2)``, row
+``2*rr + p / 2``) of the core. ToT field p is ``tot[4*p+3:4*p]``.
+
+DC bus, status chain and feet
+-----------------------------
+
+erc_matrix instantiates ``N_CCOL * N_CROW`` cores and, per core, four
+erc_core_bus slices. Along each DC the lowest requesting core row is granted
+first. Within a core slice the four regions are served round robin. One
+entry moves per clk_bx cycle. The foot register of each DC holds
+``dc_foot_t``.
+
+=================  ===========================================================
+Foot field         Meaning
+=================  ===========================================================
+word               One bus word, valid for one clk_bx cycle. Row is the
+                   region row in the DC (``4 * crow + row_in_core``).
+done_seq           Sequence number of the last sweep the DC finished. It is
+                   updated after the last word of the sweep has left the foot.
+status             Counts of one crossing with that crossing's timestamp,
+                   STATUS_LAT crossings after the leading-edge sample.
+cfg_rsp            Pixel configuration readback.
+=================  ===========================================================
+
+``i_eoc_room[d]`` comes from the end-of-column buffer, and the bus of DC d
+grants only while it is high. While the matrix is in reset, ``done_seq``
+follows ``sw_seq``, so every sweep is reported done with no data.
+
+Periphery
+=========
+
+End-of-column buffer
+--------------------
+
+erc_eoc takes the foot word at ``bx_stb``. It stores words and markers in a
+16-entry buffer and gives ``eoc_item_t`` on a valid and ready output. A
+marker closes every sweep and carries the hits of the sweep that were
+counted and not stored. The sweep in progress is described by
+``sweep_desc_t`` from erc_trig, whose ``start`` is a one-cycle pulse given
+before the matrix sees ``sw_start``.
+
+Event builder
+-------------
+
+The merge tree orders items by sweep, then core column, core row and DC.
+Every input delivers the items of one sweep followed by its marker, so a
+node takes the lower key of two entries and joins two markers into one.
+erc_evb takes events from ``evq_entry_t`` in order, asks for the flags of
+the tag at the head with ``o_flag_tag`` and ``i_tag_flags`` once the first
+item of the tag's first sweep has reached the root, and gives ``evb_item_t``
+to the encoder. Each accepted event consumes exactly W markers. A rejected
+event consumes none. ``o_tag_free`` pulses once when the end item of an
+accepted event is taken by the encoder. ``o_abort`` asks erc_trig to abort
+the sweep with sequence ``o_abort_seq``.
+
+Encoder and link
+----------------
+
+erc_enc gives ``enc_chunk_t`` chunks: ``nbits`` bits, left aligned, first
+bit in bit 63. Every event starts at a chunk boundary, and the last chunk of
+an event may be short. erc_link packs chunks back to back into data blocks,
+closes a partial block with fill after ``FLUSH_TIMEOUT`` idle cycles, and
+updates its four lane words at every ``bx_stb``.
+
+Command, trigger and guard signals
+----------------------------------
+
+The signals between the command decoder, erc_trig, erc_cfg and erc_guard are
+listed below. Pulses last one clk_per cycle.
+
+==================  ==============  ==============  ================================================
+Signal              From            To              Meaning
+==================  ==============  ==============  ================================================
+trig_cmd_t          erc_cmd         erc_trig        trigger symbol with pattern, ID and first nibble
+bcr, ecr            erc_cmd         erc_trig        BCR or ECR symbol with its first nibble count
+sync                erc_cmd         erc_guard       sync symbol while locked, with its count
+reg_req_t           erc_cmd         erc_cfg         register write or read with good CRC
+cal                 erc_cmd         erc_bx_io       calibration pulse for one crossing
+cfg_t               erc_cfg         all             majority values of the global registers
+cnt_clear           erc_cfg         all             clear every counter
+xflags_t            erc_guard       erc_trig        storm and matrix drops of one crossing
+evq_ovf_err         erc_trig        erc_guard       a trigger found the event queue full
+ctrl_blk_t          erc_guard       erc_link        error and status blocks
+rdbk_t              erc_cfg         erc_link        register readback
+==================  ==============  ==============  ================================================
+
+A counter that is cleared in the cycle of an increment starts from that
+increment, so no count is lost.
