@@ -17,9 +17,11 @@ LINT_WAIVERS := syn/lint_waivers.vlt
 
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
+TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
 .PHONY: all lint test elab unit top model formal coverage mutants synth pnr targets clean
-.PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS))
+.PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
 
@@ -40,7 +42,7 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/%
 	  -f dv/unit/$*/files.f --top-module tb_$* > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-unit-%: $(BUILD)/unit/%/sim
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim
 	@set -e; n=0; while IFS= read -r args || [ -n "$$args" ]; do \
 	  [ -z "$$args" ] && continue; n=$$((n+1)); \
 	  echo "[unit-$*] run $$n: $$args"; \
@@ -54,12 +56,51 @@ unit-%: $(BUILD)/unit/%/sim
 
 unit: $(addprefix unit-,$(UNITS))
 
-test: unit
+# -----------------------------------------------------------------------------
+# Top-level tests: the reference model writes stimulus and expected files for
+# each case in dv/tests/cases, and tb_top plays and compares them.
+# -----------------------------------------------------------------------------
+
+$(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) \
+	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(BUILD)/top/obj -o ../sim \
+	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
+
+$(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/sim
+	@mkdir -p $(BUILD)/top/$*
+	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.yaml --out $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log
+	@$(BUILD)/top/sim $(RUNFLAGS) +stim=$(BUILD)/top/$*/stim.txt \
+	  +exp_events=$(BUILD)/top/$*/events.txt +exp_ctrl=$(BUILD)/top/$*/ctrl.txt \
+	  +out=$(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1 \
+	  || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*"; exit 1; }
+	@grep "^PASS top" $(BUILD)/top/$*/run.log || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*: no PASS line"; exit 1; }
+
+top: $(addprefix top-,$(TOP_CASES))
+
+test: unit top
+	@$(PYTHON) -m unittest discover -s dv/model -q
+
+# -----------------------------------------------------------------------------
+# Elaboration: the whole TRIG build through Yosys with read_slang
+# -----------------------------------------------------------------------------
+ELAB_PARAMS := -G N_CCOL=1 -G N_CROW=2 -G TAG_BITS=6
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang --ignore-assertions --top erc_top $(ELAB_PARAMS) -f $(TRIG_F); \
+	  hierarchy -check -top erc_top; proc; flatten; opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
+	  stat" > /dev/null
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/elab.log \
+	  || { grep -i -B2 -A6 "warning\|problem" $(BUILD)/elab/elab.log | head -60; echo "FAIL elab"; exit 1; }
+	@echo "PASS elab"
 
 # -----------------------------------------------------------------------------
 # Formal: one .sby file per proof in dv/formal
 # -----------------------------------------------------------------------------
-formal-%: dv/formal/%.sby
+$(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby > ../../$(BUILD)/formal/$*.log 2>&1 \
 	  || { tail -30 ../../$(BUILD)/formal/$*.log; echo "FAIL formal-$*"; exit 1; }
@@ -67,6 +108,30 @@ formal-%: dv/formal/%.sby
 	@echo "PASS formal-$*"
 
 formal: $(addprefix formal-,$(FORMALS))
+
+# -----------------------------------------------------------------------------
+# Synthesis on ASAP7 with the hierarchy kept, reduced matrix by default
+# -----------------------------------------------------------------------------
+SYNTH_CCOL ?= 1
+SYNTH_CROW ?= 2
+SYNTH_DIR  := $(CURDIR)/$(BUILD)/synth_$(SYNTH_CCOL)x$(SYNTH_CROW)
+ORFS       := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) ERC_ROOT=$(CURDIR) \
+  ERC_N_CCOL=$(SYNTH_CCOL) ERC_N_CROW=$(SYNTH_CROW) ERC_SIZE=$(SYNTH_CCOL)x$(SYNTH_CROW)
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	TMPDIR=/tmp $(ORFS) synth > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@netlist=$$(ls $(SYNTH_DIR)/results/asap7/*/base/1_synth.v 2>/dev/null | head -1); \
+	[ -n "$$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }; \
+	for corner in WC BC; do \
+	  libs=$$($(ORFS) print-$${corner}_NLDM_LIB_FILES | sed 's/^[^=]*= *//'); \
+	  ERC_LIBS="$$libs" ERC_NETLIST=$$netlist ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
+	    openroad -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
+	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; exit 1; }; \
+	  grep "^==" $(SYNTH_DIR)/timing_$$corner.txt; \
+	done
+	@cat $$(ls $(SYNTH_DIR)/reports/asap7/*/base/synth_stat.txt | head -1) | grep -i -E "chip area|cells$$|^ *[0-9]+ +cells" | head -5
 
 clean:
 	rm -rf $(BUILD)

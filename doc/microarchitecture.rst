@@ -141,6 +141,10 @@ sweep's ``sw_seq`` done. An aborted sweep ends with one crossing of
 crossing of ``sw_start``, ``sw_abort`` and ``purge``, so the served bits are
 cleared before the purge reads.
 
+Sweep sequence numbers count up from 1 after a periphery reset. The DC feet
+report ``done_seq`` 0 out of reset, so the first sweep cannot look finished
+before it has run.
+
 Matrix
 ======
 

@@ -22,6 +22,8 @@ module erc_rst_sync #(
     end
   end
 
-  assign o_rst_n = sync_r[STAGES-1];
+  // The input also gates the output, so reset reaches the domain at once,
+  // also before the first clock edge.
+  assign o_rst_n = sync_r[STAGES-1] & i_rst_n;
 
 endmodule
