@@ -1,0 +1,5 @@
+rtl/erc_pkg.sv
+rtl/erc_link_pack.sv
+rtl/erc_link_lane.sv
+rtl/erc_link.sv
+dv/unit/link/tb_link.sv
