@@ -93,7 +93,10 @@ Resets
 ------
 
 ``i_rst_bx_n`` and ``i_rst_per_n`` are synchronized by ``erc_rst_sync`` in
-their own domain. The periphery reset is also synchronized into clk_bx, and
+their own domain. While the matrix is in reset its timestamp is loaded every
+crossing from the periphery, so the crossing count runs on unbroken and no
+BCID moves. After a periphery reset the crossing count jumps forward once to
+realign its low bits with the matrix timestamp. The periphery reset is also synchronized into clk_bx, and
 that copy, not the matrix reset, resets the strobe toggle flop, the command
 nibble register, the calibration register and the lane word registers, so
 a matrix reset alone leaves the command input and the lanes running.
@@ -128,7 +131,11 @@ flag_clr        The hot and stuck flags of the region at flag_clr_dc,
 ==============  =============================================================
 
 A grant sets the entry's served bit and takes one read. The entry is freed
-after its last read. A purge does not change the served bit.
+after its last read. A purge does not change the served bit, and no entry
+requests while ``flush_all`` is set. Every waiting entry must be decided or
+flushed within 511 crossings of its hit, which erc_trig guarantees by
+deciding every crossing at the latency in force or flushing when the latency
+changes.
 
 Expiry counts the entry's hits into the region's rate counter unless
 dec_storm is set, so rate counting uses the storm decision of the crossing
