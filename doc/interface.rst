@@ -82,7 +82,8 @@ crossing, and frame f holds every pixel hit of crossing x + f that was
 stored, in the order given in :doc:`event_format`.
 
 Triggers are taken in order. A trigger closer than SPACING crossings to the
-last accepted trigger is rejected for spacing. A trigger that finds
+last accepted trigger is rejected for spacing, so SPACING values 0 and 1
+reject none. A trigger that finds
 2\ :sup:`TAG_BITS` tags in flight is rejected for capacity. A rejected
 trigger still produces an event, with its flag and no frames. Events leave
 in trigger order, one for each trigger that entered the 128-entry event
@@ -90,7 +91,9 @@ queue. A trigger that finds the queue full is counted, and the number lost
 is reported in the next event.
 
 The BCID of crossing x is (x - b) mod 4096, where b is the edge that sampled
-the first nibble of the latest BCR symbol at or before x.
+the first nibble of the latest BCR symbol at or before x. A matrix reset does
+not disturb BCIDs. After a periphery reset the BCID is not defined until the
+next BCR, so a BCR must follow every periphery reset.
 
 Calibration
 -----------

@@ -30,9 +30,14 @@ module erc_tbase
     end
   end
 
+  // While the matrix is in reset its timestamp is loaded from the periphery,
+  // so the crossing count and every BCID run on unbroken through a matrix
+  // reset. ts_seed_r is a clk_per flop that holds the next crossing's value.
+  logic [TS_W-1:0] ts_seed_r;
+
   always_ff @(posedge i_clk_bx) begin
     if (!i_rst_bx_n) begin
-      ts_r <= '0;
+      ts_r <= ts_seed_r;
     end else begin
       ts_r <= ts_r + 1'b1;
     end
@@ -71,8 +76,8 @@ module erc_tbase
 
   assign stb_nxt = toggle_d1_r ^ toggle_d2_r;
 
-  // Crossing count follows the matrix timestamp in its low bits. After either
-  // reset it realigns by jumping forward, so it never runs backwards.
+  // Crossing count follows the matrix timestamp in its low bits. After a
+  // periphery reset it realigns by jumping forward, so it never runs backwards.
   assign count_wrap = (ts_per_r <= count_r[TS_W-1:0]);
 
   always_comb begin
@@ -86,12 +91,14 @@ module erc_tbase
 
   always_ff @(posedge i_clk_per) begin
     if (!i_rst_per_n) begin
-      stb_r   <= 1'b0;
-      count_r <= '0;
+      stb_r     <= 1'b0;
+      count_r   <= '0;
+      ts_seed_r <= '0;
     end else begin
       stb_r <= stb_nxt;
       if (stb_nxt) begin
-        count_r <= count_nxt;
+        count_r   <= count_nxt;
+        ts_seed_r <= count_nxt[TS_W-1:0] + 1'b1;
       end
     end
   end

@@ -1,0 +1,292 @@
+==============================
+Electrum-ROC Reference Model
+==============================
+
+.. sectnum::
+
+The reference model predicts, at transaction level, what the TRIG build sends
+for a given stimulus. It is written in Python with NumPy from the interface,
+command, event format and lane format documents, and it reads no RTL. For
+each top-level case it writes the stimulus that the testbench plays into
+``erc_top`` and the expected decoded output that the testbench compares with
+the lanes. The model lives in ``dv/model`` and the case descriptions in
+``dv/tests/cases``.
+
+Model
+=====
+
+What is modelled
+----------------
+
+The model works in crossings, numbered by clk_bx edge from the start of the
+testbench. It builds the waveform of every pixel from the pulses of the
+stimulus and from calibration injection, gates it with the pixel mask and the
+matrix reset, and takes a hit at every rising edge with the ToT of its run,
+saturating at 15. Adjacent or overlapping pulses of one pixel therefore make
+one hit. Triggers are taken from the command stream in order, with the
+crossing, window, label, BCID and trigger count of the interface document.
+Spacing and capacity are checked as specified, and every trigger gives one
+event. Each accepted event has one frame per window crossing holding every
+stored hit of that crossing, in core order and then tree order.
+
+The modules of the model are listed below.
+
+================  ==============================================================
+Module            Contents
+================  ==============================================================
+``params``        geometry, widths and timing figures
+``registers``     register addresses
+``stimulus``      cluster shapes, ToT distribution, Poisson hits and triggers
+``command``       [16,11,4] symbol code, CRC-16 frames, symbol slots and syncs
+``trig``          pixel waveforms to hits, triggers to events and flags
+``event``         event encoder, decoder and text form
+``link``          block assignment, scrambler, gearbox and lane receiver
+``gen``           case builders and the file writer
+``targets``       bits per hit and link load on the 48-column slice
+``test_model``    self-checks
+================  ==============================================================
+
+What is left out
+----------------
+
+The model has no clock-level timing inside the chip. It cannot tell when a
+sweep reads a kept entry or when a tag is freed, so it keeps conservative
+bounds instead and refuses every stimulus whose outcome would depend on that
+timing. A refused case stops the generator with the reason. The outcomes that
+are bounded rather than predicted are listed below.
+
+=========================  =====================================================
+Outcome                    Bound applied by the generator
+=========================  =====================================================
+Region or pool overflow    At most 8 entries in any region at any time, counting
+                           an entry from its crossing to its decision, and a kept
+                           entry DRAIN crossings longer. The spill pool is not
+                           relied on, and hits_lost is therefore never set.
+Storm                      No crossing reaches STORM_THR.
+Auto-mask                  No region can reach RATE_THR within two guard windows.
+Capacity                   A trigger is rejected only when 64 earlier tags are
+                           certainly still in flight, and accepted only when
+                           fewer than 64 can be. A tag is held at least until
+                           the decision of its last crossing plus one crossing
+                           per sweep, and per entry of the busiest DC.
+Event queue                Fewer than 128 events may be waiting at any trigger.
+History lost               A trigger whose window starts near a reset end or a
+                           latency or window write, or whose event may be in
+                           flight at that point, is refused.
+Reset and flush            A crossing with hits whose entries may be read either
+                           before or after a reset or flush is refused.
+=========================  =====================================================
+
+Column overflow, truncation, timeout and event queue overflow are not
+modelled. Every case writes COL_LIMIT, HIT_LIMIT and EVB_TIMEOUT well above
+what it needs, so these flags must stay clear.
+
+Assumptions
+-----------
+
+The figures that the model assumes and that no document gives are listed
+below.
+
+=================  =======  ====================================================
+Name               Value    Meaning
+=================  =======  ====================================================
+DRAIN              500      crossings from the decision of a tag's last window
+                            crossing until its event has left and its entries
+                            are read
+TRIG_CHECK_SLACK   8        crossings from a trigger nibble to the capacity check
+REG_SETTLE         8        crossings from the last nibble of a register frame
+                            to its effect
+POINT_MARGIN       8        uncertainty of a history-lost point or a flush
+QUIET_MARGIN       16       pulse-free crossings around a reset or a mask change
+COUNT_SETTLE       32       hit-free crossings before a read of HITS_ACCEPTED
+=================  =======  ====================================================
+
+The bounds for storms and auto-masking use the tightest of the reset value
+and every written value of STORM_THR, RATE_THR and GUARD_WINDOW.
+
+The BCID follows the interface rule in edges, so a reset of either domain
+does not change the BCID of a crossing, and a crossing before a periphery
+reset keeps the BCID of the last BCR before it.
+
+Stimulus
+========
+
+Pixel hits
+----------
+
+Clusters arrive as a Poisson process in every crossing. At 3 GHz/cm2 a pixel
+sees 1.875e-3 hits per crossing, so the cluster rate of the matrix is the
+number of pixels times 1.875e-3 divided by the mean cluster size. A case may
+scale this rate. Every cluster lies wholly inside the matrix at a uniform
+random offset. The shapes and their mix are given below, with a mean of
+exactly 4 pixels.
+
+=======  =======  ======  ===========  ==========================
+Shape    Columns  Rows    Probability  Kind
+=======  =======  ======  ===========  ==========================
+2x2      2        2       0.500        compact
+1x4      1        4       0.250        column-elongated
+2x3      2        3       0.125        column-elongated
+1x2      1        2       0.125        small
+=======  =======  ======  ===========  ==========================
+
+Each pixel of a cluster gets its own pulse length in crossings. With
+probability 0.95 it is drawn from 1 to 14 with weight k exp(-k/4), which
+peaks at 4, and otherwise from 15 to 20, which saturates the ToT.
+
+Commands
+--------
+
+The command stream starts at edge 16, after both resets have been held for
+edges 0 to 3. Symbol slot i holds its four nibbles at edges 16 + 4i to
+16 + 4i + 3, every 32nd slot holds SYNC and free slots hold IDLE. The first
+command is sent after three syncs, so the decoder has locked even if it
+missed the first one. A trigger for crossing x is placed in the slot and bit
+whose nibble edge is x + LATENCY - 8, and triggers of one slot share a
+symbol. Random triggers whose slot holds a sync or another command are left
+out. Trigger IDs count up modulo 64 per trigger symbol. The stream ends at a
+sync boundary followed by nibble 0x3, which the player holds after the last
+edge. Repeated, it forms no codeword, so the held stream never acts.
+
+Every case starts with the same preamble. It locks the decoder, sends a BCR
+and writes the registers listed in the case file. Hits and triggered
+crossings begin after the history-lost point of the last latency or window
+write. The nominal case repeats BCR every 3,564 crossings.
+
+Cases
+=====
+
+The cases are listed below. All use N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6,
+and every one can be generated with another seed through ``--seed``.
+
+=================  =============================================================
+Case               Contents
+=================  =============================================================
+nominal            Poisson clusters at half of 3 GHz/cm2, 1 MHz Poisson
+                   triggers, window 1, latency 500, BCR every 3,564 crossings,
+                   counters read at the end
+overlap            windows 2 to 8 at latency 120. Per window, W + 1 triggers in
+                   consecutive crossings and one more sharing the last crossing
+                   of the previous, over dense clusters, so shared hits appear
+                   in up to W events
+spacing_capacity   SPACING 4 with ten triggers 1 to 4 crossings apart, then window 8
+                   and 70 triggers in consecutive crossings, whose first eight
+                   crossings fill every region of DC 0. The last 6 are rejected
+                   for capacity
+reset_bx           window 8, latency 200, a 2-crossing matrix reset in
+                   mid-traffic, a trigger in flight across it, a trigger after
+                   it for a crossing before it, and a pulse in the first cycle
+                   after it, which is ignored
+reset_per          a 20-crossing periphery reset in mid-traffic, a trigger symbol
+                   in the first cycle after it (which does not act), relock, a
+                   trigger for a crossing before the reset and a read of
+                   LATENCY at its reset value
+regs               chip ID, write and read of seven registers, out-of-range
+                   values and their limits, a write to CHIP_ID, an unlisted
+                   address, the lock bit, a read in the frame after a write, a
+                   frame with a bad CRC, a stray DATA symbol, a non-codeword,
+                   the error counters and CNT_CLEAR
+pixcfg             injection enables and their readback, calibration injection
+                   triggered at its crossing, a pixel masked while its hit
+                   waits and then unmasked, a broadcast mask of every pixel,
+                   and calibration with every enable clear
+tot_drop           nominal traffic at window 2 with CTRL.tot_drop set, so HIT
+                   lines carry ``-`` in place of the ToT
+=================  =============================================================
+
+Files
+=====
+
+``python3 dv/model/gen.py --case dv/tests/cases/<name>.yaml --out <dir>``
+writes the files below. It exits with 1 and prints ``FAIL`` with the reason
+when the case is refused.
+
+=============  =================================================================
+File           Contents
+=============  =================================================================
+stim.txt       stimulus for the testbench player
+events.txt     every event in the decoded text form of the event format
+ctrl.txt       one ``RDBK <addr hex4> <data hex8>`` line per readback, in order
+lanes.txt      ``W <n>`` and four lane words per crossing, the expected events
+               and readbacks sent by the model's own link encoder
+summary.txt    counts and the worst region occupancy bound
+=============  =================================================================
+
+The records of ``stim.txt`` are listed below. Lines are sorted by edge, and
+lines starting with ``#`` are comments.
+
+=========================  =====================================================
+Record                     Meaning
+=========================  =====================================================
+``P N_CCOL N_CROW TAG``    configuration the case needs, first record
+``H n col row len``        pixel discriminator high from edge n for len edges
+``C n nibble``             i_cmd at edge n, in hexadecimal, for every edge from
+                           the first to the last command
+``R n bx|per len``         that reset input low at edges n to n + len - 1
+``E n``                    last stimulus edge
+=========================  =====================================================
+
+Injected pulses are not in ``stim.txt``, because the testbench front end
+makes them from ``o_cal`` and ``o_inj``. The file ``lanes.txt`` uses the
+reset values of ALIGN_PERIOD and CTRL_CAP, offers one event every eight
+crossings and all readbacks at the start, and is meant for the lane
+self-test of the testbench (``tb_lanes +lanes=``), which checks its receiver
+against an encoder it did not write.
+
+Targets
+=======
+
+``python3 dv/model/targets.py`` encodes the events of the 48-column slice
+(N_CCOL = 6, N_CROW = 48) at 3 GHz/cm2 with the cluster mix above, 1 MHz
+Poisson triggers, window 1 and latency 500 over 50,000 crossings, seed 1. It
+fails when the encoded bits per pixel hit exceed the specification's 14. Its
+results are given below.
+
+=========================  ==========
+Figure                     Result
+=========================  ==========
+Pixel hits per crossing    34.0
+Triggers                   1,254
+Pixel hits in events       42,885
+Bits per pixel hit         12.16
+Bits per event             416
+Payload load of the link   8.4 %
+Data blocks of all blocks  8.9 %
+=========================  ==========
+
+The payload load is the encoded bits over the data capacity of four lanes
+(124 bits per crossing). The block figure also counts fill and alignment
+markers every 1,024 blocks. Status and readback blocks are not included.
+
+Self-checks
+===========
+
+``python3 -m unittest discover -s dv/model`` runs the checks below.
+
+=========================================  =====================================
+Check                                      Property
+=========================================  =====================================
+CommandCode                                all 2,048 codewords at distance 4 or
+                                           more, no single or double error is a
+                                           codeword, the named symbols, CRC
+                                           check values, a sync in every 32nd
+                                           slot
+EventFormat                                the worked example bit for bit, the
+                                           Exp-Golomb and mask tables, a full
+                                           core in 126 bits, and 300 random
+                                           events through encoder and decoder
+Lanes                                      scrambler round trip and recovery
+                                           after 58 bits, random events and
+                                           readbacks through the lanes and the
+                                           receiver, alignment marker period
+Stimulus                                   mean cluster size, hit and trigger
+                                           rates, saturated fraction
+Behaviour                                  pixel edge rules, spacing, certain
+                                           capacity rejection and refusal,
+                                           history lost, overflow refusal
+Cases                                      every case generates, trigger
+                                           symbols decode to their crossings,
+                                           nominal events against an
+                                           independent edge detector, and the
+                                           nominal events through the lanes
+=========================================  =====================================

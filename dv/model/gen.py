@@ -1,0 +1,822 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : stimulus and expected files for one top-level case
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+import yaml
+
+import command
+import event as ev
+import link
+import params
+import stimulus
+from registers import ADDRESS, CHIP_ID_VALUE
+from trig import DRAIN, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe, pixel_hits
+
+# -----------------------------------------------------------------------------
+# Timing constants of the stimulus
+# -----------------------------------------------------------------------------
+RESET_EDGES   = 4     # initial reset of both domains, edges 0..3
+STREAM_START  = 16    # first nibble of symbol slot 0
+LOCK_SYNCS    = 3     # syncs sent before the first command
+REG_SETTLE    = 8     # crossings from a frame's last nibble to its effect
+POINT_MARGIN  = 8     # uncertainty of a history-lost point or flush
+QUIET_MARGIN  = 16    # pulse-free edges around a reset or mask change
+
+# The player holds the last nibble after E. Repeated, this one is no
+# codeword, so the held stream cannot act as a trigger.
+PARK_NIBBLE   = 0x3
+
+# Crossings a hit may take to reach the chip counters
+COUNT_SETTLE  = 32
+
+PCFG_WRITE    = 0
+PCFG_READ     = 1
+
+
+class CaseError(Exception):
+    pass
+
+
+WIDTH = {"CTRL": 1, "LATENCY": 9, "WINDOW": 4, "SPACING": 8, "HIT_LIMIT": 16, "COL_LIMIT": 14,
+         "EVB_TIMEOUT": 16, "STORM_THR": 16, "STORM_HOLDOFF": 8, "RATE_THR": 8, "GUARD_WINDOW": 16,
+         "AUTOMASK_BUDGET": 8, "FLUSH_TIMEOUT": 8, "CTRL_CAP": 4, "ALIGN_PERIOD": 16,
+         "STATUS_PERIOD": 16}
+LEGAL = {"LATENCY": (24, 511), "WINDOW": (1, 8), "CTRL_CAP": (1, 15)}
+
+
+def stored_value(name, value):
+    """Value a global register holds after a write."""
+    if name == "CTRL":
+        return value & 1
+    if name not in WIDTH:
+        return value
+    low, high = LEGAL.get(name, (0, (1 << WIDTH[name]) - 1))
+    return min(max(value, low), high)
+
+
+class Builder:
+    def __init__(self, case):
+        self.case = case
+        geometry = case.get("geometry", {})
+        self.geometry = params.Geometry(geometry.get("n_ccol", 2), geometry.get("n_crow", 2),
+                                        geometry.get("tag_bits", 6))
+        self.rng = np.random.default_rng(case.get("seed", 1))
+        self.regs = {"LATENCY": 500}
+        self.stream = command.CommandStream(STREAM_START)
+        self.lock_edge = self._lock_after(0)
+        self.pulses = []
+        self.resets = [(0, "per", RESET_EDGES), (0, "bx", RESET_EDGES)]
+        self.reads = []
+        self.triggers = []
+        self.wipes = []
+        self.history = [HistoryPoint(0, RESET_EDGES, RESET_EDGES + params.RESET_SYNC_EDGES + POINT_MARGIN)]
+        self.ignored = [(0, RESET_EDGES - 1 + params.RESET_SYNC_EDGES)]
+        self.quiet = [(0, self.lock_edge)]
+        self.masked = {}
+        self.mask_state = {}
+        self.inj_state = {}
+        self.injections = []
+        self.bcr_edges = []
+        self.ecr_edges = []
+        self.reg_log = [(0, RESET_EDGES + params.RESET_SYNC_EDGES, "LATENCY", 500)]
+        self.latency_changes = []
+        self.trig_id = 0
+        self.notes = []
+        self.pixel_quiet = []
+        self.access = []
+        self.per_resets = []
+        self.region_cfg = {}
+        self.pixcfg_word = 0
+
+    # -------------------------------------------------------------------------
+    # Command stream
+    # -------------------------------------------------------------------------
+    def _lock_after(self, edge):
+        """First edge at which a command can act, LOCK_SYNCS syncs after edge."""
+        slot = self.stream.slot_at(edge)
+        while not self.stream.is_sync_slot(slot):
+            slot += 1
+        slot += (LOCK_SYNCS - 1) * params.SYNC_INTERVAL + 1
+        return self.stream.edge(slot)
+
+    def _check_locked(self, edge):
+        if edge < self.lock_edge:
+            raise CaseError(f"command at edge {edge} before the decoder can be locked ({self.lock_edge})")
+
+    def frame(self, edge, symbols, what):
+        self._check_locked(edge)
+        slots = self.stream.place(edge, symbols, what)
+        return self.stream.edge(slots[0]), self.stream.edge(slots[-1], 3)
+
+    def write(self, edge, name, value):
+        value = stored_value(name, value)
+        first, last = self.frame(edge, command.write_frame(ADDRESS[name], value), ("write", name, value))
+        act = last + REG_SETTLE
+        self.reg_log.append((last, act, name, value))
+        if name in ("LATENCY", "WINDOW"):
+            self.wipes.append(Wipe(last, act + POINT_MARGIN, "flush_wait"))
+            self.history.append(HistoryPoint(first, last, act + POINT_MARGIN))
+        if name == "LATENCY":
+            self.latency_changes.append((act, value))
+        self.regs[name] = value
+        return act
+
+    def read(self, edge, name, value):
+        """Read that must return value (an int, or a function of the model run)."""
+        first, last = self.frame(edge, command.read_frame(ADDRESS[name]), ("read", name))
+        self.reads.append((last, ADDRESS[name], value))
+        return last + REG_SETTLE
+
+    def single(self, edge, symbol, what):
+        first, _ = self.frame(edge, [symbol], what)
+        return first
+
+    def bcr(self, edge):
+        first = self.single(edge, command.BCR, ("bcr",))
+        self.bcr_edges.append(first)
+        return first
+
+    def ecr(self, edge):
+        first = self.single(edge, command.ECR, ("ecr",))
+        self.ecr_edges.append(first)
+        return first
+
+    def reg_at(self, name, edge):
+        value = None
+        for last, act, reg, new in sorted(self.reg_log, key=lambda entry: entry[1]):
+            if reg not in (name, "*"):
+                continue
+            if act <= edge:
+                value = new
+            elif last <= edge:
+                raise CaseError(f"{name} is changing at edge {edge}")
+        if value is None:
+            raise CaseError(f"{name} has not been written before edge {edge}")
+        return value
+
+    def trigger(self, crossing, required=True):
+        """Trigger one crossing. Returns the Trigger, or None if its slot is taken."""
+        latency = self.reg_at("LATENCY", crossing + self.regs["LATENCY"] - params.DEC_PIPE)
+        arrival = crossing + latency - params.DEC_PIPE
+        self._check_locked(arrival)
+        placed = self.stream.place_trigger(crossing, latency, self.trig_id)
+        if placed is None:
+            if required:
+                raise CaseError(f"no trigger slot free for crossing {crossing}")
+            return None
+        slot, bit = placed
+        _, what = self.stream.slots[slot]
+        trig_id = what[2]
+        if trig_id == self.trig_id:
+            self.trig_id = (self.trig_id + 1) % 64
+        trigger = Trigger(arrival=arrival, crossing=crossing, trig_id=trig_id, bit=bit,
+                          window=self.reg_at("WINDOW", arrival), spacing=self.reg_at("SPACING", arrival))
+        self.triggers.append(trigger)
+        return trigger
+
+    def trigger_slot_free(self, crossing):
+        edge = crossing + self.regs["LATENCY"] - params.DEC_PIPE
+        slot = (edge - STREAM_START) // params.NIBBLES
+        if self.stream.is_sync_slot(slot):
+            return False
+        return slot not in self.stream.slots or self.stream.slots[slot][1][0] == "trigger"
+
+    def free_crossing(self, crossing):
+        """First crossing at or after this one whose trigger can be sent."""
+        while not self.trigger_slot_free(crossing):
+            crossing += 1
+        return crossing
+
+    def cal_triggered(self, edge):
+        """Calibration whose injected crossing can be triggered, and its trigger."""
+        for delay in range(16):
+            first = self.stream.edge(self.stream.slot_at(edge))
+            crossing = first + 3 + delay + 4
+            if self.stream.free(self.stream.slot_at(edge)) and self.trigger_slot_free(crossing):
+                strobe = self.cal(edge, delay)
+                if strobe + 1 != crossing:
+                    raise CaseError("calibration slot moved")
+                self.trigger(crossing)
+                return strobe
+        raise CaseError(f"no calibration delay near edge {edge} can be triggered")
+
+    def cal(self, edge, delay=0):
+        """Calibration symbol. Returns the edge at which o_cal is sampled high."""
+        first = self.single(edge, command.cal(delay), ("cal", delay))
+        strobe = first + 3 + delay + 3
+        self.injections.append(strobe)
+        return strobe
+
+    # -------------------------------------------------------------------------
+    # Pixels
+    # -------------------------------------------------------------------------
+    def pulse(self, n, col, row, length):
+        if not (0 <= col < self.geometry.cols and 0 <= row < self.geometry.rows and length >= 1):
+            raise CaseError(f"bad pulse {n} {col} {row} {length}")
+        self.pulses.append((n, col, row, length))
+
+    def random_hits(self, first, last, scale):
+        longest = params.TOT_SAT + 6
+        quiet = [(lo - longest, hi) for lo, hi in self.quiet]
+        busy = {}
+        for key, lo, hi in self.pixel_quiet:
+            busy.setdefault(key, []).append((lo, hi))
+        for n, col, row, length in stimulus.draw_clusters(self.rng, self.geometry, first, last, scale, quiet):
+            if any(n <= hi and n + length - 1 >= lo for lo, hi in busy.get((col, row), ())):
+                continue
+            self.pulses.append((n, col, row, length))
+
+    def set_mask(self, lo, hi, col, row, masked):
+        """Mask change of one pixel that takes effect at some edge in lo..hi."""
+        key = (col, row)
+        state = self.mask_state.get(key)
+        if masked and state is None:
+            self.mask_state[key] = (lo, hi)
+        elif not masked and state is not None:
+            self.masked.setdefault(key, []).append((state[0], lo))
+            del self.mask_state[key]
+        self.quiet_pixel(key, lo, hi)
+
+    def quiet_pixel(self, key, lo, hi):
+        self.pixel_quiet.append((key, lo - QUIET_MARGIN, hi + QUIET_MARGIN))
+
+    def set_injection(self, lo, hi, col, row, enabled):
+        self.inj_state.setdefault((col, row), []).append((lo, hi, enabled))
+
+    def pixcfg(self, edge, op, dc=0, row=0, mask=0, inj=0, dc_all=False, row_all=False):
+        """PIXCFG request. A write reaches the regions at some edge in last..settle."""
+        word = (op << 26 | int(dc_all) << 25 | dc << 17 | int(row_all) << 16 | row << 8
+                | mask << 4 | inj)
+        first, last = self.frame(edge, command.write_frame(ADDRESS["PIXCFG"], word), ("pixcfg", word))
+        self.pixcfg_word = word
+        settle = last + REG_SETTLE + QUIET_MARGIN
+        if op == PCFG_WRITE:
+            dcs = range(self.geometry.dcs) if dc_all else [dc]
+            rows = range(self.geometry.rows // 2) if row_all else [row]
+            for d in dcs:
+                for r in rows:
+                    old_mask, old_inj = self.region_cfg.get((d, r), (0, 0))
+                    for p in range(4):
+                        col, pixel_row = 2 * d + p % 2, 2 * r + p // 2
+                        if (old_mask ^ mask) >> p & 1:
+                            self.set_mask(last, settle, col, pixel_row, bool(mask >> p & 1))
+                        if (old_inj ^ inj) >> p & 1:
+                            self.set_injection(last, settle, col, pixel_row, bool(inj >> p & 1))
+                    self.region_cfg[(d, r)] = (mask, inj)
+        return settle + QUIET_MARGIN + 1
+
+    # -------------------------------------------------------------------------
+    # Resets
+    # -------------------------------------------------------------------------
+    def reset_bx(self, n, length):
+        end = n + length
+        self.resets.append((n, "bx", length))
+        self.ignored.append((n, end - 1 + params.RESET_SYNC_EDGES))
+        self.wipes.append(Wipe(n, end + params.RESET_SYNC_EDGES + POINT_MARGIN, "reset_bx"))
+        self.history.append(HistoryPoint(n, end, end + params.RESET_SYNC_EDGES + POINT_MARGIN))
+        self.quiet.append((n - QUIET_MARGIN, end + params.RESET_SYNC_EDGES + QUIET_MARGIN))
+
+        # Pixel configuration returns to 0
+        settle = end + params.RESET_SYNC_EDGES
+        for key in list(self.mask_state):
+            self.set_mask(n, settle, key[0], key[1], False)
+        for (d, r), (_, inj) in self.region_cfg.items():
+            for p in range(4):
+                if inj >> p & 1:
+                    self.set_injection(n, settle, 2 * d + p % 2, 2 * r + p // 2, False)
+        self.region_cfg = {}
+        return end
+
+    def reset_per(self, n, length):
+        end = n + length
+        self.resets.append((n, "per", length))
+        self.wipes.append(Wipe(n, end + params.RESET_SYNC_EDGES + POINT_MARGIN, "reset_per"))
+        self.history.append(HistoryPoint(n, end, end + params.RESET_SYNC_EDGES + POINT_MARGIN))
+        self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
+        self.quiet.append((n - QUIET_MARGIN, end + QUIET_MARGIN))
+        self.reg_log.append((n, end + params.RESET_SYNC_EDGES, "*", None))
+        self.reg_log.append((n, end + params.RESET_SYNC_EDGES, "LATENCY", 500))
+        self.latency_changes.append((n, 500))
+        for name in list(self.regs):
+            self.regs[name] = None
+        self.regs["LATENCY"] = 500
+        self.per_resets.append((n, end))
+        return end
+
+    # -------------------------------------------------------------------------
+    # Model
+    # -------------------------------------------------------------------------
+    def injection_pulses(self):
+        pulses = []
+        for strobe in self.injections:
+            for (col, row), changes in self.inj_state.items():
+                enabled = False
+                for lo, hi, state in changes:
+                    if lo <= strobe <= hi:
+                        raise CaseError(f"injection of {col},{row} changes at the strobe {strobe}")
+                    if hi < strobe:
+                        enabled = state
+                if enabled:
+                    pulses.append((strobe + 1, col, row, params.INJ_EDGES))
+        return pulses
+
+    def run_model(self):
+        for key, lo, hi in self.pixel_quiet:
+            for n, col, row, length in self.pulses + self.injection_pulses():
+                if (col, row) == key and n <= hi and n + length - 1 >= lo:
+                    raise CaseError(f"pulse of {col},{row} at {n} meets its mask change at {lo}..{hi}")
+        for lo, hi in self.quiet:
+            for n, col, row, length in self.pulses:
+                if n <= hi and n + length - 1 >= lo and (n, col, row) not in self.access:
+                    raise CaseError(f"pulse of {col},{row} at {n} meets a quiet interval {lo}..{hi}")
+
+        waveforms = {}
+        for n, col, row, length in self.pulses + self.injection_pulses():
+            waveforms.setdefault((col, row), []).append((n, n + length - 1))
+        masked = {key: list(v) for key, v in self.masked.items()}
+        for key, (lo, hi) in self.mask_state.items():
+            masked.setdefault(key, []).append((lo, 1 << 40))
+
+        model = TrigModel(self.geometry, self.final_regs())
+        model.hits = pixel_hits(waveforms, masked, self.ignored)
+        model.triggers = self.triggers
+        model.wipes = self.wipes
+        model.history = self.history
+        model.bcr_edges = self.bcr_edges
+        model.ecr_edges = self.ecr_edges
+        model.latency_changes = self.latency_changes
+        model.periphery_resets = self.per_resets
+        self.model = model
+        events = model.run()
+
+        self.pairs = list(zip(sorted(self.triggers, key=lambda t: t.arrival), events))
+        kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
+        model.check_occupancy(kept)
+        model.check_guard()
+        for lo, hi in self.per_resets:
+            for trig in self.triggers:
+                leaves = trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival) + DRAIN
+                if leaves >= lo and trig.arrival <= hi:
+                    raise CaseError(f"trigger at {trig.arrival} may be in flight at a periphery reset")
+        return events
+
+    def final_regs(self):
+        """Guard settings for the bounds, the tightest of reset and written values."""
+        values = {"STORM_THR": [2048], "RATE_THR": [128], "GUARD_WINDOW": [4096]}
+        for _, _, name, value in self.reg_log:
+            if name in values and value is not None:
+                values[name].append(value)
+        # A threshold of 0 turns its check off
+        def tightest(name):
+            active = [v for v in values[name] if v]
+            return min(active) if active else 1 << 30
+
+        return {
+            "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
+            "STORM_THR":    tightest("STORM_THR"),
+            "RATE_THR":     tightest("RATE_THR"),
+            "GUARD_WINDOW": max(values["GUARD_WINDOW"]),
+        }
+
+    # -------------------------------------------------------------------------
+    # Files
+    # -------------------------------------------------------------------------
+    def write_files(self, out, events, tot_drop=False):
+        os.makedirs(out, exist_ok=True)
+        last_cmd = self.stream.last_slot() + 1
+        last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
+        records = []
+        for n, domain, length in self.resets:
+            records.append((n, 0, f"R {n} {domain} {length}"))
+        for n, col, row, length in sorted(self.pulses):
+            records.append((n, 1, f"H {n} {col} {row} {length}"))
+        for edge, nibble in self.stream.nibble_stream(last_cmd):
+            records.append((edge, 2, f"C {edge} {nibble:x}"))
+        park = self.stream.edge(last_cmd + 1)
+        records.append((park, 2, f"C {park} {PARK_NIBBLE:x}"))
+        last = max(r[0] for r in records)
+        last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
+        records.append((last, 3, f"E {last}"))
+        records.sort(key=lambda r: (r[0], r[1]))
+
+        with open(os.path.join(out, "stim.txt"), "w") as f:
+            g = self.geometry
+            f.write(f"# case {self.case['name']}, seed {self.case.get('seed', 1)}\n")
+            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}\n")
+            for record in records:
+                f.write(record[2] + "\n")
+
+        with open(os.path.join(out, "events.txt"), "w") as f:
+            for event in events:
+                for line in ev.text(event, tot_drop):
+                    f.write(line + "\n")
+
+        readbacks = []
+        with open(os.path.join(out, "ctrl.txt"), "w") as f:
+            for edge, addr, value in sorted(self.reads, key=lambda r: r[0]):
+                data = (value(self, edge) if callable(value) else value) & 0xFFFFFFFF
+                readbacks.append((addr, data))
+                f.write(f"RDBK {addr:04x} {data:08x}\n")
+
+        # Lane words of the expected output from this model's own link encoder
+        with open(os.path.join(out, "lanes.txt"), "w") as f:
+            encoded = [ev.encode(event, tot_drop) for event in events]
+            for n, words in enumerate(link.lane_words(encoded, readbacks)):
+                f.write(f"W {n} " + " ".join(f"{w:08x}" for w in words) + "\n")
+
+        hits = len(self.model.hits)
+        shown = sum(e.hits for e in events)
+        with open(os.path.join(out, "summary.txt"), "w") as f:
+            rows = [("case", self.case["name"]), ("last edge", last), ("pixel hits", hits),
+                    ("triggers", len(self.triggers)), ("events", len(events)),
+                    ("accepted", sum(e.accepted for e in events)), ("hits in events", shown),
+                    ("readbacks", len(self.reads))]
+            rows += [("note", note) for note in self.model.notes + self.notes]
+            for name, value in rows:
+                f.write(f"{name:<16}{value}\n")
+        return last
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+def preamble(b):
+    """BCR and the case's register writes. Returns the edge from which they hold."""
+    edge = b.bcr(b.lock_edge)
+    act = edge
+    for name, value in b.case.get("registers", {}).items():
+        act = max(act, b.write(edge, name, int(value)))
+    return act + 2 * POINT_MARGIN
+
+
+def periodic_bcr(b, first, last):
+    edge = b.bcr_edges[0] + params.BCR_PERIOD
+    while edge < last:
+        if edge >= first:
+            b.bcr(edge)
+        edge += params.BCR_PERIOD
+
+
+def poisson_triggers(b, first, last, rate):
+    placed = 0
+    for crossing in stimulus.draw_trigger_crossings(b.rng, first, last, rate):
+        if b.trigger(crossing, required=False) is not None:
+            placed += 1
+    return placed
+
+
+def counter_reads(b, edge, names):
+    for name in names:
+        edge = b.read(edge, name, COUNTERS[name])
+    return edge
+
+
+def _since_reset(b, edge):
+    """Triggers and events counted by the periphery at a read at edge."""
+    begin = max([end for _, end in b.per_resets if end <= edge], default=0)
+    return [(t, e) for t, e in b.pairs if begin <= t.arrival < edge]
+
+
+def _hits_since_reset(b, edge):
+    begin = max([end for _, end in b.per_resets if end <= edge], default=0)
+    if any(edge - COUNT_SETTLE <= h.crossing <= edge for h in b.model.hits):
+        raise CaseError(f"hits near the counter read at edge {edge} may or may not be counted")
+    return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
+
+
+COUNTERS = {
+    "CHIP_ID":        lambda b, edge: CHIP_ID_VALUE,
+    "TRIG_RECEIVED":  lambda b, edge: len(_since_reset(b, edge)),
+    "TRIG_ACCEPTED":  lambda b, edge: sum(e.accepted for _, e in _since_reset(b, edge)),
+    "TRIG_REJ_SPACE": lambda b, edge: sum(e.flags["rej_spacing"] for _, e in _since_reset(b, edge)),
+    "TRIG_REJ_CAP":   lambda b, edge: sum(e.flags["rej_capacity"] for _, e in _since_reset(b, edge)),
+    "TRIG_EVQ_OVF":   lambda b, edge: 0,
+    "HITS_ACCEPTED":  lambda b, edge: _hits_since_reset(b, edge),
+    "DROP_FULL":      lambda b, edge: 0,
+    "DROP_ALIAS":     lambda b, edge: 0,
+}
+
+
+def case_nominal(b):
+    start = preamble(b)
+    cfg = b.case
+    span = cfg.get("crossings", 18000)
+    latency = b.regs["LATENCY"]
+    last_hit = start + span
+    periodic_bcr(b, start, last_hit + latency)
+    if cfg.get("ecr_at"):
+        b.ecr(start + cfg["ecr_at"])
+    b.random_hits(start, last_hit, cfg.get("rate_scale", 1.0))
+    poisson_triggers(b, start + 1, last_hit, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    edge = last_hit + latency + DRAIN
+    counter_reads(b, edge, cfg.get("reads", ["CHIP_ID", "TRIG_RECEIVED", "TRIG_ACCEPTED",
+                                              "HITS_ACCEPTED", "DROP_FULL"]))
+
+
+def cluster(b, n, col, row, width=2, height=2, length=5):
+    for dc in range(width):
+        for dr in range(height):
+            b.pulse(n, col + dc, row + dr, length + dc + 2 * dr)
+
+
+def after_events(b):
+    """First edge at which every event so far has certainly left."""
+    leaves = [t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + DRAIN for t in b.triggers]
+    return max(leaves, default=0) + POINT_MARGIN
+
+
+def trigger_edge(b, crossing):
+    return crossing + b.regs["LATENCY"] - params.DEC_PIPE
+
+
+def crossing_after_sync(b, edge):
+    """Crossing whose trigger nibble is the first nibble after a sync slot at or after edge."""
+    slot = b.stream.slot_at(edge)
+    while not b.stream.is_sync_slot(slot):
+        slot += 1
+    return b.stream.edge(slot + 1) - b.regs["LATENCY"] + params.DEC_PIPE
+
+
+def case_overlap(b):
+    start = preamble(b)
+    cfg = b.case
+    edge = start
+    for window in cfg.get("windows", range(2, 9)):
+        act = b.write(edge, "WINDOW", window)
+        first = act + 2 * POINT_MARGIN
+        b.random_hits(first, first + 2 * window + 12, cfg.get("rate_scale", 8.0))
+        x = crossing_after_sync(b, trigger_edge(b, first + 2))
+        b.random_hits(x, x + 3 * window, cfg.get("rate_scale", 8.0))
+        for k in range(window + 1):
+            b.trigger(x + k)
+        b.trigger(x + 2 * window - 1)
+        edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_spacing_capacity(b):
+    start = preamble(b)
+    latency = b.regs["LATENCY"]
+
+    # Spacing
+    act = b.write(start, "SPACING", 4)
+    first = act + 2 * POINT_MARGIN
+    b.random_hits(first, first + 40, 6.0)
+    x = crossing_after_sync(b, trigger_edge(b, first + 4))
+    for offset in (0, 1, 3, 4, 6, 9, 12, 13, 17, 18):
+        b.trigger(x + offset)
+    edge = after_events(b)
+
+    # Capacity: eight crossings that fill every region of DC 0, each swept
+    # by up to eight tags, hold the first tag for at least 64 crossings
+    b.write(edge, "SPACING", 1)
+    act = b.write(edge, "WINDOW", 8)
+    x = crossing_after_sync(b, act + 2 * POINT_MARGIN + latency)
+    for f in range(8):
+        p = f % 4
+        for region_row in range(b.geometry.rows // 2):
+            b.pulse(x + f, p % 2, 2 * region_row + p // 2, 1)
+    for k in range(b.case.get("burst", 70)):
+        b.trigger(x + k)
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "TRIG_REJ_SPACE", "TRIG_REJ_CAP",
+                            "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_reset_bx(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate = cfg.get("rate_scale", 0.5)
+    trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
+    length = cfg.get("reset_edges", 2)
+    window = b.regs["WINDOW"]
+
+    # Traffic before the reset, events out before it starts
+    n = start + cfg.get("traffic", 3000) + latency + DRAIN
+    while b.stream.is_sync_slot((n - 1 - STREAM_START) // params.NIBBLES):
+        n += params.NIBBLES
+    x_inflight = n - latency + params.DEC_PIPE - 1
+    b.quiet.append((x_inflight - QUIET_MARGIN, x_inflight + window + QUIET_MARGIN))
+    end = b.reset_bx(n, length)
+    b.random_hits(start, n - QUIET_MARGIN, rate)
+    poisson_triggers(b, start + 1, n - latency - DRAIN - 2 * WIN_LAST, trig_rate)
+
+    # In flight across the reset, triggered after it, and the first cycle after it
+    b.trigger(x_inflight)
+    x_later = n - 100
+    cluster(b, x_later, 4, 4)
+    b.trigger(x_later)
+    b.access.append((end, 3, 3))
+    b.pulse(end, 3, 3, 1)
+    b.trigger(end - 1)
+
+    # Traffic after the reset
+    after = end + params.RESET_SYNC_EDGES + POINT_MARGIN + QUIET_MARGIN + 1
+    cluster(b, after + 4, 8, 8)
+    b.trigger(after + 4)
+    last = after + cfg.get("traffic", 3000)
+    b.random_hits(after + 12, last, rate)
+    poisson_triggers(b, after + 12, last, trig_rate)
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_reset_per(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate = cfg.get("rate_scale", 0.5)
+    trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
+    length = cfg.get("reset_edges", 20)
+
+    # Traffic before the reset, events out before it starts
+    traffic_end = start + cfg.get("traffic", 3000)
+    b.random_hits(start, traffic_end, rate)
+    poisson_triggers(b, start + 1, traffic_end - latency, trig_rate)
+    n = after_events(b) + 200
+    while (n + length - STREAM_START) % params.NIBBLES:
+        n += 1
+    end = b.reset_per(n, length)
+    b.random_hits(traffic_end, n - QUIET_MARGIN, rate)
+    x_before = n - 60
+    cluster(b, x_before, 2, 10)
+
+    # A trigger symbol in the first cycle after the reset must not act
+    slot = b.stream.slot_at(end)
+    if not b.stream.free(slot):
+        raise CaseError("first slot after the periphery reset is a sync slot")
+    b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
+
+    # Relock, window, then a trigger for a crossing before the reset
+    b.write(b.lock_edge, "WINDOW", b.case["registers"]["WINDOW"])
+    act = b.write(b.lock_edge, "SPACING", b.case["registers"]["SPACING"])
+    b.trigger(x_before)
+    b.read(act, "LATENCY", 500)
+    edge = b.bcr(act + 8)
+    for name, value in b.case["registers"].items():
+        if name not in ("WINDOW", "SPACING", "LATENCY"):
+            edge = b.write(edge, name, int(value))
+
+    # Traffic after the reset
+    after = max(edge, b.bcr_edges[-1]) + 2 * POINT_MARGIN
+    b.random_hits(after, after + cfg.get("traffic", 3000), rate)
+    poisson_triggers(b, after + 1, after + cfg.get("traffic", 3000), trig_rate)
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_pixcfg(b):
+    start = preamble(b)
+    cfg = b.case
+    geometry = b.geometry
+    latency = b.regs["LATENCY"]
+
+    # Injection enables and their readback
+    edge = b.pixcfg(start, PCFG_WRITE, dc=1, row=2, inj=0b1001)
+    edge = b.pixcfg(edge, PCFG_WRITE, dc=5, row=6, inj=0b0110)
+    edge = b.pixcfg(edge, PCFG_READ, dc=1, row=2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | 0b1001)
+    edge = b.read(edge, "PIXCFG", b.pixcfg_word)
+    background = edge
+
+    # Calibration injection, triggered
+    strobe = b.cal_triggered(edge + 20)
+    edge = strobe + latency + 16
+
+    # A pixel masked while its hit waits keeps that hit, later hits are masked
+    col, row = 10, 5
+    d, r, p = col // 2, row // 2, (col % 2) + 2 * (row % 2)
+    other = (col ^ 1, row)
+    c1 = b.free_crossing(edge + 40)
+    b.pulse(c1, col, row, 3)
+    b.pulse(c1, *other, 2)
+    edge = b.pixcfg(c1 + 30, PCFG_WRITE, dc=d, row=r, mask=1 << p)
+    b.trigger(c1)
+    c2 = b.free_crossing(edge + 4)
+    b.pulse(c2, col, row, 5)
+    b.pulse(c2, *other, 6)
+    b.trigger(c2)
+    edge = b.pixcfg(c2 + 30, PCFG_WRITE, dc=d, row=r, mask=0)
+    c3 = b.free_crossing(edge + 4)
+    b.pulse(c3, col, row, 7)
+    b.trigger(c3)
+
+    # Every pixel masked by broadcast, then cleared
+    edge = b.pixcfg(c3 + 30, PCFG_WRITE, dc_all=True, row_all=True, mask=0xF)
+    c4 = b.free_crossing(edge + 4)
+    for x in range(0, geometry.cols, 3):
+        b.pulse(c4, x, (3 * x) % geometry.rows, 4)
+    b.trigger(c4)
+    edge = b.pixcfg(c4 + 30, PCFG_WRITE, dc_all=True, row_all=True, mask=0, inj=0)
+    edge = b.pixcfg(edge, PCFG_READ, dc=5, row=6)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+
+    # Calibration with every injection enable clear gives no hit
+    strobe = b.cal_triggered(edge + 20)
+    edge = strobe + latency + 16
+
+    # Sparse background away from the configured pixels
+    b.random_hits(background, edge, cfg.get("rate_scale", 0.2))
+    edge = max(edge + COUNT_SETTLE, after_events(b))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_regs(b):
+    start = preamble(b)
+    edge = b.read(start, "CHIP_ID", CHIP_ID_VALUE)
+    for name, value in b.case.get("checks", {}).items():
+        edge = b.write(edge, name, int(value))
+        edge = b.read(edge, name, int(value))
+
+    # Values outside the legal range are limited
+    for name, value, stored in (("LATENCY", 10, 24), ("LATENCY", 0xFFFFFFFF, 511), ("WINDOW", 0, 1),
+                                ("WINDOW", 12, 8), ("SPACING", 0x1FF, 0xFF), ("CTRL", 0xFFFFFFFE, 0),
+                                ("CTRL_CAP", 0, 1), ("COL_LIMIT", 0xFFFF, 0x3FFF)):
+        edge = b.write(edge, name, value)
+        edge = b.read(edge, name, stored)
+    b.write(edge, "CHIP_ID", 0x12345678)
+    edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
+    edge = b.read(edge, "UNLISTED", 0)
+    edge = b.read(edge, "CMD_STATUS", 1)
+
+    # Write and read in back-to-back frames
+    last_write = b.stream.slot_at(edge)
+    b.write(edge, "SPACING", 3)
+    edge = b.read(b.stream.edge(last_write + 9), "SPACING", 3)
+
+    # A frame with a bad CRC does not act and is counted
+    symbols = command.write_frame(ADDRESS["SPACING"], 7)
+    symbols[-1] = command.data_byte((command.data_of(symbols[-1]) & 0xFF) ^ 0x01)
+    _, last = b.frame(edge, symbols, ("bad crc",))
+    edge = b.read(last + 1, "SPACING", 3)
+    edge = b.read(edge, "CMD_CRC", 1)
+
+    # A stray DATA symbol and a non-codeword
+    edge = b.single(edge, command.data_byte(0x5A), ("stray data",)) + 4
+    edge = b.read(edge, "CMD_MALFORMED", 1)
+    edge = b.single(edge, command.IDLE ^ 0x0100, ("invalid",)) + 4
+    edge = b.read(edge, "CMD_INVALID", 1)
+
+    # Counter clear
+    edge = b.write(edge, "CNT_CLEAR", 1)
+    for name in ("CMD_CRC", "CMD_MALFORMED", "CMD_INVALID"):
+        edge = b.read(edge, name, 0)
+    edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
+
+
+WIN_LAST = params.WIN_MAX
+
+CASES = {
+    "nominal":          case_nominal,
+    "overlap":          case_overlap,
+    "spacing_capacity": case_spacing_capacity,
+    "reset_bx":         case_reset_bx,
+    "reset_per":        case_reset_per,
+    "regs":             case_regs,
+    "pixcfg":           case_pixcfg,
+}
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+def generate(case, out):
+    builder = Builder(case)
+    CASES[case.get("kind", case["name"])](builder)
+    events = builder.run_model()
+    tot_drop = bool(case.get("registers", {}).get("CTRL", 0) & 1)
+    last = builder.write_files(out, events, tot_drop)
+    return builder, events, last
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write stim.txt, events.txt and ctrl.txt for one case")
+    parser.add_argument("--case", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args(argv)
+    with open(args.case) as f:
+        case = yaml.safe_load(f)
+    if args.seed is not None:
+        case["seed"] = args.seed
+    try:
+        builder, events, last = generate(case, args.out)
+    except (CaseError, Unpredictable) as error:
+        print(f"FAIL case {case.get('name')}: {error}", file=sys.stderr)
+        return 1
+    accepted = sum(e.accepted for e in events)
+    print(f"case {case['name']}: {len(events)} events ({accepted} accepted), "
+          f"{sum(e.hits for e in events)} hits in events, {len(builder.reads)} readbacks, "
+          f"last edge {last}, files in {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

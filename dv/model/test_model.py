@@ -1,0 +1,345 @@
+# =============================================================================
+# test_model.py : self-checks of the reference model
+# =============================================================================
+
+import os
+import random
+import tempfile
+import unittest
+
+import numpy as np
+import yaml
+
+import command
+import event as ev
+import gen
+import link
+import params
+import stimulus
+from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpredictable, pixel_hits
+
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
+
+
+def random_event(rng, geometry, window, tot_drop=False):
+    flags = {name: rng.random() < 0.1 for name in FLAG_NAMES}
+    event = Event(label=rng.randrange(256), bcid=rng.randrange(4096), trig_cnt=rng.randrange(65536),
+                  crossing=0, window=window, flags=flags, evq_lost=rng.choice([0, 0, 3]))
+    event.dropped = rng.choice([0, 0, 17])
+    for _ in range(window):
+        pixels = {(rng.randrange(geometry.cols), rng.randrange(geometry.rows))
+                  for _ in range(rng.choice([0, 1, 5, 40]))}
+        event.frames.append([Hit(0, c, r, rng.randrange(1, 16)) for c, r in pixels])
+    return event
+
+
+# =============================================================================
+# Command code
+# =============================================================================
+class CommandCode(unittest.TestCase):
+    def test_distance_of_all_codewords(self):
+        words = np.array([command.codeword(d) for d in range(2048)], dtype=np.uint32)
+        xor = words[:, None] ^ words[None, :]
+        weight = np.zeros_like(xor)
+        for bit in range(16):
+            weight += (xor >> bit) & 1
+        np.fill_diagonal(weight, 99)
+        self.assertGreaterEqual(int(weight.min()), 4)
+        self.assertEqual(len(set(words.tolist())), 2048)
+
+    def test_named_symbols(self):
+        self.assertEqual(command.IDLE, 0x0213)
+        self.assertEqual(command.SYNC, 0x04BF)
+        self.assertEqual(command.BCR, 0x0816)
+        self.assertEqual(command.ECR, 0x0A05)
+        self.assertEqual(command.WRITE, 0x0C03)
+        self.assertEqual(command.READ, 0x0E10)
+        self.assertEqual(command.data_byte(0xA5), 0x54BA)
+        self.assertEqual(command.trigger(1, 0), 0x8809)
+
+    def test_single_and_double_errors_are_not_codewords(self):
+        for symbol in (command.IDLE, command.SYNC, command.trigger(0xF, 63), command.data_byte(0x5A)):
+            for i in range(16):
+                self.assertFalse(command.is_codeword(symbol ^ (1 << i)))
+                for j in range(i + 1, 16):
+                    self.assertFalse(command.is_codeword(symbol ^ (1 << i) ^ (1 << j)))
+
+    def test_crc(self):
+        self.assertEqual(command.crc16(b"123456789"), 0x29B1)
+        self.assertEqual(command.crc16([0x00, 0x01, 0x00, 0x00, 0x01, 0xF4]), 0x38EB)
+        frame = command.write_frame(0x1234, 0xDEADBEEF)
+        self.assertEqual(len(frame), 9)
+        body = [command.data_of(s) & 0xFF for s in frame[1:]]
+        self.assertEqual(command.crc16(body), 0)
+        self.assertEqual(command.crc16([command.data_of(s) & 0xFF for s in command.read_frame(0xFF)[1:]]), 0)
+
+    def test_sync_every_32_symbols(self):
+        stream = command.CommandStream(16)
+        stream.place(16, [command.BCR] * 40, ("bcr",))
+        symbols = {}
+        for edge, nibble in stream.nibble_stream(70):
+            slot = (edge - 16) // 4
+            symbols[slot] = symbols.get(slot, 0) << 4 | nibble
+        for slot, symbol in symbols.items():
+            self.assertEqual(symbol == command.SYNC, slot % 32 == 0)
+
+
+# =============================================================================
+# Event format
+# =============================================================================
+class EventFormat(unittest.TestCase):
+    def test_worked_example(self):
+        event = Event(label=9, bcid=100, trig_cnt=7, crossing=0, window=1,
+                      flags=dict.fromkeys(FLAG_NAMES, False))
+        event.frames = [[Hit(0, 7, 1, 6), Hit(0, 6, 0, 3), Hit(0, 6, 1, 5), Hit(0, 7, 0, 4)]]
+        expected = ("0" "0" "00001001" "000001100100" "0000000000000111" "1" "110"
+                    "100100111111" "0011010001010110" "00" "0" "0")
+        self.assertEqual(ev.encode(event), expected)
+        self.assertEqual(ev.text(event), ["EVENT 9 100 7", "FRAME 0", "HIT 6 0 3", "HIT 7 0 4",
+                                          "HIT 6 1 5", "HIT 7 1 6", "END 4 0 0 000"])
+
+    def test_code_tables(self):
+        self.assertEqual([ev.exp_golomb(v, 0) for v in (0, 1, 2, 3, 6)], ["1", "010", "011", "00100", "00111"])
+        self.assertEqual([ev.exp_golomb(v, 1) for v in (0, 1, 2, 3, 6)], ["10", "11", "0100", "0101", "001000"])
+        codes = [ev.mask_code(m) for m in range(1, 16)]
+        for a in codes:
+            for b in codes:
+                if a != b:
+                    self.assertFalse(b.startswith(a), f"{a} is a prefix of {b}")
+
+    def test_full_core_tree_is_126_bits(self):
+        code, order = ev.tree_code({(x, y): 1 for x in range(8) for y in range(8)})
+        self.assertEqual(len(code), 126)
+        self.assertEqual(len(order), 64)
+
+    def test_round_trip(self):
+        rng = random.Random(7)
+        geometry = params.Geometry(6, 48)
+        for trial in range(300):
+            tot_drop = trial % 5 == 0
+            event = random_event(rng, geometry, rng.randrange(1, 9), tot_drop)
+            if trial % 7 == 0:
+                event.flags = {name: name == "rej_capacity" for name in FLAG_NAMES}
+                event.frames = []
+            stream = ev.encode(event, tot_drop)
+            reader = ev.BitReader(stream)
+            self.assertEqual(ev.decode(reader), ev.text(event, tot_drop))
+            self.assertEqual(reader.position, len(stream))
+
+
+# =============================================================================
+# Lanes
+# =============================================================================
+class Lanes(unittest.TestCase):
+    def test_scrambler_round_trip(self):
+        tx, rx = link.Scrambler(), link.Scrambler()
+        rng = random.Random(3)
+        for _ in range(50):
+            payload = rng.getrandbits(64)
+            self.assertEqual(rx.descramble(tx.scramble(payload)), payload)
+
+    def test_scrambler_recovers_after_58_bits(self):
+        tx, rx = link.Scrambler(), link.Scrambler()
+        rng = random.Random(4)
+        rx.history = [0] * 58
+        first = rng.getrandbits(64)
+        rx.descramble(tx.scramble(first))
+        second = rng.getrandbits(64)
+        self.assertEqual(rx.descramble(tx.scramble(second)), second)
+
+    def test_lane_round_trip(self):
+        rng = random.Random(5)
+        geometry = params.Geometry(2, 2)
+        lanes = link.LinkModel(align_period=40, ctrl_cap=4)
+        sent, reads = [], []
+        words = [[] for _ in range(params.LANES)]
+        for t in range(1500):
+            if rng.random() < 0.05:
+                event = random_event(rng, geometry, rng.randrange(1, 4))
+                sent.append(ev.text(event))
+                lanes.offer_event(ev.encode(event))
+            if rng.random() < 0.01:
+                reads.append((rng.randrange(1 << 16), rng.getrandbits(32)))
+                lanes.offer_readback(*reads[-1])
+            for lane, word in enumerate(lanes.crossing()):
+                words[lane].append(word)
+        for t in range(300):
+            for lane, word in enumerate(lanes.crossing()):
+                words[lane].append(word)
+        self.assertTrue(lanes.idle())
+        events, readbacks, markers = link.receive(words)
+        self.assertEqual(events, sent)
+        self.assertEqual(readbacks, reads)
+        self.assertEqual([m[0] for m in markers[::4]], list(range(0, 40 * len(markers) // 4, 40)))
+        self.assertEqual(lanes.index * link.BLOCK_W, 33 * 32 * lanes.index // 16)
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+class Stimulus(unittest.TestCase):
+    def test_cluster_mean_and_rate(self):
+        self.assertAlmostEqual(stimulus.MEAN_CLUSTER, 4.0)
+        geometry = params.Geometry(6, 48)
+        rng = np.random.default_rng(2)
+        pulses = stimulus.draw_clusters(rng, geometry, 0, 1999)
+        rate = len(pulses) / 2000 / geometry.pixels
+        self.assertAlmostEqual(rate / params.HITS_PER_PIXEL, 1.0, delta=0.03)
+        lengths = np.array([p[3] for p in pulses])
+        self.assertGreaterEqual(lengths.min(), 1)
+        self.assertAlmostEqual(float((lengths >= 15).mean()), stimulus.TOT_SAT_FRACTION, delta=0.01)
+
+    def test_trigger_rate(self):
+        rng = np.random.default_rng(3)
+        triggers = stimulus.draw_trigger_crossings(rng, 0, 99999)
+        self.assertAlmostEqual(len(triggers) / 100000, 0.025, delta=0.002)
+
+
+# =============================================================================
+# Behaviour model
+# =============================================================================
+class Behaviour(unittest.TestCase):
+    def test_pixel_edges(self):
+        pulses = {(0, 0): [(10, 12), (13, 14)], (1, 0): [(10, 40)], (2, 0): [(10, 20)], (3, 0): [(5, 5)]}
+        hits = pixel_hits(pulses, {(2, 0): [(14, 100)]}, [(4, 6)])
+        found = {(h.col, h.crossing): h.tot for h in hits}
+        self.assertEqual(found, {(0, 10): 5, (1, 10): 15, (2, 10): 4})
+
+    def _model(self, triggers, hits=(), tags=6):
+        model = TrigModel(params.Geometry(2, 2, tags), {"LATENCY": 500})
+        model.hits = list(hits)
+        model.triggers = triggers
+        model.bcr_edges = [0]
+        return model
+
+    def test_spacing(self):
+        triggers = [Trigger(arrival=x + 492, crossing=x, trig_id=0, bit=0, window=1, spacing=3)
+                    for x in (100, 101, 102, 103, 106)]
+        events = self._model(triggers).run()
+        self.assertEqual([e.flags["rej_spacing"] for e in events], [False, True, True, False, False])
+
+    def test_capacity_is_certain_or_refused(self):
+        hits = [Hit(100 + f, (f % 4) % 2, 2 * r + (f % 4) // 2, 1) for f in range(8) for r in range(8)]
+        triggers = [Trigger(arrival=100 + k + 492, crossing=100 + k, trig_id=0, bit=0, window=8, spacing=1)
+                    for k in range(70)]
+        events = self._model(triggers, hits).run()
+        self.assertEqual(sum(e.flags["rej_capacity"] for e in events), 6)
+        self.assertEqual(events[0].hits, 64)
+        self.assertEqual(events[63].hits, 0)
+
+        # Without the slow sweeps the outcome of trigger 65 depends on timing
+        with self.assertRaises(Unpredictable):
+            self._model(triggers).run()
+
+    def test_history_lost(self):
+        model = self._model([Trigger(arrival=1492, crossing=1000, trig_id=0, bit=0, window=1, spacing=1),
+                             Trigger(arrival=1592, crossing=1100, trig_id=1, bit=0, window=1, spacing=1)])
+        model.history = [HistoryPoint(1050, 1060, 1070)]
+        events = model.run()
+        self.assertEqual([e.flags["hist_lost"] for e in events], [True, False])
+        model.history = [HistoryPoint(1490, 1500, 1510)]
+        with self.assertRaises(Unpredictable):
+            model.run()
+
+    def test_overflow_refused(self):
+        hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]
+        with self.assertRaises(Unpredictable):
+            self._model([], hits).check_occupancy(set())
+
+
+# =============================================================================
+# Generated cases
+# =============================================================================
+class Cases(unittest.TestCase):
+    def _generate(self, name):
+        with open(os.path.join(CASES, name + ".yaml")) as f:
+            case = yaml.safe_load(f)
+        out = tempfile.mkdtemp(prefix="erc_model_")
+        builder, events, _ = gen.generate(case, out)
+        return builder, events, out
+
+    def _symbols(self, path, start):
+        nibbles = {}
+        for line in open(path):
+            if line.startswith("C "):
+                _, n, value = line.split()
+                nibbles[int(n)] = int(value, 16)
+        edges = sorted(nibbles)
+        self.assertEqual(edges, list(range(edges[0], edges[-1] + 1)))
+        symbols = []
+        for first in range(start, edges[-1] - 2, 4):
+            word = 0
+            for k in range(4):
+                word = word << 4 | nibbles[first + k]
+            symbols.append((first, word))
+        return symbols
+
+    def test_every_case_generates(self):
+        for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "regs", "pixcfg",
+                     "tot_drop"):
+            if not os.path.exists(os.path.join(CASES, name + ".yaml")):
+                self.fail(f"case {name} is missing")
+            with self.subTest(case=name):
+                builder, events, out = self._generate(name)
+                for kind in ("stim.txt", "events.txt", "ctrl.txt", "lanes.txt", "summary.txt"):
+                    self.assertTrue(os.path.exists(os.path.join(out, kind)))
+                lines = [l.split() for l in open(os.path.join(out, "stim.txt")) if not l.startswith("#")]
+                self.assertEqual(lines[0][0], "P")
+                edges = [int(l[1]) for l in lines[1:]]
+                self.assertEqual(edges, sorted(edges))
+                self.assertEqual(lines[-1][0], "E")
+
+    def test_nominal_triggers_decode_to_their_crossings(self):
+        builder, events, out = self._generate("nominal")
+        latency = builder.regs["LATENCY"]
+        found = []
+        for first, word in self._symbols(os.path.join(out, "stim.txt"), gen.STREAM_START):
+            self.assertTrue(command.is_codeword(word), f"symbol {word:04x} at {first}")
+            data = command.data_of(word)
+            if data >> 10:
+                pattern = data >> 6 & 0xF
+                for k in range(4):
+                    if pattern >> k & 1:
+                        found.append((first + k - (latency - params.DEC_PIPE), (data & 0x3F) << 2 | k))
+        self.assertEqual(found, [(e.crossing, e.label) for e in events])
+        self.assertGreater(len(events), 300)
+
+    def test_nominal_events_hold_every_hit_of_their_crossing(self):
+        builder, events, out = self._generate("nominal")
+        records = [line.split() for line in open(os.path.join(out, "stim.txt")) if line.startswith(("H ", "E "))]
+        last = int(records[-1][1]) + 2
+        high = np.zeros((builder.geometry.cols, builder.geometry.rows, last + 1), dtype=bool)
+        for _, n, col, row, length in (r for r in records if r[0] == "H"):
+            high[int(col), int(row), int(n):int(n) + int(length)] = True
+        rising = high[:, :, 1:] & ~high[:, :, :-1]
+        for e in events:
+            self.assertFalse(any(e.flags.values()))
+            x = e.crossing
+            expected = []
+            for col, row in zip(*np.nonzero(rising[:, :, x - 1])):
+                run = high[col, row, x:x + 15]
+                tot = int(np.argmin(run)) if not run.all() else 15
+                expected.append((int(col), int(row), tot))
+            got = sorted((h.col, h.row, h.tot) for h in e.frames[0])
+            self.assertEqual(got, sorted(expected), f"crossing {x}")
+        self.assertGreater(sum(e.hits for e in events), 50)
+
+    def test_nominal_lane_round_trip(self):
+        builder, events, out = self._generate("nominal")
+        lanes = link.LinkModel(align_period=256)
+        words = [[] for _ in range(params.LANES)]
+        for e in events:
+            lanes.offer_event(ev.encode(e))
+        while not lanes.idle():
+            for lane, word in enumerate(lanes.crossing()):
+                words[lane].append(word)
+        for _ in range(4):
+            for lane, word in enumerate(lanes.crossing()):
+                words[lane].append(word)
+        decoded, _, _ = link.receive(words)
+        expected = [line.rstrip("\n") for line in open(os.path.join(out, "events.txt"))]
+        self.assertEqual([line for lines in decoded for line in lines], expected)
+
+
+if __name__ == "__main__":
+    unittest.main()

@@ -1,0 +1,339 @@
+# =============================================================================
+# trig.py : transaction-level behaviour of the TRIG build
+# =============================================================================
+
+from collections import defaultdict
+from dataclasses import dataclass, field
+
+import params
+
+
+class Unpredictable(Exception):
+    """The stimulus makes an outcome depend on timing the model cannot know."""
+
+
+# -----------------------------------------------------------------------------
+# Model assumptions
+# -----------------------------------------------------------------------------
+# A kept entry is read, and an event leaves, within DRAIN crossings of the
+# decision of its last window crossing. Outcomes that would depend on a later
+# read are refused rather than guessed.
+DRAIN = 500
+
+# Crossings between a trigger nibble and the moment erc_trig checks it
+# against tags that may have been freed.
+TRIG_CHECK_SLACK = 8
+
+LATENCY_RESET = 500
+
+FLAG_NAMES = ("rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
+              "storm", "evq_ovf", "col_ovf", "trunc", "timeout")
+
+
+@dataclass
+class Hit:
+    crossing: int
+    col: int
+    row: int
+    tot: int
+
+
+@dataclass
+class Trigger:
+    arrival: int
+    crossing: int
+    trig_id: int
+    bit: int
+    window: int
+    spacing: int
+
+
+@dataclass
+class Event:
+    label: int
+    bcid: int
+    trig_cnt: int
+    crossing: int
+    window: int
+    flags: dict
+    frames: list = field(default_factory=list)
+    evq_lost: int = 0
+
+    @property
+    def accepted(self):
+        return not (self.flags["rej_spacing"] or self.flags["rej_capacity"])
+
+    @property
+    def hits(self):
+        return sum(len(frame) for frame in self.frames)
+
+
+@dataclass
+class Wipe:
+    """Entries freed at some edge in lo..hi (reset or flush)."""
+    lo: int
+    hi: int
+    kind: str
+
+
+@dataclass
+class HistoryPoint:
+    """History-lost point somewhere in lo..hi, set by something that began at start."""
+    start: int
+    lo: int
+    hi: int
+
+
+# -----------------------------------------------------------------------------
+# Pixel waveforms to hits
+# -----------------------------------------------------------------------------
+def _merge(intervals):
+    merged = []
+    for lo, hi in sorted(intervals):
+        if merged and lo <= merged[-1][1] + 1:
+            merged[-1][1] = max(merged[-1][1], hi)
+        else:
+            merged.append([lo, hi])
+    return merged
+
+
+def _subtract(intervals, holes):
+    result = []
+    for lo, hi in intervals:
+        pieces = [(lo, hi)]
+        for hole_lo, hole_hi in holes:
+            cut = []
+            for a, b in pieces:
+                if hole_hi < a or hole_lo > b:
+                    cut.append((a, b))
+                    continue
+                if a < hole_lo:
+                    cut.append((a, hole_lo - 1))
+                if b > hole_hi:
+                    cut.append((hole_hi + 1, b))
+            pieces = cut
+        result.extend(pieces)
+    return result
+
+
+def pixel_hits(pulses, masked, ignored):
+    """Hits from high intervals after gating by mask and matrix reset.
+
+    pulses: {(col, row): [(first, last), ...]} edges sampled high.
+    masked: {(col, row): [(first, last), ...]} edges at which the pixel is masked.
+    ignored: [(first, last), ...] edges at which the matrix ignores its inputs.
+    """
+    hits = []
+    for pixel, intervals in pulses.items():
+        high = _merge(intervals)
+        high = _subtract(high, list(masked.get(pixel, [])) + list(ignored))
+        for lo, hi in high:
+            hits.append(Hit(lo, pixel[0], pixel[1], min(hi - lo + 1, params.TOT_SAT)))
+    hits.sort(key=lambda h: (h.crossing, h.col, h.row))
+    return hits
+
+
+# -----------------------------------------------------------------------------
+# Behaviour model
+# -----------------------------------------------------------------------------
+class TrigModel:
+    def __init__(self, geometry, regs):
+        self.geometry = geometry
+        self.regs = regs
+        self.hits = []
+        self.triggers = []
+        self.wipes = []
+        self.history = []
+        self.bcr_edges = []
+        self.ecr_edges = []
+        self.latency_changes = []
+        self.periphery_resets = []
+        self.notes = []
+
+    # -------------------------------------------------------------------------
+    # Labels
+    # -------------------------------------------------------------------------
+    def bcid(self, crossing):
+        starts = [b for b in self.bcr_edges if b <= crossing]
+        if not starts:
+            raise Unpredictable(f"crossing {crossing} lies before the first BCR")
+        return (crossing - max(starts)) % params.BCID_MOD
+
+    @staticmethod
+    def label(trigger):
+        return (trigger.trig_id << 2) | trigger.bit
+
+    # -------------------------------------------------------------------------
+    # Occupancy and guard bounds
+    # -------------------------------------------------------------------------
+    def check_occupancy(self, kept):
+        """Refuse stimulus that could fill a region.
+
+        An entry is counted from its crossing to its decision, and a kept one
+        to DRAIN crossings after it. The spill pool is not relied on.
+        """
+        latency = self.regs["LATENCY"]
+        entries = defaultdict(set)
+        for hit in self.hits:
+            entries[self.geometry.region(hit.col, hit.row)].add(hit.crossing)
+        worst = 0
+        for region, crossings in entries.items():
+            changes = []
+            for c in crossings:
+                end = c + latency + (DRAIN if c in kept else 0)
+                changes.append((c, 1))
+                changes.append((end + 1, -1))
+            changes.sort()
+            level = 0
+            for _, step in changes:
+                level += step
+                worst = max(worst, level)
+                if level > params.REGION_ENTRIES:
+                    raise Unpredictable(f"region {region} may hold {level} entries")
+        self.notes.append(f"worst region occupancy bound {worst} of {params.REGION_ENTRIES}")
+        return worst
+
+    def check_guard(self):
+        """Refuse stimulus that could start a storm or an auto-mask."""
+        per_crossing = defaultdict(int)
+        for hit in self.hits:
+            per_crossing[hit.crossing] += 1
+        if per_crossing and max(per_crossing.values()) >= self.regs["STORM_THR"]:
+            raise Unpredictable("a crossing reaches STORM_THR")
+
+        window = self.regs["GUARD_WINDOW"]
+        rate_thr = self.regs["RATE_THR"]
+        per_region = defaultdict(list)
+        for hit in self.hits:
+            per_region[self.geometry.region(hit.col, hit.row)].append(hit.crossing)
+        for region, crossings in per_region.items():
+            crossings.sort()
+            first = 0
+            for last in range(len(crossings)):
+                while crossings[last] - crossings[first] >= 2 * window:
+                    first += 1
+                if last - first + 1 >= rate_thr:
+                    raise Unpredictable(f"region {region} may reach RATE_THR")
+
+    # -------------------------------------------------------------------------
+    # Stored hits
+    # -------------------------------------------------------------------------
+    def stored_hits(self, crossing, kept_decision):
+        """Hits of one crossing as a sweep reads them, or refuse."""
+        hits = self.by_crossing.get(crossing, [])
+        if not hits:
+            return []
+        for wipe in self.wipes:
+            if wipe.hi < crossing:
+                continue
+            if kept_decision + DRAIN < wipe.lo:
+                continue
+            waiting = kept_decision > wipe.hi + 1
+            if waiting and (crossing < wipe.lo or wipe.kind == "reset_per"):
+                return []
+            raise Unpredictable(
+                f"crossing {crossing} decided at {kept_decision} meets {wipe.kind} "
+                f"at {wipe.lo}..{wipe.hi}")
+        return list(hits)
+
+    def history_lost(self, trigger, last_decision):
+        lost = False
+        for point in self.history:
+            if trigger.crossing > point.hi:
+                continue
+            if trigger.crossing < point.lo and max(trigger.arrival, last_decision) > point.hi:
+                lost = True
+                continue
+            if last_decision + DRAIN < point.start:
+                continue
+            raise Unpredictable(
+                f"trigger of crossing {trigger.crossing} at {trigger.arrival} meets the "
+                f"history point {point.lo}..{point.hi}")
+        return lost
+
+    # -------------------------------------------------------------------------
+    # Triggers to events
+    # -------------------------------------------------------------------------
+    def run(self):
+        latency_at = self._latency_at
+        events = []
+        leaves = []
+        tags = []
+        last_accepted = None
+        sweep_end = None
+        trig_cnt = 0
+        ecr = sorted(self.ecr_edges)
+        by_crossing = defaultdict(list)
+        for hit in self.hits:
+            by_crossing[hit.crossing].append(hit)
+        self.by_crossing = by_crossing
+
+        resets = sorted(self.periphery_resets)
+        for trigger in sorted(self.triggers, key=lambda t: t.arrival):
+            while ecr and ecr[0] <= trigger.arrival:
+                ecr.pop(0)
+                trig_cnt = 0
+            while resets and resets[0][1] <= trigger.arrival:
+                resets.pop(0)
+                trig_cnt = 0
+                last_accepted = None
+                sweep_end = None
+                tags = []
+                leaves = []
+
+            flags = dict.fromkeys(FLAG_NAMES, False)
+            latency = latency_at(trigger.arrival)
+            last_decision = trigger.crossing + trigger.window - 1 + latency
+
+            if last_accepted is not None and trigger.crossing - last_accepted < max(1, trigger.spacing):
+                flags["rej_spacing"] = True
+            else:
+                certain = sum(1 for early, _ in tags if early > trigger.arrival + TRIG_CHECK_SLACK)
+                possible = sum(1 for _, late in tags if late > trigger.arrival)
+                if certain >= self.geometry.tags:
+                    flags["rej_capacity"] = True
+                elif possible >= self.geometry.tags:
+                    raise Unpredictable(
+                        f"trigger at {trigger.arrival} may or may not find "
+                        f"{self.geometry.tags} tags in flight")
+
+            queued = sum(1 for leave in leaves if leave > trigger.arrival)
+            if queued >= params.EVQ_DEPTH:
+                raise Unpredictable(f"trigger at {trigger.arrival} may find the event queue full")
+
+            event = Event(label=self.label(trigger), bcid=self.bcid(trigger.crossing),
+                          trig_cnt=trig_cnt, crossing=trigger.crossing,
+                          window=trigger.window, flags=flags)
+            leave = trigger.arrival + DRAIN
+            trig_cnt = (trig_cnt + 1) % params.EV_CNT_MOD
+
+            if event.accepted:
+                last_accepted = trigger.crossing
+                flags["hist_lost"] = self.history_lost(trigger, last_decision)
+                busiest = []
+                for f in range(trigger.window):
+                    crossing = trigger.crossing + f
+                    decision = crossing + latency
+                    frame = self.stored_hits(crossing, decision)
+                    event.frames.append(frame)
+                    busiest.append(self._busiest_dc(frame))
+                start = max(sweep_end if sweep_end is not None else 0, last_decision + 1)
+                sweep_end = start + sum(max(1, b) for b in busiest)
+                tags.append((sweep_end, last_decision + DRAIN))
+                leave = last_decision + DRAIN
+            leaves.append(leave)
+            events.append(event)
+        return events
+
+    def _latency_at(self, edge):
+        latency = LATENCY_RESET
+        for change in sorted(self.latency_changes):
+            if change[0] <= edge:
+                latency = change[1]
+        return latency
+
+    def _busiest_dc(self, hits):
+        per_dc = defaultdict(set)
+        for hit in hits:
+            per_dc[hit.col // 2].add(hit.row // 2)
+        return max((len(rows) for rows in per_dc.values()), default=0)
