@@ -1,0 +1,328 @@
+===================================
+Electrum-ROC Trigger Table
+===================================
+
+.. sectnum::
+
+erc_trig runs in clk_per and turns trigger symbols into tags, decisions,
+sweeps and event queue entries. Trigger symbols are taken one pattern bit at
+a time. An accepted trigger takes a tag and stores its crossing, window and
+first sweep key. Every trigger, accepted or not, gives one entry in a
+128-entry event queue. Once per crossing the decision of the expiring
+crossing is computed from the tags near the head of the decision list, and
+the sweep sequencer reads out the windows of decided tags in tag order. The
+unit is split into erc_trig (acceptance, flush, flags and counters),
+erc_trig_dec (covering count), erc_trig_sweep (sweep sequencer) and
+erc_trig_evq (event queue).
+
+Ports
+=====
+
+The ports are listed below. Types are those of ``erc_pkg``. Pulses last one
+clk_per cycle.
+
+=================  ===  =============================  ==================================================
+Port               Dir  Type                           Meaning
+=================  ===  =============================  ==================================================
+i_clk              in   logic                          clk_per
+i_rst_n            in   logic                          periphery reset, synchronous, active low
+i_bx_stb           in   logic                          crossing strobe
+i_bx_count         in   [BX_W-1:0]                     crossing count C
+i_trig             in   trig_cmd_t                     trigger symbol, pulse
+i_bcr, i_ecr       in   bx_cmd_t                       BCR and ECR symbols, pulse
+i_cfg              in   cfg_t                          LATENCY, WINDOW and SPACING are used
+i_mat_rst          in   logic                          high while the matrix is in reset
+i_xflags           in   xflags_t                       storm and drop flags of one crossing
+i_dc_done_seq      in   [N_DC-1:0][SEQ_W-1:0]          last sweep finished by each column
+i_evq_pop          in   logic                          event builder takes the queue head
+i_flag_tag         in   [TAG_W-1:0]                    tag whose flags are read
+i_tag_free         in   logic                          oldest tag in flight is freed
+i_abort            in   logic                          abort request, pulse
+i_abort_seq        in   [SEQ_W-1:0]                    sweep the abort is meant for
+i_cnt_clear        in   logic                          clear every counter
+o_bc               out  bc_trig_t                      broadcast, changes only at the end of a bx_stb cycle
+o_sweep            out  sweep_desc_t                   sweep descriptor, ``start`` is a pulse
+o_evq              out  evq_entry_t                    event queue head
+o_evq_valid        out  logic                          head is valid
+o_tag_flags        out  tag_flags_t                    flags of ``i_flag_tag`` one cycle earlier
+o_evq_ovf_err      out  logic                          one pulse per trigger lost to a full queue
+o_stat             out  trig_stat_t                    counters
+=================  ===  =============================  ==================================================
+
+The parameters are N_DC (4 to 200 columns) and TAG_BITS (2 to 6). There are
+2\ :sup:`TAG_BITS` tags, and tag fields carry the tag zero-extended to TAG_W
+bits.
+
+Settings
+========
+
+The register values are used as listed below. The values in force for the
+decisions are taken at a flush (section 6). Triggers use the values present
+when their symbol arrives.
+
+=========  ===========================================================================
+Register   Value used
+=========  ===========================================================================
+LATENCY    L = LATENCY, and LATENCY_MIN (24) when the register is below 24
+WINDOW     W = WINDOW from 1 to 8, 1 when the register is 0, 8 when it is above 8
+SPACING    S = SPACING, and 1 when the register is 0
+=========  ===========================================================================
+
+Trigger acceptance
+==================
+
+Triggers
+--------
+
+Pattern bit k of a symbol with crossing count b (the ``bx`` field) is a
+trigger for crossing x = b + k - (L - 8), modulo 2\ :sup:`16`, with label
+``{id, k}``. Bits are taken in the order k = 0 to 3, and every trigger meets
+the checks below in this order.
+
+#. If the event queue holds 128 entries, the trigger is lost. It is counted
+   in ``evq_ovf``, pulses ``o_evq_ovf_err``, takes no tag and leaves the
+   spacing reference unchanged.
+#. If a trigger was accepted in the last 1,023 crossings and x - x\ :sub:`last`
+   (signed, 16 bits) is below S, the trigger is rejected for spacing. A
+   trigger for a crossing at or before the last accepted one is therefore
+   always rejected, so accepted crossings strictly increase.
+#. If 2\ :sup:`TAG_BITS` tags are in flight, the trigger is rejected for
+   capacity.
+#. Otherwise it is accepted and takes the next tag in circular order.
+
+A symbol is taken in at most 14 cycles, well inside the 40 cycles between
+symbols. An accepted trigger is in the tag table at least two crossings
+before the decision pipeline reads the table for its first crossing.
+
+Event queue entries
+-------------------
+
+Every trigger that is not lost writes one entry, in arrival order. The
+fields are given below.
+
+============  ===============================================================
+Field         Value
+============  ===============================================================
+accepted      the trigger took a tag
+rej_spacing   rejected for spacing
+rej_capacity  rejected for capacity
+tag           the tag when accepted, otherwise 0
+label         ``{id, k}``
+bcid          BCID of crossing x (section 3.4)
+trig_cnt      trigger counter before this trigger (section 3.3)
+window        W when the symbol arrived
+evq_lost      triggers lost since the previous entry, saturating at 0xFFFF
+============  ===============================================================
+
+The head of the queue is the registered RAM output. ``o_evq_valid`` rises
+two cycles after an entry is written into an empty queue, and after a pop the
+next entry is the head in the following cycle.
+
+Trigger counter and ECR
+-----------------------
+
+The 16-bit trigger counter counts every trigger in arrival order, accepted,
+rejected or lost, and wraps. An ECR acts at the next trigger symbol, before
+its first trigger, so the first trigger of the first trigger symbol after the
+ECR symbol gets ``trig_cnt`` 0. The ``bx`` field of the ECR is not used.
+After a reset the counter starts at 0.
+
+BCID
+----
+
+The BCID of crossing x is (x - b) mod 4096, where b is the crossing count of
+the latest BCR symbol at or before x. The unit keeps the last four BCR
+crossings. A crossing before all four gets its BCID from the oldest, so the
+label is wrong only if four BCRs arrive within one latency. Before the first
+BCR after a reset b is 0, so the BCID is x mod 4096. A BCR changes no buffer,
+key, tag or ordering.
+
+Sweep keys
+==========
+
+Every crossing covered by an accepted window takes the next 9-bit key when
+the trigger is accepted, in crossing order, whether or not its decision is
+later broadcast. Because accepted crossings strictly increase, the covered
+crossings form runs, and a new trigger either starts a new run or extends the
+current one. The tag stores the key of its first crossing, and its window
+crossings hold consecutive keys. Keys start at 0 after a reset and wrap at
+512. At most 64 tags of 8 crossings are in flight, so no two outstanding
+crossings share a key.
+
+Decisions
+=========
+
+Timing
+------
+
+At the end of the bx_stb cycle of crossing C, ``o_bc`` takes the decision
+for h = C - L. It is computed during crossing C - 1 from the predicted count
+C = ``i_bx_count`` + 1. If the count at the strobe differs from the
+prediction (a realignment after a reset) the decision is dropped.
+
+The decision fields are given below. ``dec_valid`` is 0 at a flush and for
+every h before the history-lost point P (section 6).
+
+==========  ==================================================================
+Field       Value when ``dec_valid`` is 1
+==========  ==================================================================
+dec_ts      h mod 512
+dec_keep    n > 0, where n is the number of accepted windows covering h
+dec_nm1     n - 1 (when kept)
+dec_key     key of crossing h (when kept)
+dec_storm   storm flag recorded for crossing h
+==========  ==================================================================
+
+Covering count
+--------------
+
+Tags are kept in acceptance order, and a decision pointer marks the oldest
+tag whose window has not ended. Since accepted crossings strictly increase
+and W is at most 8, every tag covering h lies in the eight tags from that
+pointer, so n is at most 8 and needs no search. After each decision the
+pointer moves past the leading tags whose window ends at or before h, up to
+eight per crossing.
+
+Matrix flags
+------------
+
+``i_xflags`` writes ``{storm, drop}`` of crossing ``ts`` into a 512-entry
+history, which is read at h. At a broadcast decision the storm flag is ORed
+into the storm flag of every covering tag and the drop flag into its
+hits_lost flag. Flags of dropped decisions are not collected. The guard must
+write the flags of a crossing within L - 2 crossings after it.
+
+Sweeps
+======
+
+Sequence
+--------
+
+A tag can be swept from the cycle after the strobe that decides its last
+window crossing, and tags are swept in tag order. Each window crossing i
+(0 to W - 1) gets one sweep with key ``first_key + i`` and the next sequence
+number. Sequence numbers start at 1 after a reset and wrap at 256.
+
+A sweep begins with an ``o_sweep`` pulse carrying ``seq``, ``tag``,
+``first`` (i = 0) and ``drain`` (the tag's storm flag). ``o_bc`` carries
+``sw_start`` from the end of the first bx_stb cycle at or after the pulse,
+so the pulse always comes before the matrix sees the start. The broadcast
+forms are listed below.
+
+==================  ===========================================================
+Sweep               Broadcast
+==================  ===========================================================
+normal              ``sw_start`` + ``sw_en`` for one crossing, then ``sw_en``
+aborted             one crossing of ``sw_abort`` + ``purge``
+replaced            one crossing of ``sw_start`` + ``sw_abort`` + ``purge``
+==================  ===========================================================
+
+``sw_key`` and ``sw_seq`` hold the sweep's key and sequence number. A sweep
+ends when every column's ``i_dc_done_seq`` equals its sequence number. The
+compare runs in three registered levels (per column, groups of 16, all), and
+each level carries the sequence number it compared against, so a result left
+from the previous sweep is never used. The next sweep then begins.
+
+Abort
+-----
+
+An abort whose ``i_abort_seq`` equals the sweep that has begun and has not
+ended is taken. If the sweep is already on the broadcast, the next crossing
+carries the aborted form, and only once, because a second purge would take a
+read owed to an overlapping tag. If its start is not yet broadcast, the start
+is sent in the replaced form. Every remaining sweep of the tag is replaced,
+and each still has its own descriptor and sequence number, so every column
+writes a marker for it. Any other abort is ignored.
+
+Flush and history-lost point
+============================
+
+A flush is requested by a change of the LATENCY or WINDOW register, by the
+falling edge of ``i_mat_rst`` and by the end of this unit's own reset. It
+takes effect at the first bx_stb cycle after the request cycle, at crossing
+C\ :sub:`f`. That crossing carries ``flush_wait``, the decision settings are
+loaded, and the history-lost point becomes P = C\ :sub:`f` + 1, the first
+crossing whose hits survive the flush. During reset ``o_bc`` holds
+BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
+
+The hist_lost flag of a tag is set in either case below.
+
+* The tag is in flight at a flush, or its symbol is being taken during one.
+* Its crossing x is before P and no decision for a crossing at or after P
+  has been broadcast yet.
+
+Tags in flight keep their window and key, and their sweeps run as usual.
+Decisions for crossings before P are not broadcast.
+
+Tags and flags
+==============
+
+``i_tag_free`` frees the oldest tag in flight and is ignored when none is.
+``o_tag_flags`` gives ``{hist_lost, hits_lost, storm}`` of ``i_flag_tag``
+one cycle later. The flags are cleared when a tag is allocated.
+
+Counters
+========
+
+The counters in ``o_stat`` are listed below. They saturate, and
+``i_cnt_clear`` clears them, keeping an increment of the same cycle.
+
+==============  ====  ===============================================
+Field           Bits  Counts
+==============  ====  ===============================================
+received        32    every trigger
+accepted        32    triggers that took a tag
+rej_spacing     16    triggers rejected for spacing
+rej_capacity    16    triggers rejected for capacity
+evq_ovf         16    triggers lost to a full event queue
+==============  ====  ===============================================
+
+Verification
+============
+
+The unit testbench (dv/unit/trig) drives ``erc_trig`` with a self-checking
+model written from this document. It checks every broadcast field at every
+strobe, every sweep descriptor and sweep form, every event queue entry, the
+flags of every freed tag and the counters at the end. Column responders
+report each sweep done 0 to 6 crossings after its start, and about 6 % of
+sweeps hang until the testbench aborts them. Each run spans 12,000 crossings
+with a count that wraps, segments of 1,500 crossings with new settings,
+dense segments (W = 8, S = 0 or 1, every pattern bit set), stalls of the
+event queue and of tag frees, a BCR every 3,564 crossings, ECRs, a matrix
+reset with a count jump and a periphery reset followed by a trigger in its
+first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
+``+need_full`` must see every n up to min(8, tags).
+
+The unit test runs are listed below. Every run passed with assertions on
+and random initial state.
+
+=================================================  ====  ===========
+Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
+=================================================  ====  ===========
+seeds 1, 2, 3, 12, and 7 and 9 with dense windows  64    110k to 141k
+seeds 4, 5, 20, and 6 with dense windows           4     99k to 107k
+=================================================  ====  ===========
+
+The proofs are listed below. They run at TAG_BITS = 2.
+
+===============  ===========================================================  =========================
+Proof            Property                                                     Method
+===============  ===========================================================  =========================
+trig_evq         entries leave in push order, once each, and none is lost     abc pdr, full proof
+                 while the queue is not full (queue depth 4)
+trig_dec         n and the covering tags equal those found over every tag in  k-induction, depth 6
+                 flight, and the key is that of the oldest covering tag
+trig_accept      every pattern bit enters the queue once or is counted as     k-induction, depth 20
+                 lost, and no tag is taken while 2\ :sup:`TAG_BITS` are in
+                 flight (whole unit, N_DC = 1)
+===============  ===========================================================  =========================
+
+The trig_dec proof assumes what acceptance and the list advance provide:
+crossings strictly increase in tag order, windows are 1 to 8, and the tag at
+the decision pointer has not ended. At TAG_BITS = 2 every tag in flight fits
+in the eight-tag list. The same proof at TAG_BITS = 4, where covering tags
+could lie beyond the list, did not finish within 15 minutes and is not part
+of the suite. The proof properties also run as concurrent assertions in the
+unit test (``a_trig_once``, ``a_outcome_onehot``, ``a_tag_capacity``,
+``a_alloc_free``), and the testbench compares the order of queue entries and
+every decision's n with its model.

@@ -1,0 +1,967 @@
+// =============================================================================
+// tb_trig_env.sv : erc_trig stimulus, reference model and checks
+// =============================================================================
+
+// The model updates testbench state with blocking assignments on the clock
+// edge, which is intended here.
+/* verilator lint_off BLKSEQ */
+
+module tb_trig_env
+  import erc_pkg::*;
+#(
+  parameter int unsigned TAG_BITS = 6,
+  parameter int unsigned N_DC     = 4
+) (
+  input logic i_clk,
+  input logic i_enable
+);
+
+  localparam int unsigned TAGS = 1 << TAG_BITS;
+  localparam int unsigned BX_DIV = 10;
+  localparam int unsigned QUIET = 16;
+  localparam int unsigned BCR_PERIOD = 3564;
+  localparam int unsigned HANG_ABORT = 15;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                               rst_n;
+  logic                               bx_stb;
+  logic        [ BX_W-1:0]            bx_count;
+  trig_cmd_t                          trig;
+  bx_cmd_t                            bcr;
+  bx_cmd_t                            ecr;
+  cfg_t                               cfg;
+  logic                               mat_rst;
+  xflags_t                            xflags;
+  logic        [ N_DC-1:0][SEQ_W-1:0] done_seq;
+  logic                               evq_pop;
+  logic        [TAG_W-1:0]            flag_tag;
+  logic                               tag_free;
+  logic                               abort;
+  logic        [SEQ_W-1:0]            abort_seq;
+  logic                               cnt_clear;
+  bc_trig_t                           bc;
+  sweep_desc_t                        sweep;
+  evq_entry_t                         evq;
+  logic                               evq_valid;
+  tag_flags_t                         tag_flags;
+  logic                               evq_ovf_err;
+  trig_stat_t                         stat;
+
+  erc_trig #(
+    .N_DC    (N_DC),
+    .TAG_BITS(TAG_BITS)
+  ) u_dut (
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_bx_stb     (bx_stb),
+    .i_bx_count   (bx_count),
+    .i_trig       (trig),
+    .i_bcr        (bcr),
+    .i_ecr        (ecr),
+    .i_cfg        (cfg),
+    .i_mat_rst    (mat_rst),
+    .i_xflags     (xflags),
+    .i_dc_done_seq(done_seq),
+    .i_evq_pop    (evq_pop),
+    .i_flag_tag   (flag_tag),
+    .i_tag_free   (tag_free),
+    .i_abort      (abort),
+    .i_abort_seq  (abort_seq),
+    .i_cnt_clear  (cnt_clear),
+    .o_bc         (bc),
+    .o_sweep      (sweep),
+    .o_evq        (evq),
+    .o_evq_valid  (evq_valid),
+    .o_tag_flags  (tag_flags),
+    .o_evq_ovf_err(evq_ovf_err),
+    .o_stat       (stat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Run settings
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned crossings;
+  int unsigned watchdog;
+  int unsigned seg_len;
+  int unsigned dense_pct;
+  bit          need_full;
+  longint      mat_rst_at;
+  longint      per_rst_at;
+  longint      clear_at;
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  longint      cyc;
+  int unsigned checks;
+  int unsigned n_hist      [9];
+  int unsigned n_events;
+  int unsigned n_rej_sp;
+  int unsigned n_rej_cap;
+  int unsigned n_lost;
+  int unsigned n_sweeps;
+  int unsigned n_aborts;
+  int unsigned n_replaced;
+  int unsigned n_flushes;
+  int unsigned n_drain;
+  int unsigned n_hits_lost;
+  int unsigned n_hist_lost;
+
+  task automatic fail(input string msg);
+    $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
+    $fatal(1);
+  endtask
+
+  task automatic check(input bit ok, input string msg);
+    checks++;
+    if (!ok) begin
+      fail(msg);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint x;
+    int     win;
+    int     first_key;
+    int     tag;
+    bit     hist;
+    bit     hits;
+    bit     storm;
+    bit     eligible;
+    bit     freed;
+    bit     aborted;
+    int     sweeps_done;
+  } mtag_t;
+
+  mtag_t            mtags           [$];
+  evq_entry_t       exp_evq         [$];
+  int               keymap          [longint];
+  bit         [1:0] xfl             [longint];
+  longint           bcr_list        [$];
+
+  int               key_next;
+  int               pop_tag_idx;
+  int               dec_idx;
+  int               sweep_idx;
+  int               sweep_sub;
+  int               free_idx;
+  int               in_flight;
+  int               evq_occ;
+  int               evq_lost_acc;
+  int               trig_cnt;
+  bit               ecr_pend;
+  bit               last_valid;
+  longint           x_last;
+  longint           point;
+  bit               point_valid;
+  int               lat_model;
+  bit               flush_due;
+  longint           flush_after;
+  int               stb_since_reset;
+  longint           abs_c;
+  longint           c_prev;
+  int               exp_seq;
+
+  longint           st_received;
+  longint           st_accepted;
+  longint           st_rej_sp;
+  longint           st_rej_cap;
+  longint           st_ovf;
+
+  function automatic int lat_eff(input logic [TS_W-1:0] latency);
+    return (int'(latency) < LATENCY_MIN) ? LATENCY_MIN : int'(latency);
+  endfunction
+
+  function automatic int win_eff(input logic [WIN_W-1:0] window);
+    if (window == 0) begin
+      return 1;
+    end
+    return (int'(window) > WIN_MAX) ? WIN_MAX : int'(window);
+  endfunction
+
+  function automatic int bcid_of(input longint x);
+    longint b;
+    bit     found;
+    found = 0;
+    b     = 0;
+    foreach (bcr_list[i]) begin
+      if (bcr_list[i] <= x) begin
+        b     = bcr_list[i];
+        found = 1;
+      end
+    end
+    if (!found) begin
+      return int'(x % 4096);
+    end
+    return int'((x - b) % 4096);
+  endfunction
+
+  function automatic longint sat_add(input longint value, input longint max);
+    return (value >= max) ? max : value + 1;
+  endfunction
+
+  task automatic model_reset();
+    mtags.delete();
+    exp_evq.delete();
+    keymap.delete();
+    bcr_list.delete();
+    key_next        = 0;
+    pop_tag_idx     = 0;
+    dec_idx         = 0;
+    sweep_idx       = 0;
+    sweep_sub       = 0;
+    free_idx        = 0;
+    in_flight       = 0;
+    evq_occ         = 0;
+    evq_lost_acc    = 0;
+    trig_cnt        = 0;
+    ecr_pend        = 0;
+    last_valid      = 0;
+    x_last          = 0;
+    point           = 0;
+    point_valid     = 0;
+    lat_model       = LATENCY_MIN;
+    stb_since_reset = 0;
+    exp_seq         = 1;
+    st_received     = 0;
+    st_accepted     = 0;
+    st_rej_sp       = 0;
+    st_rej_cap      = 0;
+    st_ovf          = 0;
+  endtask
+
+  // Crossing count of the model, unwrapped
+  function automatic longint abs_of(input logic [BX_W-1:0] count16);
+    longint d;
+    d = longint'(BX_W'(count16 - abs_c[BX_W-1:0]));
+    if (d >= 32768) begin
+      d -= 65536;
+    end
+    return abs_c + d;
+  endfunction
+
+  task automatic model_symbol(input logic [3:0] pattern, input logic [5:0] id, input logic [BX_W-1:0] bx16);
+    longint     x;
+    int         lat;
+    int         win;
+    int         spacing;
+    evq_entry_t e;
+    mtag_t      t;
+
+    lat     = lat_eff(cfg.latency);
+    win     = win_eff(cfg.window);
+    spacing = (cfg.spacing == 0) ? 1 : int'(cfg.spacing);
+    if (ecr_pend) begin
+      trig_cnt = 0;
+      ecr_pend = 0;
+    end
+
+    for (int k = 0; k < 4; k++) begin
+      if (!pattern[k]) begin
+        continue;
+      end
+      x = abs_of(bx16) + longint'(k) - longint'(lat) + longint'(DEC_PIPE);
+      st_received++;
+      if (evq_occ == EVQ_DEPTH) begin
+        st_ovf++;
+        n_lost++;
+        evq_lost_acc = int'(sat_add(longint'(evq_lost_acc), 65535));
+        trig_cnt     = (trig_cnt + 1) % 65536;
+        continue;
+      end
+
+      e          = '0;
+      e.label    = {id, 2'(k)};
+      e.bcid     = BCID_W'(bcid_of(x));
+      e.trig_cnt = EV_CNT_W'(trig_cnt);
+      e.window   = WIN_W'(win);
+      e.evq_lost = EV_CNT_W'(evq_lost_acc);
+
+      if (last_valid && (x - x_last < longint'(spacing))) begin
+        e.rej_spacing = 1'b1;
+        st_rej_sp++;
+        n_rej_sp++;
+      end else if (in_flight == TAGS) begin
+        e.rej_capacity = 1'b1;
+        st_rej_cap++;
+        n_rej_cap++;
+      end else begin
+        e.accepted = 1'b1;
+        t          = '{default: 0};
+        t.x        = x;
+        t.win      = win;
+        t.tag      = mtags.size() % TAGS;
+        for (longint c = x; c < x + longint'(win); c++) begin
+          if (!keymap.exists(c)) begin
+            keymap[c] = key_next;
+            key_next  = (key_next + 1) % 512;
+          end
+        end
+        t.first_key = keymap[x];
+        t.hist      = point_valid && (x < point);
+        e.tag       = TAG_W'(t.tag);
+        mtags.push_back(t);
+        in_flight++;
+        last_valid = 1;
+        x_last     = x;
+        st_accepted++;
+      end
+      evq_lost_acc = 0;
+      trig_cnt     = (trig_cnt + 1) % 65536;
+      evq_occ++;
+      exp_evq.push_back(e);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+  int unsigned phase;
+  longint      last_trig_cyc;
+  int unsigned slot_cnt;
+  int unsigned trig_pct;
+  int unsigned pat_pct;
+  bit          stall_pop;
+  bit          stall_free;
+  longint      next_bcr;
+  longint      mat_rst_end;
+  longint      per_rst_end;
+  bit          running;
+  bit          traffic;
+  bit          first_after_rst;
+  int unsigned pop_pct;
+  int unsigned free_pct;
+  longint      drain_start;
+  bit          clear_done;
+  longint      start_c;
+  bit          per_rst_done;
+  bit          dense;
+  int unsigned n_ovf_pulse;
+
+  // Broadcast check for the crossing of the last strobe
+  bit          bc_check;
+  bc_trig_t    bc_exp;
+
+  // Sweep tracking
+  typedef enum int {
+    W_IDLE,
+    W_STARTED,
+    W_RUN,
+    W_ABORT,
+    W_WAIT
+  } wstate_e;
+
+  wstate_e wstate;
+  int      w_tag_idx;
+  int      w_key;
+  int      w_seq;
+  bit      w_replaced;
+  bit      w_hang;
+  int      w_hang_age;
+  bit      w_done_counted;
+  int      dc_count       [N_DC];
+  bit      dc_waiting     [N_DC];
+
+  // Event builder side
+  int      ev_free_q      [   $];
+  int      flag_step;
+  int      flag_idx;
+
+  function automatic bit all_done(input logic [SEQ_W-1:0] seq);
+    for (int d = 0; d < N_DC; d++) begin
+      if (done_seq[d] != seq) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected broadcast at a strobe
+  // ---------------------------------------------------------------------------
+  task automatic model_strobe();
+    longint h;
+    bit     flush_here;
+    bit     ok;
+    int     n;
+
+    stb_since_reset++;
+    h = c_prev + 1 - longint'(lat_model);
+    flush_here = flush_due && (cyc >= flush_after);
+    ok = (stb_since_reset >= 2) && !flush_here && (abs_c == c_prev + 1) && (!point_valid || (h >= point));
+
+    bc_exp = '0;
+    bc_exp.flush_wait = flush_here;
+    if (ok) begin
+      n = 0;
+      for (int i = dec_idx; i < mtags.size(); i++) begin
+        if ((mtags[i].x <= h) && (h < mtags[i].x + longint'(mtags[i].win))) begin
+          n++;
+          if (xfl.exists(h)) begin
+            mtags[i].storm |= xfl[h][1];
+            mtags[i].hits |= xfl[h][0];
+          end
+        end
+      end
+      if (!xfl.exists(h)) begin
+        fail($sformatf("no matrix flags recorded for crossing %0d", h));
+      end
+      bc_exp.dec_valid = 1'b1;
+      bc_exp.dec_ts    = TS_W'(h);
+      bc_exp.dec_keep  = (n > 0);
+      bc_exp.dec_nm1   = NREAD_W'(n - 1);
+      bc_exp.dec_key   = (n > 0) ? TS_W'(keymap[h]) : '0;
+      bc_exp.dec_storm = xfl[h][1];
+      n_hist[n]++;
+    end
+
+    // Tags whose last window crossing is decided may be swept
+    if (stb_since_reset >= 2) begin
+      while ((dec_idx < mtags.size()) && (mtags[dec_idx].x + longint'(mtags[dec_idx].win) - 1 <= h)) begin
+        mtags[dec_idx].eligible = 1;
+        dec_idx++;
+      end
+    end
+
+    if (flush_here) begin
+      n_flushes++;
+      flush_due   = 0;
+      point       = abs_c + 1;
+      point_valid = 1;
+      lat_model   = lat_eff(cfg.latency);
+      for (int i = free_idx; i < mtags.size(); i++) begin
+        mtags[i].hist = 1;
+      end
+    end
+    c_prev = abs_c;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Broadcast and sweep checks, one cycle after a strobe
+  // ---------------------------------------------------------------------------
+  task automatic check_bc();
+    string s;
+    s = $sformatf("crossing %0d: bc %p expected %p", c_prev, bc, bc_exp);
+    check(bc.flush_wait == bc_exp.flush_wait, {"flush_wait ", s});
+    check(bc.flush_all == 1'b0, {"flush_all ", s});
+    check(bc.dec_valid == bc_exp.dec_valid, {"dec_valid ", s});
+    if (bc_exp.dec_valid) begin
+      check(bc.dec_ts == bc_exp.dec_ts, {"dec_ts ", s});
+      check(bc.dec_keep == bc_exp.dec_keep, {"dec_keep ", s});
+      check(bc.dec_storm == bc_exp.dec_storm, {"dec_storm ", s});
+      if (bc_exp.dec_keep) begin
+        check(bc.dec_nm1 == bc_exp.dec_nm1, {"dec_nm1 ", s});
+        check(bc.dec_key == bc_exp.dec_key, {"dec_key ", s});
+      end
+    end
+
+    unique case (wstate)
+      W_STARTED: begin
+        check(bc.sw_start && (bc.sw_key == TS_W'(w_key)) && (bc.sw_seq == SEQ_W'(w_seq)), $sformatf(
+              "sweep start: key %0d seq %0d, %s", w_key, w_seq, s));
+        check(bc.sw_en == !w_replaced && bc.sw_abort == w_replaced && bc.purge == w_replaced, $sformatf(
+              "sweep start form, replaced %0d: %s", w_replaced, s));
+        for (int d = 0; d < N_DC; d++) begin
+          dc_waiting[d] = 1;
+          dc_count[d]   = (w_replaced || dense) ? int'($urandom_range(0, 1)) : int'($urandom_range(0, 6));
+        end
+        w_hang     = !w_replaced && ($urandom_range(0, 99) < 6);
+        w_hang_age = 0;
+        wstate     = w_replaced ? W_WAIT : W_RUN;
+      end
+      W_RUN: begin
+        check(!bc.sw_start && !bc.sw_abort && !bc.purge, {"sweep running: ", s});
+        if (!bc.sw_en) begin
+          check(all_done(SEQ_W'(w_seq)), {"sweep ended before every column was done: ", s});
+          wstate = W_WAIT;
+        end else begin
+          check(bc.sw_key == TS_W'(w_key) && bc.sw_seq == SEQ_W'(w_seq), {"sweep key: ", s});
+        end
+      end
+      W_ABORT: begin
+        check(
+          bc.sw_abort && bc.purge && !bc.sw_en && !bc.sw_start
+              && (bc.sw_key == TS_W'(w_key)) && (bc.sw_seq == SEQ_W'(w_seq)),
+          {"abort crossing: ", s});
+        for (int d = 0; d < N_DC; d++) begin
+          dc_count[d] = 1;
+        end
+        w_hang = 0;
+        wstate = W_WAIT;
+      end
+      W_WAIT, W_IDLE: begin
+        check(!bc.sw_start && !bc.sw_en && !bc.sw_abort && !bc.purge, {"no sweep: ", s});
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Column responder: each DC reports the sweep done some crossings after it
+  // sees the start, or after an abort. A hung sweep waits for the abort.
+  task automatic columns_at_strobe();
+    for (int d = 0; d < N_DC; d++) begin
+      if (dc_waiting[d] && !(w_hang && ((wstate == W_RUN) || (wstate == W_ABORT)))) begin
+        if (dc_count[d] == 0) begin
+          done_seq[d] <= SEQ_W'(w_seq);
+          dc_waiting[d] = 0;
+        end else begin
+          dc_count[d]--;
+        end
+      end
+    end
+  endtask
+
+  task automatic count_done();
+    if (!w_done_counted && (wstate != W_IDLE) && (wstate != W_STARTED) && all_done(SEQ_W'(w_seq))) begin
+      mtags[w_tag_idx].sweeps_done++;
+      w_done_counted = 1;
+    end
+  endtask
+
+  task automatic sweep_start_seen();
+    mtag_t t;
+    count_done();
+    if ((wstate == W_RUN) || (wstate == W_WAIT)) begin
+      check(all_done(SEQ_W'(w_seq)), $sformatf("sweep %0d started before sweep %0d was done", exp_seq, w_seq));
+    end
+    check(wstate != W_STARTED && wstate != W_ABORT, "sweep start while a start is pending");
+    check(sweep_idx < mtags.size(), "sweep start with no accepted tag");
+    t = mtags[sweep_idx];
+    check(t.eligible, $sformatf("sweep of tag %0d before its last decision", t.tag));
+    check(
+      sweep.tag == TAG_W'(t.tag) && sweep.seq == SEQ_W'(exp_seq)
+          && sweep.first == (sweep_sub == 0) && sweep.drain == t.storm,
+      $sformatf(
+      "sweep descriptor %p, expected tag %0d seq %0d sub %0d drain %0d", sweep, t.tag, exp_seq, sweep_sub, t.storm));
+    if (t.storm) begin
+      n_drain++;
+    end
+    w_tag_idx      = sweep_idx;
+    w_key          = (t.first_key + sweep_sub) % 512;
+    w_seq          = exp_seq;
+    w_replaced     = t.aborted;
+    w_done_counted = 0;
+    if (t.aborted) begin
+      n_replaced++;
+    end
+    n_sweeps++;
+    wstate  = W_STARTED;
+    exp_seq = (exp_seq + 1) % 256;
+    sweep_sub++;
+    if (sweep_sub == t.win) begin
+      sweep_sub = 0;
+      sweep_idx++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Event builder side
+  // ---------------------------------------------------------------------------
+  function automatic string entry_str(input evq_entry_t e);
+    return $sformatf("{acc %0d sp %0d cap %0d tag %0d label %h bcid %0d cnt %0d win %0d lost %0d}", e.accepted,
+                     e.rej_spacing, e.rej_capacity, e.tag, e.label, e.bcid, e.trig_cnt, e.window, e.evq_lost);
+  endfunction
+
+  task automatic pop_event();
+    evq_entry_t e;
+    check(exp_evq.size() > 0, $sformatf("event queue gave %p with none expected", evq));
+    e = exp_evq.pop_front();
+    check(evq == e, $sformatf("event queue head %s expected %s", entry_str(evq), entry_str(e)));
+    evq_occ--;
+    n_events++;
+    if (e.accepted) begin
+      ev_free_q.push_back(pop_tag_idx);
+      pop_tag_idx++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main process
+  // ---------------------------------------------------------------------------
+  initial begin
+    rst_n     = 1'b0;
+    bx_stb    = 1'b0;
+    bx_count  = '0;
+    trig      = '0;
+    bcr       = '0;
+    ecr       = '0;
+    cfg       = '0;
+    mat_rst   = 1'b0;
+    xflags    = '0;
+    done_seq  = '0;
+    evq_pop   = 1'b0;
+    flag_tag  = '0;
+    tag_free  = 1'b0;
+    abort     = 1'b0;
+    abort_seq = '0;
+    cnt_clear = 1'b0;
+    running   = 1'b0;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("crossings=%d", crossings)) begin
+      crossings = 12000;
+    end
+    if (!$value$plusargs("dense=%d", dense_pct)) begin
+      dense_pct = 20;
+    end
+    need_full = $test$plusargs("need_full");
+    void'($urandom(seed));
+    watchdog    = (crossings + 6000) * BX_DIV;
+    seg_len     = 1500;
+
+    cfg.latency = TS_W'($urandom_range(40, 200));
+    cfg.window  = WIN_W'($urandom_range(1, 4));
+    cfg.spacing = 8'($urandom_range(0, 4));
+    abs_c       = longint'($urandom_range(60000, 65000));
+    bx_count    = abs_c[BX_W-1:0];
+    c_prev      = abs_c;
+    mat_rst_at  = longint'($urandom_range(crossings / 5, crossings / 3));
+    per_rst_at  = longint'($urandom_range(crossings / 2, 2 * crossings / 3));
+    clear_at    = longint'($urandom_range(crossings / 4, 3 * crossings / 4));
+    model_reset();
+    cyc             = 0;
+    checks          = 0;
+    n_events        = 0;
+    n_rej_sp        = 0;
+    n_rej_cap       = 0;
+    n_lost          = 0;
+    n_sweeps        = 0;
+    n_aborts        = 0;
+    n_replaced      = 0;
+    n_flushes       = 0;
+    n_drain         = 0;
+    n_hits_lost     = 0;
+    n_hist_lost     = 0;
+    n_ovf_pulse     = 0;
+    clear_done      = 0;
+    per_rst_done    = 0;
+    first_after_rst = 0;
+    per_rst_end     = 20;
+    mat_rst_end     = 0;
+    last_trig_cyc   = 0;
+    phase           = 0;
+    flag_step       = 0;
+    bc_check        = 0;
+    w_done_counted  = 1;
+    foreach (n_hist[i]) begin
+      n_hist[i] = 0;
+    end
+    for (int d = 0; d < N_DC; d++) begin
+      dc_waiting[d] = 0;
+      dc_count[d]   = 0;
+    end
+    wstate   = W_IDLE;
+    next_bcr = abs_c + 100;
+    traffic  = 1'b1;
+
+    wait (i_enable === 1'b1);
+    start_c = abs_c;
+    running = 1'b1;
+  end
+
+
+  always @(posedge i_clk) begin
+    if (running) begin
+      edge_step();
+    end
+  end
+
+  task automatic new_segment();
+    cfg_t next;
+    next       = cfg;
+    dense      = 0;
+    trig_pct   = $urandom_range(20, 100);
+    pat_pct    = $urandom_range(20, 100);
+    stall_pop  = ($urandom_range(0, 99) < 15);
+    stall_free = !stall_pop && ($urandom_range(0, 99) < 20);
+    pop_pct    = $urandom_range(20, 100);
+    free_pct   = $urandom_range(20, 100);
+    if ($urandom_range(0, 99) < 50) begin
+      next.window = WIN_W'($urandom_range(0, 12));
+    end
+    if ($urandom_range(0, 99) < 35) begin
+      next.latency = TS_W'($urandom_range(10, 300));
+    end
+    if ($urandom_range(0, 99) < dense_pct) begin
+      // dense overlapping windows
+      next.window  = WIN_W'(8);
+      next.spacing = 8'($urandom_range(0, 1));
+      trig_pct     = 100;
+      pat_pct      = 100;
+      stall_pop    = 0;
+      stall_free   = 0;
+      pop_pct      = 100;
+      free_pct     = 100;
+      dense        = 1;
+    end else begin
+      next.spacing = 8'($urandom_range(0, 6));
+    end
+    // A latency or window write flushes at the first strobe after the cycle
+    // in which the DUT sees it.
+    if ((next.latency != cfg.latency) || (next.window != cfg.window)) begin
+      flush_due   = 1;
+      flush_after = cyc + 2;
+    end
+    cfg <= next;
+  endtask
+
+  task automatic edge_step();
+    bit strobe_now;
+    cyc++;
+    strobe_now = bx_stb;
+
+    // default pulses
+    trig      <= '0;
+    bcr       <= '0;
+    ecr       <= '0;
+    xflags    <= '0;
+    evq_pop   <= 1'b0;
+    tag_free  <= 1'b0;
+    abort     <= 1'b0;
+    cnt_clear <= 1'b0;
+
+    if (cyc > longint'(watchdog)) begin
+      fail("watchdog");
+    end
+
+    // ---- matrix flags of crossing c - 8 -----------------------------------------
+    if (phase == 5) begin
+      bit [1:0] f;
+      f[1]         = ($urandom_range(0, 999) < 15);
+      f[0]         = ($urandom_range(0, 999) < 10);
+      xfl[abs_c-8] = f;
+      xflags.valid <= 1'b1;
+      xflags.ts    <= TS_W'(abs_c - 8);
+      xflags.storm <= f[1];
+      xflags.drop  <= f[0];
+    end
+
+    // ---- periphery reset ----------------------------------------------------
+    if (!rst_n) begin
+      if (cyc >= per_rst_end) begin
+        rst_n <= 1'b1;
+        model_reset();
+        flush_due      = 1;
+        flush_after    = cyc + 1;
+        wstate         = W_IDLE;
+        w_done_counted = 1;
+        bc_check       = 0;
+        ev_free_q.delete();
+        flag_step = 0;
+        for (int d = 0; d < N_DC; d++) begin
+          dc_waiting[d] = 0;
+        end
+        done_seq <= '0;
+        // a trigger in the first cycle after the reset
+        if (first_after_rst) begin
+          trig.valid   <= 1'b1;
+          trig.pattern <= 4'b0011;
+          trig.id      <= 6'h2A;
+          trig.bx      <= BX_W'(abs_c - 3);
+          model_symbol(4'b0011, 6'h2A, BX_W'(abs_c - 3));
+          last_trig_cyc   = cyc;
+          first_after_rst = 0;
+        end
+      end
+      crossing_clock();
+      return;
+    end
+
+    // ---- observe outputs of the cycle that ends now ----------------------------
+    if (bc_check) begin
+      check_bc();
+      bc_check = 0;
+    end
+    if (sweep.start) begin
+      sweep_start_seen();
+    end
+    if (evq_ovf_err) begin
+      n_ovf_pulse++;
+    end
+    if (flag_step == 2) begin
+      mtag_t t;
+      t = mtags[flag_idx];
+      check(tag_flags == {t.hist, t.hits, t.storm}, $sformatf(
+            "tag %0d flags %b expected %b", t.tag, tag_flags, {t.hist, t.hits, t.storm}));
+      n_hist_lost += t.hist;
+      n_hits_lost += t.hits;
+      tag_free <= 1'b1;
+      mtags[flag_idx].freed = 1;
+      free_idx++;
+      in_flight--;
+      flag_step = 0;
+    end else if (flag_step == 1) begin
+      flag_step = 2;
+    end
+
+    // ---- crossing strobe --------------------------------------------------------
+    if (strobe_now) begin
+      model_strobe();
+      bc_check = 1;
+      columns_at_strobe();
+      if ((wstate == W_RUN) && w_hang) begin
+        w_hang_age++;
+      end
+      count_done();
+    end
+
+    // ---- command symbols, one slot every four crossings --------------------------
+    // Symbols are at least 40 cycles apart, also after the reset-release one
+    if ((phase == 3) && ((abs_c % 4) == 0) && traffic && (cyc - last_trig_cyc >= 40)) begin
+      logic [3:0] pat;
+      logic [5:0] id;
+      slot_cnt++;
+      if (abs_c >= next_bcr) begin
+        bcr.valid <= 1'b1;
+        bcr.bx    <= BX_W'(abs_c - 3);
+        bcr_list.push_back(abs_c - 3);
+        next_bcr = abs_c - 3 + longint'(BCR_PERIOD);
+      end else if ($urandom_range(0, 99) < 2) begin
+        ecr.valid <= 1'b1;
+        ecr.bx    <= BX_W'(abs_c - 3);
+        ecr_pend = 1;
+      end else if (($urandom_range(0, 99) < trig_pct) && (!dense || (((abs_c - start_c) % 500) < 100))) begin
+        for (int k = 0; k < 4; k++) begin
+          pat[k] = ($urandom_range(0, 99) < pat_pct);
+        end
+        id = 6'($urandom);
+        trig.valid   <= 1'b1;
+        trig.pattern <= pat;
+        trig.id      <= id;
+        trig.bx      <= BX_W'(abs_c - 3);
+        model_symbol(pat, id, BX_W'(abs_c - 3));
+        last_trig_cyc = cyc;
+      end
+    end
+
+    // ---- segments and events ----------------------------------------------------
+    if ((phase == 1) && traffic) begin
+      if (((abs_c - start_c) % longint'(seg_len)) == 0) begin
+        new_segment();
+      end
+      if ((abs_c - start_c) == mat_rst_at) begin
+        mat_rst <= 1'b1;
+        mat_rst_end = abs_c + longint'($urandom_range(3, 30));
+      end
+      if (mat_rst && (abs_c >= mat_rst_end)) begin
+        mat_rst <= 1'b0;
+        flush_due   = 1;
+        flush_after = cyc + 2;
+      end
+      if (((abs_c - start_c) >= per_rst_at) && !per_rst_done && (cyc - last_trig_cyc > longint'(QUIET))) begin
+        per_rst_done = 1;
+        rst_n <= 1'b0;
+        per_rst_end     = cyc + longint'($urandom_range(20, 200));
+        first_after_rst = 1;
+      end
+      if ((abs_c - start_c) >= longint'(crossings)) begin
+        traffic     = 0;
+        drain_start = abs_c;
+        stall_pop   = 0;
+        stall_free  = 0;
+      end
+    end
+
+    // ---- counter clear --------------------------------------------------------
+    if ((phase == 8) && !clear_done && ((abs_c - start_c) >= clear_at) && (cyc - last_trig_cyc > longint'(QUIET))) begin
+      clear_done = 1;
+      cnt_clear <= 1'b1;
+      st_received = 0;
+      st_accepted = 0;
+      st_rej_sp   = 0;
+      st_rej_cap  = 0;
+      st_ovf      = 0;
+    end
+
+    // ---- aborts ---------------------------------------------------------------
+    if ((phase == 5) && (wstate == W_RUN)) begin
+      if (w_hang && (w_hang_age >= HANG_ABORT)) begin
+        abort     <= 1'b1;
+        abort_seq <= SEQ_W'(w_seq);
+        mtags[w_tag_idx].aborted = 1;
+        wstate                   = W_ABORT;
+        n_aborts++;
+      end else if ($urandom_range(0, 999) < 5) begin
+        abort     <= 1'b1;
+        abort_seq <= SEQ_W'(w_seq + 7);
+      end
+    end
+
+    // ---- event builder: pops and frees away from trigger processing --------------
+    if ((phase >= 5) && (phase <= 7) && (cyc - last_trig_cyc > longint'(QUIET))) begin
+      if (evq_valid && !stall_pop && ($urandom_range(0, 99) < pop_pct) && !evq_pop) begin
+        pop_event();
+        evq_pop <= 1'b1;
+      end else if ((flag_step == 0) && (phase == 5) && (ev_free_q.size() > 0) && !stall_free) begin
+        int idx;
+        idx = ev_free_q[0];
+        if ((mtags[idx].sweeps_done == mtags[idx].win) && ($urandom_range(0, 99) < free_pct)) begin
+          void'(ev_free_q.pop_front());
+          flag_tag <= TAG_W'(mtags[idx].tag);
+          flag_idx  = idx;
+          flag_step = 1;
+        end
+      end
+    end
+
+    crossing_clock();
+
+    // ---- end of run -------------------------------------------------------------
+    if (!traffic && (phase == 9) && (exp_evq.size() == 0) && (ev_free_q.size() == 0)
+        && (flag_step == 0) && (in_flight == 0) && !evq_valid && (wstate == W_WAIT || wstate == W_IDLE)
+        && (abs_c > drain_start + 600)) begin
+      finish_run();
+    end
+  endtask
+
+  // Crossing strobe and count, with the count jump that follows a matrix reset
+  task automatic crossing_clock();
+    phase = (phase == BX_DIV - 1) ? 0 : phase + 1;
+    if (phase == 0) begin
+      abs_c++;
+      if ((mat_rst_end != 0) && (abs_c == mat_rst_end + 2)) begin
+        abs_c += longint'($urandom_range(0, 3));
+      end
+      bx_count <= abs_c[BX_W-1:0];
+      bx_stb   <= 1'b1;
+    end else begin
+      bx_stb <= 1'b0;
+    end
+  endtask
+
+  task automatic finish_run();
+    check(stat.received == 32'(st_received), $sformatf("received %0d expected %0d", stat.received, st_received));
+    check(stat.accepted == 32'(st_accepted), $sformatf("accepted %0d expected %0d", stat.accepted, st_accepted));
+    check(stat.rej_spacing == 16'(st_rej_sp), $sformatf("rej_spacing %0d expected %0d", stat.rej_spacing, st_rej_sp));
+    check(stat.rej_capacity == 16'(st_rej_cap), $sformatf("rej_capacity %0d expected %0d", stat.rej_capacity, st_rej_cap
+          ));
+    check(stat.evq_ovf == 16'(st_ovf), $sformatf("evq_ovf %0d expected %0d", stat.evq_ovf, st_ovf));
+    // Runs that ask for it must have seen every covering count up to WIN_MAX
+    if (need_full) begin
+      for (int n = 1; n <= ((TAGS < WIN_MAX) ? TAGS : WIN_MAX); n++) begin
+        check(n_hist[n] > 0, $sformatf("no decision with n = %0d", n));
+      end
+    end
+    check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
+    if (checks == 0 || n_events == 0) begin
+      fail("no checks done");
+    end
+    $display("decisions by n: %0d %0d %0d %0d %0d %0d %0d %0d %0d", n_hist[0], n_hist[1], n_hist[2], n_hist[3],
+             n_hist[4], n_hist[5], n_hist[6], n_hist[7], n_hist[8]);
+    $display(
+      "events %0d rej_spacing %0d rej_capacity %0d lost %0d sweeps %0d drain %0d aborts %0d replaced %0d flushes %0d hist_lost %0d hits_lost %0d",
+      n_events, n_rej_sp, n_rej_cap, n_lost, n_sweeps, n_drain, n_aborts, n_replaced, n_flushes, n_hist_lost,
+      n_hits_lost);
+    $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
+    $finish;
+  endtask
+
+endmodule

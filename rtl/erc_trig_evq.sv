@@ -1,0 +1,102 @@
+// =============================================================================
+// erc_trig_evq.sv : event queue of the trigger table
+// =============================================================================
+
+module erc_trig_evq
+  import erc_pkg::*;
+#(
+  parameter int unsigned DEPTH = EVQ_DEPTH
+) (
+  input  logic       i_clk,
+  input  logic       i_rst_n,
+  input  logic       i_push,
+  input  evq_entry_t i_entry,
+  output logic       o_full,
+  output evq_entry_t o_entry,
+  output logic       o_valid,
+  input  logic       i_pop
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned OCC_W = ADDR_W + 1;
+  localparam int unsigned ENTRY_W = $bits(evq_entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Pointers and occupancy
+  // ---------------------------------------------------------------------------
+  logic [ ADDR_W-1:0] wr_ptr_r;
+  logic [ ADDR_W-1:0] rd_ptr_r;
+  logic [  OCC_W-1:0] occ_r;
+  logic [  OCC_W-1:0] ram_cnt_r;
+  logic               head_valid_r;
+  logic               we;
+  logic               re;
+  logic               pop;
+  logic [ENTRY_W-1:0] rd_data;
+
+  // The head is the registered RAM output, so a read is issued whenever the
+  // head is empty or leaves in this cycle.
+  assign o_full = (occ_r == OCC_W'(DEPTH));
+  assign we     = i_push && !o_full;
+  assign pop    = i_pop && head_valid_r;
+  assign re     = (ram_cnt_r != '0) && (!head_valid_r || pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+      occ_r        <= '0;
+      ram_cnt_r    <= '0;
+      head_valid_r <= 1'b0;
+    end else begin
+      wr_ptr_r  <= wr_ptr_r + ADDR_W'(we);
+      rd_ptr_r  <= rd_ptr_r + ADDR_W'(re);
+      occ_r     <= occ_r + OCC_W'(we) - OCC_W'(pop);
+      ram_cnt_r <= ram_cnt_r + OCC_W'(we) - OCC_W'(re);
+      if (re) begin
+        head_valid_r <= 1'b1;
+      end else if (pop) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+  erc_ram_1r1w #(
+    .DEPTH(DEPTH),
+    .WIDTH(ENTRY_W)
+  ) u_ram (
+    .i_clk  (i_clk),
+    .i_we   (we),
+    .i_waddr(wr_ptr_r),
+    .i_wdata(i_entry),
+    .i_re   (re),
+    .i_raddr(rd_ptr_r),
+    .o_rdata(rd_data)
+  );
+
+  assign o_entry = evq_entry_t'(rd_data);
+  assign o_valid = head_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_occ_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= OCC_W'(DEPTH));
+
+  a_occ_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r == ram_cnt_r + OCC_W'(head_valid_r));
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r);
+
+  a_head_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid_r && !i_pop) |=> (head_valid_r && $stable(
+    rd_data
+  )));
+`endif
+
+endmodule
