@@ -290,3 +290,8 @@ Cases                                      every case generates, trigger
                                            independent edge detector, and the
                                            nominal events through the lanes
 =========================================  =====================================
+
+Where the specification leaves a field open, the model writes ``*`` in its
+place and the testbench accepts any value there. This applies to the BCID of
+an event whose trigger arrives after a periphery reset and before the next
+BCR.

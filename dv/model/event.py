@@ -104,7 +104,7 @@ def _core_address(ccol, crow, previous):
 def encode(event, tot_drop=False):
     """Bit string of one event, '0' and '1' characters in wire order."""
     out = ["0", str(int(tot_drop)), bits(event.label, 8),
-           bits(event.bcid, params.BCID_W), bits(event.trig_cnt, 16)]
+           bits(event.bcid or 0, params.BCID_W), bits(event.trig_cnt, 16)]
     for frame in event.frames:
         out.append("1")
         cores = {}
@@ -224,7 +224,8 @@ def decode(reader):
 # Text form
 # -----------------------------------------------------------------------------
 def text(event, tot_drop=False):
-    lines = [f"EVENT {event.label} {event.bcid} {event.trig_cnt}"]
+    bcid = "*" if event.bcid is None else event.bcid
+    lines = [f"EVENT {event.label} {bcid} {event.trig_cnt}"]
     hits = 0
     for index, frame in enumerate(event.frames):
         lines.append(f"FRAME {index}")

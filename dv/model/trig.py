@@ -153,10 +153,16 @@ class TrigModel:
     # -------------------------------------------------------------------------
     # Labels
     # -------------------------------------------------------------------------
-    def bcid(self, crossing):
+    def bcid(self, crossing, arrival=None):
         starts = [b for b in self.bcr_edges if b <= crossing]
         if not starts:
             raise Unpredictable(f"crossing {crossing} lies before the first BCR")
+        # A periphery reset loses the BCR history, so the BCID is undefined
+        # until a BCR follows the reset. None stands for "any value".
+        if arrival is not None:
+            for lo, _ in self.periphery_resets:
+                if max(starts) < lo <= arrival:
+                    return None
         return (crossing - max(starts)) % params.BCID_MOD
 
     @staticmethod
@@ -301,7 +307,7 @@ class TrigModel:
             if queued >= params.EVQ_DEPTH:
                 raise Unpredictable(f"trigger at {trigger.arrival} may find the event queue full")
 
-            event = Event(label=self.label(trigger), bcid=self.bcid(trigger.crossing),
+            event = Event(label=self.label(trigger), bcid=self.bcid(trigger.crossing, trigger.arrival),
                           trig_cnt=trig_cnt, crossing=trigger.crossing,
                           window=trigger.window, flags=flags)
             leave = trigger.arrival + DRAIN
