@@ -20,7 +20,7 @@ FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
-.PHONY: all lint test elab unit top model formal coverage mutants synth pnr targets clean
+.PHONY: all lint test elab unit top tb-lanes model formal coverage mutants synth pnr targets clean
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -36,7 +36,8 @@ lint:
 # Unit tests: dv/unit/<name>/files.f names the sources, tb_<name> is the top,
 # and dv/unit/<name>/seeds holds one line of plusargs per run.
 # -----------------------------------------------------------------------------
-$(BUILD)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $(wildcard dv/unit/%/*.sv)
+.SECONDEXPANSION:
+$(BUILD)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*.sv)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $(@D) -o sim \
 	  -f dv/unit/$*/files.f --top-module tb_$* > $(@D)/build.log 2>&1 \
@@ -76,7 +77,30 @@ $(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/sim
 	  || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*"; exit 1; }
 	@grep "^PASS top" $(BUILD)/top/$*/run.log || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*: no PASS line"; exit 1; }
 
-top: $(addprefix top-,$(TOP_CASES))
+# Lane receiver self-test: loopback through the testbench's own transmitter,
+# then the reference model's lane words for the nominal case.
+LANES_SRCS := dv/tb/tb_link_pkg.sv dv/tb/tb_event_pkg.sv dv/tb/tb_check_pkg.sv \
+              dv/tb/tb_tx_pkg.sv dv/tb/tb_lanes.sv
+
+$(BUILD)/tb_lanes/sim: $(LANES_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -GN_CCOL=2 -GN_CROW=2 -Mdir $(@D) -o sim \
+	  $(LANES_SRCS) --top-module tb_lanes > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+tb-lanes: $(BUILD)/tb_lanes/sim
+	@for s in 1 2 3; do \
+	  $(BUILD)/tb_lanes/sim $(RUNFLAGS) +seed=$$s > $(BUILD)/tb_lanes/run$$s.log 2>&1 \
+	    && grep "^PASS lanes" $(BUILD)/tb_lanes/run$$s.log \
+	    || { tail -20 $(BUILD)/tb_lanes/run$$s.log; echo "FAIL tb-lanes seed $$s"; exit 1; }; \
+	done
+	@mkdir -p $(BUILD)/tb_lanes/nominal
+	$(PYTHON) dv/model/gen.py --case dv/tests/cases/nominal.yaml --out $(BUILD)/tb_lanes/nominal > /dev/null
+	@$(BUILD)/tb_lanes/sim $(RUNFLAGS) +lanes=$(BUILD)/tb_lanes/nominal/lanes.txt \
+	  +exp_events=$(BUILD)/tb_lanes/nominal/events.txt +exp_ctrl=$(BUILD)/tb_lanes/nominal/ctrl.txt \
+	  > $(BUILD)/tb_lanes/model.log 2>&1 && grep "^PASS" $(BUILD)/tb_lanes/model.log \
+	  || { tail -20 $(BUILD)/tb_lanes/model.log; echo "FAIL tb-lanes model lanes"; exit 1; }
+
+top: $(addprefix top-,$(TOP_CASES)) tb-lanes
 
 test: unit top
 	@$(PYTHON) -m unittest discover -s dv/model -q
@@ -122,12 +146,12 @@ ORFS       := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	TMPDIR=/tmp $(ORFS) synth > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
-	@netlist=$$(ls $(SYNTH_DIR)/results/asap7/*/base/1_synth.v 2>/dev/null | head -1); \
+	@netlist=$$(ls $(SYNTH_DIR)/results/asap7/*/base/1_2_yosys.v 2>/dev/null | head -1); \
 	[ -n "$$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }; \
 	for corner in WC BC; do \
-	  libs=$$($(ORFS) print-$${corner}_NLDM_LIB_FILES | sed 's/^[^=]*= *//'); \
+	  libs=$$($(ORFS) print-$${corner}_NLDM_LIB_FILES | sed 's/^[^:]*: *//'); \
 	  ERC_LIBS="$$libs" ERC_NETLIST=$$netlist ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
-	    openroad -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
+	    sta -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
 	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; exit 1; }; \
 	  grep "^==" $(SYNTH_DIR)/timing_$$corner.txt; \
 	done

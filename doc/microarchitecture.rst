@@ -124,6 +124,7 @@ purge           Every TRIG entry with key sw_key and served clear takes one
 flush_wait      Every WAIT entry is freed, and its pixel hits count as
                 flushed.
 flush_all       Every entry is freed, and its pixel hits count as flushed.
+                Every DC reports the sweep done.
 win_stb         End of a guard window for the rate counter and stuck check.
 automask_en     Hot and stuck detection may set auto-mask bits.
 flag_clr        The hot and stuck flags of the region at flag_clr_dc,
@@ -215,7 +216,10 @@ cfg_rsp            Pixel configuration readback.
 =================  ===========================================================
 
 ``i_eoc_room[d]`` comes from the end-of-column buffer, and the bus of DC d
-grants only while it is high. While the matrix is in reset, ``done_seq``
+grants only while it is high. A region that requests in the ``sw_start``
+crossing of a sweep is granted within N crossings in which the room is high,
+where N is the number of regions of its DC that request in that crossing
+(at most 4 * N_CROW). While the matrix is in reset, ``done_seq``
 follows ``sw_seq``, so every sweep is reported done with no data.
 
 Periphery
@@ -278,3 +282,21 @@ rdbk_t              erc_cfg         erc_link        register readback
 
 A counter that is cleared in the cycle of an increment starts from that
 increment, so no count is lost.
+
+STREAM build
+============
+
+The STREAM build is not built yet. The rules below bind its design.
+
+* The STREAM bus word carries the entry's 9-bit timestamp, so every hit keeps
+  its own crossing through the column.
+* A STREAM region frees an entry that reaches a fixed age safely below 512
+  crossings and counts its hits as dropped, so a timestamp never aliases.
+  The timestamp is extended to the 16-bit crossing count at the column foot,
+  before any further queueing.
+* Each entry takes the BCID of its crossing from a 512-entry table when it
+  arrives at erc_sort and carries it with its slot or late entry. An entry
+  whose calendar slot still holds an earlier crossing stalls.
+* Frames are sent only for crossings with hits, with BCID increments and a
+  periodic full value, and cores carry absolute addresses. The link load must
+  stay at or below 85 % on the reference model.

@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 28
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -DFORMAL --top dcol_eoc erc_pkg.sv erc_ram_1r1w.sv erc_eoc.sv dcol_eoc.sv
+prep -top dcol_eoc
+
+[files]
+../../rtl/erc_pkg.sv
+../../rtl/erc_ram_1r1w.sv
+../../rtl/erc_eoc.sv
+dcol_eoc.sv

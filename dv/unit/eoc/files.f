@@ -1,0 +1,4 @@
+rtl/erc_pkg.sv
+rtl/erc_ram_1r1w.sv
+rtl/erc_eoc.sv
+dv/unit/eoc/tb_eoc.sv

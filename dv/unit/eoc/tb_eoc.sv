@@ -1,0 +1,401 @@
+// =============================================================================
+// tb_eoc.sv : end-of-column buffer testbench
+// =============================================================================
+
+module tb_eoc;
+  import erc_pkg::*;
+
+  localparam int unsigned SWEEPS = 400;
+  localparam int unsigned MAX_WORDS = 24;
+  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned RESET_CYCLES = 24;
+  localparam time PER_HALF = 1250ps;
+  localparam time BX_HALF = 12500ps;
+
+  // ---------------------------------------------------------------------------
+  // Clocks and crossing strobe
+  // ---------------------------------------------------------------------------
+  logic clk_per = 1'b0;
+  logic clk_bx = 1'b0;
+  int unsigned phase = 9;
+  logic bx_stb;
+
+  // Rising edges of the two clocks coincide, as from one PLL
+  always #(PER_HALF) clk_per = ~clk_per;
+
+  initial begin
+    #(PER_HALF);
+    forever begin
+      clk_bx = 1'b1;
+      #(BX_HALF);
+      clk_bx = 1'b0;
+      #(BX_HALF);
+    end
+  end
+
+  always @(posedge clk_per) phase <= (phase == 9) ? 0 : phase + 1;
+  assign bx_stb = (phase == 1);
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                       rst_n;
+  dc_foot_t                   foot;
+  sweep_desc_t                sweep;
+  logic        [DC_CNT_W-1:0] col_limit;
+  logic                       room;
+  logic        [   SEQ_W-1:0] done_seq;
+  eoc_item_t                  item;
+  logic                       valid;
+  logic                       ready;
+
+  erc_eoc u_dut (
+    .i_clk      (clk_per),
+    .i_rst_n    (rst_n),
+    .i_bx_stb   (bx_stb),
+    .i_foot     (foot),
+    .i_sweep    (sweep),
+    .i_col_limit(col_limit),
+    .i_cnt_clear(1'b0),
+    .o_room     (room),
+    .o_done_seq (done_seq),
+    .o_item     (item),
+    .o_valid    (valid),
+    .i_ready    (ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  int unsigned             seed;
+  int unsigned             checks;
+  int unsigned             stalls;
+  int unsigned             words_sent;
+  int unsigned             markers_seen;
+  int unsigned             ovf_markers;
+  int unsigned             drain_drops;
+
+  eoc_item_t               expected     [$];
+  bus_word_t               pending      [$];
+  logic                    bfm_go;
+  logic                    bfm_finished;
+  logic        [SEQ_W-1:0] bfm_seq;
+  int unsigned             bfm_gap_pct;
+  int unsigned             ready_pct;
+
+  // Tag model
+  int unsigned             tag_hits;
+  bit                      tag_ovf;
+
+  function automatic string item_str(input eoc_item_t it);
+    return $sformatf(
+        "{marker %0d seq %0d row %0d hitmap %h tot %h dropped %0d col_ovf %0d}",
+        it.marker,
+        it.seq,
+        it.row,
+        it.hitmap,
+        it.tot,
+        it.dropped,
+        it.col_ovf
+    );
+  endfunction
+
+  function automatic int unsigned pop4(input logic [3:0] bits);
+    return 32'(bits[0]) + 32'(bits[1]) + 32'(bits[2]) + 32'(bits[3]);
+  endfunction
+
+  // Pixel hits of each sweep sent on the foot and taken from the output
+  int unsigned hits_in   [int];
+  int unsigned hits_out  [int];
+  bit          marker_out[int];
+
+  function automatic bit sweep_conserved(input eoc_item_t it);
+    int unsigned sent = hits_in.exists(int'(it.seq)) ? hits_in[int'(it.seq)] : 0;
+    int unsigned kept = hits_out.exists(int'(it.seq)) ? hits_out[int'(it.seq)] : 0;
+    return (kept + 32'(it.dropped)) == sent;
+  endfunction
+
+  function automatic bit after_marker(input eoc_item_t it);
+    return marker_out.exists(int'(it.seq));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Matrix side: words under o_room, then done
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_bx) begin
+    foot.word.valid <= 1'b0;
+    if (bfm_go) begin
+      if (pending.size() != 0) begin
+        if (!room) begin
+          stalls++;
+        end else if (($urandom % 100) >= bfm_gap_pct) begin
+          bus_word_t word;
+          word = pending.pop_front();
+          foot.word <= word;
+          words_sent++;
+          if (!hits_in.exists(int'(bfm_seq))) hits_in[int'(bfm_seq)] = 0;
+          hits_in[int'(bfm_seq)] += pop4(word.hitmap);
+        end
+      end else if (!bfm_finished && ($urandom % 4) != 0) begin
+        foot.done_seq <= bfm_seq;
+        bfm_finished  <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event builder side
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_per) begin
+    ready <= (($urandom % 100) < ready_pct);
+  end
+
+  always @(posedge clk_per) begin
+    if (rst_n && valid && ready) begin
+      eoc_item_t want;
+      if (expected.size() == 0) begin
+        $display("FAIL unexpected item %s", item_str(item));
+        $fatal(1);
+      end
+      want = expected.pop_front();
+      if (item !== want) begin
+        $display("FAIL item mismatch: expected %s seen %s", item_str(want), item_str(item));
+        $fatal(1);
+      end
+      checks++;
+      if (item.marker) begin
+        markers_seen++;
+        if (item.col_ovf) ovf_markers++;
+        marker_out[int'(item.seq)] = 1'b1;
+      end else begin
+        if (!hits_out.exists(int'(item.seq))) hits_out[int'(item.seq)] = 0;
+        hits_out[int'(item.seq)] += pop4(item.hitmap);
+      end
+    end
+  end
+
+  // Same properties as the proof: a marker closes its sweep, and the stored
+  // hits plus the dropped count equal the hits sent.
+  a_marker_conserves :
+  assert property (@(posedge clk_per) disable iff (!rst_n)
+    (valid && ready && item.marker) |-> sweep_conserved(
+      item
+  ));
+
+  a_marker_last :
+  assert property (@(posedge clk_per) disable iff (!rst_n) (valid && ready) |-> !after_marker(
+      item
+  ));
+
+  int unsigned reset_age = 0;
+
+  always @(posedge clk_per) begin
+    reset_age <= rst_n ? 0 : reset_age + 1;
+    if (reset_age >= 2) begin
+      if (room !== 1'b0 || valid !== 1'b0) begin
+        $display("FAIL room or valid high in reset: room %b valid %b", room, valid);
+        $fatal(1);
+      end
+      checks++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sweeps
+  // ---------------------------------------------------------------------------
+  task automatic run_sweep(input logic [SEQ_W-1:0] seq, input bit first, input bit drain,
+                           input bit reset_inside);
+    int unsigned n_words;
+    int unsigned dropped;
+    eoc_item_t   marker;
+
+    if (first) begin
+      tag_hits = 0;
+      tag_ovf  = 1'b0;
+    end
+    n_words = $urandom % (MAX_WORDS + 1);
+    dropped = 0;
+
+    // Start pulse, then the matrix may send
+    @(posedge clk_per);
+    sweep.start <= 1'b1;
+    sweep.seq   <= seq;
+    sweep.tag   <= TAG_W'($urandom);
+    sweep.first <= first;
+    sweep.drain <= drain;
+    @(posedge clk_per);
+    sweep.start <= 1'b0;
+
+    for (int unsigned w = 0; w < n_words; w++) begin
+      bus_word_t   word;
+      int unsigned hits;
+      word.valid  = 1'b1;
+      word.row    = ROW_W'($urandom);
+      word.hitmap = 4'($urandom % 15 + 1);
+      word.tot    = 16'($urandom);
+      hits        = pop4(word.hitmap);
+      pending.push_back(word);
+      if (drain) begin
+        dropped += hits;
+        drain_drops += hits;
+      end else if (tag_ovf || (tag_hits + hits > col_limit)) begin
+        dropped += hits;
+        tag_ovf = 1'b1;
+      end else begin
+        eoc_item_t stored;
+        stored        = '0;
+        stored.seq    = seq;
+        stored.row    = word.row;
+        stored.hitmap = word.hitmap;
+        stored.tot    = word.tot;
+        expected.push_back(stored);
+        tag_hits += hits;
+      end
+    end
+    marker         = '0;
+    marker.marker  = 1'b1;
+    marker.seq     = seq;
+    marker.dropped = DC_CNT_W'(dropped);
+    marker.col_ovf = tag_ovf;
+    expected.push_back(marker);
+
+    bfm_seq      = seq;
+    bfm_finished = 1'b0;
+    bfm_go       = 1'b1;
+
+    if (reset_inside) begin
+      repeat ($urandom % 200) @(posedge clk_per);
+      do_reset();
+    end else begin
+      while (done_seq !== seq) @(posedge clk_per);
+      checks++;
+      @(posedge clk_bx);
+      bfm_go = 1'b0;
+    end
+  endtask
+
+  // Periphery reset alone: the EOC empties and the matrix side stops
+  task automatic do_reset();
+    @(posedge clk_per);
+    rst_n <= 1'b0;
+    bfm_go = 1'b0;
+    pending.delete();
+    @(posedge clk_per);
+    expected.delete();
+    hits_in.delete();
+    hits_out.delete();
+    marker_out.delete();
+    repeat (RESET_CYCLES + $urandom % 20) @(posedge clk_per);
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [SEQ_W-1:0] seq;
+    bit first;
+    bit drain;
+    int unsigned reset_sweep;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n        = 1'b0;
+    foot         = '0;
+    sweep        = '0;
+    ready        = 1'b0;
+    bfm_go       = 1'b0;
+    bfm_finished = 1'b1;
+    ready_pct    = 100;
+    bfm_gap_pct  = 0;
+    col_limit    = DC_CNT_W'(20 + $urandom % 40);
+    reset_sweep  = SWEEPS / 4 + $urandom % (SWEEPS / 2);
+    checks       = 0;
+    stalls       = 0;
+    words_sent   = 0;
+    markers_seen = 0;
+    ovf_markers  = 0;
+    drain_drops  = 0;
+
+    repeat (30) @(posedge clk_per);
+    rst_n <= 1'b1;
+
+    seq = SEQ_W'($urandom);
+    foot.done_seq = seq;
+    for (int unsigned s = 0; s < SWEEPS; s++) begin
+      // Traffic mode changes every 40 sweeps
+      if (s % 40 == 0) begin
+        case ($urandom % 4)
+          0: ready_pct = 100;
+          1: ready_pct = 50;
+          2: ready_pct = 3;
+          default: ready_pct = 1;
+        endcase
+        bfm_gap_pct = ($urandom % 2) ? 0 : 30;
+      end
+      first = (s == 0) || (($urandom % 3) == 0);
+      drain = first ? (($urandom % 8) == 0) : drain;
+      seq   = seq + 1'b1;
+      hits_in.delete(int'(seq));
+      hits_out.delete(int'(seq));
+      marker_out.delete(int'(seq));
+      run_sweep(seq, first, drain, s == reset_sweep);
+      if (s == reset_sweep) begin
+        // Access in the first cycle after the reset: the next sweep starts
+        // with the start pulse right away.
+        seq = seq + 1'b1;
+        hits_in.delete(int'(seq));
+        hits_out.delete(int'(seq));
+        marker_out.delete(int'(seq));
+        sweep.start <= 1'b1;
+        sweep.seq   <= seq;
+        sweep.first <= 1'b1;
+        sweep.drain <= 1'b0;
+        tag_hits = 0;
+        tag_ovf  = 1'b0;
+        @(posedge clk_per);
+        sweep.start <= 1'b0;
+        begin
+          eoc_item_t marker;
+          marker        = '0;
+          marker.marker = 1'b1;
+          marker.seq    = seq;
+          expected.push_back(marker);
+        end
+        bfm_seq      = seq;
+        bfm_finished = 1'b0;
+        bfm_go       = 1'b1;
+        while (done_seq !== seq) @(posedge clk_per);
+        checks++;
+        @(posedge clk_bx);
+        bfm_go = 1'b0;
+      end
+      if (($urandom % 16) == 0) begin
+        col_limit = DC_CNT_W'((($urandom % 2) != 0) ? 16383 : 4 + $urandom % 60);
+      end
+    end
+
+    ready_pct = 100;
+    repeat (200) @(posedge clk_per);
+    if (expected.size() != 0) begin
+      $display("FAIL %0d items never came out", expected.size());
+      $fatal(1);
+    end
+    if (checks == 0 || stalls == 0 || ovf_markers == 0 || drain_drops == 0) begin
+      $display("FAIL coverage: checks %0d stalls %0d ovf markers %0d drain hits %0d", checks,
+               stalls, ovf_markers, drain_drops);
+      $fatal(1);
+    end
+    $display("PASS tb_eoc seed %0d: %0d checks, %0d words, %0d markers, %0d stalled crossings",
+             seed, checks, words_sent, markers_seen, stalls);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk_per);
+    $display("FAIL watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,91 @@
+// =============================================================================
+// erc_core_bus.sv : DC bus slice of one core
+// =============================================================================
+
+module erc_core_bus
+  import erc_pkg::*;
+#(
+  parameter  int unsigned CROW   = 0,
+  localparam int unsigned WORD_W = PIX_PER_REGION * (TOT_W + 1)
+) (
+  input  logic                                      i_clk,
+  input  logic                                      i_rst_n,
+  input  logic                                      i_en,
+  input  logic                                      i_req_below,
+  output logic                                      o_req_below,
+  input  logic      [ROWS_PER_CORE-1:0]             i_req,
+  input  logic      [ROWS_PER_CORE-1:0][WORD_W-1:0] i_word,
+  output logic      [ROWS_PER_CORE-1:0]             o_gnt,
+  input  bus_word_t                                 i_bus,
+  output bus_word_t                                 o_bus
+);
+
+  localparam int unsigned PTR_W = $clog2(ROWS_PER_CORE);
+
+  // ---------------------------------------------------------------------------
+  // Token chain
+  // ---------------------------------------------------------------------------
+  logic any_req;
+  logic take;
+
+  assign any_req     = |i_req;
+  assign take        = i_en && !i_req_below && any_req;
+  assign o_req_below = i_req_below || any_req;
+
+  // ---------------------------------------------------------------------------
+  // Round-robin pick
+  // ---------------------------------------------------------------------------
+  logic [PTR_W-1:0] ptr_r;
+  logic [PTR_W-1:0] pick;
+
+  always_comb begin
+    pick = ptr_r;
+    for (int unsigned step = ROWS_PER_CORE; step > 0; step--) begin
+      if (i_req[PTR_W'(ptr_r+PTR_W'(step-1))]) begin
+        pick = PTR_W'(ptr_r + PTR_W'(step - 1));
+      end
+    end
+  end
+
+  always_comb begin
+    o_gnt = '0;
+    if (take) begin
+      o_gnt[pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ptr_r <= '0;
+    end else if (take) begin
+      ptr_r <= PTR_W'(pick + 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data towards the foot
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_bus = i_bus;
+    if (take) begin
+      o_bus.valid = 1'b1;
+      o_bus.row = ROW_W'(ROWS_PER_CORE * CROW + pick);
+      {o_bus.hitmap, o_bus.tot} = i_word[pick];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_gnt_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
+
+  a_gnt_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
+
+  a_no_collision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !i_bus.valid);
+`endif
+
+endmodule
