@@ -253,10 +253,11 @@ Encoder and link
 ----------------
 
 erc_enc gives ``enc_chunk_t`` chunks: ``nbits`` bits, left aligned, first
-bit in bit 63. Every event starts at a chunk boundary, and the last chunk of
-an event may be short. erc_link packs chunks back to back into data blocks,
-closes a partial block with fill after ``FLUSH_TIMEOUT`` idle cycles, and
-updates its four lane words at every ``bx_stb``.
+bit in bit 63. Every event starts at a chunk boundary and ends with a chunk of
+fewer than 64 bits, which is a chunk of 0 bits when the event fills its last
+chunk. erc_link packs chunks back to back into data blocks, and after the end
+of an event it closes a partial block with fill once ``FLUSH_TIMEOUT`` cycles
+pass with no new chunk. It updates its four lane words at every ``bx_stb``.
 
 Command, trigger and guard signals
 ----------------------------------

@@ -1,0 +1,238 @@
+==========================
+Electrum-ROC Event Format
+==========================
+
+.. sectnum::
+
+erc_enc turns the items of erc_evb into one bit stream per event. Every
+field is written most significant bit first, and the stream is read in the
+same order. Bits are shown here in the order they are sent, so the code
+``01`` is a 0 bit followed by a 1 bit.
+
+Event layout
+============
+
+An event is a header, zero or more frames, an event-level stop bit and a
+trailer. An accepted event with window W has exactly W frames, numbered 0 to
+W - 1 in crossing order. A rejected event has no frames. A frame is a list of
+core records followed by an end-of-frame code. The grammar is given below.
+
+.. code-block:: text
+
+   event   := header { "1" frame } "0" trailer
+   frame   := { core } "00"
+   core    := address tree [ tot ]
+
+The symbols that a decoder reads at each point are listed below.
+
+================  ======  ==============================================
+Position          Code    Meaning
+================  ======  ==============================================
+event start       0       header follows
+event start       1       fill, skip to the next 64-bit block boundary
+after header      1       a frame starts
+or after a frame  0       the trailer follows
+inside a frame    1       core in the same core column as the last one
+inside a frame    01      core in a higher core column
+inside a frame    00      end of frame
+================  ======  ==============================================
+
+Header
+======
+
+The header is 38 bits and starts with the 0 bit that marks an event. Its
+fields are given below in transmission order.
+
+=========  =====  ===================================================
+Field      Bits   Contents
+=========  =====  ===================================================
+start      1      always 0
+tot_drop   1      1 when the core records of this event carry no ToT
+label      8      trigger label of the event queue entry
+bcid       12     BCID of the triggered crossing
+trig_cnt   16     trigger count, full width
+=========  =====  ===================================================
+
+``tot_drop`` is the value of ``i_tot_drop`` when erc_enc takes the start
+item, and it holds for the whole event.
+
+Core records
+============
+
+Cores of a frame are sent in ascending core column, and within a column in
+ascending core row. Only cores with at least one pixel hit are sent. A core
+record is the address, the quad-tree code of its 8 x 8 hit map and, unless
+``tot_drop`` is set, the ToT of every hit pixel.
+
+Core address
+------------
+
+The address is relative to the previous core of the same frame. At the start
+of each frame the previous core is taken as column 0, row -1. With the
+previous core at (c\ :sub:`p`, r\ :sub:`p`) and this core at (c, r) the
+address is coded as follows.
+
+=================  =============================================
+Case               Code
+=================  =============================================
+c = c\ :sub:`p`    ``1``, EG1(r - r\ :sub:`p` - 1)
+c > c\ :sub:`p`    ``01``, EG0(c - c\ :sub:`p` - 1), EG1(r)
+=================  =============================================
+
+EGk(v) is the Exp-Golomb code of order k. With u = v + 2\ :sup:`k` and n
+the number of significant bits of u, it is n - k - 1 zero bits followed by
+the n bits of u. Examples are given below.
+
+=====  =======  ========
+v      EG0(v)   EG1(v)
+=====  =======  ========
+0      1        10
+1      010      11
+2      011      0100
+3      00100    0101
+6      00111    001000
+=====  =======  ========
+
+The longest address on a 50 x 48 core matrix is 23 bits.
+
+Quad-tree code
+--------------
+
+Pixel (x, y) of a core is pixel column ``8*ccol + x`` and pixel row
+``8*crow + y``, with x = 2 * dc_in_core + (p % 2) and y = 2 * row_in_core +
+p / 2 for hit map bit p of a region. A square of side 8, 4 or 2 is split into
+four children with index ``2*ybit + xbit``, where xbit and ybit select the
+upper half in x and y. Child 0 is the lower left, child 1 is to its right,
+child 2 is above it, and child 3 is diagonal.
+
+The code is written depth first. For a square its 4-bit child mask is sent
+(bit i set when child i holds a hit), then the code of each non-empty child
+in index order. A 2 x 2 square ends the recursion, because its child mask is
+its pixel map, which is the region hit map. Children are visited in index
+order, and this visit order is the tree order of pixels.
+
+A child mask m is never zero. It is coded in two steps, first for the left
+column (bits 0 and 2) against the right column (bits 1 and 3), then within
+each non-empty column for the lower bit against the upper bit. Each step
+sends ``0`` when only the first is set, ``10`` when only the second is set
+and ``11`` when both are set. The 15 codes that result are listed below.
+
+=========  ========  =========  ========
+m (3:0)    Code      m (3:0)    Code
+=========  ========  =========  ========
+0001       00        1001       11010
+0010       100       1010       1011
+0011       1100      1011       11011
+0100       010       1100       111010
+0101       011       1101       111110
+0110       11100     1110       111011
+0111       11110     1111       111111
+1000       1010
+=========  ========  =========  ========
+
+A core with one hit pixel has a tree code of 6 to 12 bits, and a full core
+has 126 bits.
+
+ToT
+---
+
+When ``tot_drop`` is clear, the tree code is followed by one 4-bit ToT value
+for every hit pixel, in tree order. The value is the region's ToT field of
+that pixel, and ``4'hF`` is the saturation code. When ``tot_drop`` is set no
+ToT is sent.
+
+Trailer
+=======
+
+The trailer is one bit when the event is clean, which means that dropped,
+evq_lost and every flag are zero. Its layouts are given below.
+
+=========  =====  ========================================================
+Field      Bits   Contents
+=========  =====  ========================================================
+extended   1      0 for a clean event, and the trailer ends here
+flags      9      evt_flags_t, rej_spacing first and timeout last
+dropped    16     pixel hits counted and not sent (markers and truncation)
+evq_lost   16     triggers lost to a full event queue before this one
+=========  =====  ========================================================
+
+The trailer does not carry the hit count. The number of pixel hits of an
+event is the number of hit pixels in its core records, and erc_evb forwards
+exactly that number in the hits field of its end item.
+
+Chunks and fill
+===============
+
+erc_enc gives the stream in ``enc_chunk_t`` chunks of 0 to 64 bits, left
+aligned with the first bit in bit 63. Every event starts at the first bit of
+a chunk and ends with a chunk shorter than 64 bits. An event that fills its
+last chunk is followed by a chunk of 0 bits, so the link always sees the end
+of an event.
+The link packs chunks back to back into 64-bit data blocks. Where a block has
+no more event data, the link fills it with a 1 bit followed by any bits, so a
+decoder that finds a 1 bit where an event may start skips to the start of
+the next data block.
+
+Decoded text form
+=================
+
+A decoded event is written as lines of text, which the reference model and
+the testbenches compare. Numbers are decimal, except the flags, which are
+three hexadecimal digits of evt_flags_t (bit 8 is rej_spacing and bit 0 is
+timeout) in lower case. The lines are given below.
+
+==================================================  ==============================
+Line                                                Written
+==================================================  ==============================
+``EVENT <label> <bcid> <trig_cnt>``                 once, from the header
+``FRAME <index>``                                   for every frame, from 0
+``HIT <pixel column> <pixel row> <tot>``            for every hit pixel
+``END <hits> <dropped> <evq_lost> <flags>``         once, from the trailer
+==================================================  ==============================
+
+HIT lines follow stream order, that is core order and then tree order within
+a core. Pixel coordinates are global. ``<tot>`` is ``-`` when ``tot_drop`` is
+set. ``<hits>`` is the number of HIT lines of the event, and a clean trailer
+gives ``0 0 000``. As an example, a window-1 event with label 9, BCID 100,
+trigger count 7 and one 2 x 2 cluster at pixel columns 6 and 7, rows 0 and 1
+(core 0, 0, region in DC 3, row 0), with ToT 3, 4, 5 and 6, decodes as below.
+
+.. code-block:: text
+
+   EVENT 9 100 7
+   FRAME 0
+   HIT 6 0 3
+   HIT 7 0 4
+   HIT 6 1 5
+   HIT 7 1 6
+   END 4 0 0 000
+
+Its bits are ``0 0 00001001 000001100100 0000000000000111`` (header),
+``1`` (frame), ``1 10`` (core 0, 0), ``100 100 111111`` (tree),
+``0011 0100 0101 0110`` (ToT), ``00`` (end of frame), ``0`` (stop) and
+``0`` (clean trailer), 74 bits in all.
+
+Bit budget
+==========
+
+The budget below is for the 48-column slice (N_CCOL = 6, N_CROW = 48) at
+75 kHz per pixel, window 1, with Poisson clusters of four pixels at random
+offsets, 34.6 pixel hits per event on average. It was computed by a short
+script that encodes random events with this format. It is an estimate, and
+the figure that counts is the one measured on the reference model.
+
+==========================  =================  ==================
+Bits per event              2 x 2 clusters     1 x 4 column
+==========================  =================  ==================
+Cores per event             10.6               11.6
+Core addresses              82                 82
+Tree codes                  157                156
+ToT                         137                138
+Header, frame and trailer   43                 43
+Bits per pixel hit          12.2               12.2
+Bits per pixel hit, no ToT  8.2                8.2
+==========================  =================  ==================
+
+The event overhead for window 1 is 43 bits (38 header, 1 frame start, 2 end
+of frame, 1 stop, 1 trailer). Each further frame of a wider window adds
+3 bits, and an extended trailer adds 41 bits.

@@ -1,0 +1,473 @@
+// =============================================================================
+// tb_enc.sv : encoder round trip through a decoder
+// =============================================================================
+
+module tb_enc;
+
+  import erc_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and watchdog
+  // ===========================================================================
+  localparam int unsigned WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  evb_item_t  in_item;
+  logic       in_valid;
+  logic       in_ready;
+  logic       tot_drop;
+  enc_chunk_t chunk;
+  logic       out_valid;
+  logic       out_ready;
+
+  erc_enc u_dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_item    (in_item),
+      .i_valid   (in_valid),
+      .o_ready   (in_ready),
+      .i_tot_drop(tot_drop),
+      .o_chunk   (chunk),
+      .o_valid   (out_valid),
+      .i_ready   (out_ready)
+  );
+
+  // ===========================================================================
+  // Stimulus and expected text
+  // ===========================================================================
+  evb_item_t   items          [$];
+  bit          item_td        [$];
+  string       exp_lines      [$];
+  int          checks = 0;
+  int          seed = 1;
+  int          gap = 20;
+  int          stall = 0;
+  int          n_events = 300;
+
+  int unsigned rng;
+
+  function automatic int rnd(int n);
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return int'(rng % n);
+  endfunction
+
+  // Pixel (x, y) of a core to region bit, region row and DC in core
+  function automatic void pix_to_region(input int x, input int y, output int dc, output int rr,
+                                        output int p);
+    dc = x / 2;
+    rr = y / 2;
+    p  = 2 * (y % 2) + (x % 2);
+  endfunction
+
+  // 8 x 8 map of one core, by pattern class
+  function automatic void make_map(input int cls, output bit map[8][8]);
+    int x0, y0;
+    for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) map[y][x] = 0;
+    x0 = rnd(8);
+    y0 = rnd(8);
+    unique case (cls)
+      0: map[y0][x0] = 1;
+      1: begin
+        for (int dy = 0; dy < 2; dy++)
+        for (int dx = 0; dx < 2; dx++) if (x0 + dx < 8 && y0 + dy < 8) map[y0+dy][x0+dx] = 1;
+      end
+      2: for (int dy = 0; dy < 4; dy++) if (y0 + dy < 8) map[y0+dy][x0] = 1;
+      3: for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) map[y][x] = 1;
+      4: for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) map[y][x] = (rnd(10) == 0);
+      5: for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) map[y][x] = (rnd(10) < 7);
+      6: begin
+        for (int y = 0; y < 4; y++) for (int x = 0; x < 4; x++) map[4*(y0%2)+y][4*(x0%2)+x] = 1;
+      end
+      default: begin
+        // every 4-bit region mask once, at random region positions
+        int perm[16];
+        for (int i = 0; i < 16; i++) perm[i] = i;
+        for (int i = 15; i > 0; i--) begin
+          int j = rnd(i + 1);
+          int t = perm[i];
+          perm[i] = perm[j];
+          perm[j] = t;
+        end
+        for (int r = 0; r < 16; r++) begin
+          for (int p = 0; p < 4; p++) begin
+            if (perm[r][p]) map[2*(r/4)+p/2][2*(r%4)+p%2] = 1;
+          end
+        end
+      end
+    endcase
+    if (cls < 7) begin
+      bit any = 0;
+      for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) any |= map[y][x];
+      if (!any) map[y0][x0] = 1;
+    end
+  endfunction
+
+  // One core: HIT items in DC order with random region order inside a DC,
+  // and HIT lines in tree order.
+  function automatic int add_core(input int ccol, input int crow, input int cls, input bit td);
+    bit         map      [8] [8];
+    logic [3:0] tot      [8] [8];
+    int         hits = 0;
+    int         order    [4];
+    make_map(cls, map);
+    for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) tot[y][x] = 4'(rnd(16));
+    for (int dc = 0; dc < 4; dc++) begin
+      for (int i = 0; i < 4; i++) order[i] = i;
+      for (int i = 3; i > 0; i--) begin
+        int j = rnd(i + 1);
+        int t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+      for (int i = 0; i < 4; i++) begin
+        evb_item_t it = '0;
+        int rr = order[i];
+        it.kind        = ITEM_HIT;
+        it.ccol        = CCOL_W'(ccol);
+        it.crow        = CROW_W'(crow);
+        it.dc_in_core  = 2'(dc);
+        it.row_in_core = 2'(rr);
+        for (int p = 0; p < 4; p++) begin
+          it.hitmap[p]   = map[2*rr+p/2][2*dc+p%2];
+          it.tot[4*p+:4] = map[2*rr+p/2][2*dc+p%2] ? tot[2*rr+p/2][2*dc+p%2] : 4'(rnd(16));
+        end
+        if (it.hitmap != 0) begin
+          items.push_back(it);
+          item_td.push_back(0);
+        end
+      end
+    end
+    for (int q = 0; q < 4; q++)
+    for (int s = 0; s < 4; s++)
+    for (int p = 0; p < 4; p++) begin
+      int x = 4 * (q % 2) + 2 * (s % 2) + p % 2;
+      int y = 4 * (q / 2) + 2 * (s / 2) + p / 2;
+      if (map[y][x]) begin
+        hits++;
+        if (td) exp_lines.push_back($sformatf("HIT %0d %0d -", 8 * ccol + x, 8 * crow + y));
+        else
+          exp_lines.push_back($sformatf("HIT %0d %0d %0d", 8 * ccol + x, 8 * crow + y, tot[y][x]));
+      end
+    end
+    return hits;
+  endfunction
+
+  function automatic void add_event(input int mode);
+    evb_item_t st = '0;
+    evb_item_t en = '0;
+    bit        td = bit'(rnd(4) == 0);
+    bit        rej = (mode == 0) && (rnd(8) == 0);
+    int        frames = rej ? 0 : 1 + rnd(8);
+    int        hits = 0;
+    st.kind     = ITEM_START;
+    st.label    = 8'(rnd(256));
+    st.bcid     = 12'(rnd(4096));
+    st.trig_cnt = 16'(rnd(65536));
+    items.push_back(st);
+    item_td.push_back(td);
+    exp_lines.push_back($sformatf("EVENT %0d %0d %0d", st.label, st.bcid, st.trig_cnt));
+    if (mode == 1) frames = 1;
+    for (int f = 0; f < frames; f++) begin
+      evb_item_t fr = '0;
+      int        ccol = 0;
+      int        crow = -1;
+      int        ncores = (mode == 1) ? 40 : rnd(6);
+      fr.kind  = ITEM_FRAME;
+      fr.frame = 3'(f);
+      items.push_back(fr);
+      item_td.push_back(0);
+      exp_lines.push_back($sformatf("FRAME %0d", f));
+      for (int c = 0; c < ncores; c++) begin
+        int step = rnd(4);
+        if (mode == 1) begin
+          crow++;
+          if (crow > 47) begin
+            crow = 0;
+            ccol++;
+          end
+        end else if (step == 0 && crow < 47) begin
+          crow = crow + 1 + rnd(47 - crow);
+        end else if (step == 1 && crow < 47) begin
+          crow++;
+        end else begin
+          if (ccol + 1 > 49) break;
+          ccol = (rnd(4) == 0) ? 49 : ccol + 1 + rnd(3);
+          if (ccol > 49) ccol = 49;
+          crow = (rnd(4) == 0) ? 47 : rnd(48);
+        end
+        hits += add_core(ccol, crow, (mode == 1) ? 0 : rnd(8), td);
+      end
+    end
+    en.kind = ITEM_END;
+    en.hits = 16'(hits);
+    if (rej || rnd(3) == 0) begin
+      en.flags    = 9'(rnd(512));
+      en.dropped  = (rnd(2) == 0) ? 16'(rnd(65536)) : 16'(rnd(4));
+      en.evq_lost = (rnd(2) == 0) ? 16'(rnd(65536)) : 16'(0);
+      if (rej) en.flags[8] = 1'b1;
+    end
+    items.push_back(en);
+    item_td.push_back(0);
+    exp_lines.push_back($sformatf("END %0d %0d %0d %03x", hits, en.dropped, en.evq_lost, en.flags));
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+  int in_idx = 0;
+  int tp_first = -1;
+  int tp_last = -1;
+  int tp_start = 0;
+  int tp_end = 0;
+  enc_chunk_t chunks[$];
+  bit in_taken = 0;
+
+  always @(posedge clk) begin
+    in_taken <= rst_n && in_valid && in_ready;
+    if (rst_n && in_valid && in_ready) begin
+      if (in_idx == tp_start) tp_first <= cycle;
+      if (in_idx == tp_end) tp_last <= cycle;
+      in_idx <= in_idx + 1;
+    end
+    if (rst_n && out_valid && out_ready) begin
+      chunks.push_back(chunk);
+    end
+  end
+
+  always @(negedge clk) begin
+    bit stall_now;
+    if (!in_valid || in_taken) begin
+      if (in_idx < items.size() && (rnd(
+              100
+          ) >= gap || (in_idx >= tp_start && in_idx <= tp_end))) begin
+        in_valid <= 1'b1;
+        in_item  <= items[in_idx];
+      end else begin
+        in_valid <= 1'b0;
+        in_item  <= '0;
+      end
+    end
+    tot_drop <= (in_idx < items.size() && items[in_idx].kind == ITEM_START) ? item_td[in_idx]
+                                                                           : bit'(rnd(
+        2
+    ));
+    stall_now = (stall != 0) && ((cycle / 300) % 3 == 1);
+    if (in_idx >= tp_start && in_idx <= tp_end + 10) out_ready <= 1'b1;
+    else out_ready <= !stall_now && (rnd(100) >= gap);
+  end
+
+  // ===========================================================================
+  // Decoder
+  // ===========================================================================
+  int    chunk_idx = 0;
+  bit    bits[$];
+  bit    last_short;
+  int    zero_chunks = 0;
+  string got_lines[$];
+  int    mask_seen[3][16];
+
+  function automatic bit next_bit();
+    if (bits.size() == 0) begin
+      if (chunk_idx >= chunks.size()) $fatal(1, "FAIL decoder ran out of chunks");
+      if (last_short) $fatal(1, "FAIL short chunk %0d inside an event", chunk_idx - 1);
+      for (int i = 0; i < chunks[chunk_idx].nbits; i++)
+      bits.push_back(chunks[chunk_idx].data[63-i]);
+      last_short = (chunks[chunk_idx].nbits != 64);
+      chunk_idx++;
+    end
+    return bits.pop_front();
+  endfunction
+
+  function automatic int get_bits(int n);
+    int v = 0;
+    for (int i = 0; i < n; i++) v = (v << 1) | int'(next_bit());
+    return v;
+  endfunction
+
+  function automatic int get_eg(int k);
+    int zeros = 0;
+    int v;
+    while (next_bit() == 0) zeros++;
+    v = 1;
+    for (int i = 0; i < zeros + k; i++) v = (v << 1) | int'(next_bit());
+    return v - (1 << k);
+  endfunction
+
+  // Two-way flag pair: 0 first only, 10 second only, 11 both
+  function automatic void get_pair(output bit a, output bit b);
+    if (next_bit() == 0) begin
+      a = 1;
+      b = 0;
+    end else begin
+      a = next_bit();
+      b = 1;
+      if (a == 0) a = 0;
+    end
+  endfunction
+
+  function automatic int get_mask(logic [1:0] lvl);
+    bit l, r, b0, b1, b2, b3;
+    int m;
+    get_pair(l, r);
+    b0 = 0;
+    b1 = 0;
+    b2 = 0;
+    b3 = 0;
+    if (l) get_pair(b0, b2);
+    if (r) get_pair(b1, b3);
+    m = int'(b0) | int'(b1) << 1 | int'(b2) << 2 | int'(b3) << 3;
+    mask_seen[lvl][m]++;
+    return m;
+  endfunction
+
+  function automatic void decode_event();
+    int label, bcid, trig, frame = 0, hits = 0;
+    bit td;
+    int flags = 0, dropped = 0, evq_lost = 0;
+    bits.delete();
+    last_short = 0;
+    if (next_bit() != 0) $fatal(1, "FAIL event at chunk %0d does not start with 0", chunk_idx - 1);
+    td    = bit'(get_bits(1));
+    label = get_bits(8);
+    bcid  = get_bits(12);
+    trig  = get_bits(16);
+    got_lines.push_back($sformatf("EVENT %0d %0d %0d", label, bcid, trig));
+    while (next_bit() == 1) begin
+      int pc = 0, pr = -1;
+      got_lines.push_back($sformatf("FRAME %0d", frame));
+      frame++;
+      forever begin
+        int c, r, top;
+        int px[$], py[$];
+        if (next_bit() == 1) begin
+          c = pc;
+          r = pr + 1 + get_eg(1);
+        end else if (next_bit() == 1) begin
+          c = pc + 1 + get_eg(0);
+          r = get_eg(1);
+        end else begin
+          break;
+        end
+        pc  = c;
+        pr  = r;
+        top = get_mask(0);
+        for (int q = 0; q < 4; q++) begin
+          if (top[q]) begin
+            int qm = get_mask(1);
+            for (int s = 0; s < 4; s++) begin
+              if (qm[s]) begin
+                int pm = get_mask(2);
+                for (int p = 0; p < 4; p++) begin
+                  if (pm[p]) begin
+                    px.push_back(8 * c + 4 * (q % 2) + 2 * (s % 2) + p % 2);
+                    py.push_back(8 * r + 4 * (q / 2) + 2 * (s / 2) + p / 2);
+                  end
+                end
+              end
+            end
+          end
+        end
+        foreach (px[i]) begin
+          hits++;
+          if (td) got_lines.push_back($sformatf("HIT %0d %0d -", px[i], py[i]));
+          else got_lines.push_back($sformatf("HIT %0d %0d %0d", px[i], py[i], get_bits(4)));
+        end
+      end
+    end
+    if (next_bit() == 1) begin
+      flags    = get_bits(9);
+      dropped  = get_bits(16);
+      evq_lost = get_bits(16);
+    end
+    got_lines.push_back($sformatf("END %0d %0d %0d %03x", hits, dropped, evq_lost, flags));
+    if (bits.size() != 0) begin
+      $fatal(1, "FAIL event ends %0d bits before the end of chunk %0d", bits.size(), chunk_idx - 1);
+    end
+    // An event that fills its last chunk is closed by a 0-bit chunk
+    if (!last_short) begin
+      if (chunk_idx >= chunks.size() || chunks[chunk_idx].nbits != 0) begin
+        $fatal(1, "FAIL event filling chunk %0d is not closed by a 0-bit chunk", chunk_idx - 1);
+      end
+      chunk_idx++;
+      zero_chunks++;
+    end
+    checks++;
+  endfunction
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    int n_items;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("gap=%d", gap));
+    void'($value$plusargs("stall=%d", stall));
+    void'($value$plusargs("events=%d", n_events));
+    rng = 32'h9E37_79B9 ^ (32'(seed) * 32'd2654435761);
+    if (rng == 0) rng = 1;
+    in_valid  = 1'b0;
+    in_item   = '0;
+    out_ready = 1'b0;
+    tot_drop  = 1'b0;
+
+    // Throughput burst of single-region cores first, then random events
+    tp_start  = 2;
+    add_event(1);
+    tp_end = items.size() - 3;
+    for (int e = 0; e < n_events; e++) add_event(0);
+    n_items = items.size();
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    wait (in_idx == n_items);
+    repeat (2000) @(posedge clk);
+
+    // Throughput of the burst
+    if (tp_last - tp_first > (tp_end - tp_start) + (tp_end - tp_start) / 20) begin
+      $fatal(1, "FAIL throughput: %0d items took %0d cycles", tp_end - tp_start + 1,
+             tp_last - tp_first + 1);
+    end
+    checks++;
+    $display("throughput: %0d items in %0d cycles", tp_end - tp_start + 1, tp_last - tp_first + 1);
+
+    // Decode and compare
+    while (chunk_idx < chunks.size()) decode_event();
+    if (got_lines.size() != exp_lines.size()) begin
+      $fatal(1, "FAIL decoded %0d lines, expected %0d", got_lines.size(), exp_lines.size());
+    end
+    foreach (exp_lines[i]) begin
+      if (got_lines[i] != exp_lines[i]) begin
+        $fatal(1, "FAIL line %0d: expected '%s' got '%s'", i, exp_lines[i], got_lines[i]);
+      end
+      checks++;
+    end
+    for (int l = 0; l < 3; l++) begin
+      for (int m = 1; m < 16; m++) begin
+        if (mask_seen[l][m] == 0) $fatal(1, "FAIL mask %0d never coded at tree level %0d", m, l);
+      end
+    end
+    if (checks == 0) $fatal(1, "FAIL no checks");
+    $display("PASS tb_enc seed %0d: %0d events, %0d chunks (%0d of 0 bits), %0d checks", seed,
+             n_events + 1, chunks.size(), zero_chunks, checks);
+    $finish;
+  end
+
+endmodule

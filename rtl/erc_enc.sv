@@ -1,0 +1,484 @@
+// =============================================================================
+// erc_enc.sv : core quad-tree and event encoder
+// =============================================================================
+
+module erc_enc
+  import erc_pkg::*;
+  import erc_enc_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  evb_item_t  i_item,
+    input  logic       i_valid,
+    output logic       o_ready,
+    input  logic       i_tot_drop,
+    output enc_chunk_t o_chunk,
+    output logic       o_valid,
+    input  logic       i_ready
+);
+
+  localparam int unsigned REC_LEN_W = $clog2(REC_W) + 1;
+
+  // ===========================================================================
+  // Core collection
+  // ===========================================================================
+  logic                                      bank_valid_r;
+  logic     [CCOL_W-1:0]                     bank_ccol_r;
+  logic     [CROW_W-1:0]                     bank_crow_r;
+  logic     [      15:0][PIX_PER_REGION-1:0] bank_map_r;
+  logic     [      15:0][        RTOT_W-1:0] bank_tot_r;
+  logic     [CCOL_W-1:0]                     prev_ccol_r;
+  logic     [  CROW_W:0]                     prev_crow_p1_r;
+  logic                                      tot_drop_r;
+  logic                                      frame_open_r;
+  enc_tok_t                                  tok_r;
+  enc_tok_t                                  tok_nxt;
+  logic                                      tok_valid_r;
+  logic                                      tok_ready;
+
+  logic                                      in_fire;
+  logic                                      is_hit;
+  logic                                      same_core;
+  logic                                      make_tok;
+  logic     [       3:0]                     region;
+
+  assign o_ready   = (!tok_valid_r || tok_ready) && i_rst_n;
+  assign in_fire   = i_valid && o_ready;
+  assign is_hit    = (i_item.kind == ITEM_HIT);
+  assign same_core = bank_valid_r && (i_item.ccol == bank_ccol_r) && (i_item.crow == bank_crow_r);
+  assign make_tok  = in_fire && (!is_hit || (bank_valid_r && !same_core));
+  assign region    = morton(i_item.dc_in_core, i_item.row_in_core);
+
+  // Token from the open core and the control item
+  always_comb begin
+    tok_nxt            = '0;
+    tok_nxt.core       = bank_valid_r;
+    tok_nxt.same_col   = (bank_ccol_r == prev_ccol_r);
+    tok_nxt.col_step   = bank_ccol_r - prev_ccol_r - CCOL_W'(1);
+    tok_nxt.row_step   = tok_nxt.same_col ? bank_crow_r - prev_crow_p1_r[CROW_W-1:0] : bank_crow_r;
+    tok_nxt.map        = bank_map_r;
+    tok_nxt.tot        = bank_tot_r;
+    tok_nxt.tot_drop   = (i_item.kind == ITEM_START) ? i_tot_drop : tot_drop_r;
+    tok_nxt.ctl        = !is_hit;
+    tok_nxt.kind       = i_item.kind;
+    tok_nxt.frame_open = frame_open_r;
+    tok_nxt.label      = i_item.label;
+    tok_nxt.bcid       = i_item.bcid;
+    tok_nxt.trig_cnt   = i_item.trig_cnt;
+    tok_nxt.dropped    = i_item.dropped;
+    tok_nxt.evq_lost   = i_item.evq_lost;
+    tok_nxt.flags      = i_item.flags;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_valid_r   <= 1'b0;
+      bank_ccol_r    <= '0;
+      bank_crow_r    <= '0;
+      bank_map_r     <= '0;
+      prev_ccol_r    <= '0;
+      prev_crow_p1_r <= '0;
+      tot_drop_r     <= 1'b0;
+      frame_open_r   <= 1'b0;
+      tok_valid_r    <= 1'b0;
+    end else begin
+      if (make_tok) begin
+        tok_valid_r <= 1'b1;
+      end else if (tok_ready) begin
+        tok_valid_r <= 1'b0;
+      end
+
+      // Open core
+      if (in_fire && is_hit) begin
+        bank_valid_r <= 1'b1;
+        bank_ccol_r  <= i_item.ccol;
+        bank_crow_r  <= i_item.crow;
+        if (same_core) begin
+          bank_map_r[region] <= bank_map_r[region] | i_item.hitmap;
+        end else begin
+          bank_map_r         <= '0;
+          bank_map_r[region] <= i_item.hitmap;
+        end
+      end else if (in_fire) begin
+        bank_valid_r <= 1'b0;
+      end
+
+      // Address context and event mode
+      if (in_fire && (i_item.kind inside {ITEM_START, ITEM_FRAME})) begin
+        prev_ccol_r    <= '0;
+        prev_crow_p1_r <= '0;
+      end else if (make_tok && bank_valid_r) begin
+        prev_ccol_r    <= bank_ccol_r;
+        prev_crow_p1_r <= {1'b0, bank_crow_r} + (CROW_W + 1)'(1);
+      end
+      if (in_fire && (i_item.kind == ITEM_START)) begin
+        tot_drop_r <= i_tot_drop;
+      end
+      if (in_fire && !is_hit) begin
+        frame_open_r <= (i_item.kind == ITEM_FRAME);
+      end
+    end
+  end
+
+  // ToT of the pixels that are hit, no reset needed
+  always_ff @(posedge i_clk) begin
+    if (in_fire && is_hit) begin
+      for (int p = 0; p < PIX_PER_REGION; p++) begin
+        if (i_item.hitmap[p] || !same_core) begin
+          bank_tot_r[region][TOT_W*p+:TOT_W] <= i_item.tot[TOT_W*p+:TOT_W];
+        end
+      end
+    end
+    if (make_tok) begin
+      tok_r <= tok_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: codes of masks, address, ToT and control
+  // ===========================================================================
+  logic                            s1_valid_r;
+  logic                            s1_ready;
+  logic                            s1_end_r;
+  logic [ ADDR_W-1:0]              s1_addr_r;
+  logic [        5:0]              s1_addr_len_r;
+  logic [MCODE_W-1:0]              s1_top_r;
+  logic [        2:0]              s1_top_len_r;
+  logic [        3:0][MCODE_W-1:0] s1_quad_r;
+  logic [        3:0][        2:0] s1_quad_len_r;
+  logic [       15:0][MCODE_W-1:0] s1_pix_r;
+  logic [       15:0][        2:0] s1_pix_len_r;
+  logic [       15:0][ RTOT_W-1:0] s1_tot_r;
+  logic [       15:0][        4:0] s1_tot_len_r;
+  logic [  CTL_W-1:0]              s1_ctl_r;
+  logic [        5:0]              s1_ctl_len_r;
+
+  logic [ ADDR_W-1:0]              addr;
+  logic [        5:0]              addr_len;
+  logic [        3:0]              top_mask;
+  logic [        3:0][        3:0] quad_mask;
+  logic [  CTL_W-1:0]              ctl;
+  logic [        5:0]              ctl_len;
+  logic [       15:0][ RTOT_W-1:0] rtot;
+  logic [       15:0][        4:0] rtot_len;
+  logic [       10:0]              eg_col;
+  logic [       10:0]              eg_row;
+
+  assign tok_ready = !s1_valid_r || s1_ready;
+  assign eg_col    = exp_golomb(tok_r.col_step, 1'b0);
+  assign eg_row    = exp_golomb(tok_r.row_step, 1'b1);
+
+  // Core address
+  always_comb begin
+    addr     = '0;
+    addr_len = '0;
+    if (tok_r.core) begin
+      if (tok_r.same_col) begin
+        addr     = (ADDR_W'(1) << eg_row[3:0]) | ADDR_W'(eg_row[10:4]);
+        addr_len = 6'(eg_row[3:0]) + 6'd1;
+      end else begin
+        addr     = (((ADDR_W'(1) << eg_col[3:0]) | ADDR_W'(eg_col[10:4])) << eg_row[3:0])
+                   | ADDR_W'(eg_row[10:4]);
+        addr_len = 6'(eg_col[3:0]) + 6'(eg_row[3:0]) + 6'd2;
+      end
+    end
+  end
+
+  // Child masks and compacted ToT
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      for (int k = 0; k < 4; k++) begin
+        quad_mask[q][k] = tok_r.core && (tok_r.map[4*q+k] != '0);
+      end
+      top_mask[q] = (quad_mask[q] != '0);
+    end
+    for (int r = 0; r < 16; r++) begin
+      rtot[r]     = '0;
+      rtot_len[r] = '0;
+      for (int p = 0; p < PIX_PER_REGION; p++) begin
+        if (tok_r.core && !tok_r.tot_drop && tok_r.map[r][p]) begin
+          rtot[r]     = (rtot[r] << TOT_W) | RTOT_W'(tok_r.tot[r][TOT_W*p+:TOT_W]);
+          rtot_len[r] = rtot_len[r] + 5'(TOT_W);
+        end
+      end
+    end
+  end
+
+  // Header, frame marks and trailer
+  always_comb begin
+    ctl     = '0;
+    ctl_len = '0;
+    if (tok_r.ctl) begin
+      unique case (tok_r.kind)
+        ITEM_START: begin
+          ctl     = CTL_W'({1'b0, tok_r.tot_drop, tok_r.label, tok_r.bcid, tok_r.trig_cnt});
+          ctl_len = 6'(HDR_LEN);
+        end
+        ITEM_FRAME: begin
+          ctl     = tok_r.frame_open ? CTL_W'(3'b001) : CTL_W'(1'b1);
+          ctl_len = tok_r.frame_open ? 6'd3 : 6'd1;
+        end
+        ITEM_END: begin
+          if ((tok_r.flags == '0) && (tok_r.dropped == '0) && (tok_r.evq_lost == '0)) begin
+            ctl_len = tok_r.frame_open ? 6'd4 : 6'd2;
+          end else begin
+            ctl     = CTL_W'({1'b1, tok_r.flags, tok_r.dropped, tok_r.evq_lost});
+            ctl_len = tok_r.frame_open ? 6'(TRL_LEN + 3) : 6'(TRL_LEN + 1);
+          end
+        end
+        default: begin
+          ctl_len = '0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (tok_ready) begin
+      s1_valid_r <= tok_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tok_ready && tok_valid_r) begin
+      s1_end_r                 <= tok_r.ctl && (tok_r.kind == ITEM_END);
+      s1_addr_r                <= addr;
+      s1_addr_len_r            <= addr_len;
+      {s1_top_r, s1_top_len_r} <= mask_code(top_mask);
+      for (int q = 0; q < 4; q++) begin
+        {s1_quad_r[q], s1_quad_len_r[q]} <= mask_code(quad_mask[q]);
+      end
+      for (int r = 0; r < 16; r++) begin
+        {s1_pix_r[r], s1_pix_len_r[r]} <= mask_code(tok_r.core ? tok_r.map[r] : 4'b0000);
+      end
+      s1_tot_r     <= rtot;
+      s1_tot_len_r <= rtot_len;
+      s1_ctl_r     <= ctl;
+      s1_ctl_len_r <= ctl_len;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: quadrant strings
+  // ===========================================================================
+  logic                           s2_valid_r;
+  logic                           s2_ready;
+  logic                           s2_end_r;
+  logic [ ADDR_W-1:0]             s2_addr_r;
+  logic [        5:0]             s2_addr_len_r;
+  logic [MCODE_W-1:0]             s2_top_r;
+  logic [        2:0]             s2_top_len_r;
+  logic [        3:0][QUAD_W-1:0] s2_quad_r;
+  logic [        3:0][       5:0] s2_quad_len_r;
+  logic [        3:0][QTOT_W-1:0] s2_qtot_r;
+  logic [        3:0][       6:0] s2_qtot_len_r;
+  logic [  CTL_W-1:0]             s2_ctl_r;
+  logic [        5:0]             s2_ctl_len_r;
+
+  logic [        3:0][QUAD_W-1:0] quad;
+  logic [        3:0][       5:0] quad_len;
+  logic [        3:0][QTOT_W-1:0] qtot;
+  logic [        3:0][       6:0] qtot_len;
+
+  assign s1_ready = !s2_valid_r || s2_ready;
+
+  // Each string is the OR of its pieces shifted by the length of what follows.
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      quad[q]     = '0;
+      quad_len[q] = '0;
+      qtot[q]     = '0;
+      qtot_len[q] = '0;
+      for (int k = 3; k >= 0; k--) begin
+        quad[q]     = quad[q] | (QUAD_W'(s1_pix_r[4*q+k]) << quad_len[q]);
+        quad_len[q] = quad_len[q] + 6'(s1_pix_len_r[4*q+k]);
+        qtot[q]     = qtot[q] | (QTOT_W'(s1_tot_r[4*q+k]) << qtot_len[q]);
+        qtot_len[q] = qtot_len[q] + 7'(s1_tot_len_r[4*q+k]);
+      end
+      quad[q]     = quad[q] | (QUAD_W'(s1_quad_r[q]) << quad_len[q]);
+      quad_len[q] = quad_len[q] + 6'(s1_quad_len_r[q]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else if (s1_ready) begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_ready && s1_valid_r) begin
+      s2_end_r      <= s1_end_r;
+      s2_addr_r     <= s1_addr_r;
+      s2_addr_len_r <= s1_addr_len_r;
+      s2_top_r      <= s1_top_r;
+      s2_top_len_r  <= s1_top_len_r;
+      s2_quad_r     <= quad;
+      s2_quad_len_r <= quad_len;
+      s2_qtot_r     <= qtot;
+      s2_qtot_len_r <= qtot_len;
+      s2_ctl_r      <= s1_ctl_r;
+      s2_ctl_len_r  <= s1_ctl_len_r;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: tree string and ToT string of the core
+  // ===========================================================================
+  logic              s3_valid_r;
+  logic              s3_ready;
+  logic              s3_end_r;
+  logic [TREE_W-1:0] s3_tree_r;
+  logic [       7:0] s3_tree_len_r;
+  logic [CTOT_W-1:0] s3_ctot_r;
+  logic [       8:0] s3_ctot_len_r;
+  logic [ CTL_W-1:0] s3_ctl_r;
+  logic [       5:0] s3_ctl_len_r;
+
+  logic [TREE_W-1:0] tree;
+  logic [       7:0] tree_len;
+  logic [CTOT_W-1:0] ctot;
+  logic [       8:0] ctot_len;
+
+  assign s2_ready = !s3_valid_r || s3_ready;
+
+  always_comb begin
+    tree     = '0;
+    tree_len = '0;
+    ctot     = '0;
+    ctot_len = '0;
+    for (int q = 3; q >= 0; q--) begin
+      tree     = tree | (TREE_W'(s2_quad_r[q]) << tree_len);
+      tree_len = tree_len + 8'(s2_quad_len_r[q]);
+      ctot     = ctot | (CTOT_W'(s2_qtot_r[q]) << ctot_len);
+      ctot_len = ctot_len + 9'(s2_qtot_len_r[q]);
+    end
+    tree     = tree | (TREE_W'(s2_top_r) << tree_len);
+    tree_len = tree_len + 8'(s2_top_len_r);
+    tree     = tree | (TREE_W'(s2_addr_r) << tree_len);
+    tree_len = tree_len + 8'(s2_addr_len_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else if (s2_ready) begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_ready && s2_valid_r) begin
+      s3_end_r      <= s2_end_r;
+      s3_tree_r     <= tree;
+      s3_tree_len_r <= tree_len;
+      s3_ctot_r     <= ctot;
+      s3_ctot_len_r <= ctot_len;
+      s3_ctl_r      <= s2_ctl_r;
+      s3_ctl_len_r  <= s2_ctl_len_r;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: record
+  // ===========================================================================
+  logic                 s4_valid_r;
+  logic                 s4_done;
+  logic                 s4_end_r;
+  logic [    REC_W-1:0] s4_rec_r;
+  logic [REC_LEN_W-1:0] s4_len_r;
+  logic [    REC_W-1:0] rec;
+  logic [REC_LEN_W-1:0] rec_len;
+  logic [REC_LEN_W-1:0] tail_len;
+
+  assign s3_ready = !s4_valid_r || s4_done;
+  assign tail_len = REC_LEN_W'(s3_ctot_len_r) + REC_LEN_W'(s3_ctl_len_r);
+  assign rec      = (REC_W'(s3_tree_r) << tail_len)
+                  | (REC_W'(s3_ctot_r) << s3_ctl_len_r)
+                  | REC_W'(s3_ctl_r);
+  assign rec_len = tail_len + REC_LEN_W'(s3_tree_len_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else if (s3_ready) begin
+      s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_ready && s3_valid_r) begin
+      s4_end_r <= s3_end_r;
+      s4_rec_r <= rec;
+      s4_len_r <= rec_len;
+    end
+  end
+
+  // ===========================================================================
+  // Chunk packer
+  // ===========================================================================
+  erc_enc_pack u_pack (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rec      (s4_rec_r),
+      .i_len      (s4_len_r),
+      .i_event_end(s4_end_r),
+      .i_valid    (s4_valid_r),
+      .o_done     (s4_done),
+      .o_chunk    (o_chunk),
+      .o_valid    (o_valid),
+      .i_ready    (i_ready)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [EV_CNT_W-1:0] ev_hits_r;
+  logic                hits_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_hits_r <= '0;
+    end else if (in_fire && (i_item.kind == ITEM_START)) begin
+      ev_hits_r <= '0;
+    end else if (in_fire && is_hit) begin
+      ev_hits_r <= ev_hits_r + EV_CNT_W'(popcount4(i_item.hitmap));
+    end
+  end
+
+  assign hits_check_r = in_fire && (i_item.kind == ITEM_END);
+
+  a_end_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hits_check_r |-> i_item.hits == ev_hits_r);
+  a_hit_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire && is_hit |-> frame_open_r);
+  a_no_pixel_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_fire && is_hit && same_core |-> (bank_map_r[region] & i_item.hitmap) == '0);
+  a_hitmap_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_fire && is_hit |-> i_item.hitmap != '0);
+  a_core_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   make_tok && bank_valid_r |->
+                   {bank_ccol_r, 1'b0, bank_crow_r} >= {prev_ccol_r, prev_crow_p1_r});
+  a_start_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_fire && (i_item.kind == ITEM_START) |-> !bank_valid_r && !frame_open_r);
+  a_record_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s3_valid_r |-> rec_len <= REC_LEN_W'(REC_W) && s3_tree_len_r <= 8'(TREE_W));
+  a_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && !o_ready |=> i_valid && $stable(
+      i_item
+  ));
+`endif
+
+endmodule

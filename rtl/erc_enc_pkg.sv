@@ -1,0 +1,95 @@
+// =============================================================================
+// erc_enc_pkg.sv : encoder codes and pipeline types
+// =============================================================================
+
+package erc_enc_pkg;
+
+  import erc_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Field widths of the bit strings
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MCODE_W = 6;
+  localparam int unsigned ADDR_W = 32;
+  localparam int unsigned QUAD_W = 32;
+  localparam int unsigned RTOT_W = PIX_PER_REGION * TOT_W;
+  localparam int unsigned QTOT_W = 4 * RTOT_W;
+  localparam int unsigned TREE_W = 160;
+  localparam int unsigned CTOT_W = 16 * RTOT_W;
+  localparam int unsigned CTL_W = 48;
+  localparam int unsigned REC_W = 512;
+  localparam int unsigned HDR_LEN = 38;
+  localparam int unsigned TRL_LEN = 42;
+
+  // ---------------------------------------------------------------------------
+  // Collected core or control item
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                            core;
+    logic                            same_col;
+    logic [CCOL_W-1:0]               col_step;
+    logic [CROW_W-1:0]               row_step;
+    logic [15:0][PIX_PER_REGION-1:0] map;
+    logic [15:0][RTOT_W-1:0]         tot;
+    logic                            tot_drop;
+    logic                            ctl;
+    item_kind_e                      kind;
+    logic                            frame_open;
+    logic [TAG_W+1:0]                label;
+    logic [BCID_W-1:0]               bcid;
+    logic [EV_CNT_W-1:0]             trig_cnt;
+    logic [EV_CNT_W-1:0]             dropped;
+    logic [EV_CNT_W-1:0]             evq_lost;
+    evt_flags_t                      flags;
+  } enc_tok_t;
+
+  // ---------------------------------------------------------------------------
+  // Child mask code, left column against right column first
+  // ---------------------------------------------------------------------------
+  function automatic logic [MCODE_W+2:0] mask_code(input logic [3:0] mask);
+    logic [MCODE_W-1:0] code;
+    logic [        2:0] len;
+    unique case (mask)
+      4'b0001: {code, len} = {6'b000000, 3'd2};
+      4'b0010: {code, len} = {6'b000100, 3'd3};
+      4'b0011: {code, len} = {6'b001100, 3'd4};
+      4'b0100: {code, len} = {6'b000010, 3'd3};
+      4'b0101: {code, len} = {6'b000011, 3'd3};
+      4'b0110: {code, len} = {6'b011100, 3'd5};
+      4'b0111: {code, len} = {6'b011110, 3'd5};
+      4'b1000: {code, len} = {6'b001010, 3'd4};
+      4'b1001: {code, len} = {6'b011010, 3'd5};
+      4'b1010: {code, len} = {6'b001011, 3'd4};
+      4'b1011: {code, len} = {6'b011011, 3'd5};
+      4'b1100: {code, len} = {6'b111010, 3'd6};
+      4'b1101: {code, len} = {6'b111110, 3'd6};
+      4'b1110: {code, len} = {6'b111011, 3'd6};
+      4'b1111: {code, len} = {6'b111111, 3'd6};
+      default: {code, len} = {6'b000000, 3'd0};
+    endcase
+    return {code, len};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Exp-Golomb code of a 6-bit value, orders 0 and 1
+  // ---------------------------------------------------------------------------
+  // The code is the value plus 2^k written in 2n - 1 - k bits, where n is its
+  // bit length, so only the length has to be computed.
+  function automatic logic [10:0] exp_golomb(input logic [5:0] value, input logic order);
+    logic [6:0] word;
+    logic [2:0] bits;
+    word = {1'b0, value} + (order ? 7'd2 : 7'd1);
+    bits = 3'd1;
+    for (int i = 1; i < 7; i++) begin
+      if (word[i]) begin
+        bits = 3'(i + 1);
+      end
+    end
+    return {word, 4'({bits, 1'b0}) - 4'd1 - 4'(order)};
+  endfunction
+
+  function automatic logic [3:0] morton(input logic [1:0] x, input logic [1:0] y);
+    return {y[1], x[1], y[0], x[0]};
+  endfunction
+
+endpackage
