@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# mutants_run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+# Usage: scripts/mutants_run.sh BUILD_DIR [ID ...]
+# A mutant counts as killed only when its test builds and then fails. A build
+# error, a missing line or a missing test is reported and fails the run.
+set -uo pipefail
+
+build=${1:?build dir}; shift
+table=dv/mutants/table.tsv
+waivers=dv/mutants/waivers.tsv
+mkdir -p "$build"
+summary="$build/summary.tsv"
+: > "$summary"
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir="$build/$id"
+  rm -rf "$dir"; mkdir -p "$dir"
+  cp -r rtl dv Makefile syn "$dir"/
+  local current
+  current=$(sed -n "${line}p" "$dir/$file")
+  if [[ "$current" != "$old" ]]; then
+    printf '%s\tLINE-GONE\t%s\n' "$id" "$test" >> "$summary"; return
+  fi
+  awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/$file"
+  local target=${test#unit-}
+  if [[ "$test" == unit-* ]]; then
+    if [[ ! -d "$dir/dv/unit/$target" ]]; then
+      printf '%s\tNO-TEST\t%s\n' "$id" "$test" >> "$summary"; return
+    fi
+    if ! make -s -C "$dir" BUILD=build "build/unit/$target/sim" > "$dir/build.log" 2>&1; then
+      printf '%s\tBUILD-ERROR\t%s\n' "$id" "$test" >> "$summary"; return
+    fi
+  fi
+  if make -s -C "$dir" BUILD=build "$test" > "$dir/run.log" 2>&1; then
+    printf '%s\tSURVIVED\t%s\n' "$id" "$test" >> "$summary"
+  else
+    printf '%s\tKILLED\t%s\n' "$id" "$test" >> "$summary"
+  fi
+}
+
+export -f run_one
+export build summary
+
+grep -v '^#' "$table" | while IFS=$'\t' read -r id file line old new test; do
+  if [[ $# -gt 0 ]] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _
+
+sort -o "$summary" "$summary"
+cat "$summary"
+killed=$(grep -c $'\tKILLED\t' "$summary" || true)
+waived=0; failed=0
+while IFS=$'\t' read -r id status test; do
+  case $status in
+    KILLED) ;;
+    SURVIVED)
+      if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then waived=$((waived + 1)); else failed=$((failed + 1)); fi ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done < "$summary"
+echo "mutants: $killed killed, $waived waived, $failed failing"
+[[ $waived -le 2 && $failed -eq 0 ]]
