@@ -20,10 +20,12 @@ FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
-.PHONY: all lint test elab unit top tb-lanes model formal coverage mutants synth pnr targets clean
+.PHONY: all ci lint test elab unit top tb-lanes model formal coverage mutants synth pnr targets clean
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
+
+ci: lint test elab formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -31,6 +33,7 @@ all: lint test elab
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TRIG_F) --top-module erc_top
 	$(SLANG) -q --top erc_top -f $(TRIG_F)
+	@echo "PASS lint"
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<name>/files.f names the sources, tb_<name> is the top,
@@ -132,6 +135,14 @@ $(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
 	@echo "PASS formal-$*"
 
 formal: $(addprefix formal-,$(FORMALS))
+
+# -----------------------------------------------------------------------------
+# Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh
+# -----------------------------------------------------------------------------
+mutants:
+	MUTANT_JOBS=$(JOBS) scripts/mutants_run.sh $(BUILD)/mutants > $(BUILD)/mutants.log 2>&1; \
+	  rc=$$?; tail -40 $(BUILD)/mutants.log; \
+	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Synthesis on ASAP7 with the hierarchy kept, reduced matrix by default
