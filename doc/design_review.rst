@@ -1,0 +1,98 @@
+=================================
+Electrum-ROC Design Review
+=================================
+
+.. sectnum::
+
+The architecture was reviewed twice before and during the design by
+reviewers who had only the requirements and the plan. Each finding below is
+a failing case worked through the plan, with its severity, the fix now in the
+design and the test or run that covers it. Where no test covers a finding
+yet, the entry says so.
+
+First review
+============
+
+The findings of the first review are listed below.
+
+=====  ========  ==============================================  ==============================================  =================================================
+ID     Severity  Failing case                                    Fix                                             Test or run
+=====  ========  ==============================================  ==============================================  =================================================
+R1     high      Window 2, spacing 1, triggers at 100 and 101.   A served bit per entry and a read count         unit-region (random and hold tests, n from 1 to
+                 The shared entry of crossing 101 keeps          stored as n - 1. The served bit is cleared by   8, every shared entry read once per sweep),
+                 matching the first tag's sweep and is read      a sweep-start pulse (see S2).                   formal-region_reads, top-overlap (windows 2 to
+                 twice, and n = 8 wraps a 3-bit count.                                                           8, spacing 1).
+R2     high      Drain sweeps after a storm lag by more than     Sweeps address entries by a serial key of       unit-region hold test (keys held past 512
+                 512 crossings, and one sweep reads a triggered  kept crossings (see S1). The alias check stays  crossings), formal-region_keys and an RTL
+                 entry and a new one with the same timestamp.    as a counted guard that a legal trigger table   assertion that no two triggered entries of a
+                                                                 never reaches.                                  region share a key.
+R3     high      The window is written from 4 to 1 while a tag   The window is stored with each tag. Latency     unit-trig (window and latency written in
+                 is mid-window, or the latency changes, so       and window writes and the end of either reset   mid-traffic, flags and decisions checked). A
+                 crossings leak or are decided twice.            flush waiting entries and set a history-lost    top-level case with such writes is not yet
+                                                                 point.                                          written.
+R4     high      The STREAM bus word had no timestamp, so one    The STREAM bus word carries the entry's 9-bit   Not yet written, because the STREAM build is not
+                 cluster split across frames.                    timestamp.                                      built. The case is in the test plan.
+R5     high      A BCR moves the release pointer and             Every index uses the free-running crossing      unit-trig (BCR every 3,564 crossings with
+                 mislabels BCIDs near the BCR.                   count, and BCID is derived per crossing from    triggers in flight), top-nominal (BCR every
+                                                                 the BCR history.                                3,564 crossings, every BCID compared). STREAM is
+                                                                                                                 not built.
+R6     high      A matrix reset wipes a hit whose trigger        erc_trig records where the matrix reset ended   unit-trig (matrix reset), top-reset_bx (triggers
+                 arrives later, and the event leaves empty       and flags every event whose window reaches      before, across and after the reset, an access
+                 without a flag.                                 back before it.                                 in the first cycle after it).
+R7     high      Erlang loss of an 8-entry region alone is       A 4-entry spill pool per core.                  unit-region full test (8 entries busy, then the
+                 1.2e-3 to 2.2e-3, over the 0.1 % budget.                                                        pool, then counted drops). The inefficiency
+                                                                                                                 target run on the slice is not yet done.
+R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for crossings with hits, BCID       Not yet written, because the STREAM build is not
+                 link carries.                                   increments, absolute core addresses, a budget   built.
+                                                                 of 85 % of the link on the reference model.
+R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth on one core column of two core rows:
+                 slice too large to lay out.                     layout by slice or unit.                        the region is 2,898 cells, over its budget
+                                                                                                                 (listed in the README). make pnr is not yet run.
+R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth at the slow corner before placement:
+                 margin for wires across the periphery.          across the periphery registered.                worst clk_per path 1.28 ns against 2.5 ns.
+R11    medium    A burst wipes two syncs, and lock needed two    Lock on two syncs a multiple of 32 symbols      unit-cmd: 100,000 symbols at BER 1e-4 with
+                 syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, worst relock 127 crossings after
+                                                                                                                 a loss and 134 after a slip, limit 256.
+R12    medium    A timeout purge took reads owed to the next     A purge takes one read only from entries not    unit-region purge test, unit-evb timeout with
+                 overlapping tag.                                yet served in the aborted sweep.                overlapping windows. No top-level timeout case
+                                                                                                                 is written yet.
+R13    medium    A storm pushes every region past the rate       Storm crossings are left out of the rate        unit-region guard test (storm decisions do not
+                 threshold and masks the whole matrix.           counter, which counts at expiry with the        count). The top-level storm case is not yet
+                                                                 storm bit of the decision.                      written.
+=====  ========  ==============================================  ==============================================  =================================================
+
+Second review
+=============
+
+The cases of the second review are listed below. The first two changed the
+sweep mechanism of R1 and R2, the fifth changed the reset of the port
+registers, and the sixth added a flag.
+
+=====  ========  ==============================================  ==============================================  =================================================
+ID     Severity  Failing case                                    Fix                                             Test or run
+=====  ========  ==============================================  ==============================================  =================================================
+S1     high      Latency 500, window 8, a storm drains for 768   A kept crossing gets a 9-bit serial key that    unit-region hold test, formal-region_keys,
+                 crossings. Tag C triggers 512 crossings after   replaces its timestamp, and sweeps match keys.  unit-trig (key wrap at full load). A top-level
+                 tag B, and C's hits become triggered in         At most 512 keys are outstanding, so keys       case with sweeps lagging past 512 crossings is
+                 regions without a B entry, so B's sweep takes   never alias.                                    not yet written.
+                 them.
+S2     high      Window 3, triggers at 10 and 11. The second     A sweep-start pulse clears every served bit.    top-overlap (window 3 and every other window
+                 sweep of crossing 11 has the same toggle as     An entry requests while its bit is clear.       with spacing 1), unit-region random tests with
+                 the first and the shared hit is lost.                                                           n up to 8.
+S3     high      STREAM after a storm sends entries older than   Rule in the specification: STREAM regions free  Not yet written, because the STREAM build is not
+                 512 crossings with wrong timestamps.            and count entries at a fixed age below 512,     built. The case is in the test plan.
+                                                                 and the timestamp is extended to 16 bits at
+                                                                 the column foot.
+S4     high      STREAM output 64 crossings late takes the       Rule in the specification: each entry looks up  Not yet written, because the STREAM build is not
+                 BCID of a later crossing from the 128-entry     its BCID on arrival in a 512-entry table, and   built. The case is in the test plan.
+                 table.                                          an entry whose slot holds an earlier crossing
+                                                                 stalls.
+S5     high      A matrix reset alone clears the lane word       Lane word, command nibble, calibration and      top-reset_bx checks that commands and lanes keep
+                 registers and destroys events on the lanes.     strobe flops take the periphery reset           running through a matrix reset. A case with an
+                                                                 synchronized into clk_bx.                       event on the lanes during the reset is not yet
+                                                                                                                 written.
+S6     high      After a storm, normal events lose hits at full  The guard records matrix drops per crossing,    unit-guard (drop flags and storm on accepted plus
+                 regions with no flag, and the storm ends        erc_trig flags hits_lost on every event whose   dropped hits), unit-trig (hits_lost from drop
+                 because only accepted hits are counted.         window holds such a crossing, and storms are    flags). The top-level storm case is not yet
+                                                                 detected on accepted plus dropped hits.         written.
+=====  ========  ==============================================  ==============================================  =================================================

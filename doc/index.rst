@@ -1,0 +1,22 @@
+======================
+Electrum-ROC
+======================
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   command
+   registers
+   event_format
+   link_format
+   microarchitecture
+   region
+   readout
+   trigger
+   event_builder
+   guard
+   reference_model
+   testbench
+   test_plan
+   design_review

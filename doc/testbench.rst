@@ -1,0 +1,171 @@
+=============================
+Electrum-ROC Top Testbench
+=============================
+
+.. sectnum::
+
+The top-level testbench ``tb_top`` plays a stimulus file into ``erc_top``,
+decodes the four lanes into the text form of the event format document and
+compares the result line by line with the files of the reference model. It is
+written in plain SystemVerilog with bus-functional models and classes, and it
+reads nothing inside the design. The sources are in ``dv/tb`` and are listed
+in ``dv/tb/tb_top.f`` after the TRIG file list.
+
+Structure
+=========
+
+The models around the design are listed below.
+
+==================  ==============  ===================================================
+Model               Source          Function
+==================  ==============  ===================================================
+PLL                 tb_pll          clk_per of 2.5 ns and clk_bx of 25 ns, rising
+                                    edges aligned, first clk_bx edge at 10 ns
+Stimulus player     tb_stim_player  pixel pulses, command nibbles and resets from
+                                    ``stim.txt``
+Front ends          tb_front_end    discriminator outputs, stimulus ORed with
+                                    calibration injection
+Command CDR         tb_cmd_cdr      nibble stream with optional bit errors and a
+                                    one-bit slip
+Lane receiver       tb_link_pkg     gearbox, block lock, descrambler, marker checks,
+                                    control blocks and data stream
+Event decoder       tb_event_pkg    data stream to EVENT, FRAME, HIT and END lines
+Comparer            tb_check_pkg    expected files against decoded lines, latency
+Trigger finder      tb_cmd_pkg      trigger symbols in the played command stream
+==================  ==============  ===================================================
+
+Crossing n is the n-th rising clk_bx edge, counted from 0. Every input for
+edge n is driven 5 ns after edge n - 1 (i_cmd 6 ns, behind the CDR), and
+outputs are read 12.5 ns after edge n - 1 as the values that edge n samples. A reset whose record starts at
+edge 0 falls 1 ps after time 0, so the asynchronous assertion sees an edge
+from any initial state.
+
+Front ends
+----------
+
+A pixel is high at an edge when a stimulus pulse covers it or when injection
+does. When o_cal is high at edge n, every pixel whose o_inj is high at the
+same edge is driven high at edges n + 1 to n + 4, which gives a ToT code of 4.
+
+Command CDR
+-----------
+
+The CDR serializes each nibble most significant bit first and cuts the bit
+stream back into nibbles. ``+ber=<rate>`` inverts each bit with that
+probability, drawn from ``$urandom`` seeded by ``+seed``. ``+slip=<n>``
+repeats one bit at the nibble of edge n, so every later nibble arrives one bit
+late, as after a slip of the recovered clock. Without these options the
+nibbles pass unchanged, and the counts of flips and slips are printed at the
+end of the run.
+
+Lane receiver
+-------------
+
+Each lane starts at bit 31 of its first non-zero word after a periphery
+reset, with its descrambler at all ones, and every block after that must
+carry a valid sync header. The four lanes must start in the same crossing.
+The receiver checks that index 0 and every later marker index carry an
+alignment marker on all four lanes, with the lane number and a marker count
+that rises by one from 0, and that idle and readback blocks have no stray
+payload bits. Data blocks of one index are taken in lane order 0 to 3.
+Readback blocks become ``RDBK`` lines, and status and error blocks are
+counted and error blocks are printed, but neither is compared. While
+``i_rst_per_n`` is low the receiver is held in reset, and lane words other
+than zero from the second crossing of a reset fail the run.
+
+File formats
+============
+
+The files consumed by the testbench are given below. Lines that begin with
+``#`` and blank lines are skipped.
+
+==============  ==============================================================
+File            Lines
+==============  ==============================================================
+stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS>`` first, then ``H <n> <col>
+                <row> <len>`` (pixel high at edges n to n + len - 1),
+                ``C <n> <nibble>`` (i_cmd from edge n on), ``R <n> bx|per
+                <len>`` (reset low at edges n to n + len - 1) and ``E <n>``
+                (last stimulus edge), sorted by n
+events.txt      expected EVENT, FRAME, HIT and END lines of the event format
+ctrl.txt        ``RDBK <addr> <data>`` per readback block, 4 and 8 hexadecimal
+                digits in lower case
+lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
+                per crossing, read only by ``tb_lanes``
+==============  ==============================================================
+
+The P record must match the testbench parameters, and records out of order
+or after E fail the run. A pulse that overlaps an earlier pulse of the same
+pixel extends it.
+
+Options
+=======
+
+The plusargs of ``tb_top`` are listed below.
+
+======================  ========  ==================================================
+Plusarg                 Default   Meaning
+======================  ========  ==================================================
++stim=<file>            required  stimulus
++exp_events=<file>      required  expected events
++exp_ctrl=<file>        required  expected readbacks
++out=<dir>              required  folder for got_events.txt and got_ctrl.txt
++case=<name>            folder    name printed in the result line
++margin=<n>             1000      crossings run after the last expected line
++watchdog=<n>           20000     crossings allowed after the last stimulus edge
++latency_limit_us=<x>   none      fail when the 99.9th percentile is not under x
++seed=<n>               1         seed of the CDR errors
++ber=<rate>             0         bit-error rate of the CDR
++slip=<n>               none      edge of a one-bit slip
+======================  ========  ==================================================
+
+Checks
+======
+
+Every decoded line is written to ``got_events.txt`` or ``got_ctrl.txt`` and
+compared at once with the next expected line. The first difference ends the
+run with a line of the form below, followed by ``$fatal``.
+
+.. code-block:: text
+
+   FAIL top <case> events line <k> (event index <i>): expected '<line>', seen '<line>'
+
+Once the stimulus has ended and every expected line has been seen, the run
+continues for the margin, so that an extra event or readback also fails. A
+receiver error, a lane word in reset, a decoding error or the watchdog fails
+the run in the same way. A run passes with the line below, and expected files
+that hold no event and no readback fail.
+
+.. code-block:: text
+
+   PASS top <case> (<N> events, <M> readbacks compared)
+
+The design's own assertions are compiled in and stop the run when they fail.
+
+Latency
+=======
+
+The trigger finder follows the played command stream at the alignment of the
+last exact SYNC symbol and records, for every set pattern bit of a trigger
+symbol, the edge of the symbol's last nibble under the label ``{ID, bit}``.
+When an event with that label is decoded, its latency runs from that edge to
+the crossing of the lane word that holds its last bit. Events leave in
+trigger order, so each event is matched with the oldest waiting trigger of its
+label, and the triggers ahead of it are counted as skipped, since they gave no
+event (for example while the command decoder was unlocked). The run prints the
+99.9th percentile (nearest rank) and the maximum in microseconds, at 25 ns per
+crossing.
+
+Lane self-test
+==============
+
+``tb_lanes`` tests the receiver and the event decoder without the design. By
+default it encodes random events with its own encoder and transmitter
+(``tb_tx_pkg``), written from the event and lane format documents, and loops
+them back through the receiver over 20,000 crossings, with fill, readback,
+status and error blocks, a marker period of 64 and a periphery reset in the
+middle. It also checks the worked example of the event format bit for bit,
+and that a flipped sync header, a flipped scrambled bit and a missing marker
+are reported. With ``+lanes=<file>`` it instead decodes lane words from a file
+and compares them with ``+exp_events`` and ``+exp_ctrl``, which allows a
+check against lane words from an independent encoder.

@@ -1,0 +1,306 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of erc_top against expected files
+// =============================================================================
+
+module tb_top #(
+    parameter int unsigned N_CCOL   = 2,
+    parameter int unsigned N_CROW   = 2,
+    parameter int unsigned TAG_BITS = 6
+);
+
+  import tb_link_pkg::*;
+  import tb_event_pkg::*;
+  import tb_check_pkg::*;
+  import tb_cmd_pkg::*;
+
+  localparam int unsigned ROWS = 8 * N_CROW;
+  localparam int unsigned COLS = 8 * N_CCOL;
+  localparam int unsigned SAMPLE_PS = 12500;
+  localparam int unsigned MARGIN = 1000;
+  localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned MAX_CROSSINGS = 2000000;
+  localparam real CROSSING_US = 0.025;
+
+  // ===========================================================================
+  // Models and design
+  // ===========================================================================
+  logic                      clk_per;
+  logic                      clk_bx;
+  logic [ROWS-1:0][COLS-1:0] stim_disc;
+  logic [ROWS-1:0][COLS-1:0] disc;
+  logic [ROWS-1:0][COLS-1:0] inj;
+  logic                      cal;
+  logic [     3:0]           stim_cmd;
+  logic [     3:0]           cmd;
+  logic                      rst_per_n;
+  logic                      rst_bx_n;
+  logic [     3:0][    31:0] lane;
+  int                        last_edge;
+  logic                      stim_done;
+  int                        cal_count;
+  int                        flips;
+  int                        slips;
+
+  tb_pll u_pll (
+      .o_clk_per(clk_per),
+      .o_clk_bx (clk_bx)
+  );
+
+  tb_stim_player #(
+      .N_CCOL  (N_CCOL),
+      .N_CROW  (N_CROW),
+      .TAG_BITS(TAG_BITS)
+  ) u_player (
+      .i_clk_bx   (clk_bx),
+      .o_disc     (stim_disc),
+      .o_cmd      (stim_cmd),
+      .o_rst_per_n(rst_per_n),
+      .o_rst_bx_n (rst_bx_n),
+      .o_last_edge(last_edge),
+      .o_done     (stim_done)
+  );
+
+  tb_front_end #(
+      .N_CCOL(N_CCOL),
+      .N_CROW(N_CROW)
+  ) u_front_end (
+      .i_clk_bx   (clk_bx),
+      .i_stim_disc(stim_disc),
+      .i_inj      (inj),
+      .i_cal      (cal),
+      .o_disc     (disc),
+      .o_cal_count(cal_count)
+  );
+
+  tb_cmd_cdr u_cdr (
+      .i_clk_bx(clk_bx),
+      .i_nibble(stim_cmd),
+      .o_nibble(cmd),
+      .o_flips (flips),
+      .o_slips (slips)
+  );
+
+  erc_top #(
+      .N_CCOL  (N_CCOL),
+      .N_CROW  (N_CROW),
+      .TAG_BITS(TAG_BITS)
+  ) u_dut (
+      .i_clk_per  (clk_per),
+      .i_clk_bx   (clk_bx),
+      .i_rst_per_n(rst_per_n),
+      .i_rst_bx_n (rst_bx_n),
+      .i_disc     (disc),
+      .o_inj      (inj),
+      .o_cal      (cal),
+      .i_cmd      (cmd),
+      .o_lane     (lane)
+  );
+
+  // ===========================================================================
+  // Lane monitor and comparison
+  // ===========================================================================
+  link_rx        link;
+  event_parser   parser;
+  line_checker   event_check;
+  line_checker   ctrl_check;
+  latency_meter  latency;
+  trigger_finder finder;
+  string         case_name;
+  string         out_dir;
+  int            margin;
+  int            watchdog;
+  real           latency_limit;
+  int            expected_events;
+  int            expected_readbacks;
+
+  task automatic fail(input string message);
+    $display("FAIL top %s %s", case_name, message);
+    if (event_check != null) event_check.close();
+    if (ctrl_check != null) ctrl_check.close();
+    $fatal(1, "top-level comparison failed");
+  endtask
+
+  function automatic int count_prefix(line_checker check, string prefix);
+    int    count = 0;
+    string head;
+    foreach (check.expected[i]) begin
+      head = check.expected[i].substr(0, prefix.len() - 1);
+      if (head == prefix) count++;
+    end
+    return count;
+  endfunction
+
+  // Error and status blocks are not compared, only logged
+  function automatic void log_control();
+    while (link.error_payloads.size() > 0) begin
+      bit [63:0] payload = link.error_payloads.pop_front();
+      $display("[tb_top] error block kind %0d crossing count %0d payload %h", payload[55:52],
+               payload[51:36], payload);
+    end
+  endfunction
+
+  task automatic take_events(int crossing);
+    forever begin
+      if (!parser.decode(link)) break;
+      foreach (parser.lines[i]) begin
+        if (!event_check.add(parser.lines[i])) fail(event_check.message);
+      end
+      latency.event_done(parser.label, link.crossing_of_data_bit(parser.last_bit));
+      link.release_data((parser.position / 64) * 64);
+    end
+    if (parser.error.len() > 0) fail($sformatf("crossing %0d: %s", crossing, parser.error));
+  endtask
+
+  task automatic take_readbacks();
+    while (link.readbacks.size() > 0) begin
+      rdbk_t rdbk = link.readbacks.pop_front();
+      if (!ctrl_check.add($sformatf("RDBK %04h %08h", rdbk.addr, rdbk.data)))
+        fail(ctrl_check.message);
+    end
+  endtask
+
+  task automatic summary(int crossing);
+    int p999;
+    int worst;
+    p999  = latency.percentile(0.999);
+    worst = latency.maximum();
+    $display(
+        "[tb_top] crossings %0d, data blocks %0d, markers %0d, idle %0d, status %0d, error %0d",
+        crossing, link.data_blocks, link.markers, link.idle_blocks, link.status_blocks,
+        link.error_blocks);
+    $display("[tb_top] calibration strobes %0d, command bit flips %0d, slips %0d, fill skips %0d",
+             cal_count, flips, slips, parser.fill_skips);
+    if (p999 >= 0) begin
+      $display(
+          "LATENCY p99.9 %.3f us, max %.3f us, over %0d events (%0d trigger symbols, %0d skipped, %0d unmatched)",
+          real'(p999) * CROSSING_US, real'(worst) * CROSSING_US, latency.samples.size(),
+          finder.triggers, latency.skipped, latency.unmatched);
+    end else begin
+      $display("LATENCY no event matched to a trigger");
+    end
+    $display("CHECKS %0d lines compared (%0d event lines, %0d readback lines)",
+             event_check.got_count + ctrl_check.got_count, event_check.got_count,
+             ctrl_check.got_count);
+    if (latency_limit > 0.0) begin
+      if (p999 < 0) fail("no latency sample for the latency limit");
+      if (real'(p999) * CROSSING_US >= latency_limit) begin
+        fail($sformatf(
+             "99.9th percentile latency %.3f us is not under %.3f us",
+             real'(p999) * CROSSING_US,
+             latency_limit
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    string events_path;
+    string ctrl_path;
+    string text;
+    int    crossing;
+    int    sample_edge;
+    int    finish_at;
+    bit    reset_before;
+    bit    reset_now;
+    bit [3:0] pattern;
+    bit [5:0] trig_id;
+
+    // Options
+    margin        = MARGIN;
+    watchdog      = WATCHDOG;
+    latency_limit = 0.0;
+    if (!$value$plusargs("exp_events=%s", events_path)) fail("no +exp_events=<file>");
+    if (!$value$plusargs("exp_ctrl=%s", ctrl_path)) fail("no +exp_ctrl=<file>");
+    if (!$value$plusargs("out=%s", out_dir)) fail("no +out=<dir>");
+    if (!$value$plusargs("case=%s", case_name)) begin
+      case_name = out_dir;
+      for (int i = out_dir.len() - 1; i >= 0; i--) begin
+        if (out_dir[i] == "/") begin
+          case_name = out_dir.substr(i + 1, out_dir.len() - 1);
+          break;
+        end
+      end
+    end
+    void'($value$plusargs("margin=%d", margin));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if ($value$plusargs("latency_limit_us=%s", text)) latency_limit = text.atoreal();
+
+    link        = new();
+    parser      = new(N_CCOL, N_CROW);
+    latency     = new();
+    finder      = new();
+    event_check = new("events", events_path, {out_dir, "/got_events.txt"});
+    ctrl_check  = new("ctrl", ctrl_path, {out_dir, "/got_ctrl.txt"});
+    if (event_check.message.len() > 0) fail(event_check.message);
+    if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
+    expected_events    = count_prefix(event_check, "EVENT");
+    expected_readbacks = count_prefix(ctrl_check, "RDBK");
+    if (expected_events + expected_readbacks == 0)
+      fail("expected files hold no event and no readback");
+
+    crossing     = -1;
+    finish_at    = -1;
+    reset_before = 1'b0;
+    forever begin
+      @(posedge clk_bx);
+      crossing++;
+
+      // Values that the next edge samples
+      #(SAMPLE_PS * 1ps);
+      sample_edge = crossing + 1;
+
+      if (finder.push(sample_edge, stim_cmd, pattern, trig_id)) begin
+        for (int k = 0; k < 4; k++) begin
+          if (pattern[k]) latency.trigger(int'({trig_id, 2'(k)}), sample_edge);
+        end
+      end
+
+      // Lanes carry zero words in periphery reset, and the receiver restarts
+      reset_now = (rst_per_n == 1'b0);
+      if (reset_before && reset_now && lane != '0) begin
+        fail($sformatf(
+             "crossing %0d: lane words %h %h %h %h in periphery reset",
+             sample_edge,
+             lane[0],
+             lane[1],
+             lane[2],
+             lane[3]
+             ));
+      end
+      reset_before = reset_now;
+      if (reset_now) begin
+        link.reset();
+        parser.reset();
+      end else begin
+        link.push_words(lane, sample_edge);
+        if (link.error.len() > 0) fail(link.error);
+        take_events(sample_edge);
+        take_readbacks();
+        log_control();
+      end
+
+      // End of run
+      if (finish_at < 0 && stim_done && event_check.complete() && ctrl_check.complete()) begin
+        finish_at = sample_edge + margin;
+      end
+      if (finish_at >= 0 && sample_edge >= finish_at) break;
+      if ((last_edge >= 0 && sample_edge > last_edge + watchdog) || sample_edge > MAX_CROSSINGS) begin
+        fail($sformatf(
+             "watchdog at crossing %0d (last stimulus edge %0d): %s %s",
+             sample_edge,
+             last_edge,
+             event_check.missing(),
+             ctrl_check.missing()
+             ));
+      end
+    end
+
+    summary(finish_at);
+    event_check.close();
+    ctrl_check.close();
+    $display("PASS top %s (%0d events, %0d readbacks compared)", case_name, expected_events,
+             expected_readbacks);
+    $finish;
+  end
+
+endmodule
