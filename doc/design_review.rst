@@ -4,10 +4,10 @@ Electrum-ROC Design Review
 
 .. sectnum::
 
-The architecture was reviewed twice before and during the design by
-reviewers who had only the requirements and the plan. Each finding below is
-a failing case worked through the plan, with its severity, the fix now in the
-design and the test or run that covers it. Where no test covers a finding
+The architecture was reviewed twice, before and during the design, against
+the requirements alone. Each finding below is a failing case worked through
+the architecture, with its severity, the fix now in the design and the test
+or run that covers it. Where no test covers a finding
 yet, the entry says so.
 
 First review

@@ -116,7 +116,7 @@ timeout       no           an abort was raised for the event
 The hits field of the end item is the number of pixel hits forwarded. The
 dropped field is the sum of the markers' dropped counts and the pixel hits
 of entries that were not forwarded, saturating at 16 bits. The sweep
-sequence numbers of the markers must be 0, 1, 2 and so on after reset, in
+sequence numbers of the markers must be 1, 2, 3 and so on after reset, in
 steps of one modulo 256, which an assertion checks.
 
 When the end item of an accepted event is taken by the encoder, o_tag_free

@@ -168,6 +168,7 @@ aligned with the first bit in bit 63. Every event starts at the first bit of
 a chunk and ends with a chunk shorter than 64 bits. An event that fills its
 last chunk is followed by a chunk of 0 bits, so the link always sees the end
 of an event.
+
 The link packs chunks back to back into 64-bit data blocks. Where a block has
 no more event data, the link fills it with a 1 bit followed by any bits, so a
 decoder that finds a 1 bit where an event may start skips to the start of

@@ -76,11 +76,11 @@ Storm Detection
 ===============
 
 The storm sum of a crossing is its accepted plus drop_full pixel hits. A
-crossing whose storm sum reaches STORM_THRESHOLD is a storm crossing and
-starts a storm, or extends the storm in progress. After the last crossing at
+crossing whose storm sum reaches STORM_THR is a storm crossing and starts
+a storm, or extends the storm in progress. After the last crossing at
 or above the threshold, the next STORM_HOLDOFF crossings are storm crossings
 too, and the storm ends at the first crossing after them that is below the
-threshold. STORM_THRESHOLD = 0 turns the detector off.
+threshold. STORM_THR = 0 turns the detector off.
 
 Each storm start increments ``storms`` and queues a STORM error block.
 
@@ -141,10 +141,9 @@ reset are not checked.
 Error and Status Blocks
 =======================
 
-The payload layouts of both block types are given in the lane format
-document (section "Control Blocks"). Each source has one pending block. In
-every cycle the highest pending source in the list below enters an 8-entry
-queue.
+The payload layouts of both block types are given in :doc:`link_format`.
+Each source has one pending block. In every cycle the highest pending
+source in the list below enters an 8-entry queue.
 
 1. STORM
 2. HOT or STUCK
@@ -194,7 +193,7 @@ Seeds     Settings                            Result
 1 to 3    random                              pass
 4         AUTOMASK_BUDGET = 3                 pass
 5         AUTOMASK_BUDGET = 0                 pass
-6         STORM_THRESHOLD = 0                 pass
+6         STORM_THR = 0                       pass
 ========  ==================================  ========
 
 The proof dv/formal/guard_errq.sby (k-induction, depth 16) shows for the

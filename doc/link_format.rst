@@ -262,14 +262,14 @@ mid-traffic. The testbench checks the following.
 
 The seeds and their results are listed below.
 
-========  ==============================================  ========
-Seed      Settings                                        Result
-========  ==============================================  ========
-1 to 3    random                                          pass
-4         FLUSH_TIMEOUT = 0, CTRL_CAP = 1                 pass
-5         ALIGN_PERIOD = 0, CTRL_CAP = 15                 pass
-6         FLUSH_TIMEOUT = 255, CTRL_CAP = 4, period 2     pass
-========  ==============================================  ========
+========  ====================================================  ========
+Seed      Settings                                              Result
+========  ====================================================  ========
+1 to 3    random                                                pass
+4         FLUSH_TIMEOUT = 0, CTRL_CAP = 1                       pass
+5         ALIGN_PERIOD = 0, CTRL_CAP = 15                       pass
+6         FLUSH_TIMEOUT = 255, CTRL_CAP = 4, ALIGN_PERIOD = 2   pass
+========  ====================================================  ========
 
 The proof dv/formal/link_gearbox.sby (abc pdr, unbounded) shows for a
 crossing strobe at any phase that a lane never sends a word with fewer than

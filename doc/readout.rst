@@ -166,7 +166,7 @@ Room
 
 ``o_room`` changes only at the clk_per edge that ends an ``i_bx_stb`` cycle.
 It is high when the items held or in flight, plus a waiting marker, are at
-most DEPTH - 3 (13). The three places cover the word on the foot while
+most EOC_DEPTH - 3 (13). The three places cover the word on the foot while
 ``o_room`` is computed, the word granted at the next clk_bx edge with the old
 value, and the marker of the sweep. A word that finds the buffer full is
 counted as dropped, and an assertion checks that this never happens.

@@ -104,9 +104,10 @@ COUNT_SETTLE       32       hit-free crossings before a read of HITS_ACCEPTED
 The bounds for storms and auto-masking use the tightest of the reset value
 and every written value of STORM_THR, RATE_THR and GUARD_WINDOW.
 
-The BCID follows the interface rule in edges, so a reset of either domain
-does not change the BCID of a crossing, and a crossing before a periphery
-reset keeps the BCID of the last BCR before it.
+The BCID follows the interface rule in edges, so a matrix reset does not
+change the BCID of a crossing. A periphery reset loses the BCR history, and
+the BCID of a trigger that arrives after it and before the next BCR is left
+open (section 6).
 
 Stimulus
 ========

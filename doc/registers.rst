@@ -29,7 +29,7 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0003   SPACING              8      RW      1            minimum crossings between accepted triggers
 0x0004   HIT_LIMIT            16     RW      0xFFFF       hits per event before truncation
 0x0005   COL_LIMIT            14     RW      0x3FFF       hits per tag and column before overflow
-0x0006   EVB_TIMEOUT          16     RW      512          event builder timeout (clk_per), 0 is off
+0x0006   EVB_TIMEOUT          16     RW      512          event builder timeout (crossings), 0 is off
 0x0007   STORM_THR            16     RW      2048         accepted hits per crossing for a storm
 0x0008   STORM_HOLDOFF        8      RW      16           crossings a storm lasts past the threshold
 0x0009   RATE_THR             8      RW      128          region hits per guard window for hot

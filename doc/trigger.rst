@@ -57,7 +57,7 @@ Settings
 ========
 
 The register values are used as listed below. The values in force for the
-decisions are taken at a flush (section 6). Triggers use the values present
+decisions are taken at a flush (section 7). Triggers use the values present
 when their symbol arrives.
 
 =========  ===========================================================================
@@ -161,7 +161,7 @@ C = ``i_bx_count`` + 1. If the count at the strobe differs from the
 prediction (a realignment after a reset) the decision is dropped.
 
 The decision fields are given below. ``dec_valid`` is 0 at a flush and for
-every h before the history-lost point P (section 6).
+every h before the history-lost point P (section 7).
 
 ==========  ==================================================================
 Field       Value when ``dec_valid`` is 1
@@ -299,8 +299,8 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, 12, and 7 and 9 with dense windows  64    110k to 141k
-seeds 4, 5, 20, and 6 with dense windows           4     99k to 107k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    110k to 141k
+seeds 4, 5, and 6, 20 with dense windows           4     99k to 107k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.
