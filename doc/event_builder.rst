@@ -97,14 +97,16 @@ follows.
 #. After the W-th marker it gives the end item.
 
 The flags of the items are listed below. A start item carries only the flags
-known at the start, and the end item carries all of them.
+known at the start, and the end item carries all of them. The hist_lost flag
+is read again for the end item, because a flush can happen while the event is
+read out.
 
 ============  ===========  ==================================================
 Flag          Start item   Set when
 ============  ===========  ==================================================
 rej_spacing   yes          the entry was rejected for spacing
 rej_capacity  yes          the entry was rejected for capacity
-hist_lost     yes          set in i_tag_flags
+hist_lost     yes          set in i_tag_flags at the start or at the end
 hits_lost     yes          set in i_tag_flags
 storm         yes          set in i_tag_flags
 evq_ovf       yes          evq_lost of the entry is not zero

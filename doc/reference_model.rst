@@ -72,9 +72,13 @@ Capacity                   A trigger is rejected only when 64 earlier tags are
 Event queue                Fewer than 128 events may be waiting at any trigger.
 History lost               A trigger whose window starts near a reset end or a
                            latency or window write, or whose event may be in
-                           flight at that point, is refused.
+                           flight at that point, is refused. A tag whose sweep
+                           bound ends after the latest point of a latency or
+                           window write is certainly in flight at the flush.
 Reset and flush            A crossing with hits whose entries may be read either
-                           before or after a reset or flush is refused.
+                           before or after a reset or flush is refused. A
+                           crossing kept more than KEEP_SLACK crossings before
+                           a latency or window write is read as usual.
 =========================  =====================================================
 
 Column overflow, truncation, timeout and event queue overflow are not
@@ -94,6 +98,8 @@ DRAIN              500      crossings from the decision of a tag's last window
                             crossing until its event has left and its entries
                             are read
 TRIG_CHECK_SLACK   8        crossings from a trigger nibble to the capacity check
+KEEP_SLACK         8        crossings from a keep decision to the earliest flush
+                            that still finds the entry kept
 REG_SETTLE         8        crossings from the last nibble of a register frame
                             to its effect
 POINT_MARGIN       8        uncertainty of a history-lost point or a flush
@@ -193,6 +199,20 @@ pixcfg             injection enables and their readback, calibration injection
                    and calibration with every enable clear
 tot_drop           nominal traffic at window 2 with CTRL.tot_drop set, so HIT
                    lines carry ``-`` in place of the ToT
+expiry_trigger     latency 24 and 511, windows 1 and 2. Hits in five
+                   consecutive crossings of one region, triggers on the middle
+                   three, the middle one taking each pattern bit in turn, and
+                   a triggered hit of the same region in the crossing that
+                   decides the middle one
+mask_wait          a pixel masked through PIXCFG while two of its hits wait, a
+                   pulse that saturates before the mask can land and stays
+                   high past it, hits while masked and after the unmask, and
+                   a neighbour in the same region that is never masked
+latency_change     LATENCY 120 to 200, 200 to 40, then WINDOW 8 to 3, each
+                   written while a tag with 48 hits in one DC is still being
+                   swept. Crossings flushed while waiting are triggered under
+                   the new settings, followed by crossings after the
+                   history-lost point and Poisson traffic
 =================  =============================================================
 
 Files
@@ -287,9 +307,13 @@ Behaviour                                  pixel edge rules, spacing, certain
                                            history lost, overflow refusal
 Cases                                      every case generates, trigger
                                            symbols decode to their crossings,
-                                           nominal events against an
-                                           independent edge detector, and the
-                                           nominal events through the lanes
+                                           nominal, expiry_trigger and
+                                           latency_change events against an
+                                           independent edge detector, the
+                                           mask_wait hits of the masked pixel,
+                                           the latency_change history-lost
+                                           flags, and the nominal events
+                                           through the lanes
 =========================================  =====================================
 
 Where the specification leaves a field open, the model writes ``*`` in its

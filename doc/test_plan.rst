@@ -30,16 +30,21 @@ reset_bx            matrix reset alone in mid-traffic, an access in the first   
                     cycle after it
 reset_per           periphery reset alone in mid-traffic, an access in the      written
                     first cycle after it
-latency_change      latency and window written with triggers in flight          planned
+latency_change      latency and window written with triggers in flight          written
 storm               20-crossing whole-matrix storm followed by normal           planned
                     triggers, hits_lost and storm flags, no auto-mask
 sweep_lag           sweeps held back past 512 crossings by a drained storm      planned
 timeout             event builder timeout with overlapping windows              planned
 lanes_reset_bx      matrix reset while an event is on the lanes                 planned
-expiry_trigger      a trigger on the crossing where a hit's latency expires     planned
+expiry_trigger      a trigger on the crossing where a hit's latency expires     written
 cmd_errors          command bit errors and slips through the decoder            planned
-mask_wait           a pixel masked while its hits wait                          planned
+mask_wait           a pixel masked while its hits wait                          written
 ==================  ==========================================================  ===========
+
+Every written case passes except latency_change. Its three tags that are
+still being swept when LATENCY or WINDOW is written are read out in full but
+carry no history-lost flag, which the trigger table requires for every tag in
+flight at a flush. Its other events match.
 
 STREAM cases
 ============

@@ -228,6 +228,8 @@ module erc_evb
               out.item.kind  = ITEM_FRAME;
               out.item.frame = frame_nxt[WIN_W-2:0];
             end else begin
+              // A flush while the event is read out still flags it
+              flags_nxt.hist_lost = flags_r.hist_lost || i_tag_flags.hist_lost;
               out.item.kind    = ITEM_END;
               out.item.hits    = hits_r;
               out.item.dropped = dropped_nxt;

@@ -93,6 +93,9 @@ class Builder:
         self.per_resets = []
         self.region_cfg = {}
         self.pixcfg_word = 0
+        self.reserved = []
+        self.held = []
+        self.mask_sets = []
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -121,7 +124,7 @@ class Builder:
         self.reg_log.append((last, act, name, value))
         if name in ("LATENCY", "WINDOW"):
             self.wipes.append(Wipe(last, act + POINT_MARGIN, "flush_wait"))
-            self.history.append(HistoryPoint(first, last, act + POINT_MARGIN))
+            self.history.append(HistoryPoint(first, last, act + POINT_MARGIN, flush=True))
         if name == "LATENCY":
             self.latency_changes.append((act, value))
         self.regs[name] = value
@@ -225,7 +228,7 @@ class Builder:
         longest = params.TOT_SAT + 6
         quiet = [(lo - longest, hi) for lo, hi in self.quiet]
         busy = {}
-        for key, lo, hi in self.pixel_quiet:
+        for key, lo, hi in self.pixel_quiet + self.reserved:
             busy.setdefault(key, []).append((lo, hi))
         for n, col, row, length in stimulus.draw_clusters(self.rng, self.geometry, first, last, scale, quiet):
             if any(n <= hi and n + length - 1 >= lo for lo, hi in busy.get((col, row), ())):
@@ -241,10 +244,21 @@ class Builder:
         elif not masked and state is not None:
             self.masked.setdefault(key, []).append((state[0], lo))
             del self.mask_state[key]
-        self.quiet_pixel(key, lo, hi)
+        quiet = self.quiet_pixel(key, lo, hi)
+        if masked:
+            self.mask_sets.append(quiet)
 
     def quiet_pixel(self, key, lo, hi):
-        self.pixel_quiet.append((key, lo - QUIET_MARGIN, hi + QUIET_MARGIN))
+        quiet = (key, lo - QUIET_MARGIN, hi + QUIET_MARGIN)
+        self.pixel_quiet.append(quiet)
+        return quiet
+
+    def held_pulse(self, n, col, row, length):
+        """Pulse allowed to run through a mask set of its pixel. It must
+        saturate before the quiet interval and stay high past it, so its ToT
+        is 15 wherever in the interval the mask lands."""
+        self.pulse(n, col, row, length)
+        self.held.append((n, col, row, length))
 
     def set_injection(self, lo, hi, col, row, enabled):
         self.inj_state.setdefault((col, row), []).append((lo, hi, enabled))
@@ -330,6 +344,9 @@ class Builder:
         for key, lo, hi in self.pixel_quiet:
             for n, col, row, length in self.pulses + self.injection_pulses():
                 if (col, row) == key and n <= hi and n + length - 1 >= lo:
+                    if ((n, col, row, length) in self.held and (key, lo, hi) in self.mask_sets
+                            and n + params.TOT_SAT <= lo and n + length - 1 > hi):
+                        continue
                     raise CaseError(f"pulse of {col},{row} at {n} meets its mask change at {lo}..{hi}")
         for lo, hi in self.quiet:
             for n, col, row, length in self.pulses:
@@ -771,6 +788,216 @@ def case_regs(b):
     edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
 
 
+def expiry_crossing(b, first, bit):
+    """First crossing from first whose trigger takes pattern bit `bit`, with
+    the triggers of its neighbours on both sides free to send."""
+    latency = b.regs["LATENCY"]
+    h = first
+    while True:
+        edge = h + latency - params.DEC_PIPE
+        if (edge - STREAM_START) % params.NIBBLES == bit and all(
+                b.trigger_slot_free(h + k) for k in (-1, 0, 1)):
+            return h
+        h += 1
+
+
+def expiry_group(b, h, dc, region_row):
+    """Hits on both sides of crossing h in one region, triggers h-1..h+1, and
+    hits of the same region in the crossing that decides h and the next."""
+    latency = b.regs["LATENCY"]
+    pixel = [(2 * dc + p % 2, 2 * region_row + p // 2) for p in range(4)]
+    far = (b.geometry.cols - 1 - pixel[2][0], b.geometry.rows - 1 - pixel[2][1])
+
+    # Neighbour crossings
+    for offset, p, length in ((-2, 0, 2), (-1, 1, 3), (0, 2, 4), (1, 3, 5), (2, 0, 6)):
+        b.pulse(h + offset, *pixel[p], length)
+    b.pulse(h, *far, 7)
+    for k in (-1, 0, 1):
+        b.trigger(h + k)
+
+    # New entries in the crossing that decides h. At LATENCY 511 the second
+    # one takes the timestamp of h, whose entry was decided one crossing earlier.
+    b.pulse(h + latency, *pixel[2], 3)
+    b.pulse(h + latency + 1, *pixel[1], 2)
+    b.trigger(h + latency)
+
+    for key in pixel + [far]:
+        b.reserved.append((key, h - 32, h + latency + 32))
+
+
+def case_expiry_trigger(b):
+    start = preamble(b)
+    cfg = b.case
+    edge = start
+    group = 0
+
+    # Latency limits, every pattern bit on the expiring crossing
+    for latency in cfg.get("latencies", (params.LATENCY_MIN, params.LATENCY_MAX)):
+        for window in cfg.get("windows", (1, 2)):
+            b.write(edge, "LATENCY", latency)
+            act = b.write(edge, "WINDOW", window)
+            x = act + 2 * POINT_MARGIN + 4
+            for bit in range(params.NIBBLES):
+                h = expiry_crossing(b, x, bit)
+                expiry_group(b, h, group % b.geometry.dcs, group // b.geometry.dcs)
+                group += 1
+                x = h + params.LATENCY_MIN + 16
+            edge = after_events(b)
+
+    # Sparse background away from the group pixels
+    b.random_hits(start, edge - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.2))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_mask_wait(b):
+    start = preamble(b)
+    cfg = b.case
+    col, row = cfg.get("pixel", (6, 9))
+    d, r, p = col // 2, row // 2, col % 2 + 2 * (row % 2)
+    other = (col ^ 1, row)
+
+    # Two hits waiting when the mask lands
+    c1 = b.free_crossing(start + 40)
+    b.pulse(c1, col, row, 3)
+    b.pulse(c1, *other, 2)
+    b.trigger(c1)
+    c2 = b.free_crossing(c1 + 10)
+    b.pulse(c2, col, row, 5)
+    b.trigger(c2)
+    edge = b.pixcfg(c2 + 30, PCFG_WRITE, dc=d, row=r, mask=1 << p)
+
+    # The crossing at which the mask lands is not given at the ports, so the
+    # pulse in progress saturates before the earliest landing and stays high
+    # past the latest. Its hit keeps ToT 15 and its masked tail gives none.
+    _, quiet_lo, quiet_hi = b.mask_sets[-1]
+    held = quiet_lo - params.TOT_SAT - 4
+    while not b.trigger_slot_free(held):
+        held -= 1
+    b.held_pulse(held, col, row, quiet_hi + 8 - held + 1)
+    b.trigger(held)
+    during = b.free_crossing(quiet_hi + 2)
+    b.pulse(during, *other, 2)
+    b.trigger(during)
+
+    # Hits after the mask
+    c3 = b.free_crossing(quiet_hi + 12)
+    b.pulse(c3, col, row, 4)
+    b.pulse(c3, *other, 3)
+    b.trigger(c3)
+    edge = b.pixcfg(max(edge, c3 + 20), PCFG_READ, dc=d, row=r)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 4)
+
+    # Unmasked again
+    edge = b.pixcfg(edge, PCFG_WRITE, dc=d, row=r, mask=0)
+    c4 = b.free_crossing(edge + 4)
+    b.pulse(c4, col, row, 6)
+    b.pulse(c4, *other, 1)
+    b.trigger(c4)
+
+    # Sparse background away from the pixel and its neighbour
+    edge = after_events(b)
+    for key in ((col, row), other):
+        b.reserved.append((key, start, edge))
+    b.random_hits(start, edge - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.2))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def long_sweep_tag(b, x, dc, rows):
+    """Trigger for x over hits in `rows` region rows of one DC in every window
+    crossing, so the tag's sweeps take at least WINDOW * rows crossings."""
+    window = b.regs["WINDOW"]
+    region_rows = b.geometry.rows // 2
+    for f in range(window):
+        p = f % 4
+        for k in range(rows):
+            b.pulse(x + f, 2 * dc + p % 2, 2 * ((f + k) % region_rows) + p // 2, 1 + (f + k) % 3)
+    b.trigger(x)
+
+
+def flushed_crossings(b, low, high, count):
+    """Up to count crossings in low..high whose triggers can be sent."""
+    found = []
+    x = low
+    while len(found) < count:
+        x = b.free_crossing(x)
+        if x > high:
+            break
+        found.append(x)
+        x += max(1, (high - low) // count)
+    if not found:
+        raise CaseError(f"no trigger can be sent for the flushed crossings {low}..{high}")
+    return found
+
+
+def flush_phase(b, edge, name, value, dc, others):
+    """Write LATENCY or WINDOW with a tag in flight, then trigger crossings
+    flushed by the write and crossings after its history-lost point."""
+    latency = b.regs["LATENCY"]
+    window = b.regs["WINDOW"]
+
+    # Tag decided before the write and still sweeping after it. The crossing
+    # at which the flush acts is known only to within the history point, so
+    # no window is decided partly before and partly after the write, and no
+    # hit or trigger symbol falls between the frame's last nibble and the
+    # point. A tag freed near the write is avoided for the same reason.
+    x = b.free_crossing(edge - latency + params.DEC_PIPE)
+    long_sweep_tag(b, x, dc, 6)
+    arrival = x + latency - params.DEC_PIPE
+    first = b.stream.edge(b.stream.slot_at(arrival + 1))
+    act = b.write(first, name, value)
+    point = b.history[-1]
+    b.quiet.append((point.lo, point.hi))
+
+    # Crossings flushed while waiting, triggered under the new settings
+    new_latency = b.regs["LATENCY"]
+    new_window = b.regs["WINDOW"]
+    low = max(x + window + 2, act - new_latency + params.DEC_PIPE + 1, point.hi + 2 - new_latency)
+    for k, crossing in enumerate(flushed_crossings(b, low, point.lo - new_window, 2)):
+        for f in range(new_window):
+            col, row = 2 * others[(k + f) % len(others)], 1 + 2 * f
+            if crossing + 2 * f + 2 <= point.lo:
+                b.pulse(crossing + f, col, row, 2 + f)
+        b.trigger(crossing)
+
+    # Crossings after the history-lost point
+    after = b.free_crossing(point.hi + 2 * POINT_MARGIN)
+    for k in range(3):
+        crossing = b.free_crossing(after + k * (new_window + 3))
+        for f in range(new_window):
+            col, row = 2 * others[(k + 2 * f) % len(others)] + 1, 2 * k + f % 2
+            b.pulse(crossing + f, col, row, 1 + (k + f) % 5)
+        b.trigger(crossing)
+
+    # Keep background out of the DC of the held tag
+    end = after_events(b)
+    for col in (2 * dc, 2 * dc + 1):
+        for row in range(b.geometry.rows):
+            b.reserved.append(((col, row), x - latency - DRAIN, end))
+    return end
+
+
+def case_latency_change(b):
+    start = preamble(b)
+    cfg = b.case
+    edge = start + 200
+
+    # Each held tag has a DC of its own, and the other hits stay out of them
+    changes = cfg["changes"]
+    others = list(range(len(changes), b.geometry.dcs))
+    if not others:
+        raise CaseError("more changes than DCs")
+    for k, (name, value) in enumerate(changes):
+        edge = flush_phase(b, edge, name, int(value), k, others)
+
+    # Traffic under the final settings
+    latency = b.regs["LATENCY"]
+    span = cfg.get("traffic", 2000)
+    b.random_hits(start, edge + span, cfg.get("rate_scale", 0.3))
+    poisson_triggers(b, edge + 1, edge + span - latency, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    edge = max(after_events(b), edge + span + COUNT_SETTLE)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -781,6 +1008,9 @@ CASES = {
     "reset_per":        case_reset_per,
     "regs":             case_regs,
     "pixcfg":           case_pixcfg,
+    "expiry_trigger":   case_expiry_trigger,
+    "mask_wait":        case_mask_wait,
+    "latency_change":   case_latency_change,
 }
 
 

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# targets.py : encoded bits per hit and link load on the slice
+# targets.py : bits per hit and link load
 # =============================================================================
 
 import argparse

@@ -276,7 +276,7 @@ class Cases(unittest.TestCase):
 
     def test_every_case_generates(self):
         for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "regs", "pixcfg",
-                     "tot_drop"):
+                     "tot_drop", "expiry_trigger", "mask_wait", "latency_change"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):
@@ -323,6 +323,83 @@ class Cases(unittest.TestCase):
             got = sorted((h.col, h.row, h.tot) for h in e.frames[0])
             self.assertEqual(got, sorted(expected), f"crossing {x}")
         self.assertGreater(sum(e.hits for e in events), 50)
+
+    def _rising_edges(self, builder, out):
+        """Independent edge detector over the H records: {crossing: [(col, row, tot)]}."""
+        records = [line.split() for line in open(os.path.join(out, "stim.txt")) if line.startswith(("H ", "E "))]
+        last = int(records[-1][1]) + 2
+        high = np.zeros((builder.geometry.cols, builder.geometry.rows, last + 16), dtype=bool)
+        for _, n, col, row, length in (r for r in records if r[0] == "H"):
+            high[int(col), int(row), int(n):int(n) + int(length)] = True
+        rising = high[:, :, 1:] & ~high[:, :, :-1]
+        edges = {}
+        for col, row, before in zip(*np.nonzero(rising)):
+            x = int(before) + 1
+            run = high[col, row, x:x + 15]
+            tot = int(np.argmin(run)) if not run.all() else 15
+            edges.setdefault(x, []).append((int(col), int(row), tot))
+        return edges
+
+    def test_expiry_trigger_events(self):
+        builder, events, out = self._generate("expiry_trigger")
+        edges = self._rising_edges(builder, out)
+        pairs = sorted(zip(sorted(builder.triggers, key=lambda t: t.arrival), events),
+                       key=lambda pair: pair[0].arrival)
+        for trigger, e in pairs:
+            self.assertFalse(any(e.flags.values()))
+            for f, frame in enumerate(e.frames):
+                got = sorted((h.col, h.row, h.tot) for h in frame)
+                self.assertEqual(got, sorted(edges.get(e.crossing + f, [])), f"crossing {e.crossing + f}")
+
+        # Both latency limits, every pattern bit on the expiring crossing
+        seen = set()
+        for trigger, _ in pairs:
+            latency = builder.reg_at("LATENCY", trigger.arrival)
+            if trigger.crossing + 1 in {t.crossing for t, _ in pairs} and \
+                    trigger.crossing - 1 in {t.crossing for t, _ in pairs}:
+                seen.add((latency, trigger.bit))
+        for latency in (params.LATENCY_MIN, params.LATENCY_MAX):
+            self.assertEqual({bit for lat, bit in seen if lat == latency}, set(range(4)))
+
+    def test_mask_wait_events(self):
+        builder, events, out = self._generate("mask_wait")
+        with open(os.path.join(CASES, "mask_wait.yaml")) as f:
+            col, row = yaml.safe_load(f)["pixel"]
+        starts = [int(r[1]) for r in (line.split() for line in open(os.path.join(out, "stim.txt")))
+                  if r[0] == "H" and (int(r[2]), int(r[3])) == (col, row)]
+        self.assertEqual(len(starts), 5)
+        shown = [(e.crossing + f, h.tot) for e in events for f, frame in enumerate(e.frames)
+                 for h in frame if (h.col, h.row) == (col, row)]
+        self.assertEqual([x for x, _ in shown], [starts[0], starts[1], starts[2], starts[4]])
+        self.assertEqual(shown[2][1], params.TOT_SAT)
+        self.assertTrue(any(e.crossing == starts[3] and e.hits > 0 for e in events))
+
+    def test_latency_change_flags(self):
+        builder, events, out = self._generate("latency_change")
+        edges = self._rising_edges(builder, out)
+        points = [p for p in builder.history if p.flush]
+        held = flushed = after = 0
+        for trigger, e in sorted(zip(sorted(builder.triggers, key=lambda t: t.arrival), events),
+                                 key=lambda pair: pair[0].arrival):
+            last_decision = trigger.crossing + trigger.window - 1 + builder.reg_at("LATENCY", trigger.arrival)
+            crossed = [p for p in points
+                       if trigger.crossing < p.lo and max(trigger.arrival, last_decision) > p.hi]
+            if e.hits == 48:
+                held += 1
+                self.assertTrue(e.flags["hist_lost"])
+            elif crossed:
+                flushed += 1
+                self.assertTrue(e.flags["hist_lost"])
+                self.assertEqual(e.hits, 0)
+            else:
+                after += 1
+                self.assertFalse(e.flags["hist_lost"])
+                for f, frame in enumerate(e.frames):
+                    got = sorted((h.col, h.row, h.tot) for h in frame)
+                    self.assertEqual(got, sorted(edges.get(e.crossing + f, [])))
+        self.assertEqual(held, 3)
+        self.assertGreaterEqual(flushed, 6)
+        self.assertGreater(after, 20)
 
     def test_nominal_lane_round_trip(self):
         builder, events, out = self._generate("nominal")

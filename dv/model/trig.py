@@ -24,6 +24,10 @@ DRAIN = 500
 # against tags that may have been freed.
 TRIG_CHECK_SLACK = 8
 
+# Crossings from a keep decision to the earliest flush that still finds the
+# entry kept. A flush frees waiting entries only.
+KEEP_SLACK = 8
+
 LATENCY_RESET = 500
 
 FLAG_NAMES = ("rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
@@ -82,6 +86,7 @@ class HistoryPoint:
     start: int
     lo: int
     hi: int
+    flush: bool = False
 
 
 # -----------------------------------------------------------------------------
@@ -234,6 +239,8 @@ class TrigModel:
                 continue
             if kept_decision + DRAIN < wipe.lo:
                 continue
+            if wipe.kind == "flush_wait" and kept_decision + KEEP_SLACK < wipe.lo:
+                continue
             waiting = kept_decision > wipe.hi + 1
             if waiting and (crossing < wipe.lo or wipe.kind == "reset_per"):
                 return []
@@ -242,12 +249,19 @@ class TrigModel:
                 f"at {wipe.lo}..{wipe.hi}")
         return list(hits)
 
-    def history_lost(self, trigger, last_decision):
+    def history_lost(self, trigger, last_decision, held_until=None):
+        """held_until: crossing before which the tag is certainly not freed."""
         lost = False
         for point in self.history:
             if trigger.crossing > point.hi:
                 continue
             if trigger.crossing < point.lo and max(trigger.arrival, last_decision) > point.hi:
+                lost = True
+                continue
+
+            # Tag certainly in flight at a flush
+            if (point.flush and held_until is not None and trigger.arrival < point.start
+                    and held_until > point.hi):
                 lost = True
                 continue
             if last_decision + DRAIN < point.start:
@@ -315,7 +329,6 @@ class TrigModel:
 
             if event.accepted:
                 last_accepted = trigger.crossing
-                flags["hist_lost"] = self.history_lost(trigger, last_decision)
                 busiest = []
                 for f in range(trigger.window):
                     crossing = trigger.crossing + f
@@ -325,6 +338,7 @@ class TrigModel:
                     busiest.append(self._busiest_dc(frame))
                 start = max(sweep_end if sweep_end is not None else 0, last_decision + 1)
                 sweep_end = start + sum(max(1, b) for b in busiest)
+                flags["hist_lost"] = self.history_lost(trigger, last_decision, sweep_end)
                 tags.append((sweep_end, last_decision + DRAIN))
                 leave = last_decision + DRAIN
             leaves.append(leave)
