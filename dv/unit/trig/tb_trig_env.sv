@@ -701,6 +701,9 @@ module tb_trig_env
       pop_pct      = 100;
       free_pct     = 100;
       dense        = 1;
+    end else if ($urandom_range(0, 99) < 5) begin
+      // widest spacing, one accepted trigger in 255 crossings
+      next.spacing = 8'd255;
     end else begin
       next.spacing = 8'($urandom_range(0, 6));
     end
