@@ -20,7 +20,7 @@ FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
-.PHONY: all ci lint test elab unit top tb-lanes model formal coverage mutants synth pnr targets clean
+.PHONY: all ci lint test elab unit top tb-lanes formal mutants synth targets clean
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -48,7 +48,7 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/
 
 $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim
 	@set -e; n=0; while IFS= read -r args || [ -n "$$args" ]; do \
-	  [ -z "$$args" ] && continue; n=$$((n+1)); \
+	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
 	  echo "[unit-$*] run $$n: $$args"; \
 	  $(BUILD)/unit/$*/sim $(RUNFLAGS) $$args > $(BUILD)/unit/$*/run$$n.log 2>&1 \
 	    || { tail -40 $(BUILD)/unit/$*/run$$n.log; echo "FAIL unit-$* run $$n"; exit 1; }; \
@@ -135,6 +135,12 @@ $(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
 	@echo "PASS formal-$*"
 
 formal: $(addprefix formal-,$(FORMALS))
+
+# -----------------------------------------------------------------------------
+# Targets measured on the reference model (48-column slice, 50,000 crossings)
+# -----------------------------------------------------------------------------
+targets:
+	$(PYTHON) dv/model/targets.py
 
 # -----------------------------------------------------------------------------
 # Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh

@@ -1,3 +1,6 @@
+// =============================================================================
+// erc_trig.f : source list of the TRIG build
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_cmd_pkg.sv
 rtl/erc_evb_pkg.sv

@@ -2,12 +2,11 @@
 # =============================================================================
 # mutants_draw.sh : draw mutant lines and faults into the mutant table
 # =============================================================================
-# Usage: scripts/mutants_draw.sh COUNT SEED >> dv/mutants/table.tsv
 # Half of the lines come from control logic, half from the data path. Lines
 # already in the table are never drawn again.
 set -euo pipefail
 
-count=${1:?count}
+count=${1:?usage: mutants_draw.sh COUNT SEED >> dv/mutants/table.tsv}
 seed=${2:?seed}
 table=dv/mutants/table.tsv
 half=$(( count / 2 ))
@@ -17,7 +16,7 @@ random_source() { yes "erc-mutants-$seed-${1:-}" 2>/dev/null | head -c 65536; }
 # Candidate lines: logic of the unit files, outside banners, declarations,
 # port lists and the assertion section at the end of each module.
 candidates() {
-  for file in $(grep -v -e erc_pkg -e erc_top -e erc_ram_1r1w -e erc_cg_reg -e erc_rst_sync rtl/erc_trig.f); do
+  for file in $(grep -v -e "^//" -e erc_pkg -e erc_top -e erc_ram_1r1w -e erc_cg_reg -e erc_rst_sync rtl/erc_trig.f); do
     awk -v file="$file" '
       /Assertions/ { stop = 1 }
       /^`ifdef/ { skip = 1 } /^`else/ { skip = 0 } /^`endif/ { skip = 0 }
@@ -80,7 +79,7 @@ test_of() {
   esac
 }
 
-next_id=$(( $(grep -v '^#' "$table" 2>/dev/null | grep -c . || true) + 1 ))
+next_id=$(( $(awk -F'\t' '/^M[0-9]/ { id = substr($1, 2) + 0; if (id > max) max = id } END { print max + 0 }' "$table" 2>/dev/null) + 1 ))
 { pick control "$half"; pick data "$(( count - half ))"; } | while IFS= read -r row; do
   printf 'M%02d\t%s\n' "$next_id" "$row"
   next_id=$(( next_id + 1 ))

@@ -6,7 +6,7 @@ export PLATFORM            = asap7
 export DESIGN_NAME         = erc_top
 export DESIGN_NICKNAME     = erc_top_$(ERC_SIZE)
 
-export VERILOG_FILES       = $(shell sed 's|^|$(ERC_ROOT)/|' $(ERC_ROOT)/rtl/erc_trig.f)
+export VERILOG_FILES       = $(shell grep -v '^//' $(ERC_ROOT)/rtl/erc_trig.f | sed 's|^|$(ERC_ROOT)/|')
 export SDC_FILE            = $(ERC_ROOT)/syn/constraints.sdc
 export VERILOG_TOP_PARAMS  = N_CCOL $(ERC_N_CCOL) N_CROW $(ERC_N_CROW) TAG_BITS 6
 

@@ -1,3 +1,6 @@
+# =============================================================================
+# cmd_sym.sby : proof task cmd_sym
+# =============================================================================
 # Combinational map of erc_cmd_sym: the property holds for every input, proved by k-induction.
 [tasks]
 prove

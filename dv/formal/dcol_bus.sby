@@ -1,3 +1,6 @@
+# =============================================================================
+# dcol_bus.sby : proof task dcol_bus
+# =============================================================================
 [options]
 mode prove
 

@@ -1,3 +1,6 @@
+# =============================================================================
+# dcol_eoc.sby : proof task dcol_eoc
+# =============================================================================
 [options]
 mode bmc
 depth 28

@@ -1,3 +1,6 @@
+# =============================================================================
+# evb_node.sby : proof task evb_node
+# =============================================================================
 # erc_merge_node: keys never reordered, entries never lost or duplicated
 [options]
 mode prove

@@ -1,3 +1,6 @@
+# =============================================================================
+# evb_order.sby : proof task evb_order
+# =============================================================================
 # erc_evb, two columns: events leave once each in queue order, W frames and markers each
 [options]
 mode prove

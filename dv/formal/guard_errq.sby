@@ -1,3 +1,6 @@
+# =============================================================================
+# guard_errq.sby : proof task guard_errq
+# =============================================================================
 [options]
 mode prove
 depth 16

@@ -1,3 +1,6 @@
+# =============================================================================
+# link_gearbox.sby : proof task link_gearbox
+# =============================================================================
 [options]
 mode prove
 

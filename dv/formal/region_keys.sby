@@ -1,3 +1,6 @@
+# =============================================================================
+# region_keys.sby : proof task region_keys
+# =============================================================================
 [options]
 mode prove
 depth 1

@@ -1,3 +1,6 @@
+# =============================================================================
+# region_reads.sby : proof task region_reads
+# =============================================================================
 [options]
 mode prove
 

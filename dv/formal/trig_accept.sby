@@ -1,3 +1,6 @@
+# =============================================================================
+# trig_accept.sby : proof task trig_accept
+# =============================================================================
 [options]
 mode prove
 depth 20

@@ -1,3 +1,6 @@
+# =============================================================================
+# trig_dec.sby : proof task trig_dec
+# =============================================================================
 [options]
 mode prove
 depth 6

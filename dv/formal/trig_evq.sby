@@ -1,3 +1,6 @@
+# =============================================================================
+# trig_evq.sby : proof task trig_evq
+# =============================================================================
 [options]
 mode prove
 

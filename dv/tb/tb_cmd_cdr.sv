@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_cmd_cdr.sv : command clock and data recovery with bit errors and slips
+// tb_cmd_cdr.sv : command recovery model with bit errors and slips
 // =============================================================================
 
 module tb_cmd_cdr #(

@@ -1,3 +1,6 @@
+// =============================================================================
+// tb_top.f : source list of the top-level testbench
+// =============================================================================
 -f rtl/erc_trig.f
 dv/tb/tb_link_pkg.sv
 dv/tb/tb_event_pkg.sv

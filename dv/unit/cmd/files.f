@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the cmd unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_cmd_pkg.sv
 rtl/erc_cmd_sym.sv

@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the enc unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_enc_pkg.sv
 rtl/erc_evb_skid.sv

@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the evb unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_evb_pkg.sv
 rtl/erc_evb_skid.sv

@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the link unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_link_pack.sv
 rtl/erc_link_lane.sv

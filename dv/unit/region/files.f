@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the region unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_cg_reg.sv
 rtl/erc_region.sv

@@ -1,3 +1,6 @@
+// =============================================================================
+// files.f : source list of the trig unit test
+// =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_trig_evq.sv
