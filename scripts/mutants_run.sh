@@ -19,10 +19,15 @@ run_one() {
   local dir="$build/$id"
   rm -rf "$dir"; mkdir -p "$dir"
   cp -r rtl dv Makefile syn "$dir"/
-  local current
+  local current matches
   current=$(sed -n "${line}p" "$dir/$file")
   if [[ "$current" != "$old" ]]; then
-    printf '%s\tLINE-GONE\t%s\n' "$id" "$test" >> "$summary"; return
+    # A line moved by later edits is found again by its exact text, if unique
+    matches=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1)
+    if [[ $(printf '%s\n' "$matches" | grep -c .) -ne 1 ]]; then
+      printf '%s\tLINE-GONE\t%s\n' "$id" "$test" >> "$summary"; return
+    fi
+    line=$matches
   fi
   awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/$file"
   if ! (cd "$dir" && slang -q --top erc_top -f rtl/erc_trig.f) > "$dir/slang.log" 2>&1; then
