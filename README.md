@@ -49,12 +49,12 @@ header for software in `sw/erc_regs.h`.
 ## Test command
 
 ```
-make lint test elab
+make -j$(nproc) ci
 ```
 
-`bash .ci/run` installs what the tests need and runs `make ci`, which is
-`lint test elab formal mutants`. `make synth` and `make targets` run outside
-CI.
+`make ci` runs `lint test elab formal mutants`, and `make lint test elab` is
+the quick subset. `bash .ci/run` installs what the tests need and runs the
+test command. `make synth` and `make targets` run outside CI.
 
 ## Measured results
 
