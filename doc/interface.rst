@@ -154,9 +154,9 @@ Latency or window write with triggers     The change acts at once for new trigge
 in flight                                 entries are flushed, triggers in flight keep their
                                           window, and the history-lost point moves.
 Auto-mask by the guard and a pixel        Auto-mask bits are separate from the configured
-configuration write                       mask. A configuration write never changes them, and
-                                          a clear of auto-mask bits acts after a set in the
-                                          same crossing.
+configuration write                       mask. A configuration write never changes them. When
+                                          a clear of auto-mask bits meets a set in the same
+                                          crossing, the bit stays set.
 Readback, status and error blocks on      The link interleaves them in a fixed order (readback
 one lane                                  first) within the control-block cap.
 Trigger and register frame symbols        A trigger symbol may stand between the symbols of a
