@@ -157,8 +157,8 @@ Auto-mask by the guard and a pixel        Auto-mask bits are separate from the c
 configuration write                       mask. A configuration write never changes them. When
                                           a clear of auto-mask bits meets a set in the same
                                           crossing, the bit stays set.
-Readback, status and error blocks on      The link interleaves them in a fixed order (readback
-one lane                                  first) within the control-block cap.
+Readback, status and error blocks on      Readback blocks and guard blocks take turns within
+one lane                                  the control-block cap.
 Trigger and register frame symbols        A trigger symbol may stand between the symbols of a
                                           frame and acts at once.
 ========================================  =====================================================
