@@ -41,6 +41,9 @@ symbol's first nibble.
 Code
 ====
 
+The code fixes the bits of every symbol, the symbols in use and the order
+of their nibbles.
+
 Codeword construction
 ---------------------
 
@@ -107,6 +110,9 @@ and IDLE fills positions with nothing to send.
 
 Alignment
 =========
+
+The decoder finds the symbol boundary in the nibble stream from sync
+symbols, and it locks, loses lock and relocks as described below.
 
 Phase hunters
 -------------
@@ -176,6 +182,8 @@ anchor out, and relock then takes two syncs after the burst.
 Register frames
 ===============
 
+Register reads and writes are carried as frames of command symbols.
+
 Frame format
 ------------
 
@@ -224,6 +232,9 @@ DATA outside a frame                                          malformed, once pe
 
 Port timing
 ===========
+
+Every decoder output is timed from the crossings in which the nibbles of its
+symbol were read.
 
 Decoded commands
 ----------------

@@ -41,7 +41,7 @@ o_stat          out  guard_stat_t            counters
 The parameters are N_DC, the number of double columns, and CLR_HOLD, which
 defaults to STATUS_LAT + 4 crossings.
 
-Sums and Counters
+Sums and counters
 =================
 
 The status words are sampled at the end of every ``bx_stb`` cycle into
@@ -72,7 +72,7 @@ bcid_err             16      REG_BCID_ERR               one per sync with a wron
 errq_ovf             16      REG_ERRQ_OVF               one per block lost at the error queue
 ===================  ======  =========================  ==========================================
 
-Storm Detection
+Storm detection
 ===============
 
 The storm sum of a crossing is its accepted plus drop_full pixel hits. A
@@ -107,7 +107,7 @@ flag_clr_dc     double column of that region, otherwise 0
 flag_clr_row    region row of that region, otherwise 0
 ==============  ==============================================================
 
-Flagged Regions
+Flagged regions
 ===============
 
 Each status word reports the lowest flagged region of its double column.
@@ -128,7 +128,7 @@ counted and reported. Raising the budget or clearing the counters turns
 auto-masking on again, and the next exhaustion queues another BUDGET block.
 An AUTOMASK_BUDGET of 0 keeps auto-masking off.
 
-BCID Check
+BCID check
 ==========
 
 The guard keeps the crossing count *b* of the last BCR. At the first sync
@@ -138,7 +138,7 @@ increments ``bcid_err`` and queues a BCID error block with both phases. The
 recorded phase is kept after a mismatch. Syncs before the first BCR after
 reset are not checked.
 
-Error and Status Blocks
+Error and status blocks
 =======================
 
 The payload layouts of both block types are given in :doc:`link_format`.

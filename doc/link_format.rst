@@ -41,7 +41,7 @@ The lane words are clk_per registers that change only at the clk_per edge
 that ends a ``bx_stb`` cycle. erc_bx_io copies them to the clk_bx lane
 registers at the next clk_bx edge, so each word is sent for one crossing.
 
-Bit Order
+Bit order
 =========
 
 Every field in this document is written most significant bit first, and the
@@ -96,7 +96,7 @@ until its first block is ready, which takes at most one crossing. The
 stream starts at bit 31 of the first non-zero word, because every sync
 header contains a 1. All four lanes start in the same crossing.
 
-Block Assignment
+Block assignment
 ================
 
 The link chooses the blocks of one block index *n* for all four lanes
@@ -112,7 +112,10 @@ below are applied to each lane in this order.
 
 The CTRL_CAP rule limits readback, status and error blocks together. On each
 lane two such blocks are at least CTRL_CAP indices apart, so at most one
-block in CTRL_CAP is used by them. CTRL_CAP values 0 and 1 put no limit.
+block in CTRL_CAP is used by them. CTRL_CAP = 1 puts no limit. The
+register never holds 0, because erc_cfg clamps every write to 1 to 15
+(:doc:`registers`). The link itself would treat 0 like 1, but that value
+cannot be reached through the register.
 When a readback block and a status or error block wait at the same time,
 the two sources take turns.
 
@@ -121,15 +124,16 @@ index, on the lanes that carry no other block. A receiver restores the data
 stream by reading the data blocks of each index in lane order 0 to 3 and
 then moving to the next index. Alignment markers give it the index.
 
-Data Stream and Fill
+Data stream and fill
 ====================
 
 erc_link packs the chunks of erc_enc back to back into 64-bit data blocks,
 so an event may start anywhere in a block and run across several blocks.
 Every event starts with a 0 bit.
 
-Only the last chunk of an event may be shorter than 64 bits, so the link
-takes a chunk of fewer than 64 bits as the end of an event. A block that is
+Every event ends with a chunk of fewer than 64 bits, a chunk of 0 bits when
+the event fills its last chunk, so the link takes such a chunk as the end of
+an event. A block that is
 only partly written is closed with fill, meaning 1 bits up to the end of the
 block, when the last chunk taken was short and the chunk input has since
 been idle for FLUSH_TIMEOUT consecutive cycles. The block is closed in the
@@ -145,7 +149,7 @@ never puts fill into it. An event whose length is a multiple of 64 bits must
 be followed by a chunk of 0 bits, or its last bits wait in the link until
 the next event completes the block.
 
-Control Blocks
+Control blocks
 ==============
 
 The block types are those of ``erc_pkg``. They are listed below with the

@@ -41,6 +41,9 @@ synchronizer, clock gate and RAM.
 Timing rules
 ============
 
+The rules below fix the crossings of both clocks, the decision pipeline, the
+sweep keys and the resets for every unit.
+
 Crossings
 ---------
 
@@ -156,6 +159,9 @@ before it has run.
 Matrix
 ======
 
+The matrix is built from cores and from the DC buses, status chains and feet
+that join them to the periphery.
+
 Core
 ----
 
@@ -224,6 +230,10 @@ follows ``sw_seq``, so every sweep is reported done with no data.
 
 Periphery
 =========
+
+The periphery passes the hits from the DC feet through the end-of-column
+buffers, the event builder, the encoder and the link, under the control of
+the command decoder, erc_trig and erc_guard.
 
 End-of-column buffer
 --------------------

@@ -14,6 +14,8 @@ rows holds 4 * N_CROW regions, numbered by region row
 DC bus
 ======
 
+The DC bus carries the hits of a double column from its cores to the foot.
+
 Arbitration
 -----------
 
@@ -110,6 +112,9 @@ passed.
 
 End-of-column buffer
 ====================
+
+Every double column has one erc_eoc, which buffers the words and markers
+of that column for the event builder.
 
 Ports
 -----

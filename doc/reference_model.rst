@@ -15,6 +15,9 @@ the lanes. The model lives in ``dv/model`` and the case descriptions in
 Model
 =====
 
+The parts of the chip that the model follows, the parts it leaves out and
+the assumptions it makes are given below.
+
 What is modelled
 ----------------
 
@@ -117,6 +120,9 @@ open (section 6).
 
 Stimulus
 ========
+
+The stimulus of a case consists of pixel hits and commands, both written by
+the model.
 
 Pixel hits
 ----------

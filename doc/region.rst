@@ -42,6 +42,9 @@ complete before its crossing is decided.
 Latency buffer
 ==============
 
+The entries of the latency buffer, their state changes and the rules that
+the broadcast must follow are given below.
+
 Entries
 -------
 

@@ -74,11 +74,15 @@ Address  Name                 Width  Access  Reset        Meaning
 
 The counters from 0x0100 to 0x0132 belong to the units named in their
 registers and are read as those units report them. SEU_CORR and RDBK_DROP
-belong to erc_cfg, saturate at 0xFFFF and are cleared by CNT_CLEAR like
-every other counter.
+belong to erc_cfg. EVENTS, TRUNCATED and TIMEOUTS wrap at their width, and
+every other counter saturates at its maximum (0xFFFF for SEU_CORR and
+RDBK_DROP). CNT_CLEAR clears every counter.
 
 Global registers
 ================
+
+The global registers hold the chip settings, and their write rules,
+triplication and timing are given below.
 
 Write values
 ------------
@@ -130,6 +134,9 @@ Read                                    The value is taken in cycle c + 1 and th
 
 Pixel configuration
 ===================
+
+Pixel configuration is reached through PIXCFG, which sends requests to the
+DC feet, and PIXCFG_RDATA, which holds their answers.
 
 Request
 -------

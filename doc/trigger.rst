@@ -71,6 +71,9 @@ SPACING    S = SPACING, and 1 when the register is 0
 Trigger acceptance
 ==================
 
+Every trigger symbol is checked one pattern bit at a time, and each trigger
+is accepted, rejected or lost.
+
 Triggers
 --------
 
@@ -152,6 +155,9 @@ crossings share a key.
 Decisions
 =========
 
+The decision of every crossing is computed from the tags that cover it and
+broadcast to the matrix.
+
 Timing
 ------
 
@@ -194,6 +200,8 @@ write the flags of a crossing within L - 2 crossings after it.
 
 Sweeps
 ======
+
+Decided tags are read out of the matrix by sweeps, one per window crossing.
 
 Sequence
 --------
