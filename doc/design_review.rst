@@ -49,7 +49,7 @@ R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrap
                  slice too large to lay out.                     layout by slice or unit.                        the region is 2,898 cells, over its budget
                                                                                                                  (listed in the README). make pnr is not yet run.
 R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth at the slow corner before placement:
-                 margin for wires across the periphery.          across the periphery registered.                worst clk_per path 1.47 ns against 2.5 ns.
+                 margin for wires across the periphery.          across the periphery registered.                worst clk_per path 1.50 ns against 2.5 ns.
 R11    medium    A burst wipes two syncs, and lock needed two    Lock on two syncs a multiple of 32 symbols      unit-cmd: 100,000 symbols at BER 1e-4 with
                  syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, worst relock 127 crossings after
                                                                                                                  a loss and 134 after a slip, limit 256.

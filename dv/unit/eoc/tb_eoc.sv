@@ -9,6 +9,8 @@ module tb_eoc;
   localparam int unsigned MAX_WORDS = 24;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned RESET_CYCLES = 24;
+  localparam int unsigned LIMIT_ROUNDS = 60;
+  localparam int unsigned ROOM_LIMIT = EOC_DEPTH - 3;
   localparam time PER_HALF = 1250ps;
   localparam time BX_HALF = 12500ps;
 
@@ -82,6 +84,7 @@ module tb_eoc;
   logic        [SEQ_W-1:0] bfm_seq;
   int unsigned             bfm_gap_pct;
   int unsigned             ready_pct;
+  bit                      room_limit;
 
   // Tag model
   int unsigned             tag_hits;
@@ -201,11 +204,65 @@ module tb_eoc;
   end
 
   // ---------------------------------------------------------------------------
+  // Room model of the directed phase
+  // ---------------------------------------------------------------------------
+  // Every word is stored in this phase (no drain, largest column limit), so the
+  // items written minus the items taken give the count that o_room is set from.
+  bit          room_watch;
+  bit          marker_due;
+  int unsigned items_in;
+  int unsigned items_out;
+  bit          room_due;
+  bit          room_want;
+  int unsigned room_held;
+  int unsigned room_low_checks;
+  int unsigned full_crossings;
+  int unsigned limit_markers;
+
+  always @(posedge clk_per) begin
+    if (!rst_n || !room_watch) begin
+      items_in  = 0;
+      items_out = 0;
+      room_due  = 1'b0;
+    end else begin
+      if (room_due) begin
+        if (room !== room_want) begin
+          $display("FAIL room: %0d items held at the strobe, expected o_room %b seen %b",
+                   room_held, room_want, room);
+          $fatal(1);
+        end
+        checks++;
+        if (!room_want) room_low_checks++;
+        room_due = 1'b0;
+      end
+
+      if (bx_stb) begin
+        room_held = items_in - items_out;
+        if (room_held > EOC_DEPTH) begin
+          $display("FAIL overflow: %0d items held in a buffer of %0d", room_held, EOC_DEPTH);
+          $fatal(1);
+        end
+        checks++;
+        if (room_held == EOC_DEPTH) full_crossings++;
+        room_want = (room_held <= ROOM_LIMIT);
+        room_due  = 1'b1;
+        if (foot.word.valid) items_in++;
+        if (marker_due && foot.done_seq == bfm_seq) begin
+          if (items_in - items_out > ROOM_LIMIT) limit_markers++;
+          items_in++;
+          marker_due = 1'b0;
+        end
+      end
+
+      if (valid && ready) items_out++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sweeps
   // ---------------------------------------------------------------------------
   task automatic run_sweep(input logic [SEQ_W-1:0] seq, input bit first, input bit drain,
-                           input bit reset_inside);
-    int unsigned n_words;
+                           input bit reset_inside, input int unsigned n_words);
     int unsigned dropped;
     eoc_item_t   marker;
 
@@ -213,7 +270,6 @@ module tb_eoc;
       tag_hits = 0;
       tag_ovf  = 1'b0;
     end
-    n_words = $urandom % (MAX_WORDS + 1);
     dropped = 0;
 
     // Start pulse, then the matrix may send
@@ -262,6 +318,7 @@ module tb_eoc;
     bfm_seq      = seq;
     bfm_finished = 1'b0;
     bfm_go       = 1'b1;
+    marker_due   = 1'b1;
 
     if (reset_inside) begin
       repeat ($urandom % 200) @(posedge clk_per);
@@ -289,6 +346,44 @@ module tb_eoc;
     rst_n <= 1'b1;
   endtask
 
+  // Sweeps that end with the buffer at its room limit and the output stalled
+  task automatic run_room_limit(inout logic [SEQ_W-1:0] seq);
+    for (int unsigned r = 0; r < LIMIT_ROUNDS; r++) begin
+      int unsigned lead;
+      int unsigned fill;
+      int unsigned stall;
+      int unsigned release_pct;
+
+      lead        = $urandom % 4;
+      fill        = EOC_DEPTH - 4 + $urandom % 6;
+      stall       = 8 + $urandom % 32;
+      release_pct = (($urandom % 2) != 0) ? 100 : 5;
+
+      // Short sweep held ahead of the filling one
+      ready_pct   = 0;
+      seq         = seq + 1'b1;
+      hits_in.delete(int'(seq));
+      hits_out.delete(int'(seq));
+      marker_out.delete(int'(seq));
+      run_sweep(seq, 1'b1, 1'b0, 1'b0, lead);
+
+      // Filling sweep, output released later
+      seq = seq + 1'b1;
+      hits_in.delete(int'(seq));
+      hits_out.delete(int'(seq));
+      marker_out.delete(int'(seq));
+      fork
+        run_sweep(seq, 1'b0, 1'b0, 1'b0, fill - lead - 1);
+        begin
+          repeat (stall) @(posedge clk_bx);
+          ready_pct = release_pct;
+        end
+      join
+
+      while (expected.size() != 0) @(posedge clk_per);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -300,79 +395,91 @@ module tb_eoc;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    room_limit      = $test$plusargs("room_limit");
 
-    rst_n        = 1'b0;
-    foot         = '0;
-    sweep        = '0;
-    ready        = 1'b0;
-    bfm_go       = 1'b0;
-    bfm_finished = 1'b1;
-    ready_pct    = 100;
-    bfm_gap_pct  = 0;
-    col_limit    = DC_CNT_W'(20 + $urandom % 40);
-    reset_sweep  = SWEEPS / 4 + $urandom % (SWEEPS / 2);
-    checks       = 0;
-    stalls       = 0;
-    words_sent   = 0;
-    markers_seen = 0;
-    ovf_markers  = 0;
-    drain_drops  = 0;
+    rst_n           = 1'b0;
+    foot            = '0;
+    sweep           = '0;
+    ready           = 1'b0;
+    bfm_go          = 1'b0;
+    bfm_finished    = 1'b1;
+    ready_pct       = 100;
+    bfm_gap_pct     = 0;
+    col_limit       = DC_CNT_W'(20 + $urandom % 40);
+    reset_sweep     = SWEEPS / 4 + $urandom % (SWEEPS / 2);
+    checks          = 0;
+    stalls          = 0;
+    words_sent      = 0;
+    markers_seen    = 0;
+    ovf_markers     = 0;
+    drain_drops     = 0;
+    room_watch      = 1'b0;
+    room_low_checks = 0;
+    full_crossings  = 0;
+    limit_markers   = 0;
 
     repeat (30) @(posedge clk_per);
     rst_n <= 1'b1;
 
     seq = SEQ_W'($urandom);
     foot.done_seq = seq;
-    for (int unsigned s = 0; s < SWEEPS; s++) begin
-      // Traffic mode changes every 40 sweeps
-      if (s % 40 == 0) begin
-        case ($urandom % 4)
-          0: ready_pct = 100;
-          1: ready_pct = 50;
-          2: ready_pct = 3;
-          default: ready_pct = 1;
-        endcase
-        bfm_gap_pct = ($urandom % 2) ? 0 : 30;
-      end
-      first = (s == 0) || (($urandom % 3) == 0);
-      drain = first ? (($urandom % 8) == 0) : drain;
-      seq   = seq + 1'b1;
-      hits_in.delete(int'(seq));
-      hits_out.delete(int'(seq));
-      marker_out.delete(int'(seq));
-      run_sweep(seq, first, drain, s == reset_sweep);
-      if (s == reset_sweep) begin
-        // Access in the first cycle after the reset: the next sweep starts
-        // with the start pulse right away.
-        seq = seq + 1'b1;
+    if (room_limit) begin
+      col_limit   = '1;
+      bfm_gap_pct = 0;
+      room_watch  = 1'b1;
+      run_room_limit(seq);
+    end else begin
+      for (int unsigned s = 0; s < SWEEPS; s++) begin
+        // Traffic mode changes every 40 sweeps
+        if (s % 40 == 0) begin
+          case ($urandom % 4)
+            0: ready_pct = 100;
+            1: ready_pct = 50;
+            2: ready_pct = 3;
+            default: ready_pct = 1;
+          endcase
+          bfm_gap_pct = ($urandom % 2) ? 0 : 30;
+        end
+        first = (s == 0) || (($urandom % 3) == 0);
+        drain = first ? (($urandom % 8) == 0) : drain;
+        seq   = seq + 1'b1;
         hits_in.delete(int'(seq));
         hits_out.delete(int'(seq));
         marker_out.delete(int'(seq));
-        sweep.start <= 1'b1;
-        sweep.seq   <= seq;
-        sweep.first <= 1'b1;
-        sweep.drain <= 1'b0;
-        tag_hits = 0;
-        tag_ovf  = 1'b0;
-        @(posedge clk_per);
-        sweep.start <= 1'b0;
-        begin
-          eoc_item_t marker;
-          marker        = '0;
-          marker.marker = 1'b1;
-          marker.seq    = seq;
-          expected.push_back(marker);
+        run_sweep(seq, first, drain, s == reset_sweep, $urandom % (MAX_WORDS + 1));
+        if (s == reset_sweep) begin
+          // Access in the first cycle after the reset: the next sweep starts
+          // with the start pulse right away.
+          seq = seq + 1'b1;
+          hits_in.delete(int'(seq));
+          hits_out.delete(int'(seq));
+          marker_out.delete(int'(seq));
+          sweep.start <= 1'b1;
+          sweep.seq   <= seq;
+          sweep.first <= 1'b1;
+          sweep.drain <= 1'b0;
+          tag_hits = 0;
+          tag_ovf  = 1'b0;
+          @(posedge clk_per);
+          sweep.start <= 1'b0;
+          begin
+            eoc_item_t marker;
+            marker        = '0;
+            marker.marker = 1'b1;
+            marker.seq    = seq;
+            expected.push_back(marker);
+          end
+          bfm_seq      = seq;
+          bfm_finished = 1'b0;
+          bfm_go       = 1'b1;
+          while (done_seq !== seq) @(posedge clk_per);
+          checks++;
+          @(posedge clk_bx);
+          bfm_go = 1'b0;
         end
-        bfm_seq      = seq;
-        bfm_finished = 1'b0;
-        bfm_go       = 1'b1;
-        while (done_seq !== seq) @(posedge clk_per);
-        checks++;
-        @(posedge clk_bx);
-        bfm_go = 1'b0;
-      end
-      if (($urandom % 16) == 0) begin
-        col_limit = DC_CNT_W'((($urandom % 2) != 0) ? 16383 : 4 + $urandom % 60);
+        if (($urandom % 16) == 0) begin
+          col_limit = DC_CNT_W'((($urandom % 2) != 0) ? 16383 : 4 + $urandom % 60);
+        end
       end
     end
 
@@ -382,13 +489,24 @@ module tb_eoc;
       $display("FAIL %0d items never came out", expected.size());
       $fatal(1);
     end
-    if (checks == 0 || stalls == 0 || ovf_markers == 0 || drain_drops == 0) begin
+    if (room_limit) begin
+      if (checks == 0 || stalls == 0 || room_low_checks == 0 || full_crossings == 0
+          || limit_markers == 0) begin
+        $display("FAIL coverage: checks %0d stalls %0d room low %0d full %0d markers at limit %0d",
+                 checks, stalls, room_low_checks, full_crossings, limit_markers);
+        $fatal(1);
+      end
+    end else if (checks == 0 || stalls == 0 || ovf_markers == 0 || drain_drops == 0) begin
       $display("FAIL coverage: checks %0d stalls %0d ovf markers %0d drain hits %0d", checks,
                stalls, ovf_markers, drain_drops);
       $fatal(1);
     end
     $display("PASS tb_eoc seed %0d: %0d checks, %0d words, %0d markers, %0d stalled crossings",
              seed, checks, words_sent, markers_seen, stalls);
+    if (room_limit) begin
+      $display("room limit: %0d crossings with o_room low, %0d full, %0d markers at the limit",
+               room_low_checks, full_crossings, limit_markers);
+    end
     $finish;
   end
 

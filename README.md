@@ -75,13 +75,13 @@ given below.
 
 | Item | Figure |
 |---|---|
-| Worst setup slack, clk_per at 400 MHz, slow corner | +1,026 ps (worst path 1.47 ns, the event builder's timeout counter) |
+| Worst setup slack, clk_per at 400 MHz, slow corner | +988 ps (worst path 1.50 ns, the event builder's timeout counter) |
 | Worst setup slack, clk_bx at 40 MHz, slow corner | +846 ps on the one-clk_per-period broadcast paths |
 | Worst hold slack, slow and fast corners | +67 ps and +31 ps |
 | Region | 2,898 cells (budget about 900) |
 | Spill pool | 7,212 to 7,486 cells per core |
 | Event queue, 128 x 65 bits in flops | 44,690 cells |
-| Total area | 39,661 um2 |
+| Total area | 39,647 um2 |
 
 ## Known issues
 
