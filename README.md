@@ -105,8 +105,9 @@ given below.
   The reference model does not predict region overflow, storms, truncation or
   timeouts, so the nominal case runs at half of 3 GHz/cm2.
 - Mutants M08 (end-of-column room estimate with a pending marker) and M23
-  (reset value of the encoder's ToT-drop flag) survive. M08 is owed a directed
-  test and M23 an equivalence proof.
+  (reset value of the encoder's ToT-drop flag) survive and look equivalent.
+  A directed test did not kill M08, and neither has a committed equivalence
+  proof yet.
 - The end-of-column buffer proof is bounded (depth 28). The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
   simulation.
