@@ -20,7 +20,7 @@ FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
-.PHONY: all ci lint test elab unit top tb-lanes formal mutants synth targets clean
+.PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -145,7 +145,17 @@ targets:
 # -----------------------------------------------------------------------------
 # Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh
 # -----------------------------------------------------------------------------
-mutants:
+# Survivors listed in dv/mutants/equivalent.tsv carry a proof run here
+mutant-equiv:
+	@mkdir -p $(BUILD)/mutants
+	cd dv/mutants && sby -f --prefix ../../$(BUILD)/mutants/M23_equiv M23_equiv.sby \
+	  > ../../$(BUILD)/mutants/M23_equiv.log 2>&1 \
+	  || { tail -30 ../../$(BUILD)/mutants/M23_equiv.log; echo "FAIL mutant-equiv"; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/mutants/M23_equiv.log || { echo "FAIL mutant-equiv: no PASS"; exit 1; }
+	@echo "PASS mutant-equiv M23"
+
+mutants: mutant-equiv
+	@mkdir -p $(BUILD)
 	MUTANT_JOBS=$(JOBS) scripts/mutants_run.sh $(BUILD)/mutants > $(BUILD)/mutants.log 2>&1; \
 	  rc=$$?; tail -40 $(BUILD)/mutants.log; \
 	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }

@@ -10,6 +10,7 @@ build=${1:?usage: mutants_run.sh BUILD_DIR [ID ...]}; shift
 table=dv/mutants/table.tsv
 waivers=dv/mutants/waivers.tsv
 open_list=dv/mutants/open.tsv
+equivalent=dv/mutants/equivalent.tsv
 mkdir -p "$build"
 summary="$build/summary.tsv"
 : > "$summary"
@@ -59,15 +60,18 @@ done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _
 
 sort -o "$summary" "$summary"
 cat "$summary"
-# A survivor is waived (equivalent, with a reason, at most two) or open (a
-# known issue still owed a test or a proof); any other survivor fails.
+# A survivor is proved equivalent (make mutant-equiv), waived (equivalent,
+# with a reason, at most two) or open (a known issue still owed a test or a
+# proof); any other survivor fails.
 killed=$(grep -c $'\tKILLED\t' "$summary" || true)
-waived=0; open=0; failed=0
+waived=0; open=0; proved=0; failed=0
 while IFS=$'\t' read -r id status test; do
   case $status in
     KILLED) ;;
     SURVIVED)
-      if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
+      if grep -q "^$id"$'\t' "$equivalent" 2>/dev/null; then
+        proved=$((proved + 1)); echo "EQUIVALENT $id, proved by $(grep "^$id"$'\t' "$equivalent" | cut -f2)"
+      elif grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
         waived=$((waived + 1))
       elif grep -q "^$id"$'\t' "$open_list" 2>/dev/null; then
         open=$((open + 1)); echo "OPEN $id survives, listed in the known issues"
@@ -77,5 +81,5 @@ while IFS=$'\t' read -r id status test; do
     *) failed=$((failed + 1)) ;;
   esac
 done < "$summary"
-echo "mutants: $killed killed, $waived waived, $open open, $failed failing"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $open open, $failed failing"
 [[ $waived -le 2 && $failed -eq 0 ]]

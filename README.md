@@ -66,7 +66,7 @@ Every figure below was measured on this tree by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows: no latch, loop, undriven or multiply driven net |
 | `make test` | 10 unit testbenches (63 seeded runs), 11 top-level cases against the reference model on two core columns of two core rows, the lane receiver self-test and 26 reference-model unit tests, all passing |
 | `make formal` | 12 SymbiYosys tasks pass: 11 unbounded proofs and one bounded check (end-of-column buffer, depth 28) |
-| `make mutants` | 30 drawn mutants: 26 killed, 2 waived as equivalent, 2 open (listed below) |
+| `make mutants` | 30 drawn mutants: 26 killed, 1 proved equivalent by k-induction, 2 waived as equivalent, 1 open (listed below) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice at 3 GHz/cm2, window 1, 50,000 crossings, on the reference model (target 14) |
 | `make synth` | ASAP7, one core column of two core rows, hierarchy kept, before placement with ideal clocks, see the table below |
 
@@ -104,10 +104,9 @@ given below.
   builder timeout, a matrix reset with an event on the lanes, command errors.
   The reference model does not predict region overflow, storms, truncation or
   timeouts, so the nominal case runs at half of 3 GHz/cm2.
-- Mutants M08 (end-of-column room estimate with a pending marker) and M23
-  (reset value of the encoder's ToT-drop flag) survive and look equivalent.
-  A directed test did not kill M08, and neither has a committed equivalence
-  proof yet.
+- Mutant M08 (end-of-column room estimate with a pending marker) survives.
+  A directed test did not kill it and it looks equivalent, but its
+  equivalence proof is not yet in the repository.
 - The end-of-column buffer proof is bounded (depth 28). The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
   simulation.
