@@ -238,3 +238,112 @@ Bits per pixel hit, no ToT  8.2                8.2
 The event overhead for window 1 is 43 bits (38 header, 1 frame start, 2 end
 of frame, 1 stop, 1 trailer). Each further frame of a wider window adds
 3 bits, and an extended trailer adds 41 bits.
+
+STREAM frames
+=============
+
+The STREAM build sends one frame for every crossing with at least one pixel
+hit, in the order of the 16-bit crossing count, with flagged late frames as
+the only exception. erc_enc writes frames with the core records, quad-tree
+code and ToT of the TRIG event format, and the link carries them in the same
+chunks and fill. Frames are written back to back. The grammar is given
+below.
+
+.. code-block:: text
+
+   stream  := { frame | fill }
+   frame   := "0" header { "1" core } "0"
+   header  := "1" EG0(delta - 1)
+            | "0" tot_drop crossing bcid flags
+   core    := ccol crow tree [ tot ]
+
+Frame header
+------------
+
+A frame starts with a 0 bit. The header that follows is either an increment
+header or a full header.
+
+The increment header is a 1 bit and EG0(delta - 1), where delta is the
+crossing count of this frame less that of the previous frame, modulo 65536.
+The frame's BCID is the previous frame's BCID plus delta, modulo 4096, and
+its tot_drop is that of the previous frame. Its flags are zero.
+
+The full header is a 0 bit and the fields below, in transmission order.
+
+=========  =====  ===================================================
+Field      Bits   Contents
+=========  =====  ===================================================
+tot_drop   1      1 when the core records of this frame carry no ToT
+crossing   16     crossing count of the frame's crossing
+bcid       12     BCID of the frame's crossing
+flags      3      late, hist_lost and hits_lost, late first
+=========  =====  ===================================================
+
+erc_enc writes an increment header only when all of the following hold, and a
+full header otherwise:
+
+* a frame has been written since the periphery reset;
+* delta is 1 to FRAME_DELTA_MAX (255);
+* the BCID equals the previous frame's BCID plus delta, modulo 4096;
+* tot_drop equals that of the previous frame;
+* every flag is zero;
+* fewer than FRAME_FULL_PERIOD - 1 (31) increment headers have been written
+  since the last full header.
+
+The previous frame is the frame written just before, late or not. A BCR, a
+late frame, a gap of more than 255 crossings and every 32nd frame therefore
+give a full header, and a decoder can start at any full header.
+
+The flags are defined below.
+
+==========  ==============================================================
+Flag        Set when
+==========  ==============================================================
+late        The frame's hits reached erc_sort after the crossing's slot
+            was released (SORT_RELEASE crossings after the crossing). A late
+            frame holds one region entry and may be out of crossing order.
+hist_lost   The crossing lies from STR_AGE_MAX crossings before the start
+            of a matrix reset up to the crossing at which it ended, so hits
+            of the crossing may have been wiped.
+hits_lost   The status chain reported pixel hits of the crossing dropped
+            in the matrix because a region buffer was full.
+==========  ==============================================================
+
+Core records in frames
+----------------------
+
+Each core record starts with a 1 bit, and a 0 bit ends the frame. The core
+address is absolute, 6 bits of core column and 6 bits of core row, followed
+by the quad-tree code and, unless tot_drop is set, the ToT values exactly as
+in the TRIG format. Within a frame, cores are in ascending core column and
+then core row, except where the crossing held more than SORT_GROUP (16)
+region entries. Such a frame is written as several groups, each of at most
+16 entries and sorted, so a core can appear in more than one record of the
+frame. A decoder takes the union of the records.
+
+Decoded text form of frames
+---------------------------
+
+A decoded frame is written as the lines below, which the reference model and
+the testbench compare. The flags are one hexadecimal digit with late in bit
+2, hist_lost in bit 1 and hits_lost in bit 0.
+
+==================================================  ==============================
+Line                                                Written
+==================================================  ==============================
+``FRAME <crossing> <bcid> <flags>``                 once, from the header
+``HIT <pixel column> <pixel row> <tot>``            for every hit pixel
+==================================================  ==============================
+
+HIT lines of a frame are compared as a set, sorted by pixel column and then
+pixel row, because the split of a full crossing into groups depends on
+arrival order.
+
+Frame budget
+------------
+
+At 80 MHz/cm2 the full chip has 7.7 pixel hits in 2.4 cores per crossing
+with hits. With an increment header of 3 bits, 13 address bits per core, the
+tree code and ToT, a frame is about 95 bits against 124 payload bits per
+crossing on four lanes, so the link load is near 77 %. The figure that counts
+is the one measured by the STREAM rate case.

@@ -311,3 +311,65 @@ The STREAM build is not built yet. The rules below bind its design.
 * Frames are sent only for crossings with hits, with BCID increments and a
   periodic full value, and cores carry absolute addresses. The link load must
   stay at or below 85 % on the reference model.
+
+STREAM build
+============
+
+The STREAM build shares the matrix, the command decoder, the configuration,
+the guard, the encoder and the link with TRIG. It replaces erc_trig and
+erc_evb by erc_sort, and its top level ``erc_stream_top`` has the ports of
+``erc_top``. The rules below fix the interfaces between its units.
+
+Region and matrix
+-----------------
+
+erc_region, erc_core and erc_matrix take the parameter STREAM. A STREAM region
+has STR_ENTRIES (4) entries and no spill pool. An entry is allocated by a
+leading edge as in TRIG and stores its 9-bit timestamp. It requests the bus
+when every pixel of its hit map has finished ToT and the storm decision of
+its crossing has arrived. An entry that is not read within STR_AGE_MAX
+(384) crossings of its timestamp is freed and its pixel hits are counted as
+age drops. A leading edge that finds every entry busy is dropped and
+counted as full.
+
+The bus word carries the entry's timestamp in ``bus_word_t.ts`` in STREAM
+and 0 in TRIG, and the region and core word ports are ``{ts, hitmap, tot}``
+in both builds. In STREAM the core bus runs in continuous mode and every
+requesting region is granted within the bound that :doc:`readout` states.
+
+In STREAM the decision fields of ``bc_trig_t`` carry the storm decision of
+each crossing from erc_guard. ``dec_valid`` and ``dec_ts`` name the crossing
+of ``o_xflags`` and ``dec_storm`` its storm bit. A waiting entry with that
+timestamp adds its hits to the rate counter, or, when ``dec_storm`` is set,
+is freed and its hits are counted as storm drops. The sweep fields are 0,
+and ``flush_all`` frees every entry while the periphery is in reset, as in
+TRIG.
+
+The status counts keep their fields. In STREAM ``drop_alias`` counts age
+drops and ``drop_purge`` counts storm drops.
+
+End-of-column buffer
+--------------------
+
+In STREAM erc_eoc is a 16-entry FIFO of ``str_item_t``. The 9-bit timestamp
+of each word is extended to the 16-bit crossing count when the word is
+taken from the foot, which is exact because no entry is older than
+STR_AGE_MAX crossings. The foot grants from its credit count in both builds,
+so the FIFO never overflows. An overflow would be counted in ``eoc_ovf``.
+
+erc_sort
+--------
+
+erc_sort takes one ``str_item_t`` per clk_per cycle from the end-of-column
+FIFOs in round-robin order, with the index of the DC it came from. It gives
+``evb_item_t`` items to erc_enc on a valid and ready handshake. A frame is an
+``ITEM_START`` with ``bx``, ``bcid``, ``late`` and the flags ``hist_lost``
+and ``hits_lost``, one ``ITEM_HIT`` per region entry, and an ``ITEM_END``.
+Other fields of the items are 0. The counters of ``sort_stat_t`` are read
+through erc_cfg.
+
+Encoder
+-------
+
+erc_enc takes the parameter STREAM. In STREAM it writes the frames of
+:doc:`event_format` and chooses the increment or full header itself.

@@ -40,6 +40,26 @@ package erc_pkg;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned EOC_DEPTH = 16;
 
+  // ---------------------------------------------------------------------------
+  // STREAM build
+  // ---------------------------------------------------------------------------
+  // Region output buffer, and the age at which an unread entry is freed. The
+  // age stays well below 512 so that the foot can extend the 9-bit timestamp.
+  localparam int unsigned STR_ENTRIES = 4;
+  localparam int unsigned STR_AGE_MAX = 384;
+
+  // erc_sort calendar
+  localparam int unsigned SORT_SLOTS = 128;
+  localparam int unsigned SORT_RELEASE = 64;
+  localparam int unsigned SORT_AGE_DROP = 480;
+  localparam int unsigned SORT_ENTRIES = 512;
+  localparam int unsigned SORT_GROUP = 16;
+  localparam int unsigned BCID_TABLE = 512;
+
+  // Frame header compression in erc_enc
+  localparam int unsigned FRAME_FULL_PERIOD = 32;
+  localparam int unsigned FRAME_DELTA_MAX = 255;
+
   // Crossings from the command input to the decision broadcast. The trigger
   // latency seen at i_cmd is the LATENCY register minus this value.
   localparam int unsigned DEC_PIPE = 8;
@@ -143,9 +163,11 @@ package erc_pkg;
   // ---------------------------------------------------------------------------
   // DC foot, matrix to periphery, one value per crossing
   // ---------------------------------------------------------------------------
+  // ts is the entry's matrix timestamp in STREAM and 0 in TRIG.
   typedef struct packed {
     logic                       valid;
     logic [ROW_W-1:0]           row;
+    logic [TS_W-1:0]            ts;
     logic [PIX_PER_REGION-1:0]  hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
   } bus_word_t;
@@ -215,6 +237,16 @@ package erc_pkg;
   } eoc_item_t;
 
   // ---------------------------------------------------------------------------
+  // STREAM end-of-column buffer to erc_sort: one entry with its full crossing
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [BX_W-1:0]                 bx;
+    logic [ROW_W-1:0]                row;
+    logic [PIX_PER_REGION-1:0]       hitmap;
+    logic [PIX_PER_REGION*TOT_W-1:0] tot;
+  } str_item_t;
+
+  // ---------------------------------------------------------------------------
   // Event flags and event builder to encoder items
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -257,6 +289,9 @@ package erc_pkg;
     logic [EV_CNT_W-1:0]             evq_lost;
     // ITEM_START and ITEM_END
     evt_flags_t                      flags;
+    // ITEM_START of a STREAM frame: crossing count and late flag
+    logic [BX_W-1:0]                 bx;
+    logic                            late;
   } evb_item_t;
 
   // ---------------------------------------------------------------------------
@@ -420,6 +455,12 @@ package erc_pkg;
   localparam logic [15:0] REG_TRUNCATED       = 16'h0131;
   localparam logic [15:0] REG_TIMEOUTS        = 16'h0132;
 
+  localparam logic [15:0] REG_SORT_FRAMES     = 16'h0150;
+  localparam logic [15:0] REG_SORT_LATE       = 16'h0151;
+  localparam logic [15:0] REG_SORT_DROP_AGE   = 16'h0152;
+  localparam logic [15:0] REG_EOC_OVF         = 16'h0153;
+  localparam logic [15:0] REG_SORT_STALLS     = 16'h0154;
+
   localparam logic [15:0] REG_SEU_CORR        = 16'h0140;
   localparam logic [15:0] REG_RDBK_DROP       = 16'h0141;
 
@@ -464,6 +505,14 @@ package erc_pkg;
     logic [15:0]           truncated;
     logic [15:0]           timeouts;
   } evb_stat_t;
+
+  typedef struct packed {
+    logic [31:0]           frames;
+    logic [31:0]           late;
+    logic [31:0]           drop_age;
+    logic [15:0]           eoc_ovf;
+    logic [15:0]           stalls;
+  } sort_stat_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
