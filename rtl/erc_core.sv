@@ -5,11 +5,12 @@
 module erc_core
   import erc_pkg::*;
 #(
-    parameter int unsigned CCOL = 0,
-    parameter int unsigned CROW = 0
+    parameter bit STREAM = 1'b0
 ) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
+    input  logic      [          CCOL_W-1:0]               i_ccol,
+    input  logic      [          CROW_W-1:0]               i_crow,
     input  logic      [        CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
     output logic      [        CORE_PIX-1:0][CORE_PIX-1:0] o_inj,
     input  logic      [            TS_W-1:0]               i_ts,
@@ -18,7 +19,7 @@ module erc_core
     output pcfg_rsp_t [     DC_PER_CORE-1:0]               o_pcfg_rsp,
     output logic      [REGIONS_PER_CORE-1:0]               o_req,
     input  logic      [REGIONS_PER_CORE-1:0]               i_gnt,
-    output logic      [REGIONS_PER_CORE-1:0][        19:0] o_word,
+    output logic      [REGIONS_PER_CORE-1:0][CORE_WORD_W-1:0] o_word,
     output core_st_t  [     DC_PER_CORE-1:0]               o_st,
     output logic      [REGIONS_PER_CORE-1:0]               o_hot,
     output logic      [REGIONS_PER_CORE-1:0]               o_stuck
@@ -28,8 +29,13 @@ module erc_core
   localparam int unsigned NPIX = PIX_PER_REGION;
   localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES);
   localparam int unsigned WORD_W = NPIX + NPIX * TOT_W;
-  localparam logic [DC_W-1:0] DC_BASE = DC_W'(DC_PER_CORE * CCOL);
-  localparam logic [ROW_W-1:0] ROW_BASE = ROW_W'(ROWS_PER_CORE * CROW);
+  localparam int unsigned REGION_WORD_W = WORD_W;
+
+  logic [DC_W-1:0] dc_base;
+  logic [ROW_W-1:0] row_base;
+
+  assign dc_base  = {i_ccol, 2'b00};
+  assign row_base = {i_crow, 2'b00};
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -47,14 +53,14 @@ module erc_core
 
   always_comb begin
     for (int s = 0; s < DC_PER_CORE; s++) begin
-      dc_sel[s] = i_pcfg.dc == DC_BASE + DC_W'(s);
+      dc_sel[s] = i_pcfg.dc == dc_base + DC_W'(s);
       dc_hit[s] = i_pcfg.dc_all | dc_sel[s];
-      clr_dc[s] = i_bcast.guard.flag_clr_dc == DC_BASE + DC_W'(s);
+      clr_dc[s] = i_bcast.guard.flag_clr_dc == dc_base + DC_W'(s);
     end
     for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
-      row_sel[rr] = i_pcfg.row == ROW_BASE + ROW_W'(rr);
+      row_sel[rr] = i_pcfg.row == row_base + ROW_W'(rr);
       row_hit[rr] = i_pcfg.row_all | row_sel[rr];
-      clr_row[rr] = i_bcast.guard.flag_clr_row == ROW_BASE + ROW_W'(rr);
+      clr_row[rr] = i_bcast.guard.flag_clr_row == row_base + ROW_W'(rr);
     end
     // A read ignores row_all, so that at most one region of a slice answers.
     for (int r = 0; r < NREG; r++) begin
@@ -85,7 +91,7 @@ module erc_core
   logic [NREG-1:0][NPIX-1:0] pool_dec_map;
   logic [NREG-1:0] region_req;
   logic [NREG-1:0] pool_req;
-  logic [NREG-1:0][WORD_W-1:0] region_word;
+  logic [NREG-1:0][REGION_WORD_W-1:0] region_word;
   logic [NREG-1:0][WORD_W-1:0] pool_word;
   logic [NREG-1:0][2:0] cnt_accepted;
   logic [NREG-1:0][2:0] cnt_full;
@@ -107,7 +113,7 @@ module erc_core
     end
 
     erc_region #(
-        .STREAM(1'b0)
+        .STREAM(STREAM)
     ) u_region (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -151,33 +157,54 @@ module erc_core
   logic [DC_PER_CORE-1:0][4:0] pool_cnt_purge;
   logic [DC_PER_CORE-1:0][4:0] pool_cnt_flush;
 
-  erc_pool u_pool (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_ts          (i_ts),
-      .i_bcast       (i_bcast),
-      .i_lead        (lead),
-      .i_full        (full),
-      .o_ok          (pool_ok),
-      .o_idx         (pool_idx),
-      .i_tot_wr      (pool_tot_wr),
-      .i_tot_idx     (pool_tot_idx),
-      .i_tot         (pool_tot),
-      .i_region_alias(region_alias),
-      .o_alias       (pool_alias),
-      .o_dec_map     (pool_dec_map),
-      .o_req         (pool_req),
-      .i_gnt         (i_gnt & pool_req),
-      .o_word        (pool_word),
-      .o_cnt_alias   (pool_cnt_alias),
-      .o_cnt_purge   (pool_cnt_purge),
-      .o_cnt_flush   (pool_cnt_flush)
-  );
+  if (STREAM) begin : g_no_pool
+    // The ToT writes towards the pool are left open in STREAM.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    assign unused = ^{lead, full, pool_tot_wr, pool_tot_idx, pool_tot, region_alias};
+
+    assign pool_ok        = '0;
+    assign pool_idx       = '0;
+    assign pool_alias     = '0;
+    assign pool_dec_map   = '0;
+    assign pool_req       = '0;
+    assign pool_word      = '0;
+    assign pool_cnt_alias = '0;
+    assign pool_cnt_purge = '0;
+    assign pool_cnt_flush = '0;
+  end else begin : g_pool
+    erc_pool u_pool (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ts          (i_ts),
+        .i_bcast       (i_bcast),
+        .i_lead        (lead),
+        .i_full        (full),
+        .o_ok          (pool_ok),
+        .o_idx         (pool_idx),
+        .i_tot_wr      (pool_tot_wr),
+        .i_tot_idx     (pool_tot_idx),
+        .i_tot         (pool_tot),
+        .i_region_alias(region_alias),
+        .o_alias       (pool_alias),
+        .o_dec_map     (pool_dec_map),
+        .o_req         (pool_req),
+        .i_gnt         (i_gnt & pool_req),
+        .o_word        (pool_word),
+        .o_cnt_alias   (pool_cnt_alias),
+        .o_cnt_purge   (pool_cnt_purge),
+        .o_cnt_flush   (pool_cnt_flush)
+    );
+  end
+
+  // The pool word carries no timestamp, because pool entries exist only in
+  // TRIG, where the word's timestamp is 0.
   always_comb begin
     for (int r = 0; r < NREG; r++) begin
       o_req[r]  = region_req[r] | pool_req[r];
-      o_word[r] = region_word[r] | pool_word[r];
+      o_word[r] = CORE_WORD_W'(region_word[r]) | CORE_WORD_W'(pool_word[r]);
     end
   end
 
@@ -246,25 +273,6 @@ module erc_core
   localparam logic [1:0] TRIG_CODE = 2'd2;
 
   for (genvar r = 0; r < NREG; r++) begin : g_check
-    logic key_clash;
-
-    // Triggered pool entries against the triggered entries of their region
-    always_comb begin
-      key_clash = 1'b0;
-      for (int e = 0; e < POOL_ENTRIES; e++) begin
-        for (int i = 0; i < REGION_ENTRIES; i++) begin
-          if (u_pool.state_r[e] == TRIG_CODE && u_pool.ridx_q[e] == RIDX_W'(r)
-              && g_region[r].u_region.state_r[i] == TRIG_CODE
-              && g_region[r].u_region.key_q[i] == u_pool.key_q[e]) begin
-            key_clash = 1'b1;
-          end
-        end
-      end
-    end
-
-    a_trig_key_unique :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !key_clash);
-
     a_grant_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt[r] |-> o_req[r]);
 
@@ -273,10 +281,33 @@ module erc_core
 
     a_one_alias_per_key :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(region_alias[r] && pool_alias[r]));
+  end
 
-    a_one_decided :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !((|pool_dec_map[r]) && g_region[r].u_region.decided != '0));
+  if (!STREAM) begin : g_pool_check
+    for (genvar r = 0; r < NREG; r++) begin : g_region_check
+      logic key_clash;
+
+      // Triggered pool entries against the triggered entries of their region
+      always_comb begin
+        key_clash = 1'b0;
+        for (int e = 0; e < POOL_ENTRIES; e++) begin
+          for (int i = 0; i < REGION_ENTRIES; i++) begin
+            if (g_pool.u_pool.state_r[e] == TRIG_CODE && g_pool.u_pool.ridx_q[e] == RIDX_W'(r)
+                && g_region[r].u_region.state_r[i] == TRIG_CODE
+                && g_region[r].u_region.key_q[i] == g_pool.u_pool.key_q[e]) begin
+              key_clash = 1'b1;
+            end
+          end
+        end
+      end
+
+      a_trig_key_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !key_clash);
+
+      a_one_decided :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !((|pool_dec_map[r]) && g_region[r].u_region.decided != '0));
+    end
   end
 
   for (genvar s = 0; s < DC_PER_CORE; s++) begin : g_slice_check

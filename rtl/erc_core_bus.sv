@@ -5,14 +5,19 @@
 module erc_core_bus
   import erc_pkg::*;
 #(
-  parameter  int unsigned CROW   = 0,
-  localparam int unsigned WORD_W = PIX_PER_REGION * (TOT_W + 1)
+  parameter  bit          STREAM = 1'b0,
+  localparam int unsigned WORD_W = CORE_WORD_W
 ) (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,
+  input  logic      [       CROW_W-1:0]             i_crow,
   input  logic                                      i_en,
   input  logic                                      i_req_below,
   output logic                                      o_req_below,
+  input  logic                                      i_req_any,
+  input  logic                                      i_ahead_below,
+  output logic                                      o_ahead_below,
+  input  logic                                      i_ahead_any,
   input  logic      [ROWS_PER_CORE-1:0]             i_req,
   input  logic      [ROWS_PER_CORE-1:0][WORD_W-1:0] i_word,
   output logic      [ROWS_PER_CORE-1:0]             o_gnt,
@@ -29,8 +34,39 @@ module erc_core_bus
   logic take;
 
   assign any_req     = |i_req;
-  assign take        = i_en && !i_req_below && any_req;
   assign o_req_below = i_req_below || any_req;
+
+  if (STREAM) begin : g_wrap
+    // Slices above the last served core row are ahead of the token. The
+    // lowest requesting slice ahead takes the bus, and if none is ahead the
+    // lowest requesting slice of the DC takes it, so the token wraps.
+    logic ahead_r;
+    logic ahead_req;
+
+    assign ahead_req     = ahead_r && any_req;
+    assign o_ahead_below = i_ahead_below || ahead_req;
+    assign take          = i_en && any_req
+                           && (ahead_r ? !i_ahead_below : (!i_ahead_any && !i_req_below));
+
+    // After a grant the slices above the taker are ahead. The taker is the
+    // lowest slice ahead when one requests, else the lowest of the DC.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ahead_r <= 1'b0;
+      end else if (i_en && i_req_any) begin
+        ahead_r <= i_ahead_any ? i_ahead_below : i_req_below;
+      end
+    end
+  end else begin : g_chain
+    // A request line and the bus enable are all a TRIG slice needs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused        = i_req_any ^ i_ahead_any ^ i_ahead_below;
+    assign o_ahead_below = 1'b0;
+    assign take          = i_en && !i_req_below && any_req;
+  end
 
   // ---------------------------------------------------------------------------
   // Round-robin pick
@@ -69,8 +105,8 @@ module erc_core_bus
     o_bus = i_bus;
     if (take) begin
       o_bus.valid = 1'b1;
-      o_bus.row = ROW_W'(ROWS_PER_CORE * CROW + pick);
-      {o_bus.hitmap, o_bus.tot} = i_word[pick];
+      o_bus.row = {i_crow, pick};
+      {o_bus.ts, o_bus.hitmap, o_bus.tot} = i_word[pick];
     end
   end
 

@@ -5,343 +5,78 @@
 module erc_eoc
   import erc_pkg::*;
 #(
-  parameter int unsigned DEPTH = EOC_DEPTH
+  parameter bit          STREAM = 1'b0,
+  parameter int unsigned DEPTH  = EOC_DEPTH
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_bx_stb,
-  // The status and readback fields of the foot go to the guard and the
-  // configuration unit. The sweep tag is not needed because the sweeps of a
-  // tag are consecutive and the first one is marked. The EOC keeps no
-  // register-visible counter, so the counter clear is not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  dc_foot_t                   i_foot,
-  input  sweep_desc_t                i_sweep,
-  input  logic                       i_cnt_clear,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic        [DC_CNT_W-1:0] i_col_limit,
-  output logic                       o_room,
-  output logic        [   SEQ_W-1:0] o_done_seq,
-  output eoc_item_t                  o_item,
-  output logic                       o_valid,
-  input  logic                       i_ready
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+  input  logic                        i_bx_stb,
+  input  logic        [     BX_W-1:0] i_bx_count,
+  input  dc_foot_t                    i_foot,
+  input  sweep_desc_t                 i_sweep,
+  input  logic        [ DC_CNT_W-1:0] i_col_limit,
+  input  logic                        i_cnt_clear,
+  output logic        [EOC_FREE_W-1:0] o_free,
+  output logic        [    SEQ_W-1:0] o_done_seq,
+  output eoc_item_t                   o_item,
+  output str_item_t                   o_str_item,
+  output logic                        o_valid,
+  input  logic                        i_ready,
+  output logic                        o_ovf
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned OCC_W = ADDR_W + 2;
-  localparam int unsigned ITEM_W = $bits(eoc_item_t);
-  localparam int unsigned OUT_SLOTS = 2;
+  if (STREAM) begin : g_stream
+    // A STREAM column has no sweeps, and its status and readback fields go
+    // to the guard and the configuration unit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // A word on the foot while o_room is computed, the word granted with the
-  // new o_room, and the marker.
-  localparam int unsigned ROOM_RESERVE = 3;
+    assign unused     = ^{i_foot, i_sweep, i_col_limit, i_cnt_clear};
+    assign o_done_seq = '0;
+    assign o_item     = '0;
 
-  // ---------------------------------------------------------------------------
-  // Sweep state
-  // ---------------------------------------------------------------------------
-  logic [               SEQ_W-1:0] cur_seq_r;
-  logic                            drain_r;
-  logic                            open_r;
-  logic [            DC_CNT_W-1:0] tag_hits_r;
-  logic                            tag_ovf_r;
-  logic [            DC_CNT_W-1:0] dropped_r;
+    erc_eoc_fifo #(
+      .DEPTH(DEPTH)
+    ) u_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_bx_stb  (i_bx_stb),
+      .i_bx_count(i_bx_count),
+      .i_word    (i_foot.word),
+      .o_free    (o_free),
+      .o_item    (o_str_item),
+      .o_valid   (o_valid),
+      .i_ready   (i_ready),
+      .o_ovf     (o_ovf)
+    );
+  end else begin : g_trig
+    // TRIG words carry no timestamp, and the buffer cannot overflow under
+    // the foot's credit, so no overflow is reported.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
-  // Foot sample
-  // ---------------------------------------------------------------------------
-  logic                            sample_stb_r;
-  logic                            sample_valid_r;
-  logic [               ROW_W-1:0] sample_row_r;
-  logic [      PIX_PER_REGION-1:0] sample_hitmap_r;
-  logic [PIX_PER_REGION*TOT_W-1:0] sample_tot_r;
-  logic [               SEQ_W-1:0] sample_done_r;
+    assign unused     = ^i_bx_count;
+    assign o_str_item = '0;
+    assign o_ovf      = 1'b0;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sample_stb_r   <= 1'b0;
-      sample_valid_r <= 1'b0;
-    end else begin
-      sample_stb_r   <= i_bx_stb;
-      sample_valid_r <= i_bx_stb && i_foot.word.valid;
-    end
+    erc_eoc_trig #(
+      .DEPTH(DEPTH)
+    ) u_trig (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bx_stb   (i_bx_stb),
+      .i_foot     (i_foot),
+      .i_sweep    (i_sweep),
+      .i_col_limit(i_col_limit),
+      .i_cnt_clear(i_cnt_clear),
+      .o_free     (o_free),
+      .o_done_seq (o_done_seq),
+      .o_item     (o_item),
+      .o_valid    (o_valid),
+      .i_ready    (i_ready)
+    );
   end
-
-  always_ff @(posedge i_clk) begin
-    if (i_bx_stb) begin
-      sample_row_r    <= i_foot.word.row;
-      sample_hitmap_r <= i_foot.word.hitmap;
-      sample_tot_r    <= i_foot.word.tot;
-      sample_done_r <= i_foot.done_seq;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Tag count
-  // ---------------------------------------------------------------------------
-  logic                            count_valid_r;
-  logic                            count_done_r;
-  logic [               ROW_W-1:0] count_row_r;
-  logic [      PIX_PER_REGION-1:0] count_hitmap_r;
-  logic [PIX_PER_REGION*TOT_W-1:0] count_tot_r;
-  logic [                     2:0] count_hits_r;
-  logic [            DC_CNT_W-1:0] count_sum_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_valid_r <= 1'b0;
-      count_done_r  <= 1'b0;
-    end else begin
-      count_valid_r <= sample_valid_r;
-      count_done_r  <= sample_stb_r && open_r && (sample_done_r == cur_seq_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    count_row_r    <= sample_row_r;
-    count_hitmap_r <= sample_hitmap_r;
-    count_tot_r    <= sample_tot_r;
-    count_hits_r <= popcount4(sample_hitmap_r);
-    count_sum_r  <= tag_hits_r + DC_CNT_W'(popcount4(sample_hitmap_r));
-  end
-
-  // ---------------------------------------------------------------------------
-  // Store or drop
-  // ---------------------------------------------------------------------------
-  logic [   OCC_W-1:0] occ_r;
-  logic                full;
-  logic                over_limit;
-  logic                store;
-  logic                drop;
-  logic [DC_CNT_W-1:0] dropped_nxt;
-  logic                tag_ovf_nxt;
-
-  logic                marker_pend_r;
-  logic [   SEQ_W-1:0] marker_seq_r;
-  logic [DC_CNT_W-1:0] marker_dropped_r;
-  logic                marker_ovf_r;
-  logic                marker_we;
-
-  assign full        = (occ_r == OCC_W'(DEPTH));
-  assign over_limit  = (count_sum_r > i_col_limit);
-  assign store       = count_valid_r && !drain_r && !tag_ovf_r && !over_limit && !full;
-  assign drop        = count_valid_r && !store;
-  assign dropped_nxt = dropped_r + (drop ? DC_CNT_W'(count_hits_r) : '0);
-  assign tag_ovf_nxt = tag_ovf_r || (count_valid_r && !drain_r && over_limit);
-  assign marker_we   = marker_pend_r && !store && !full;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cur_seq_r     <= '0;
-      drain_r       <= 1'b0;
-      open_r        <= 1'b0;
-      tag_hits_r    <= '0;
-      tag_ovf_r     <= 1'b0;
-      dropped_r     <= '0;
-      marker_pend_r <= 1'b0;
-    end else begin
-      if (store) begin
-        tag_hits_r <= count_sum_r;
-      end
-      tag_ovf_r <= tag_ovf_nxt;
-      dropped_r <= dropped_nxt;
-
-      if (marker_we) begin
-        marker_pend_r <= 1'b0;
-      end
-
-      if (count_done_r) begin
-        open_r        <= 1'b0;
-        dropped_r     <= '0;
-        marker_pend_r <= 1'b1;
-      end
-
-      if (i_sweep.start) begin
-        cur_seq_r <= i_sweep.seq;
-        drain_r   <= i_sweep.drain;
-        open_r    <= 1'b1;
-        dropped_r <= '0;
-        if (i_sweep.first) begin
-          tag_hits_r <= '0;
-          tag_ovf_r  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (count_done_r) begin
-      marker_seq_r     <= cur_seq_r;
-      marker_dropped_r <= dropped_nxt;
-      marker_ovf_r     <= tag_ovf_nxt;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Buffer
-  // ---------------------------------------------------------------------------
-  logic      [   ADDR_W-1:0] wr_ptr_r;
-  logic      [   ADDR_W-1:0] rd_ptr_r;
-  logic      [    OCC_W-1:0] ram_cnt_r;
-  logic                      we;
-  logic                      re;
-  eoc_item_t                 wr_item;
-  logic      [   ITEM_W-1:0] rd_data;
-
-  logic                      rd_pend_r;
-  logic      [          1:0] out_cnt_r;
-  eoc_item_t [OUT_SLOTS-1:0] out_q_r;
-  logic                      pop;
-
-  assign we  = store || marker_we;
-  assign pop = (out_cnt_r != '0) && i_ready;
-  assign re  = (ram_cnt_r != '0) && ((2'(out_cnt_r + 2'(rd_pend_r)) < 2'(OUT_SLOTS)) || pop);
-
-  always_comb begin
-    wr_item = '0;
-    if (store) begin
-      wr_item.seq    = cur_seq_r;
-      wr_item.row    = count_row_r;
-      wr_item.hitmap = count_hitmap_r;
-      wr_item.tot    = count_tot_r;
-    end else begin
-      wr_item.marker  = 1'b1;
-      wr_item.seq     = marker_seq_r;
-      wr_item.dropped = marker_dropped_r;
-      wr_item.col_ovf = marker_ovf_r;
-    end
-  end
-
-  erc_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(ITEM_W)
-  ) u_ram (
-    .i_clk  (i_clk),
-    .i_we   (we),
-    .i_waddr(wr_ptr_r),
-    .i_wdata(wr_item),
-    .i_re   (re),
-    .i_raddr(rd_ptr_r),
-    .o_rdata(rd_data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_ptr_r  <= '0;
-      rd_ptr_r  <= '0;
-      ram_cnt_r <= '0;
-      occ_r     <= '0;
-      rd_pend_r <= 1'b0;
-    end else begin
-      wr_ptr_r  <= wr_ptr_r + ADDR_W'(we);
-      rd_ptr_r  <= rd_ptr_r + ADDR_W'(re);
-      ram_cnt_r <= ram_cnt_r + OCC_W'(we) - OCC_W'(re);
-      occ_r     <= occ_r + OCC_W'(we) - OCC_W'(pop);
-      rd_pend_r <= re;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output slots
-  // ---------------------------------------------------------------------------
-  eoc_item_t [OUT_SLOTS-1:0] out_q_nxt;
-  logic      [          1:0] out_cnt_nxt;
-
-  always_comb begin
-    out_q_nxt   = out_q_r;
-    out_cnt_nxt = out_cnt_r;
-    if (pop) begin
-      out_q_nxt[0] = out_q_r[1];
-      out_cnt_nxt  = out_cnt_r - 1'b1;
-    end
-    if (rd_pend_r) begin
-      out_q_nxt[out_cnt_nxt[0]] = eoc_item_t'(rd_data);
-      out_cnt_nxt               = out_cnt_nxt + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_cnt_r <= '0;
-    end else begin
-      out_cnt_r <= out_cnt_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_q_r <= out_q_nxt;
-  end
-
-  assign o_item  = out_q_r[0];
-  assign o_valid = (out_cnt_r != '0);
-
-  // ---------------------------------------------------------------------------
-  // Room and done
-  // ---------------------------------------------------------------------------
-  logic             room_r;
-  logic [SEQ_W-1:0] done_seq_r;
-  logic [OCC_W-1:0] reserved;
-
-  assign reserved = occ_r + OCC_W'(marker_pend_r) + OCC_W'(sample_valid_r) + OCC_W'(count_valid_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      room_r     <= 1'b0;
-      done_seq_r <= '0;
-    end else begin
-      if (i_bx_stb) begin
-        room_r <= (reserved <= OCC_W'(DEPTH - ROOM_RESERVE));
-      end
-      if (marker_we) begin
-        done_seq_r <= marker_seq_r;
-      end
-    end
-  end
-
-  assign o_room     = room_r;
-  assign o_done_seq = done_seq_r;
-
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_valid_r |-> !full);
-
-  a_occ_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= OCC_W'(DEPTH));
-
-  a_occ_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    occ_r == ram_cnt_r + OCC_W'(rd_pend_r) + OCC_W'(out_cnt_r));
-
-  a_out_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    2'(out_cnt_r + 2'(rd_pend_r)) <= 2'(OUT_SLOTS));
-
-  a_valid_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_valid && !i_ready) |=> (o_valid && $stable(
-      o_item
-  )));
-
-  a_word_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_valid_r |-> open_r);
-
-  a_start_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep.start |-> (!open_r && !marker_pend_r));
-
-  a_marker_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_done_r |-> !marker_pend_r);
-
-  a_room_at_strobe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_bx_stb
-  ) && $past(
-      i_rst_n
-  ) |-> $stable(
-      room_r
-  ));
-`endif
 
 endmodule

@@ -7,22 +7,22 @@ module erc_matrix
 #(
   parameter  int unsigned N_CCOL = 1,
   parameter  int unsigned N_CROW = 1,
+  parameter  bit          STREAM = 1'b0,
   localparam int unsigned N_DC   = DC_PER_CORE * N_CCOL,
   localparam int unsigned N_PROW = CORE_PIX * N_CROW,
   localparam int unsigned N_PCOL = CORE_PIX * N_CCOL
 ) (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic      [N_PROW-1:0][N_PCOL-1:0] i_disc,
-  output logic      [N_PROW-1:0][N_PCOL-1:0] o_inj,
-  input  logic      [  TS_W-1:0]             i_ts,
-  input  bcast_t                             i_bcast,
-  input  pcfg_req_t                          i_pcfg,
-  input  logic      [  N_DC-1:0]             i_eoc_room,
-  output dc_foot_t  [  N_DC-1:0]             o_foot
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+  input  logic      [N_PROW-1:0][    N_PCOL-1:0] i_disc,
+  output logic      [N_PROW-1:0][    N_PCOL-1:0] o_inj,
+  input  logic      [  TS_W-1:0]                 i_ts,
+  input  bcast_t                                 i_bcast,
+  input  pcfg_req_t                              i_pcfg,
+  input  logic      [  N_DC-1:0][EOC_FREE_W-1:0] i_eoc_free,
+  output dc_foot_t  [  N_DC-1:0]                 o_foot
 );
 
-  localparam int unsigned WORD_W = PIX_PER_REGION * (TOT_W + 1);
   localparam int unsigned SEGMENTS = 3;
   localparam int unsigned TS_DELAY = STATUS_LAT - 1;
 
@@ -68,11 +68,33 @@ module erc_matrix
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Edge registers
+  // ---------------------------------------------------------------------------
+  // Every clk_per value the matrix reads is taken into clk_bx here and only
+  // then fanned out, so the crossings are flop to flop and every path in the
+  // matrix has a whole crossing. The broadcast register is loaded in reset
+  // as well, so the feet follow sw_seq while the matrix is in reset.
+  bcast_t    bcast_r;
+  pcfg_req_t pcfg_r;
+
+  always_ff @(posedge i_clk) begin
+    bcast_r <= i_bcast;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pcfg_r <= '0;
+    end else begin
+      pcfg_r <= i_pcfg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Per-core signals
   // ---------------------------------------------------------------------------
   logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0]             core_req;
   logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0]             core_gnt;
-  logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0][WORD_W-1:0] core_word;
+  logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0][CORE_WORD_W-1:0] core_word;
   logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0]             core_hot;
   logic      [N_CCOL-1:0][N_CROW-1:0][REGIONS_PER_CORE-1:0]             core_stuck;
   core_st_t  [N_CCOL-1:0][N_CROW-1:0][     DC_PER_CORE-1:0]             core_st;
@@ -83,6 +105,7 @@ module erc_matrix
   // ---------------------------------------------------------------------------
   logic      [  N_DC-1:0]                                               bus_en;
   logic      [  N_DC-1:0][  N_CROW:0]                                   req_chain;
+  logic      [  N_DC-1:0][  N_CROW:0]                                   ahead_chain;
   bus_word_t [  N_DC-1:0][  N_CROW:0]                                   bus_chain;
 
   // ---------------------------------------------------------------------------
@@ -101,16 +124,17 @@ module erc_matrix
       end
 
       erc_core #(
-        .CCOL(ccol),
-        .CROW(crow)
+        .STREAM(STREAM)
       ) u_core (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
+        .i_ccol    (CCOL_W'(ccol)),
+        .i_crow    (CROW_W'(crow)),
         .i_disc    (disc),
         .o_inj     (inj),
         .i_ts      (i_ts),
-        .i_bcast   (i_bcast),
-        .i_pcfg    (i_pcfg),
+        .i_bcast   (bcast_r),
+        .i_pcfg    (pcfg_r),
         .o_pcfg_rsp(core_rsp[ccol][crow]),
         .o_req     (core_req[ccol][crow]),
         .i_gnt     (core_gnt[ccol][crow]),
@@ -124,31 +148,35 @@ module erc_matrix
         localparam int unsigned DC = DC_PER_CORE * ccol + dcs;
 
         erc_core_bus #(
-          .CROW(crow)
+          .STREAM(STREAM)
         ) u_bus (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_en       (bus_en[DC]),
-          .i_req_below(req_chain[DC][crow]),
-          .o_req_below(req_chain[DC][crow+1]),
-          .i_req      (core_req[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
-          .i_word     (core_word[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
-          .o_gnt      (core_gnt[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
-          .i_bus      (bus_chain[DC][crow+1]),
-          .o_bus      (bus_chain[DC][crow])
+          .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
+          .i_crow       (CROW_W'(crow)),
+          .i_en         (bus_en[DC]),
+          .i_req_below  (req_chain[DC][crow]),
+          .o_req_below  (req_chain[DC][crow+1]),
+          .i_req_any    (req_chain[DC][N_CROW]),
+          .i_ahead_below(ahead_chain[DC][crow]),
+          .o_ahead_below(ahead_chain[DC][crow+1]),
+          .i_ahead_any  (ahead_chain[DC][N_CROW]),
+          .i_req        (core_req[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
+          .i_word       (core_word[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
+          .o_gnt        (core_gnt[ccol][crow][ROWS_PER_CORE*dcs+:ROWS_PER_CORE]),
+          .i_bus        (bus_chain[DC][crow+1]),
+          .o_bus        (bus_chain[DC][crow])
         );
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Chain ends and bus enable
+  // Chain ends
   // ---------------------------------------------------------------------------
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_chain_end
     assign req_chain[dc][0]      = 1'b0;
+    assign ahead_chain[dc][0]    = 1'b0;
     assign bus_chain[dc][N_CROW] = '0;
-
-    assign bus_en[dc]            = i_eoc_room[dc] && !i_bcast.trig.sw_abort;
   end
 
   // ---------------------------------------------------------------------------
@@ -241,18 +269,20 @@ module erc_matrix
 
     // A flush frees every entry, so the DC is done as well. This also sets
     // the feet to the reset broadcast's sw_seq while the periphery is in
-    // reset, so old sequence numbers do not survive it.
-    assign done = i_bcast.trig.sw_abort || i_bcast.trig.flush_all
-                  || (i_bcast.trig.sw_en && !req_chain[dc][N_CROW]);
+    // reset, so old sequence numbers do not survive it. The sequence number
+    // is taken from the broadcast the regions requested under, so a done is
+    // never credited to a later sweep.
+    assign done = bcast_r.trig.sw_abort || bcast_r.trig.flush_all
+                  || (bcast_r.trig.sw_en && !req_chain[dc][N_CROW]);
 
     // Foot register
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         foot_r          <= '0;
-        foot_r.done_seq <= i_bcast.trig.sw_seq;
+        foot_r.done_seq <= bcast_r.trig.sw_seq;
       end else begin
         foot_r.word              <= bus_chain[dc][0];
-        foot_r.done_seq          <= done ? i_bcast.trig.sw_seq : foot_r.done_seq;
+        foot_r.done_seq          <= done ? bcast_r.trig.sw_seq : foot_r.done_seq;
         foot_r.status.ts         <= ts_delay_r[TS_DELAY-1];
         foot_r.status.accepted   <= column_sum_r.accepted;
         foot_r.status.drop_full  <= column_sum_r.drop_full;
@@ -266,18 +296,39 @@ module erc_matrix
       end
     end
 
+    // Credit
+    // free_r is the buffer's free count taken at the strobe of the last
+    // crossing. It does not yet know the word on the foot, sampled at that
+    // strobe, nor the word loaded since, so both are subtracted.
+    logic [EOC_FREE_W-1:0] free_r;
+    logic                  sent_r;
+    logic [           1:0] in_flight;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        free_r <= '0;
+        sent_r <= 1'b0;
+      end else begin
+        free_r <= i_eoc_free[dc];
+        sent_r <= foot_r.word.valid;
+      end
+    end
+
+    assign in_flight  = 2'(foot_r.word.valid) + 2'(sent_r);
+    assign bus_en[dc] = (free_r > EOC_FREE_W'(in_flight)) && !bcast_r.trig.sw_abort;
+
     assign o_foot[dc] = foot_r;
 
     // -------------------------------------------------------------------------
     // Assertions
     // -------------------------------------------------------------------------
 `ifndef SYNTHESIS
-    logic [N_CROW*ROWS_PER_CORE-1:0]          dc_req;
-    logic [N_CROW*ROWS_PER_CORE-1:0]          dc_gnt;
-    logic [                 ROW_W:0]          start_reqs_r;
-    logic [N_CROW*ROWS_PER_CORE-1:0][ROW_W:0] wait_r;
-    logic [                 ROW_W:0]          start_reqs;
-    logic [N_CROW*ROWS_PER_CORE-1:0][ROW_W:0] wait_cnt;
+    localparam int unsigned DC_ROWS = N_CROW * ROWS_PER_CORE;
+
+    logic [DC_ROWS-1:0]          dc_req;
+    logic [DC_ROWS-1:0]          dc_gnt;
+    logic [DC_ROWS-1:0][ROW_W:0] wait_r;
+    logic [DC_ROWS-1:0][ROW_W:0] wait_cnt;
 
     for (genvar crow = 0; crow < N_CROW; crow++) begin : g_sva_row
       assign dc_req[ROWS_PER_CORE*crow+:ROWS_PER_CORE] =
@@ -286,24 +337,12 @@ module erc_matrix
         core_gnt[CCOL][crow][ROWS_PER_CORE*DCS+:ROWS_PER_CORE];
     end
 
-    // Grant bound: the requests of the sw_start crossing are counted, and a
-    // region waits only in crossings in which the bus may grant.
-    always_comb begin
-      start_reqs = start_reqs_r;
-      wait_cnt   = wait_r;
-      if (i_bcast.trig.sw_start) begin
-        start_reqs = (ROW_W + 1)'($countones(dc_req));
-        wait_cnt   = '0;
-      end
-    end
-
+    // A region waits only in cycles in which the bus may grant.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        start_reqs_r <= '0;
-        wait_r       <= '0;
+        wait_r <= '0;
       end else begin
-        start_reqs_r <= start_reqs;
-        for (int row = 0; row < N_CROW * ROWS_PER_CORE; row++) begin
+        for (int row = 0; row < DC_ROWS; row++) begin
           if (dc_gnt[row] || !dc_req[row]) begin
             wait_r[row] <= '0;
           end else if (bus_en[dc]) begin
@@ -315,10 +354,45 @@ module erc_matrix
       end
     end
 
-    for (genvar row = 0; row < N_CROW * ROWS_PER_CORE; row++) begin : g_sva_bound
-      a_grant_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (dc_req[row] && bus_en[dc]) |-> (wait_cnt[row] < start_reqs));
+    if (STREAM) begin : g_sva_stream
+      // Continuous grant bound: one turn of every other core row between two
+      // turns of a slice, and at most ROWS_PER_CORE turns of the slice.
+      localparam int unsigned BOUND = ROWS_PER_CORE * N_CROW;
+
+      assign wait_cnt = wait_r;
+
+      for (genvar row = 0; row < DC_ROWS; row++) begin : g_sva_bound
+        a_grant_bound_stream :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (dc_req[row] && bus_en[dc]) |-> (wait_cnt[row] < (ROW_W + 1)'(BOUND)));
+      end
+    end else begin : g_sva_trig
+      // Sweep grant bound: the requests of the sw_start crossing are counted.
+      logic [ROW_W:0] start_reqs_r;
+      logic [ROW_W:0] start_reqs;
+
+      always_comb begin
+        start_reqs = start_reqs_r;
+        wait_cnt   = wait_r;
+        if (bcast_r.trig.sw_start) begin
+          start_reqs = (ROW_W + 1)'($countones(dc_req));
+          wait_cnt   = '0;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          start_reqs_r <= '0;
+        end else begin
+          start_reqs_r <= start_reqs;
+        end
+      end
+
+      for (genvar row = 0; row < DC_ROWS; row++) begin : g_sva_bound
+        a_grant_bound :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (dc_req[row] && bus_en[dc]) |-> (wait_cnt[row] < start_reqs));
+      end
     end
 
     a_one_grant :

@@ -29,6 +29,7 @@ package erc_pkg;
   localparam int unsigned BCID_W = 12;
   localparam int unsigned TOT_W = 4;
   localparam logic [TOT_W-1:0] TOT_SAT = 4'hF;
+  localparam int unsigned CORE_WORD_W = TS_W + PIX_PER_REGION * (TOT_W + 1);
   localparam int unsigned REGION_ENTRIES = 8;
   localparam int unsigned POOL_ENTRIES = 4;
   localparam int unsigned NREAD_W = 3;
@@ -39,6 +40,7 @@ package erc_pkg;
   localparam int unsigned EVQ_DEPTH = 128;
   localparam int unsigned SEQ_W = 8;
   localparam int unsigned EOC_DEPTH = 16;
+  localparam int unsigned EOC_FREE_W = $clog2(EOC_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // STREAM build
@@ -63,6 +65,10 @@ package erc_pkg;
   // Crossings from the command input to the decision broadcast. The trigger
   // latency seen at i_cmd is the LATENCY register minus this value.
   localparam int unsigned DEC_PIPE = 8;
+
+  // Crossings added by the clk_bx registers at the matrix edge. erc_trig
+  // issues every broadcast this many crossings early, so DEC_PIPE holds.
+  localparam int unsigned EDGE_PIPE = 1;
   localparam int unsigned LATENCY_MIN = 16 + DEC_PIPE;
   localparam int unsigned LATENCY_MAX = 511;
 

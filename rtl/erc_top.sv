@@ -145,7 +145,7 @@ module erc_top
   bcast_t                bcast;
   bc_trig_t              bc_trig;
   bc_guard_t             bc_guard;
-  logic      [N_DC-1:0]  eoc_room;
+  logic      [N_DC-1:0][EOC_FREE_W-1:0] eoc_free;
   dc_foot_t  [N_DC-1:0]  foot;
   dc_status_t [N_DC-1:0] dc_status;
 
@@ -154,7 +154,8 @@ module erc_top
 
   erc_matrix #(
     .N_CCOL (N_CCOL),
-    .N_CROW (N_CROW)
+    .N_CROW (N_CROW),
+    .STREAM (1'b0)
   ) u_matrix (
     .i_clk      (i_clk_bx),
     .i_rst_n    (rst_bx_n),
@@ -163,7 +164,7 @@ module erc_top
     .i_ts       (ts),
     .i_bcast    (bcast),
     .i_pcfg     (pcfg),
-    .i_eoc_room (eoc_room),
+    .i_eoc_free (eoc_free),
     .o_foot     (foot)
   );
 
@@ -175,24 +176,34 @@ module erc_top
   eoc_item_t [N_DC-1:0]            eoc_item;
   logic      [N_DC-1:0]            eoc_valid;
   logic      [N_DC-1:0]            eoc_ready;
+  // STREAM outputs of the buffers
+  /* verilator lint_off UNUSEDSIGNAL */
+  str_item_t [N_DC-1:0]            eoc_str_item;
+  logic      [N_DC-1:0]            eoc_ovf;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
     assign pcfg_rsp[dc]  = foot[dc].cfg_rsp;
     assign dc_status[dc] = foot[dc].status;
 
-    erc_eoc u_eoc (
+    erc_eoc #(
+      .STREAM (1'b0)
+    ) u_eoc (
       .i_clk       (i_clk_per),
       .i_rst_n     (rst_per_n),
       .i_bx_stb    (bx_stb),
+      .i_bx_count  (bx_count),
       .i_foot      (foot[dc]),
       .i_sweep     (sweep),
       .i_col_limit (cfg.col_limit),
       .i_cnt_clear (cnt_clear),
-      .o_room      (eoc_room[dc]),
+      .o_free      (eoc_free[dc]),
       .o_done_seq  (done_seq[dc]),
       .o_item      (eoc_item[dc]),
+      .o_str_item  (eoc_str_item[dc]),
       .o_valid     (eoc_valid[dc]),
-      .i_ready     (eoc_ready[dc])
+      .i_ready     (eoc_ready[dc]),
+      .o_ovf       (eoc_ovf[dc])
     );
   end
 

@@ -15,6 +15,9 @@ rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
 rtl/erc_matrix.sv
+rtl/erc_eoc_buf.sv
+rtl/erc_eoc_trig.sv
+rtl/erc_eoc_fifo.sv
 rtl/erc_eoc.sv
 rtl/erc_trig_evq.sv
 rtl/erc_trig_dec.sv

@@ -90,7 +90,7 @@ module erc_trig
       win_seen_r   <= i_cfg.window;
       mat_rst_r    <= i_mat_rst;
       flush_req_r  <= 1'b1;
-      neg_lat_r    <= BX_W'(1) - BX_W'(LATENCY_MIN);
+      neg_lat_r    <= BX_W'(1 + EDGE_PIPE) - BX_W'(LATENCY_MIN);
       hist_point_r <= '0;
       hist_pend_r  <= 1'b1;
     end else begin
@@ -105,8 +105,8 @@ module erc_trig
       end
 
       if (flush_now) begin
-        neg_lat_r    <= BX_W'(1) - BX_W'(lat_eff);
-        hist_point_r <= i_bx_count + 1'b1;
+        neg_lat_r    <= BX_W'(1 + EDGE_PIPE) - BX_W'(lat_eff);
+        hist_point_r <= i_bx_count + BX_W'(1 + EDGE_PIPE);
         hist_pend_r  <= 1'b1;
       end else if (dec_ok) begin
         hist_pend_r <= 1'b0;

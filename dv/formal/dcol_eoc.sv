@@ -4,7 +4,10 @@
 
 module dcol_eoc
   import erc_pkg::*;
-(
+#(
+  parameter int unsigned BUFFER = 4
+) (
+
   input logic                            i_clk,
   input logic                            i_rst_n,
   input logic                            i_start,
@@ -21,9 +24,8 @@ module dcol_eoc
 );
 
   // Four periphery cycles per crossing is the shortest the buffer pipeline
-  // allows. With a four-entry buffer this keeps the proof small.
+  // allows. With a buffer of four entries or fewer this keeps the proof small.
   localparam int unsigned PERIOD = 4;
-  localparam int unsigned BUFFER = 4;
   localparam int unsigned CNT_W = 10;
 
   logic             init_r = 1'b1;
@@ -55,7 +57,7 @@ module dcol_eoc
   // ---------------------------------------------------------------------------
   // Sweep sequencer and matrix side
   // ---------------------------------------------------------------------------
-  logic                    room;
+  logic [EOC_FREE_W-1:0]   free;
   logic        [SEQ_W-1:0] done_seq;
   eoc_item_t               item;
   logic                    valid;
@@ -66,10 +68,19 @@ module dcol_eoc
   logic                    start;
   logic                    place_word;
   logic                    place_done;
+  logic [EOC_FREE_W-1:0]   free_edge_r;
+  logic                    sent_edge_r;
+  logic                    stb_seen_r;
+  logic                    armed_r;
+  logic                    credit;
 
+  // The foot takes o_free at every edge and subtracts the word on the foot
+  // and the word before it. A sweep's first grant uses a count taken after
+  // its start, as the broadcast path of the matrix guarantees.
+  assign credit     = free_edge_r > EOC_FREE_W'(2'(foot_r.word.valid) + 2'(sent_edge_r));
   assign start      = i_start && !open_r && (done_seq == seq_r) && i_rst_n;
-  assign place_word = bx_edge && open_r && i_word && room;
-  assign place_done = bx_edge && open_r && i_done && !i_word;
+  assign place_word = bx_edge && open_r && armed_r && i_word && credit;
+  assign place_done = bx_edge && open_r && armed_r && i_done && !i_word;
 
   always_comb begin
     sweep       = '0;
@@ -77,6 +88,28 @@ module dcol_eoc
     sweep.seq   = seq_r + 1'b1;
     sweep.first = i_first;
     sweep.drain = i_drain;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_edge_r <= '0;
+      sent_edge_r <= 1'b0;
+      stb_seen_r  <= 1'b0;
+      armed_r     <= 1'b0;
+    end else begin
+      if (bx_stb) begin
+        stb_seen_r <= 1'b1;
+      end
+      if (bx_edge) begin
+        free_edge_r <= free;
+        sent_edge_r <= foot_r.word.valid;
+        armed_r     <= stb_seen_r;
+      end
+      if (start) begin
+        stb_seen_r <= 1'b0;
+        armed_r    <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -102,7 +135,7 @@ module dcol_eoc
     end
   end
 
-  erc_eoc #(
+  erc_eoc_trig #(
     .DEPTH(BUFFER)
   ) u_eoc (
     .i_clk      (i_clk),
@@ -112,7 +145,7 @@ module dcol_eoc
     .i_sweep    (sweep),
     .i_col_limit(i_col_limit),
     .i_cnt_clear(1'b0),
-    .o_room     (room),
+    .o_free     (free),
     .o_done_seq (done_seq),
     .o_item     (item),
     .o_valid    (valid),

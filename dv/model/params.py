@@ -19,6 +19,7 @@ BCID_W           = 12
 BCID_MOD         = 1 << BCID_W
 TOT_SAT          = 15
 DEC_PIPE         = 8
+EDGE_PIPE        = 1    # crossings of the matrix edge registers, inside DEC_PIPE
 LATENCY_MIN      = 24
 LATENCY_MAX      = 511
 WIN_MAX          = 8

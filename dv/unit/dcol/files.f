@@ -9,5 +9,8 @@ rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
 rtl/erc_matrix.sv
+rtl/erc_eoc_buf.sv
+rtl/erc_eoc_trig.sv
+rtl/erc_eoc_fifo.sv
 rtl/erc_eoc.sv
 dv/unit/dcol/tb_dcol.sv

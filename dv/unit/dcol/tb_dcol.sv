@@ -50,7 +50,9 @@ module tb_dcol;
   logic        [    TS_W-1:0]             ts;
   bcast_t                                 bcast;
   pcfg_req_t                              pcfg;
-  logic        [    N_DC-1:0]             room;
+  bcast_t                                 bcast_edge;
+  pcfg_req_t                              pcfg_edge;
+  logic        [    N_DC-1:0][EOC_FREE_W-1:0] free;
   dc_foot_t    [    N_DC-1:0]             foot;
   sweep_desc_t                            sweep;
   logic        [DC_CNT_W-1:0]             col_limit;
@@ -70,24 +72,29 @@ module tb_dcol;
     .i_ts      (ts),
     .i_bcast   (bcast),
     .i_pcfg    (pcfg),
-    .i_eoc_room(room),
+    .i_eoc_free(free),
     .o_foot    (foot)
   );
 
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
-    erc_eoc u_eoc (
+    erc_eoc #(
+      .STREAM(1'b0)
+    ) u_eoc (
       .i_clk      (clk_per),
       .i_rst_n    (rst_per_n),
       .i_bx_stb   (bx_stb),
+      .i_bx_count ('0),
       .i_foot     (foot[dc]),
       .i_sweep    (sweep),
       .i_col_limit(col_limit),
       .i_cnt_clear(1'b0),
-      .o_room     (room[dc]),
+      .o_free     (free[dc]),
       .o_done_seq (done_seq[dc]),
       .o_item     (item[dc]),
+      .o_str_item (),
       .o_valid    (valid[dc]),
-      .i_ready    (ready[dc])
+      .i_ready    (ready[dc]),
+      .o_ovf      ()
     );
   end
 
@@ -143,6 +150,12 @@ module tb_dcol;
   bit                      hits_on;
   bit                      decisions_on;
   bit                      keep_all;
+  bit                      overlap_on;
+  int                      ov_first;
+  int                      ov_last;
+  logic        [ TS_W-1:0] ov_key          [int];
+  int unsigned             back_to_back;
+  int unsigned             full_crossings;
 
   // Periphery side
   sweep_t                  sweep_queue     [     $];
@@ -238,7 +251,7 @@ module tb_dcol;
   // ---------------------------------------------------------------------------
   always @(posedge clk_bx) begin
     bc_trig_t trig;
-    trig = bcast.trig;
+    trig = bcast_edge.trig;
 
     // Foot status of the cycle that ends here
     if (rst_bx_n && cyc >= 8 && int'(cyc) - int'(STATUS_LAT) > int'(last_bx_reset)) begin
@@ -331,21 +344,21 @@ module tb_dcol;
           end
         end
       end
-      if (pcfg.valid && pcfg.op == PCFG_WRITE) begin
+      if (pcfg_edge.valid && pcfg_edge.op == PCFG_WRITE) begin
         for (int r = 0; r < N_CROW; r++) begin
           for (int g = 0; g < REGIONS_PER_CORE; g++) begin
-            if ((pcfg.dc_all || pcfg.dc == DC_W'(g / ROWS_PER_CORE))
-                && (pcfg.row_all || pcfg.row == ROW_W'(ROWS_PER_CORE * r + g % ROWS_PER_CORE))) begin
-              region_cfg[r][g] = pcfg.data;
+            if ((pcfg_edge.dc_all || pcfg_edge.dc == DC_W'(g / ROWS_PER_CORE))
+                && (pcfg_edge.row_all || pcfg_edge.row == ROW_W'(ROWS_PER_CORE * r + g % ROWS_PER_CORE))) begin
+              region_cfg[r][g] = pcfg_edge.data;
             end
           end
         end
       end
-      if (bcast.guard.flag_clr) begin
+      if (bcast_edge.guard.flag_clr) begin
         for (int r = 0; r < N_CROW; r++) begin
           for (int g = 0; g < REGIONS_PER_CORE; g++) begin
-            if (bcast.guard.flag_clr_dc == DC_W'(g / ROWS_PER_CORE)
-                && bcast.guard.flag_clr_row == ROW_W'(ROWS_PER_CORE * r + g % ROWS_PER_CORE)) begin
+            if (bcast_edge.guard.flag_clr_dc == DC_W'(g / ROWS_PER_CORE)
+                && bcast_edge.guard.flag_clr_row == ROW_W'(ROWS_PER_CORE * r + g % ROWS_PER_CORE)) begin
               region_stuck[r][g] = 1'b0;
             end
           end
@@ -460,6 +473,10 @@ module tb_dcol;
         disc[r][c] <= pix_drive[r][c];
       end
     end
+
+    // Edge registers of the matrix: what the regions act on at the next edge
+    bcast_edge = bcast;
+    pcfg_edge  = rst_bx_n ? pcfg : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -531,6 +548,7 @@ module tb_dcol;
   endfunction
 
   logic [TS_W-1:0] active_key;
+  bit              ended_here;
 
   always @(posedge clk_per) begin
     sweep.start <= 1'b0;
@@ -544,37 +562,59 @@ module tb_dcol;
         trig         = BC_TRIG_RESET;
         sweep_active = 1'b0;
       end else begin
-        // Decision for the crossing LATENCY cycles back
+        // Decision for the crossing LATENCY cycles back. In the overlap
+        // phase a tag of window WIN_MAX starts at every crossing from
+        // ov_first to ov_last, and each tag's sweeps are queued once the last
+        // crossing of its window is decided.
         if (cyc >= LATENCY && decisions_on) begin
+          automatic int x = int'(cyc) - int'(LATENCY);
+          automatic int tag_lo = (x - int'(WIN_MAX) + 1 > ov_first) ? x - int'(WIN_MAX) + 1 : ov_first;
+          automatic int tag_hi = (x < ov_last) ? x : ov_last;
           trig.dec_valid = 1'b1;
-          trig.dec_ts    = TS_W'(cyc - LATENCY);
-          trig.dec_keep  = keep_all || (($urandom % 100) < 20);
-          trig.dec_nm1   = (($urandom % 4) == 0) ? 3'd1 : 3'd0;
-          trig.dec_key   = next_key;
+          trig.dec_ts    = TS_W'(x);
+          if (overlap_on) begin
+            trig.dec_keep = (tag_hi >= tag_lo);
+            trig.dec_nm1  = NREAD_W'(tag_hi - tag_lo);
+          end else begin
+            trig.dec_keep = keep_all || (($urandom % 100) < 20);
+            trig.dec_nm1  = (($urandom % 4) == 0) ? 3'd1 : 3'd0;
+          end
+          trig.dec_key = next_key;
           if (trig.dec_keep) begin
             foreach (ents[i]) begin
               if (ents[i].state == ENT_TRIG && ents[i].key == next_key) begin
                 fail($sformatf("test reuses key %0d while it is outstanding", next_key));
               end
             end
-            for (int n = 0; n <= int'(trig.dec_nm1); n++) begin
-              sweep_queue.push_back('{key: next_key, ready_cyc: cyc + 2});
+            if (overlap_on) begin
+              ov_key[x] = next_key;
+            end else begin
+              for (int n = 0; n <= int'(trig.dec_nm1); n++) begin
+                sweep_queue.push_back('{key: next_key, ready_cyc: cyc + 2 + EDGE_PIPE});
+              end
             end
             next_key = next_key + 1'b1;
+          end
+          if (overlap_on && x - int'(WIN_MAX) + 1 >= ov_first && x - int'(WIN_MAX) + 1 <= ov_last) begin
+            for (int k = x - int'(WIN_MAX) + 1; k <= x; k++) begin
+              sweep_queue.push_back('{key: ov_key[k], ready_cyc: cyc + 2 + EDGE_PIPE});
+            end
           end
         end
 
         // Sweep sequencer
+        ended_here = 1'b0;
         if (sweep_active) begin
           automatic bit all_done = 1'b1;
           for (int dc = 0; dc < N_DC; dc++) begin
             if (done_seq[dc] != seq) all_done = 1'b0;
-            if (!room[dc]) stall_crossings++;
+            if (!u_matrix.bus_en[dc]) stall_crossings++;
           end
           if (all_done) begin
             sweep_active = 1'b0;
             finish_sweep(active_key);
             sweeps_done++;
+            ended_here   = 1'b1;
           end else begin
             trig.sw_en  = 1'b1;
             trig.sw_key = active_key;
@@ -584,6 +624,7 @@ module tb_dcol;
         if (!sweep_active && !hold_sweeps && sweep_queue.size() != 0
             && sweep_queue[0].ready_cyc <= cyc) begin
           automatic bit first = ($urandom % 2) == 0;
+          if (ended_here) back_to_back++;
           active_key = sweep_queue.pop_front().key;
           seq        = seq + 1'b1;
           if (first) tag_drain = ($urandom % 8) == 0;
@@ -616,7 +657,7 @@ module tb_dcol;
 
       pcfg <= pcfg_pending ? pcfg_req : '0;
       if (pcfg_pending && pcfg_req.op == PCFG_READ) begin
-        pending_reads.push_back(cyc + 2);
+        pending_reads.push_back(cyc + 2 + EDGE_PIPE);
         read_dc.push_back(pcfg_req.dc);
         read_row.push_back(pcfg_req.row);
       end
@@ -662,6 +703,15 @@ module tb_dcol;
   task automatic crossings(input int unsigned n);
     repeat (n) @(posedge clk_bx);
   endtask
+
+  function automatic int unsigned eoc_occ(input int unsigned dc);
+    case (dc)
+      0: return int'(g_eoc[0].u_eoc.g_trig.u_trig.occ);
+      1: return int'(g_eoc[1].u_eoc.g_trig.u_trig.occ);
+      2: return int'(g_eoc[2].u_eoc.g_trig.u_trig.occ);
+      default: return int'(g_eoc[3].u_eoc.g_trig.u_trig.occ);
+    endcase
+  endfunction
 
   function automatic int unsigned live_entries();
     int unsigned n = 0;
@@ -836,6 +886,43 @@ module tb_dcol;
     keep_all = 1'b0;
   endtask
 
+  // Output stopped while every crossing is kept: the buffers fill, the feet
+  // run out of credit and hold the words in the regions until it resumes.
+  task automatic fill_phase();
+    int unsigned seen = 0;
+    ready_pct   = 0;
+    keep_all    = 1'b1;
+    hit_pct_x10 = 8;
+    repeat (240) begin
+      crossings(1);
+      for (int dc = 0; dc < N_DC; dc++) begin
+        if (eoc_occ(dc) == EOC_DEPTH) seen++;
+      end
+    end
+    keep_all  = 1'b0;
+    ready_pct = 100;
+    if (seen == 0) fail("fill phase: no end-of-column buffer filled");
+    full_crossings += seen;
+  endtask
+
+  // Tags of window WIN_MAX at spacing 1, with each sweep started in the
+  // crossing in which the previous one is seen done
+  task automatic overlap_phase();
+    int unsigned start_b2b = back_to_back;
+    ready_pct   = 100;
+    hit_pct_x10 = 7;
+    ov_first    = int'(cyc) - int'(LATENCY) + 4;
+    ov_last     = ov_first + 40;
+    overlap_on  = 1'b1;
+    crossings(4 + 40 + WIN_MAX + 2);
+    wait_for("end of the overlap sweeps", 1'b0, 1'b1);
+    overlap_on = 1'b0;
+    ov_key.delete();
+    if (back_to_back - start_b2b < 40 * WIN_MAX / 2) begin
+      fail($sformatf("overlap phase: only %0d back-to-back sweeps", back_to_back - start_b2b));
+    end
+  endtask
+
   task automatic matrix_reset();
     hold_and_wait();
     crossings($urandom % 5);
@@ -893,6 +980,8 @@ module tb_dcol;
     ts            = '0;
     bcast         = '{trig: BC_TRIG_RESET, guard: '0};
     pcfg          = '0;
+    bcast_edge    = bcast;
+    pcfg_edge     = '0;
     sweep         = '0;
     ready         = '0;
     col_limit     = DC_CNT_W'(16383);
@@ -901,6 +990,11 @@ module tb_dcol;
     hits_on       = 1'b1;
     decisions_on  = 1'b1;
     keep_all      = 1'b0;
+    overlap_on    = 1'b0;
+    ov_first      = 0;
+    ov_last       = -1;
+    back_to_back  = 0;
+    full_crossings = 0;
     // o_done_seq is 0 after reset, so sequence 0 counts as done and the
     // first sweep is 1.
     seq           = '0;
@@ -954,6 +1048,14 @@ module tb_dcol;
       config_traffic(2);
     end
 
+    $display("step %s at cycle %0d", "fill_phase", cyc);
+    fill_phase();
+    crossings(200);
+
+    $display("step %s at cycle %0d", "overlap_phase", cyc);
+    overlap_phase();
+    crossings(100);
+
     ready_pct = 60;
     $display("step %s at cycle %0d", "burst_phase", cyc);
     burst_phase();
@@ -983,22 +1085,25 @@ module tb_dcol;
         fail($sformatf("dc %0d: %0d items never came out", dc, expected[dc].size()));
     end
     if (words_seen == 0 || pool_words == 0 || drop_full_seen == 0 || stall_crossings == 0
-        || cfg_reads == 0 || flag_checks == 0 || status_checks == 0) begin
+        || cfg_reads == 0 || flag_checks == 0 || status_checks == 0 || full_crossings == 0
+        || back_to_back == 0) begin
       fail($sformatf(
-           "coverage: words %0d pool %0d drop_full %0d stalls %0d reads %0d flags %0d status %0d",
+           "coverage: words %0d pool %0d drop_full %0d stalls %0d reads %0d flags %0d status %0d full %0d back-to-back %0d",
            words_seen,
            pool_words,
            drop_full_seen,
            stall_crossings,
            cfg_reads,
            flag_checks,
-           status_checks
+           status_checks,
+           full_crossings,
+           back_to_back
            ));
     end
     $display(
-        "PASS tb_dcol seed %0d: %0d checks, %0d words, %0d markers, %0d sweeps, %0d status, %0d stalled",
-        seed, checks + status_checks, words_seen, markers_seen, sweeps_done, status_checks,
-        stall_crossings);
+        "PASS tb_dcol seed %0d: %0d checks, %0d words, %0d markers, %0d sweeps (%0d back to back), %0d status, %0d stalled, %0d full",
+        seed, checks + status_checks, words_seen, markers_seen, sweeps_done, back_to_back,
+        status_checks, stall_crossings, full_crossings);
     $finish;
   end
 

@@ -3,5 +3,8 @@
 // =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_ram_1r1w.sv
+rtl/erc_eoc_buf.sv
+rtl/erc_eoc_trig.sv
+rtl/erc_eoc_fifo.sv
 rtl/erc_eoc.sv
 dv/unit/eoc/tb_eoc.sv

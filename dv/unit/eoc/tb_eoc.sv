@@ -10,7 +10,8 @@ module tb_eoc;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned RESET_CYCLES = 24;
   localparam int unsigned LIMIT_ROUNDS = 60;
-  localparam int unsigned ROOM_LIMIT = EOC_DEPTH - 3;
+  localparam int unsigned NEAR_FULL = EOC_DEPTH - 3;
+  localparam int unsigned STR_WORDS = 3000;
   localparam time PER_HALF = 1250ps;
   localparam time BX_HALF = 12500ps;
 
@@ -45,25 +46,59 @@ module tb_eoc;
   dc_foot_t                   foot;
   sweep_desc_t                sweep;
   logic        [DC_CNT_W-1:0] col_limit;
-  logic                       room;
+  logic        [EOC_FREE_W-1:0] free;
   logic        [   SEQ_W-1:0] done_seq;
   eoc_item_t                  item;
   logic                       valid;
   logic                       ready;
 
-  erc_eoc u_dut (
+  erc_eoc #(
+    .STREAM(1'b0)
+  ) u_dut (
     .i_clk      (clk_per),
     .i_rst_n    (rst_n),
     .i_bx_stb   (bx_stb),
+    .i_bx_count ('0),
     .i_foot     (foot),
     .i_sweep    (sweep),
     .i_col_limit(col_limit),
     .i_cnt_clear(1'b0),
-    .o_room     (room),
+    .o_free     (free),
     .o_done_seq (done_seq),
     .o_item     (item),
+    .o_str_item (),
     .o_valid    (valid),
-    .i_ready    (ready)
+    .i_ready    (ready),
+    .o_ovf      ()
+  );
+
+  // STREAM variant with its own foot and crossing count
+  logic      [      BX_W-1:0] str_count;
+  dc_foot_t                   str_foot;
+  logic      [EOC_FREE_W-1:0] str_free;
+  str_item_t                  str_item;
+  logic                       str_valid;
+  logic                       str_ready;
+  logic                       str_ovf;
+
+  erc_eoc #(
+    .STREAM(1'b1)
+  ) u_str (
+    .i_clk      (clk_per),
+    .i_rst_n    (rst_n),
+    .i_bx_stb   (bx_stb),
+    .i_bx_count (str_count),
+    .i_foot     (str_foot),
+    .i_sweep    ('0),
+    .i_col_limit('0),
+    .i_cnt_clear(1'b0),
+    .o_free     (str_free),
+    .o_done_seq (),
+    .o_item     (),
+    .o_str_item (str_item),
+    .o_valid    (str_valid),
+    .i_ready    (str_ready),
+    .o_ovf      (str_ovf)
   );
 
   // ---------------------------------------------------------------------------
@@ -84,7 +119,8 @@ module tb_eoc;
   logic        [SEQ_W-1:0] bfm_seq;
   int unsigned             bfm_gap_pct;
   int unsigned             ready_pct;
-  bit                      room_limit;
+  bit                      fill;
+  bit                      stream;
 
   // Tag model
   int unsigned             tag_hits;
@@ -123,13 +159,22 @@ module tb_eoc;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Matrix side: words under o_room, then done
+  // Matrix side: words under the foot's credit, then done
   // ---------------------------------------------------------------------------
+  // The foot takes o_free at every edge. It is short of the word on the foot
+  // and of the word sent at the edge before, which the buffer has not yet
+  // sampled.
+  int unsigned free_edge = 0;
+  bit          sent_edge = 1'b0;
+
   always @(posedge clk_bx) begin
+    automatic int credit = int'(free_edge) - int'(foot.word.valid) - int'(sent_edge);
+    sent_edge = foot.word.valid;
+    free_edge = free;
     foot.word.valid <= 1'b0;
     if (bfm_go) begin
       if (pending.size() != 0) begin
-        if (!room) begin
+        if (credit <= 0) begin
           stalls++;
         end else if (($urandom % 100) >= bfm_gap_pct) begin
           bus_word_t word;
@@ -195,8 +240,8 @@ module tb_eoc;
   always @(posedge clk_per) begin
     reset_age <= rst_n ? 0 : reset_age + 1;
     if (reset_age >= 2) begin
-      if (room !== 1'b0 || valid !== 1'b0) begin
-        $display("FAIL room or valid high in reset: room %b valid %b", room, valid);
+      if (free !== '0 || valid !== 1'b0) begin
+        $display("FAIL free places or valid in reset: free %0d valid %b", free, valid);
         $fatal(1);
       end
       checks++;
@@ -204,51 +249,53 @@ module tb_eoc;
   end
 
   // ---------------------------------------------------------------------------
-  // Room model of the directed phase
+  // Free count model of the fill phase
   // ---------------------------------------------------------------------------
   // Every word is stored in this phase (no drain, largest column limit), so the
-  // items written minus the items taken give the count that o_room is set from.
-  bit          room_watch;
+  // items written minus the items taken give the count that o_free is set from.
+  bit          fill_watch;
   bit          marker_due;
   int unsigned items_in;
   int unsigned items_out;
-  bit          room_due;
-  bit          room_want;
-  int unsigned room_held;
-  int unsigned room_low_checks;
+  bit          free_due;
+  int unsigned free_want;
+  int unsigned held;
+  int unsigned zero_checks;
   int unsigned full_crossings;
-  int unsigned limit_markers;
+  int unsigned full_markers;
 
   always @(posedge clk_per) begin
-    if (!rst_n || !room_watch) begin
+    if (!rst_n || !fill_watch) begin
       items_in  = 0;
       items_out = 0;
-      room_due  = 1'b0;
+      free_due  = 1'b0;
     end else begin
-      if (room_due) begin
-        if (room !== room_want) begin
-          $display("FAIL room: %0d items held at the strobe, expected o_room %b seen %b",
-                   room_held, room_want, room);
+      if (free_due) begin
+        if (free !== EOC_FREE_W'(free_want)) begin
+          $display("FAIL free: %0d items held at the strobe, expected o_free %0d seen %0d", held,
+                   free_want, free);
           $fatal(1);
         end
         checks++;
-        if (!room_want) room_low_checks++;
-        room_due = 1'b0;
+        if (free_want == 0) zero_checks++;
+        free_due = 1'b0;
       end
 
       if (bx_stb) begin
-        room_held = items_in - items_out;
-        if (room_held > EOC_DEPTH) begin
-          $display("FAIL overflow: %0d items held in a buffer of %0d", room_held, EOC_DEPTH);
+        // A marker that finds the buffer full waits outside it, and the
+        // free count counts it.
+        held = items_in - items_out;
+        if (held > EOC_DEPTH + 1) begin
+          $display("FAIL overflow: %0d items held in a buffer of %0d", held, EOC_DEPTH);
           $fatal(1);
         end
         checks++;
-        if (room_held == EOC_DEPTH) full_crossings++;
-        room_want = (room_held <= ROOM_LIMIT);
-        room_due  = 1'b1;
+        if (held >= EOC_DEPTH) full_crossings++;
+        free_want = (held >= EOC_DEPTH) ? 0 : EOC_DEPTH - held;
+        free_due  = 1'b1;
         if (foot.word.valid) items_in++;
         if (marker_due && foot.done_seq == bfm_seq) begin
-          if (items_in - items_out > ROOM_LIMIT) limit_markers++;
+          if (items_in - items_out > NEAR_FULL) full_markers++;
           items_in++;
           marker_due = 1'b0;
         end
@@ -257,6 +304,107 @@ module tb_eoc;
       if (valid && ready) items_out++;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // STREAM FIFO
+  // ---------------------------------------------------------------------------
+  // The crossing count changes at the clk_per edge at which bx_stb rises, and
+  // its low bits are the matrix timestamp of the clk_bx cycle in progress. A
+  // word on the foot was granted in the cycle before, so its entry is at least
+  // one crossing old, and at most STR_AGE_MAX crossings old when granted.
+  str_item_t   str_expected[$];
+  bit          str_go;
+  int unsigned str_sent;
+  int unsigned str_checks;
+  int unsigned str_stalls;
+  int unsigned str_full;
+  int unsigned str_wraps;
+  int unsigned str_ready_pct;
+  int unsigned str_free_edge = 0;
+  bit          str_sent_edge = 1'b0;
+  logic [BX_W-1:0] str_next;
+
+  always @(posedge clk_per) begin
+    if (!rst_n) begin
+      str_count <= str_next;
+    end else if (phase == 0) begin
+      str_count <= str_count + 1'b1;
+      if (str_count == '1) str_wraps++;
+    end
+  end
+
+  always @(posedge clk_bx) begin
+    automatic int credit = int'(str_free_edge) - int'(str_foot.word.valid) - int'(str_sent_edge);
+    str_sent_edge = str_foot.word.valid;
+    str_free_edge = str_free;
+    str_foot.word.valid <= 1'b0;
+    if (str_go && str_sent < STR_WORDS) begin
+      if (credit <= 0) begin
+        str_stalls++;
+      end else if (($urandom % 100) < 70) begin
+        bus_word_t   word;
+        str_item_t   want;
+        int unsigned age;
+        // The crossing in progress after this edge has the count str_count + 1
+        age         = 1 + $urandom % STR_AGE_MAX;
+        if (($urandom % 8) == 0) age = (($urandom % 2) != 0) ? 1 : STR_AGE_MAX + 1;
+        want.bx     = BX_W'(str_count + 1'b1 - BX_W'(age));
+        want.row    = ROW_W'($urandom);
+        want.hitmap = 4'($urandom % 15 + 1);
+        want.tot    = 16'($urandom);
+        word.valid  = 1'b1;
+        word.row    = want.row;
+        word.ts     = want.bx[TS_W-1:0];
+        word.hitmap = want.hitmap;
+        word.tot    = want.tot;
+        str_foot.word <= word;
+        str_expected.push_back(want);
+        str_sent++;
+      end
+    end
+  end
+
+  always @(posedge clk_per) begin
+    str_ready <= (($urandom % 100) < str_ready_pct);
+    if (rst_n && str_valid && str_ready) begin
+      str_item_t want;
+      if (str_expected.size() == 0) begin
+        $display("FAIL stream: unexpected item bx %0d row %0d", str_item.bx, str_item.row);
+        $fatal(1);
+      end
+      want = str_expected.pop_front();
+      if (str_item !== want) begin
+        $display("FAIL stream: expected bx %0d row %0d hitmap %h tot %h, seen bx %0d row %0d hitmap %h tot %h",
+                 want.bx, want.row, want.hitmap, want.tot, str_item.bx, str_item.row,
+                 str_item.hitmap, str_item.tot);
+        $fatal(1);
+      end
+      str_checks++;
+    end
+    if (rst_n && str_ovf) begin
+      $display("FAIL stream: overflow under the foot's credit");
+      $fatal(1);
+    end
+    if (rst_n && bx_stb && u_str.g_stream.u_fifo.occ == EOC_DEPTH) str_full++;
+  end
+
+  // Traffic in phases of free, slow and stopped output, with the count
+  // passing its wrap
+  task automatic run_stream();
+    str_go = 1'b1;
+    while (str_sent < STR_WORDS) begin
+      case ($urandom % 4)
+        0: str_ready_pct = 100;
+        1: str_ready_pct = 20;
+        2: str_ready_pct = 3;
+        default: str_ready_pct = 0;
+      endcase
+      repeat (20 + $urandom % 60) @(posedge clk_bx);
+    end
+    str_ready_pct = 100;
+    while (str_expected.size() != 0) @(posedge clk_per);
+    str_go = 1'b0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sweeps
@@ -315,6 +463,13 @@ module tb_eoc;
     marker.col_ovf = tag_ovf;
     expected.push_back(marker);
 
+    // The matrix sees a sweep start in a broadcast loaded at a strobe after
+    // the last marker was written, and its foot takes o_free of that strobe
+    // at the same edge. The first grant waits for such a count likewise.
+    @(posedge clk_per iff bx_stb);
+    @(posedge clk_bx);
+    @(negedge clk_bx);
+
     bfm_seq      = seq;
     bfm_finished = 1'b0;
     bfm_go       = 1'b1;
@@ -346,16 +501,17 @@ module tb_eoc;
     rst_n <= 1'b1;
   endtask
 
-  // Sweeps that end with the buffer at its room limit and the output stalled
-  task automatic run_room_limit(inout logic [SEQ_W-1:0] seq);
+  // Sweeps that fill the buffer while the output is stalled, so the foot
+  // runs out of credit and the marker finds the buffer nearly full
+  task automatic run_fill(inout logic [SEQ_W-1:0] seq);
     for (int unsigned r = 0; r < LIMIT_ROUNDS; r++) begin
       int unsigned lead;
-      int unsigned fill;
+      int unsigned words;
       int unsigned stall;
       int unsigned release_pct;
 
       lead        = $urandom % 4;
-      fill        = EOC_DEPTH - 4 + $urandom % 6;
+      words       = EOC_DEPTH - 2 + $urandom % 8;
       stall       = 8 + $urandom % 32;
       release_pct = (($urandom % 2) != 0) ? 100 : 5;
 
@@ -373,7 +529,7 @@ module tb_eoc;
       hits_out.delete(int'(seq));
       marker_out.delete(int'(seq));
       fork
-        run_sweep(seq, 1'b0, 1'b0, 1'b0, fill - lead - 1);
+        run_sweep(seq, 1'b0, 1'b0, 1'b0, words - lead - 1);
         begin
           repeat (stall) @(posedge clk_bx);
           ready_pct = release_pct;
@@ -395,7 +551,8 @@ module tb_eoc;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    room_limit      = $test$plusargs("room_limit");
+    fill            = $test$plusargs("fill");
+    stream          = $test$plusargs("stream");
 
     rst_n           = 1'b0;
     foot            = '0;
@@ -413,21 +570,33 @@ module tb_eoc;
     markers_seen    = 0;
     ovf_markers     = 0;
     drain_drops     = 0;
-    room_watch      = 1'b0;
-    room_low_checks = 0;
+    fill_watch      = 1'b0;
+    zero_checks     = 0;
     full_crossings  = 0;
-    limit_markers   = 0;
+    full_markers    = 0;
+
+    str_foot        = '0;
+    str_go          = 1'b0;
+    str_sent        = 0;
+    str_checks      = 0;
+    str_stalls      = 0;
+    str_full        = 0;
+    str_wraps       = 0;
+    str_ready_pct   = 100;
+    str_next        = BX_W'(16'hFFFF - ($urandom % 3000));
 
     repeat (30) @(posedge clk_per);
     rst_n <= 1'b1;
 
     seq = SEQ_W'($urandom);
     foot.done_seq = seq;
-    if (room_limit) begin
+    if (stream) begin
+      run_stream();
+    end else if (fill) begin
       col_limit   = '1;
       bfm_gap_pct = 0;
-      room_watch  = 1'b1;
-      run_room_limit(seq);
+      fill_watch  = 1'b1;
+      run_fill(seq);
     end else begin
       for (int unsigned s = 0; s < SWEEPS; s++) begin
         // Traffic mode changes every 40 sweeps
@@ -489,11 +658,17 @@ module tb_eoc;
       $display("FAIL %0d items never came out", expected.size());
       $fatal(1);
     end
-    if (room_limit) begin
-      if (checks == 0 || stalls == 0 || room_low_checks == 0 || full_crossings == 0
-          || limit_markers == 0) begin
-        $display("FAIL coverage: checks %0d stalls %0d room low %0d full %0d markers at limit %0d",
-                 checks, stalls, room_low_checks, full_crossings, limit_markers);
+    if (stream) begin
+      if (str_checks != STR_WORDS || str_stalls == 0 || str_full == 0 || str_wraps == 0) begin
+        $display("FAIL coverage: items %0d of %0d stalls %0d full %0d count wraps %0d", str_checks,
+                 STR_WORDS, str_stalls, str_full, str_wraps);
+        $fatal(1);
+      end
+    end else if (fill) begin
+      if (checks == 0 || stalls == 0 || zero_checks == 0 || full_crossings == 0
+          || full_markers == 0) begin
+        $display("FAIL coverage: checks %0d stalls %0d free 0 %0d full %0d markers near full %0d",
+                 checks, stalls, zero_checks, full_crossings, full_markers);
         $fatal(1);
       end
     end else if (checks == 0 || stalls == 0 || ovf_markers == 0 || drain_drops == 0) begin
@@ -501,11 +676,16 @@ module tb_eoc;
                stalls, ovf_markers, drain_drops);
       $fatal(1);
     end
-    $display("PASS tb_eoc seed %0d: %0d checks, %0d words, %0d markers, %0d stalled crossings",
-             seed, checks, words_sent, markers_seen, stalls);
-    if (room_limit) begin
-      $display("room limit: %0d crossings with o_room low, %0d full, %0d markers at the limit",
-               room_low_checks, full_crossings, limit_markers);
+    if (stream) begin
+      $display("PASS tb_eoc stream seed %0d: %0d items, %0d stalled crossings, %0d full crossings",
+               seed, str_checks, str_stalls, str_full);
+    end else begin
+      $display("PASS tb_eoc seed %0d: %0d checks, %0d words, %0d markers, %0d stalled crossings",
+               seed, checks, words_sent, markers_seen, stalls);
+    end
+    if (fill) begin
+      $display("fill: %0d strobes with o_free 0, %0d full, %0d markers near full", zero_checks,
+               full_crossings, full_markers);
     end
     $finish;
   end
