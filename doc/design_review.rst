@@ -96,3 +96,25 @@ S6     high      After a storm, normal events lose hits at full  The guard recor
                  because only accepted hits are counted.         window holds such a crossing, and storms are    flags). The top-level storm case is not yet
                                                                  detected on accepted plus dropped hits.         written.
 =====  ========  ==============================================  ==============================================  =================================================
+
+Review of the matrix edge
+=========================
+
+The findings of the review of the clk_bx registers at the matrix edge are
+listed below.
+
+=====  ========  ==============================================  ==============================================  =================================================
+ID     Severity  Failing case                                    Fix                                             Test or run
+=====  ========  ==============================================  ==============================================  =================================================
+E2     high      With the room registered in clk_bx, a buffer    The foot grants from a credit count, the        unit-eoc fill runs (output stalled, foot modelled
+                 holding 15 words shows room at two successive   buffer's free count taken at the edge less      by the credit rule, buffer at 16 items, free
+                 edges, two words are granted, and the second    the word on the foot and the word sent at the   count checked each strobe) and STREAM runs (FIFO
+                 arrives as the 17th.                            edge before. The buffer asserts that it never   full under the credit), unit-dcol fill phase,
+                                                                 overflows.                                      formal-dcol_eoc_credit (fails with a credit that
+                                                                                                                 forgets one word).
+E4     high      With the broadcast registered at the edge, the  A DC reports done with the sw_seq of the        unit-dcol overlap phase (tags of window 8 at
+                 feet still show no request from the previous    registered broadcast under which its regions    spacing 1, each sweep started in the crossing in
+                 sweep when the next sweep starts, every DC      requested, and the sweep sequencer waits for    which the last is seen done), top-overlap
+                 reads as done, and the sweep ends after one     the number of the sweep in progress.            (windows 2 to 8, spacing 1). A foot that takes
+                 entry.                                                                                          the unregistered sw_seq fails unit-dcol.
+=====  ========  ==============================================  ==============================================  =================================================

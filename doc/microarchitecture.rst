@@ -20,12 +20,12 @@ Module            Domain     Contents
 erc_top           both       wiring only
 erc_tbase         both       crossing strobe, matrix timestamp, crossing count
 erc_bx_io         clk_bx     command nibble register, lane word registers, calibration
-erc_matrix        clk_bx     cores, DC buses, status chains, configuration buses, feet
+erc_matrix        clk_bx     edge registers, cores, DC buses, status chains, feet
 erc_core          clk_bx     16 regions and the spill pool of one 8x8 core
 erc_region        clk_bx     one 2x2 region
 erc_pool          clk_bx     4-entry spill pool of one core
 erc_core_bus      clk_bx     one DC slice of one core: arbiter and token chain element
-erc_eoc           clk_per    end-of-column buffer of one DC
+erc_eoc           clk_per    end-of-column buffer of one DC, TRIG or STREAM
 erc_trig          clk_per    trigger table, event queue, decisions, sweep sequencer
 erc_evb           clk_per    merge tree and event builder
 erc_enc           clk_per    core and event encoder
@@ -62,19 +62,29 @@ follows E.
 * Every clk_bx register read by the periphery is sampled only in a
   ``bx_stb`` cycle, when it has been stable for at least one clk_per period.
 * Every clk_per register read by the matrix changes only at the clk_per edge
-  that ends a ``bx_stb`` cycle. The matrix sees each value at exactly one
-  clk_bx edge, so a one-crossing pulse acts exactly once.
+  that ends a ``bx_stb`` cycle. The matrix takes it into a clk_bx register
+  at its edge (:doc:`readout`) at exactly one clk_bx edge, so a one-crossing
+  pulse acts exactly once, one crossing after it would act unregistered.
+  Every crossing between the clocks runs from one flop to one flop, and no
+  multicycle exception is used.
 
 Decision pipeline
 -----------------
 
 The ``LATENCY`` register L is the age of an entry when it is decided. In the
 crossing with count C, erc_trig drives the broadcast for expiring timestamp
-(C - L) mod 512, and regions apply it at the next clk_bx edge. Pattern bit k
+(C + EDGE_PIPE - L) mod 512, where EDGE_PIPE is 1. The matrix edge register
+takes it at the next clk_bx edge and the regions apply it at the edge after,
+so the entry is decided at age L. Every other broadcast field reaches the
+regions with the same delay, and a flush moves the history-lost point by
+EDGE_PIPE as well. Pattern bit k
 of a trigger symbol (bit 0 for the first nibble) selects the crossing
 T(E\ :sub:`k`) - (L - DEC_PIPE), where E\ :sub:`k` is the edge that sampled
-nibble k. DEC_PIPE is 8 crossings. erc_cmd gives each trigger symbol the
-crossing count of its first nibble, and erc_trig adds k.
+nibble k. DEC_PIPE is 8 crossings and includes EDGE_PIPE, so the latency
+rule at the command input is that of a matrix without edge registers. An
+accepted trigger is in the tag table at least one crossing before the
+decision pipeline reads the table for its first crossing. erc_cmd gives each
+trigger symbol the crossing count of its first nibble, and erc_trig adds k.
 
 A tag accepted for crossing x covers crossings x to x + W - 1, where W is the
 window in force when it was accepted.
@@ -109,10 +119,12 @@ Broadcast to the matrix
 
 erc_top joins ``bc_trig_t`` from erc_trig and ``bc_guard_t`` from erc_guard
 into ``bcast_t``. Both are registered in clk_per and change once per
-crossing. The table gives the action of each field at a region.
+crossing, and erc_matrix registers the joined value in clk_bx. The table
+gives the action of each field at a region, at the clk_bx edge after the one
+at which the matrix edge takes it.
 
 ==============  =============================================================
-Field           Action at the next clk_bx edge
+Field           Action
 ==============  =============================================================
 dec_valid       Entries in state WAIT with timestamp dec_ts are decided.
 dec_keep        Kept entries become TRIG with key dec_key and read count
@@ -165,30 +177,34 @@ that join them to the periphery.
 Core
 ----
 
-erc_core has parameters CCOL and CROW and decodes its own addresses. Region r
-of a core is DC slice ``r / 4`` and region row ``r % 4`` in the core. Pixel
+erc_core has the parameter STREAM and takes its position on the ports
+``i_ccol`` and ``i_crow``, from which it decodes its own addresses, so every
+core of a matrix is one module. A STREAM core has no spill pool. Region r of
+a core is DC slice ``r / 4`` and region row ``r % 4`` in the core. Pixel
 inputs are indexed ``[row][col]`` within the core.
 
 The ports of erc_core are listed below.
 
-=================  ===  ===========================  =====================================
-Port               Dir  Type                         Meaning
-=================  ===  ===========================  =====================================
-i_clk              in   logic                        clk_bx
-i_rst_n            in   logic                        matrix reset
-i_disc             in   logic [7:0][7:0]             discriminators
-o_inj              out  logic [7:0][7:0]             injection enables
-i_ts               in   logic [TS_W-1:0]             matrix timestamp
-i_bcast            in   bcast_t                      broadcast
-i_pcfg             in   pcfg_req_t                   pixel configuration request
-o_pcfg_rsp         out  pcfg_rsp_t [3:0]             readback per DC slice
-o_req              out  logic [15:0]                 region requests the bus
-i_gnt              in   logic [15:0]                 grant, at most one per DC slice
-o_word             out  logic [15:0][19:0]           {hitmap, tot} of the requesting entry
-o_st               out  core_st_t [3:0]              counts per DC slice
-o_hot              out  logic [15:0]                 hot flag per region
-o_stuck            out  logic [15:0]                 stuck flag per region
-=================  ===  ===========================  =====================================
+==========  ===  =============================  ===============================
+Port        Dir  Type                           Meaning
+==========  ===  =============================  ===============================
+i_clk       in   logic                          clk_bx
+i_rst_n     in   logic                          matrix reset
+i_ccol      in   logic [CCOL_W-1:0]             core column
+i_crow      in   logic [CROW_W-1:0]             core row
+i_disc      in   logic [7:0][7:0]               discriminators
+o_inj       out  logic [7:0][7:0]               injection enables
+i_ts        in   logic [TS_W-1:0]               matrix timestamp
+i_bcast     in   bcast_t                        broadcast
+i_pcfg      in   pcfg_req_t                     pixel configuration request
+o_pcfg_rsp  out  pcfg_rsp_t [3:0]               readback per DC slice
+o_req       out  logic [15:0]                   region requests the bus
+i_gnt       in   logic [15:0]                   grant, at most one per DC slice
+o_word      out  logic [15:0][CORE_WORD_W-1:0]  {ts, hitmap, tot}, ts 0 in TRIG
+o_st        out  core_st_t [3:0]                counts per DC slice
+o_hot       out  logic [15:0]                   hot flag per region
+o_stuck     out  logic [15:0]                   stuck flag per region
+==========  ===  =============================  ===============================
 
 ``o_st`` is registered. Counts of leading edges sampled at edge E
 (``accepted``, ``drop_full``) are on ``o_st`` between edges E + 2 and E + 3.
@@ -221,12 +237,17 @@ status             Counts of one crossing with that crossing's timestamp,
 cfg_rsp            Pixel configuration readback.
 =================  ===========================================================
 
-``i_eoc_room[d]`` comes from the end-of-column buffer, and the bus of DC d
-grants only while it is high. A region that requests in the ``sw_start``
-crossing of a sweep is granted within N crossings in which the room is high,
-where N is the number of regions of its DC that request in that crossing
-(at most 4 * N_CROW). While the matrix is in reset, ``done_seq``
-follows ``sw_seq``, so every sweep is reported done with no data.
+``i_eoc_free[d]`` is the free count of the end-of-column buffer. The foot of
+DC d grants only while its credit, that count less the words sent and not
+yet counted by the buffer, is at least 1, so the buffer never overflows. In
+TRIG a region that requests in the ``sw_start`` crossing of a sweep is
+granted within N crossings in which the bus is enabled, where N is the
+number of regions of its DC that request in that crossing (at most
+4 * N_CROW). In STREAM the bus runs in continuous mode, and a requesting
+region is granted within 4 * N_CROW enabled crossings. A DC reports a sweep
+done with the ``sw_seq`` of the broadcast under which its regions requested.
+While the matrix is in reset, ``done_seq`` follows ``sw_seq``, so every sweep
+is reported done with no data. :doc:`readout` gives the details.
 
 Periphery
 =========
@@ -238,8 +259,9 @@ the command decoder, erc_trig and erc_guard.
 End-of-column buffer
 --------------------
 
-erc_eoc takes the foot word at ``bx_stb``. It stores words and markers in a
-16-entry buffer and gives ``eoc_item_t`` on a valid and ready output. A
+erc_eoc takes the foot word at ``bx_stb`` and gives its free count
+``o_free`` to the foot. In TRIG it stores words and markers in a 16-entry
+buffer and gives ``eoc_item_t`` on a valid and ready output. A
 marker closes every sweep and carries the hits of the sweep that were
 counted and not stored. The sweep in progress is described by
 ``sweep_desc_t`` from erc_trig, whose ``start`` is a one-cycle pulse given
@@ -355,7 +377,9 @@ In STREAM erc_eoc is a 16-entry FIFO of ``str_item_t``. The 9-bit timestamp
 of each word is extended to the 16-bit crossing count when the word is
 taken from the foot, which is exact because no entry is older than
 STR_AGE_MAX crossings. The foot grants from its credit count in both builds,
-so the FIFO never overflows. An overflow would be counted in ``eoc_ovf``.
+so the FIFO never overflows. A word lost to a full FIFO would pulse
+``o_ovf`` of its erc_eoc once, for the ``eoc_ovf`` counter of
+``sort_stat_t``.
 
 erc_sort
 --------

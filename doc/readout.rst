@@ -9,7 +9,32 @@ one configuration path and one foot register, all in clk_bx and built by
 erc_matrix. The foot feeds the DC's end-of-column buffer (erc_eoc), which runs
 in clk_per. A DC is four regions wide in every core, so a DC of N_CROW core
 rows holds 4 * N_CROW regions, numbered by region row
-``4 * crow + row_in_core`` from the bottom of the matrix.
+``4 * crow + row_in_core`` from the bottom of the matrix. The same matrix and
+buffers serve both builds, selected by the parameter STREAM of erc_matrix,
+erc_core, erc_core_bus and erc_eoc.
+
+Matrix edge
+===========
+
+Every clk_per value that the matrix reads is first taken into a clk_bx
+register at the matrix edge, and only then fanned out up the columns or into
+the token chains. Every path inside the matrix is therefore a clk_bx path of
+one crossing, and every crossing between the clocks runs from one flop to
+one flop. The registers are listed below.
+
+==============  ==========  ===============================================================
+Register        Place       Source
+==============  ==========  ===============================================================
+bcast_r         root        ``bcast_t`` from erc_trig and erc_guard, loaded at every edge,
+                            in reset as well
+pcfg_r          root        ``pcfg_req_t`` from erc_cfg, cleared in reset
+free_r          each foot   free count ``o_free`` of the DC's erc_eoc, cleared in reset
+==============  ==========  ===============================================================
+
+The broadcast therefore acts one crossing later than it would unregistered.
+erc_trig issues every decision EDGE_PIPE (1) crossing early, so the decision
+still reaches an entry at the age given by LATENCY and the latency rule at
+the command input is unchanged.
 
 DC bus
 ======
@@ -20,48 +45,75 @@ Arbitration
 -----------
 
 Every core contributes one erc_core_bus slice per DC. A slice sees the
-requests of its four regions and a request line from the slices below it. It
-takes the bus when the bus is enabled, it has a request and no lower slice
-has one, and it then grants one of its regions round robin, starting after
-the region it granted last. The request line is passed upwards as the OR of
-its input and the slice's own requests, and the granted word is passed down
-to the foot, where it is registered. The whole path is combinational within
-one clk_bx cycle, so one entry moves per crossing, and the words of a sweep
-reach the foot in ascending core row.
+requests of its four regions and the request lines of the slices below it.
+When the slice takes the bus it grants one of its regions round robin,
+starting after the region it granted last, and the granted word is passed
+down to the foot, where it is registered. The whole path is combinational
+within one clk_bx cycle, so one entry moves per crossing.
 
-The bus of DC d is enabled while ``i_eoc_room[d]`` is high and
-``sw_abort`` is low. The regions request only while ``sw_en`` is set, and
-they already request in the ``sw_start`` crossing, so the first grant of a
-sweep can fall in that crossing.
+In TRIG a slice takes the bus when the bus is enabled, it has a request and
+no lower slice has one, so the words of a sweep reach the foot in ascending
+core row. The regions request only while ``sw_en`` is set, and they already
+request in the ``sw_start`` crossing, so the first grant of a sweep can fall
+in that crossing.
+
+In STREAM the bus runs in continuous mode. Each slice keeps one bit that is
+set while the slice lies above the core row served last. The lowest
+requesting slice with the bit set takes the bus. If no such slice requests,
+the lowest requesting slice of the DC takes it, so the priority wraps to the
+bottom. After every grant each slice sets the bit if the taker lies below
+it. Two request lines run up the DC (any request, and any request of a slice
+above the last served row), and their top values run back down to every
+slice. A slice therefore adds two gates to each upward line, and the longest
+path runs up the column, down once and up the bus word chain, well inside a
+crossing at 48 core rows.
+
+The bus of DC d is enabled while the foot has credit (section 2.4) and the
+registered ``sw_abort`` is low.
 
 The ports of erc_core_bus are listed below.
 
-==============  ===  ======================  ===========================================
-Port            Dir  Type                    Meaning
-==============  ===  ======================  ===========================================
-i_clk           in   logic                   clk_bx
-i_rst_n         in   logic                   matrix reset
-i_en            in   logic                   bus enable of the DC
-i_req_below     in   logic                   a lower core row of the DC requests
-o_req_below     out  logic                   request line to the core row above
-i_req           in   logic [3:0]             requests of the slice's regions
-i_word          in   logic [3:0][19:0]       {hitmap, tot} of each requesting region
-o_gnt           out  logic [3:0]             grant, at most one
-i_bus           in   bus_word_t              word from the core row above
-o_bus           out  bus_word_t              word towards the foot
-==============  ===  ======================  ===========================================
+=============  ===  ============================  =========================================================
+Port           Dir  Type                          Meaning
+=============  ===  ============================  =========================================================
+i_clk          in   logic                         clk_bx
+i_rst_n        in   logic                         matrix reset
+i_crow         in   logic [CROW_W-1:0]            core row of the slice
+i_en           in   logic                         bus enable of the DC
+i_req_below    in   logic                         a lower core row of the DC requests
+o_req_below    out  logic                         request line to the core row above
+i_req_any      in   logic                         top of the request line (STREAM)
+i_ahead_below  in   logic                         a lower slice above the last served row requests (STREAM)
+o_ahead_below  out  logic                         the same line to the core row above
+i_ahead_any    in   logic                         top of that line (STREAM)
+i_req          in   logic [3:0]                   requests of the slice's regions
+i_word         in   logic [3:0][CORE_WORD_W-1:0]  {ts, hitmap, tot} of each region
+o_gnt          out  logic [3:0]                   grant, at most one
+i_bus          in   bus_word_t                    word from the core row above
+o_bus          out  bus_word_t                    word towards the foot
+=============  ===  ============================  =========================================================
+
+The bus word carries the entry's timestamp in ``ts`` in STREAM and 0 in TRIG.
+Its row is ``{i_crow, row_in_core}``.
 
 Grant bound
 -----------
 
-Let N be the number of regions of a DC that request in the ``sw_start``
-crossing of a sweep. Each of them is granted within N crossings in which the
-bus is enabled, counted from and including the ``sw_start`` crossing. When
-the end-of-column buffer never asserts back-pressure, the bound is N clk_bx
-cycles from the ``sw_start`` crossing, and the word reaches the foot at the
-edge that ends the grant cycle. N is at most 4 * N_CROW, which is 192 for the
-full chip. The bound holds because no region joins a sweep after its start
-and every enabled cycle with a request carries exactly one grant.
+In TRIG, let N be the number of regions of a DC that request in the
+``sw_start`` crossing of a sweep. Each of them is granted within N crossings
+in which the bus is enabled, counted from and including the ``sw_start``
+crossing. When the end-of-column buffer never runs out of free places, the
+bound is N clk_bx cycles from the ``sw_start`` crossing, and the word reaches
+the foot at the edge that ends the grant cycle. N is at most 4 * N_CROW,
+which is 192 for the full chip. The bound holds because no region joins a
+sweep after its start and every enabled cycle with a request carries exactly
+one grant.
+
+In STREAM a region that requests is granted within 4 * N_CROW crossings in
+which the bus is enabled, counting the grant crossing, whatever the other
+regions do. This is 192 crossings (4.8 us) at full size. Between two turns of
+its slice every other core row takes the bus at most once, and the round
+robin of the slice reaches the region within four turns. The bound is tight.
 
 Done
 ----
@@ -69,10 +121,39 @@ Done
 A DC has finished a sweep in the first crossing with ``sw_en`` set and no
 request in the DC, or in a crossing with ``sw_abort`` or ``flush_all``. The
 foot then takes ``sw_seq`` as ``done_seq`` at the edge that ends that
-crossing. Because the last word was granted in an earlier crossing,
-``done_seq`` changes at least one crossing after the last word of the sweep
-appears at the foot. While the matrix is in reset, ``done_seq`` follows
-``sw_seq`` at every edge, so every sweep is reported done with no data.
+crossing. Both the requests and ``sw_seq`` come from the same registered
+broadcast, so a DC reports done only with the sequence number of the sweep
+whose requests it saw, and the sweep sequencer waits until every DC reports
+the number of the sweep in progress. A done left over from one sweep
+therefore never ends the next, even when the next sweep starts in the
+crossing in which the last one is seen done.
+
+Because the last word was granted in an earlier crossing, ``done_seq``
+changes at least one crossing after the last word of the sweep appears at
+the foot. While the matrix is in reset, ``done_seq`` follows ``sw_seq`` at
+every edge, so every sweep is reported done with no data.
+
+Credit
+------
+
+The foot grants from its own credit count. At every edge it takes the free
+count ``o_free`` of its buffer, which the buffer computes at each
+``bx_stb`` and which counts every word the buffer has sampled. The word on
+the foot at that strobe and the word loaded since are not yet counted, so
+the credit is
+
+  ``free_r - foot.word.valid - sent_r``
+
+where ``sent_r`` is the valid bit of the foot word one edge earlier. The bus
+is enabled while the credit is at least 1. Every word the bus grants is
+therefore counted against a place that is free or will be freed, and the
+buffer never overflows.
+
+In TRIG the marker of a sweep needs no place of its own. A sweep starts in
+the matrix in a broadcast loaded at a strobe after the last marker was
+written, and the foot takes the free count of that strobe at the same edge,
+so the count used for the first grant of a sweep already holds the marker.
+A marker that finds the buffer full waits until an item leaves.
 
 Status chain
 ============
@@ -98,23 +179,28 @@ for one clk_bx cycle after edge E + STATUS_LAT, where STATUS_LAT is 6. Counts
 caused by the broadcast (alias, purge, flush) travel the same chain from the
 cycle in which the core reports them. The flag fields give the region row of
 the lowest region with a hot or stuck flag, and its kind, and they follow
-the flags with the same delay.
+the flags with the same delay. In STREAM ``drop_alias`` carries age drops and
+``drop_purge`` storm drops.
 
 Configuration path
 ==================
 
-``i_pcfg`` is fanned out to every core, and each core decodes its own
-addresses. A read is answered by the addressed region in the cycle after the
-request is sampled, and the foot registers the answer one cycle later, so
-``cfg_rsp`` is valid for one clk_bx cycle two edges after the request is
-sampled. If more than one core row of a DC answers, the lowest one is
-passed.
+``pcfg_r`` is fanned out to every core, and each core decodes its own
+addresses from its position ports ``i_ccol`` and ``i_crow``, so every core
+of a matrix is the same module. A read is answered by the addressed region
+in the cycle after ``pcfg_r`` holds it, and the foot registers the answer one
+cycle later. ``cfg_rsp`` is therefore valid for one clk_bx cycle three edges
+after the edge register takes the request. If more than one core row of a DC
+answers, the lowest one is passed.
 
 End-of-column buffer
 ====================
 
-Every double column has one erc_eoc, which buffers the words and markers
-of that column for the event builder.
+Every double column has one erc_eoc, which buffers the words of that column.
+In TRIG it is ``erc_eoc_trig``, which adds sweep markers, and in STREAM
+``erc_eoc_fifo``, a plain FIFO. Both keep their items in ``erc_eoc_buf``, a
+RAM behind erc_ram_1r1w with a two-entry output stage, and both give one
+item per clk_per cycle while ``i_ready`` is high.
 
 Ports
 -----
@@ -127,26 +213,29 @@ Port            Dir  Type                    Meaning
 i_clk           in   logic                   clk_per
 i_rst_n         in   logic                   periphery reset
 i_bx_stb        in   logic                   crossing strobe
+i_bx_count      in   [BX_W-1:0]              crossing count (STREAM)
 i_foot          in   dc_foot_t               foot of the DC, read at i_bx_stb
-i_sweep         in   sweep_desc_t            sweep descriptor, start is a pulse
-i_col_limit     in   [DC_CNT_W-1:0]          column limit in pixel hits per tag
+i_sweep         in   sweep_desc_t            sweep descriptor, start is a pulse (TRIG)
+i_col_limit     in   [DC_CNT_W-1:0]          column limit in pixel hits per tag (TRIG)
 i_cnt_clear     in   logic                   not used
-o_room          out  logic                   the bus of the DC may grant
-o_done_seq      out  [SEQ_W-1:0]             sequence of the last marker written
-o_item          out  eoc_item_t              word or marker
-o_valid         out  logic                   o_item is valid
-i_ready         in   logic                   o_item is taken
+o_free          out  [EOC_FREE_W-1:0]        free places, changes after i_bx_stb
+o_done_seq      out  [SEQ_W-1:0]             sequence of the last marker written (TRIG)
+o_item          out  eoc_item_t              word or marker (TRIG)
+o_str_item      out  str_item_t              word with its crossing count (STREAM)
+o_valid         out  logic                   the item is valid
+i_ready         in   logic                   the item is taken
+o_ovf           out  logic                   pulse per word lost to a full FIFO (STREAM)
 ==============  ===  ======================  ===========================================
+
+Outputs of the other build are 0.
 
 Words and markers
 -----------------
 
-The foot word and ``done_seq`` are sampled in the ``i_bx_stb`` cycle. A
-sampled word is checked against the column limit in the next cycle and
+In TRIG the foot word and ``done_seq`` are sampled in the ``i_bx_stb`` cycle.
+A sampled word is checked against the column limit in the next cycle and
 written to the buffer in the cycle after, tagged with the sequence of the
-current sweep. The buffer holds EOC_DEPTH (16) items in a RAM behind
-erc_ram_1r1w and a two-entry output stage, and it gives one item per clk_per
-cycle while ``i_ready`` is high.
+current sweep. The buffer holds EOC_DEPTH (16) items.
 
 A sweep ends when the sampled ``done_seq`` equals the sequence of the current
 sweep. The buffer then writes a marker with that sequence, the pixel hits of
@@ -166,25 +255,40 @@ overflow flag, and from then on every word of the tag is counted and not
 stored, and every marker of the tag carries ``col_ovf``. In a drain sweep
 every word is counted and none is stored.
 
-Room
-----
+STREAM FIFO
+-----------
 
-``o_room`` changes only at the clk_per edge that ends an ``i_bx_stb`` cycle.
-It is high when the items held or in flight, plus a waiting marker, are at
-most EOC_DEPTH - 3 (13). The three places cover the word on the foot while
-``o_room`` is computed, the word granted at the next clk_bx edge with the old
-value, and the marker of the sweep. A word that finds the buffer full is
-counted as dropped, and an assertion checks that this never happens.
+In STREAM the foot word is sampled with ``i_bx_count`` in the ``i_bx_stb``
+cycle and written in the next cycle as a ``str_item_t``. Its crossing is
+
+  ``bx = C - ((C - ts) mod 512)``
+
+where C is the sampled count, whose low 9 bits are the matrix timestamp of
+the crossing in progress. No entry is read later than STR_AGE_MAX (384)
+crossings after its hit, and the foot adds one crossing, so the age modulo
+512 is the true age and the extension is exact, also across the wrap of the
+count. A word that finds the FIFO full is lost and pulses ``o_ovf``, which
+the credit prevents and an assertion checks.
+
+Free count
+----------
+
+``o_free`` changes only at the clk_per edge that ends an ``i_bx_stb`` cycle.
+It is EOC_DEPTH less the items held and the words sampled and not yet
+written, and in TRIG less a waiting marker as well, and it is 0 when these
+reach EOC_DEPTH.
 
 Resets
 ======
 
-A matrix reset clears the bus slices, the status pipeline and the foot.
-While it lasts, the foot word is invalid, the status counts are zero and
-``done_seq`` follows ``sw_seq``.
+A matrix reset clears the bus slices, the continuous-mode priority, the
+status pipeline, the foot and the foot's credit registers. While it lasts,
+the foot word is invalid, the status counts are zero and ``done_seq``
+follows ``sw_seq``. In STREAM the matrix timestamp is loaded from the
+crossing count during the reset, as in TRIG, so the extension stays exact.
 
 A periphery reset empties the buffer, clears the column count, the overflow
-flag and the sweep state, and holds ``o_room`` low, so the bus of the DC
+flag and the sweep state, and holds ``o_free`` at 0, so the bus of the DC
 stops granting. ``o_done_seq`` is 0 after the reset. The broadcast carries
 ``flush_all`` and ``sw_seq`` = 0 during the reset, so the feet report
 sequence 0 as well, and the first sweep after the reset must be numbered 1.
@@ -195,30 +299,51 @@ Verification
 The checks below were run with Verilator 5.052 and SymbiYosys. Every
 simulation starts from random register values and runs with assertions on.
 
-=================  ===========================================================
-Check              Content
-=================  ===========================================================
-unit-eoc           erc_eoc alone, 400 sweeps per seed against a model of the
-                   rules above: random words, drain, column limits, heavy
-                   back-pressure, and a periphery reset in mid-traffic with a
-                   sweep start in the first cycle after it (4 seeds)
-unit-dcol          one core column of four real cores (4 DCs, N_CROW = 4)
-                   with their buffers, against a model of the regions, the
-                   pool, bus order, round robin, status counts, flags,
-                   readback and the buffers. It covers spill-pool reads and
-                   region-full drops, stuck flags cleared one by one, a
-                   matrix reset with leading edges in the first cycle after
-                   it, and a periphery reset (5 seeds)
-formal-dcol_bus    grant bound, one grant per enabled cycle, lowest core row
-                   first and foot contents, for two core rows of one DC.
-                   Full proof by abc pdr
-formal-dcol_eoc    for a watched sweep, stored hits plus the marker's dropped
-                   count equal the hits sent, equal word counts when nothing
-                   is dropped, one marker and no word after it. Buffer of 4,
-                   crossing of 4 cycles, bounded to depth 28
-=================  ===========================================================
+=======================  ===========================================================
+Check                    Content
+=======================  ===========================================================
+unit-eoc                 erc_eoc alone. TRIG: 400 sweeps per seed against a model
+                         of the rules above, with random words, drain, column
+                         limits, heavy back-pressure and a periphery reset in
+                         mid-traffic with a sweep start in the first cycle after it
+                         (4 seeds), and a fill test in which the output stalls and
+                         the foot, modelled with the credit rule, fills the buffer
+                         to 16 items while the free count is checked at every
+                         strobe (2 seeds). STREAM: 3,000 words per seed with ages
+                         1 to 385 crossings, the count wrapping, output phases from
+                         free to stopped, the FIFO full under the credit and every
+                         item compared (3 seeds)
+unit-dcol                one core column of four real cores (4 DCs, N_CROW = 4)
+                         with the edge registers and their buffers, against a model
+                         of the regions, the pool, bus order, round robin, status
+                         counts, flags, readback and the buffers. It covers
+                         spill-pool reads and region-full drops, stuck flags
+                         cleared one by one, a fill phase with the output stopped
+                         until the buffers hold 16 items, an overlap phase of tags
+                         of window 8 at spacing 1 whose sweeps start in the
+                         crossing in which the last one is seen done, a matrix
+                         reset with leading edges in the first cycle after it, and
+                         a periphery reset (5 seeds)
+formal-dcol_bus          TRIG: grant bound, one grant per enabled cycle, lowest
+                         core row first and foot contents, for two core rows of one
+                         DC. Full proof by abc pdr
+formal-dcol_bus_stream   continuous mode: a region granted within 4 * N_CROW
+                         enabled cycles while requests come and go, one grant per
+                         enabled cycle and foot contents, two core rows. Full proof
+                         by abc pdr. The proof fails with a bound one lower
+formal-dcol_eoc          for a watched sweep, stored hits plus the marker's dropped
+                         count equal the hits sent, equal word counts when nothing
+                         is dropped, one marker and no word after it, no overflow
+                         under the credit rule. Buffer of 4, crossing of 4 cycles,
+                         bounded to depth 28
+formal-dcol_eoc_credit   the same harness with a buffer of 2, so that the buffer
+                         fills within the bound. Bounded to depth 28. A credit that
+                         forgets the word sent at the edge before fails it
+=======================  ===========================================================
 
-The grant bound is also checked in simulation by ``a_grant_bound`` in
-erc_matrix, and the marker properties by ``a_marker_conserves`` and
-``a_marker_last`` in the erc_eoc testbench. A full proof of the buffer
-properties with abc pdr did not finish within 25 minutes and is not claimed.
+The grant bounds are also checked in simulation by ``a_grant_bound`` and
+``a_grant_bound_stream`` in erc_matrix, and the marker properties by
+``a_marker_conserves`` and ``a_marker_last`` in the erc_eoc testbench. A full
+proof of the buffer properties with abc pdr did not finish within 25 minutes
+and is not claimed. With a buffer of 4 the buffer cannot fill within depth
+28, and a run to depth 44 did not finish within 25 minutes.
