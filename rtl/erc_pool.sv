@@ -35,11 +35,8 @@ module erc_pool
     output logic   [ SLICES-1:0][       4:0]             o_cnt_flush
 );
 
-  typedef enum logic [1:0] {
-    ENT_FREE = 2'd0,
-    ENT_WAIT = 2'd1,
-    ENT_TRIG = 2'd2
-  } ent_state_e;
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_TRIG = 2'd2;
 
   // The guard fields, the storm bit and the sweep sequence number act in the
   // regions and the DC bus, not here.
@@ -51,29 +48,19 @@ module erc_pool
   assign bcast = i_bcast;
   assign trig  = bcast.trig;
 
-  ent_state_e [NENT-1:0] state_r;
-  ent_state_e [NENT-1:0] state_nxt;
-  logic [NENT-1:0][NREAD_W-1:0] nm1_r;
-  logic [NENT-1:0][NREAD_W-1:0] nm1_nxt;
-  logic [NENT-1:0] served_r;
-  logic [NENT-1:0] served_nxt;
+  logic [NENT-1:0][1:0] state_r;
   logic [NENT-1:0][TS_W-1:0] key_q;
   logic [NENT-1:0][RIDX_W-1:0] ridx_q;
   logic [NENT-1:0][NPIX-1:0] map_q;
-  logic [NENT-1:0][NPIX*TOT_W-1:0] tot_q;
+  logic [NENT-1:0][NPIX-1:0][TOT_W-1:0] tot_q;
 
   logic [NENT-1:0] is_free;
-  logic [NENT-1:0] is_wait;
-  logic [NENT-1:0] is_trig;
 
   // One-hot owner region of each entry
   logic [NENT-1:0][REGIONS-1:0] owner;
 
   always_comb begin
     for (int e = 0; e < NENT; e++) begin
-      is_free[e] = state_r[e] == ENT_FREE;
-      is_wait[e] = state_r[e] == ENT_WAIT;
-      is_trig[e] = state_r[e] == ENT_TRIG;
       for (int r = 0; r < REGIONS; r++) begin
         owner[e][r] = ridx_q[e] == RIDX_W'(r);
       end
@@ -136,143 +123,110 @@ module erc_pool
   end
 
   // ---------------------------------------------------------------------------
-  // Decision, sweep, purge and flush
+  // Entries
   // ---------------------------------------------------------------------------
-  logic [NENT-1:0] dec_eq;
-  logic [NENT-1:0] sw_eq;
   logic [NENT-1:0] trig_alias;
   logic [NENT-1:0] alias_any;
+  logic [NENT-1:0] gnt;
   logic [NENT-1:0] flushed;
   logic [NENT-1:0] decided;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NENT-1:0] keep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NENT-1:0] aliased;
-  logic [NENT-1:0] unserved;
   logic [NENT-1:0] req;
-  logic [NENT-1:0] gnt;
   logic [NENT-1:0] purged;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NENT-1:0] read;
-  logic sweep_ok;
-
-  assign sweep_ok = trig.sw_en & ~trig.sw_abort & ~trig.flush_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NENT-1:0][NPIX-1:0] tot_en;
+  logic [NENT-1:0][NPIX-1:0][TOT_W-1:0] tot_d;
 
   always_comb begin
-    for (int e = 0; e < NENT; e++) begin
-      dec_eq[e]     = key_q[e] == (is_wait[e] ? trig.dec_ts : trig.dec_key);
-      sw_eq[e]      = key_q[e] == trig.sw_key;
-      trig_alias[e] = is_trig[e] & dec_eq[e];
-    end
-
     o_alias = '0;
     for (int e = 0; e < NENT; e++) begin
       o_alias |= trig_alias[e] ? owner[e] : '0;
     end
-
     for (int e = 0; e < NENT; e++) begin
       alias_any[e] = |(owner[e] & (o_alias | i_region_alias));
-      flushed[e]   = (trig.flush_all & ~is_free[e]) | (trig.flush_wait & is_wait[e]);
-      decided[e]   = trig.dec_valid & is_wait[e] & dec_eq[e] & ~trig.flush_wait & ~trig.flush_all;
-      keep[e]      = decided[e] & trig.dec_keep & ~alias_any[e];
-      aliased[e]   = decided[e] & trig.dec_keep & alias_any[e];
-      unserved[e]  = ~served_r[e] | trig.sw_start;
-      req[e]       = is_trig[e] & sw_eq[e] & unserved[e] & sweep_ok;
-      gnt[e]       = req[e] & (|(owner[e] & i_gnt));
-      purged[e]    = is_trig[e] & sw_eq[e] & unserved[e] & trig.purge & ~trig.flush_all;
-      read[e]      = gnt[e] | purged[e];
+      gnt[e]       = |(owner[e] & i_gnt);
     end
   end
 
+  // ToT writes come from the pixels of the entry's own region and never land
+  // in the cycle of an allocation, when the owner changes. A field outside
+  // the hit map may hold an old value, and the bus word masks it.
   always_comb begin
     for (int e = 0; e < NENT; e++) begin
-      state_nxt[e]  = state_r[e];
-      nm1_nxt[e]    = nm1_r[e];
-      served_nxt[e] = (served_r[e] & ~trig.sw_start) | gnt[e];
-      if (alloc[e]) begin
-        state_nxt[e] = ENT_WAIT;
-      end else if (flushed[e]) begin
-        state_nxt[e] = ENT_FREE;
-      end else if (decided[e]) begin
-        state_nxt[e]  = keep[e] ? ENT_TRIG : ENT_FREE;
-        nm1_nxt[e]    = trig.dec_nm1;
-        served_nxt[e] = 1'b0;
-      end else if (read[e]) begin
-        if (nm1_r[e] == '0) begin
-          state_nxt[e] = ENT_FREE;
-        end else begin
-          nm1_nxt[e] = nm1_r[e] - 1'b1;
+      for (int p = 0; p < NPIX; p++) begin
+        tot_en[e][p] = 1'b0;
+        tot_d[e][p]  = '0;
+        for (int r = 0; r < REGIONS; r++) begin
+          tot_en[e][p] |= owner[e][r] & i_tot_wr[r][p] & (i_tot_idx[r][p] == PIDX_W'(e));
+          tot_d[e][p]  |= i_tot[r][p] & {TOT_W{owner[e][r]}};
         end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r  <= {NENT{ENT_FREE}};
-      nm1_r    <= '0;
-      served_r <= '0;
-    end else begin
-      state_r  <= state_nxt;
-      nm1_r    <= nm1_nxt;
-      served_r <= served_nxt;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Entry storage
-  // ---------------------------------------------------------------------------
-  logic [NENT-1:0] tot_en;
-  logic [NENT-1:0][NPIX*TOT_W-1:0] tot_d;
-
-  // ToT writes come from the pixels of the entry's own region. The hit map
-  // check keeps a late write of a flushed entry out of its next owner.
-  always_comb begin
-    for (int e = 0; e < NENT; e++) begin
-      tot_en[e] = alloc[e];
-      tot_d[e]  = '0;
-      if (!alloc[e]) begin
-        tot_d[e] = tot_q[e];
-        for (int p = 0; p < NPIX; p++) begin
-          if (i_tot_wr[ridx_q[e]][p] && i_tot_idx[ridx_q[e]][p] == PIDX_W'(e) && !is_free[e]
-              && map_q[e][p]) begin
-            tot_d[e][p*TOT_W+:TOT_W] = i_tot[ridx_q[e]][p];
-            tot_en[e] = 1'b1;
-          end
-        end
+        tot_en[e][p] &= !alloc[e];
       end
     end
   end
 
   for (genvar e = 0; e < NENT; e++) begin : g_entry
-    erc_cg_reg #(
-        .WIDTH(TS_W)
-    ) u_key (
-        .i_clk(i_clk),
-        .i_en (alloc[e] | keep[e]),
-        .i_d  (alloc[e] ? i_ts : trig.dec_key),
-        .o_q  (key_q[e])
+    erc_entry #(
+        .STREAM(1'b0),
+        .INFO_W(RIDX_W + NPIX)
+    ) u_entry (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_trig      (trig),
+        .i_alloc     (alloc[e]),
+        .i_ts        (i_ts),
+        .i_info      ({alloc_ridx[e], alloc_map[e]}),
+        .i_aged_ts   ('0),
+        .i_tot_busy  (1'b0),
+        .i_alias     (alias_any[e]),
+        .i_gnt       (gnt[e]),
+        .o_state     (state_r[e]),
+        .o_key       (key_q[e]),
+        .o_info      ({ridx_q[e], map_q[e]}),
+        .o_free      (is_free[e]),
+        .o_trig_alias(trig_alias[e]),
+        .o_decided   (decided[e]),
+        .o_keep      (keep[e]),
+        .o_aliased   (aliased[e]),
+        .o_purged    (purged[e]),
+        .o_flushed   (flushed[e]),
+        .o_req       (req[e]),
+        .o_read      (read[e])
     );
 
-    erc_cg_reg #(
-        .WIDTH(RIDX_W + NPIX)
-    ) u_map (
-        .i_clk(i_clk),
-        .i_en (alloc[e]),
-        .i_d  ({alloc_ridx[e], alloc_map[e]}),
-        .o_q  ({ridx_q[e], map_q[e]})
-    );
-
-    erc_cg_reg #(
-        .WIDTH(NPIX * TOT_W)
-    ) u_tot (
-        .i_clk(i_clk),
-        .i_en (tot_en[e]),
-        .i_d  (tot_d[e]),
-        .o_q  (tot_q[e])
-    );
+    for (genvar p = 0; p < NPIX; p++) begin : g_tot
+      erc_cg_reg #(
+          .WIDTH(TOT_W)
+      ) u_tot (
+          .i_clk(i_clk),
+          .i_en (tot_en[e][p]),
+          .i_d  (tot_d[e][p]),
+          .o_q  (tot_q[e][p])
+      );
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Per-region outputs
   // ---------------------------------------------------------------------------
+  logic [NENT-1:0][WORD_W-1:0] word;
+
+  always_comb begin
+    for (int e = 0; e < NENT; e++) begin
+      word[e] = {map_q[e], tot_q[e]};
+      for (int p = 0; p < NPIX; p++) begin
+        if (!map_q[e][p]) begin
+          word[e][p*TOT_W+:TOT_W] = '0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     o_req     = '0;
     o_word    = '0;
@@ -281,7 +235,7 @@ module erc_pool
       for (int r = 0; r < REGIONS; r++) begin
         if (req[e] && owner[e][r]) begin
           o_req[r] = 1'b1;
-          o_word[r] |= {map_q[e], tot_q[e]};
+          o_word[r] |= word[e];
         end
         if (decided[e] && owner[e][r]) begin
           o_dec_map[r] |= map_q[e];
@@ -328,22 +282,22 @@ module erc_pool
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  function automatic bit ridx_in_range(input ent_state_e [NENT-1:0] states,
+  function automatic bit ridx_in_range(input logic [NENT-1:0][1:0] states,
                                        input logic [NENT-1:0][RIDX_W-1:0] ridx);
     for (int e = 0; e < NENT; e++) begin
-      if (states[e] != ENT_FREE && 32'(ridx[e]) >= REGIONS) begin
+      if (states[e] != ST_FREE && 32'(ridx[e]) >= REGIONS) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  function automatic bit keys_unique(input ent_state_e [NENT-1:0] states,
+  function automatic bit keys_unique(input logic [NENT-1:0][1:0] states,
                                      input logic [NENT-1:0][RIDX_W-1:0] ridx,
                                      input logic [NENT-1:0][TS_W-1:0] keys);
     for (int a = 0; a < NENT; a++) begin
       for (int b = a + 1; b < NENT; b++) begin
-        if (states[a] == ENT_TRIG && states[b] == ENT_TRIG && ridx[a] == ridx[b]
+        if (states[a] == ST_TRIG && states[b] == ST_TRIG && ridx[a] == ridx[b]
             && keys[a] == keys[b]) begin
           return 1'b0;
         end

@@ -1,5 +1,5 @@
 // =============================================================================
-// erc_region.sv : 2x2 pixel region with latency buffer
+// erc_region.sv : 2x2 pixel region with its entry buffer
 // =============================================================================
 
 module erc_region
@@ -7,10 +7,10 @@ module erc_region
 #(
     parameter bit STREAM = 1'b0,
     localparam int unsigned NPIX = PIX_PER_REGION,
-    localparam int unsigned NENT = REGION_ENTRIES,
-    localparam int unsigned ENT_W = $clog2(REGION_ENTRIES),
+    localparam int unsigned NENT = STREAM ? STR_ENTRIES : REGION_ENTRIES,
+    localparam int unsigned ENT_W = $clog2(NENT),
     localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES),
-    localparam int unsigned WORD_W = NPIX + NPIX * TOT_W
+    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -28,14 +28,20 @@ module erc_region
     output logic                              o_stuck,
     output logic     [  NPIX-1:0]             o_lead,
     output logic                              o_full,
+    // Spill pool, TRIG only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                              i_pool_ok,
     input  logic     [PIDX_W-1:0]             i_pool_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic     [  NPIX-1:0]             o_pool_tot_wr,
     output logic     [  NPIX-1:0][PIDX_W-1:0] o_pool_tot_idx,
     output logic     [  NPIX-1:0][ TOT_W-1:0] o_pool_tot,
     output logic                              o_alias,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                              i_pool_alias,
     input  logic     [  NPIX-1:0]             i_pool_dec_map,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // DC bus, word {ts, hitmap, tot} with ts 0 in TRIG
     output logic                              o_req,
     input  logic                              i_gnt,
     output logic     [WORD_W-1:0]             o_word,
@@ -46,15 +52,8 @@ module erc_region
     output logic     [       5:0]             o_cnt_flush
 );
 
-  typedef enum logic [1:0] {
-    ENT_FREE = 2'd0,
-    ENT_WAIT = 2'd1,
-    ENT_TRIG = 2'd2
-  } ent_state_e;
-
-  if (STREAM) begin : g_stream
-    $error("erc_region: the STREAM variant is not built");
-  end
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_TRIG = 2'd2;
 
   // The sweep sequence number and the flag-clear address are used by the
   // DC bus and the core, not here.
@@ -133,15 +132,17 @@ module erc_region
   logic [NPIX-1:0] tot_done;
   logic [NPIX-1:0][TOT_W-1:0] tot_value;
 
+  logic pool_ok;
   logic has_lead;
   logic full;
   logic dropped;
   logic [ENT_W-1:0] alloc_idx;
 
+  assign pool_ok  = !STREAM && i_pool_ok;
   assign level    = disc_r & ~cfg_r.mask & ~automask_r;
   assign lead     = level & ~level_r;
   assign has_lead = |lead;
-  assign dropped  = has_lead & full & ~i_pool_ok;
+  assign dropped  = has_lead & full & ~pool_ok;
 
   // A count of zero means no ToT is running. The write happens at the first
   // low sample or at the fifteenth high one.
@@ -192,56 +193,39 @@ module erc_region
   // ToT writes owed to pool entries
   always_comb begin
     for (int p = 0; p < NPIX; p++) begin
-      o_pool_tot_wr[p]  = tot_done[p] & ptr_pool_r[p];
+      o_pool_tot_wr[p]  = !STREAM && tot_done[p] && ptr_pool_r[p];
       o_pool_tot_idx[p] = PIDX_W'(ptr_idx_r[p]);
       o_pool_tot[p]     = tot_value[p];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Latency buffer
+  // Entries
   // ---------------------------------------------------------------------------
-  ent_state_e [NENT-1:0] state_r;
-  ent_state_e [NENT-1:0] state_nxt;
-  logic [NENT-1:0][NREAD_W-1:0] nm1_r;
-  logic [NENT-1:0][NREAD_W-1:0] nm1_nxt;
-  logic [NENT-1:0] served_r;
-  logic [NENT-1:0] served_nxt;
+  logic [NENT-1:0][1:0] state_r;
   logic [NENT-1:0][TS_W-1:0] key_q;
   logic [NENT-1:0][NPIX-1:0] map_q;
   logic [NENT-1:0][NPIX-1:0][TOT_W-1:0] tot_q;
 
   logic [NENT-1:0] is_free;
-  logic [NENT-1:0] is_wait;
-  logic [NENT-1:0] is_trig;
   logic [NENT-1:0] alloc;
-  logic [NENT-1:0] dec_eq;
-  logic [NENT-1:0] sw_eq;
+  logic [NENT-1:0] trig_alias;
   logic [NENT-1:0] decided;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NENT-1:0] keep;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NENT-1:0] aliased;
-  logic [NENT-1:0] flushed;
-  logic [NENT-1:0] unserved;
-  logic [NENT-1:0] req;
   logic [NENT-1:0] purged;
+  logic [NENT-1:0] flushed;
+  logic [NENT-1:0] req;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NENT-1:0] read;
-  logic [NENT-1:0] key_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NENT-1:0] entry_gnt;
+  logic [NENT-1:0] tot_busy;
   logic [NENT-1:0][NPIX-1:0] tot_en;
+  logic [TS_W-1:0] aged_ts;
   logic alias_any;
-  logic sweep_ok;
-
-  // Entry status
-  always_comb begin
-    for (int i = 0; i < NENT; i++) begin
-      is_free[i] = state_r[i] == ENT_FREE;
-      is_wait[i] = state_r[i] == ENT_WAIT;
-      is_trig[i] = state_r[i] == ENT_TRIG;
-      // One comparator per entry: waiting entries match the decided
-      // timestamp, triggered entries the new key for the alias check.
-      dec_eq[i]  = key_q[i] == (is_wait[i] ? trig.dec_ts : trig.dec_key);
-      sw_eq[i]   = key_q[i] == trig.sw_key;
-    end
-  end
 
   // Lowest free entry
   always_comb begin
@@ -259,89 +243,54 @@ module erc_region
     end
   end
 
-  // Decision, sweep, purge and flush
-  assign o_alias   = |(is_trig & dec_eq);
-  assign alias_any = o_alias | i_pool_alias;
-  assign sweep_ok  = trig.sw_en & ~trig.sw_abort & ~trig.flush_all;
-
+  // ToT writes from the pixels, and ToT still running per entry
   always_comb begin
     for (int i = 0; i < NENT; i++) begin
-      flushed[i]  = (trig.flush_all & ~is_free[i]) | (trig.flush_wait & is_wait[i]);
-      decided[i]  = trig.dec_valid & is_wait[i] & dec_eq[i] & ~trig.flush_wait & ~trig.flush_all;
-      keep[i]     = decided[i] & trig.dec_keep & ~alias_any;
-      aliased[i]  = decided[i] & trig.dec_keep & alias_any;
-      unserved[i] = ~served_r[i] | trig.sw_start;
-      req[i]      = is_trig[i] & sw_eq[i] & unserved[i] & sweep_ok;
-      purged[i]   = is_trig[i] & sw_eq[i] & unserved[i] & trig.purge & ~trig.flush_all;
-      read[i]     = (req[i] & i_gnt) | purged[i];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NENT; i++) begin
-      state_nxt[i]  = state_r[i];
-      nm1_nxt[i]    = nm1_r[i];
-      served_nxt[i] = (served_r[i] & ~trig.sw_start) | (req[i] & i_gnt);
-      if (alloc[i]) begin
-        state_nxt[i] = ENT_WAIT;
-      end else if (flushed[i]) begin
-        state_nxt[i] = ENT_FREE;
-      end else if (decided[i]) begin
-        state_nxt[i]  = keep[i] ? ENT_TRIG : ENT_FREE;
-        nm1_nxt[i]    = trig.dec_nm1;
-        served_nxt[i] = 1'b0;
-      end else if (read[i]) begin
-        if (nm1_r[i] == '0) begin
-          state_nxt[i] = ENT_FREE;
-        end else begin
-          nm1_nxt[i] = nm1_r[i] - 1'b1;
+      tot_busy[i] = 1'b0;
+      for (int p = 0; p < NPIX; p++) begin
+        tot_en[i][p] = tot_done[p] && !ptr_pool_r[p] && ptr_idx_r[p] == ENT_W'(i);
+        if (map_q[i][p] && count_r[p] != '0 && ptr_idx_r[p] == ENT_W'(i)) begin
+          tot_busy[i] = 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r  <= {NENT{ENT_FREE}};
-      nm1_r    <= '0;
-      served_r <= '0;
-    end else begin
-      state_r  <= state_nxt;
-      nm1_r    <= nm1_nxt;
-      served_r <= served_nxt;
-    end
-  end
-
-  // Entry storage
-  always_comb begin
-    for (int i = 0; i < NENT; i++) begin
-      key_en[i] = alloc[i] | keep[i];
-      for (int p = 0; p < NPIX; p++) begin
-        tot_en[i][p] = tot_done[p] && !ptr_pool_r[p] && ptr_idx_r[p] == ENT_W'(i);
-      end
-    end
-  end
+  // The age limit is reached by the timestamp STR_AGE_MAX crossings back.
+  assign aged_ts   = i_ts - TS_W'(STR_AGE_MAX);
+  assign o_alias   = !STREAM && (|trig_alias);
+  assign alias_any = o_alias | (!STREAM && i_pool_alias);
 
   // A ToT bank is written only by its own pixel. A late write into an entry
   // that was freed and allocated again lands in a field outside the new hit
   // map, and the bus word masks such fields.
   for (genvar i = 0; i < NENT; i++) begin : g_entry
-    erc_cg_reg #(
-        .WIDTH(TS_W)
-    ) u_key (
-        .i_clk(i_clk),
-        .i_en (key_en[i]),
-        .i_d  (alloc[i] ? i_ts : trig.dec_key),
-        .o_q  (key_q[i])
-    );
-
-    erc_cg_reg #(
-        .WIDTH(NPIX)
-    ) u_map (
-        .i_clk(i_clk),
-        .i_en (alloc[i]),
-        .i_d  (lead),
-        .o_q  (map_q[i])
+    erc_entry #(
+        .STREAM(STREAM),
+        .INFO_W(NPIX)
+    ) u_entry (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_trig      (trig),
+        .i_alloc     (alloc[i]),
+        .i_ts        (i_ts),
+        .i_info      (lead),
+        .i_aged_ts   (aged_ts),
+        .i_tot_busy  (tot_busy[i]),
+        .i_alias     (alias_any),
+        .i_gnt       (entry_gnt[i]),
+        .o_state     (state_r[i]),
+        .o_key       (key_q[i]),
+        .o_info      (map_q[i]),
+        .o_free      (is_free[i]),
+        .o_trig_alias(trig_alias[i]),
+        .o_decided   (decided[i]),
+        .o_keep      (keep[i]),
+        .o_aliased   (aliased[i]),
+        .o_purged    (purged[i]),
+        .o_flushed   (flushed[i]),
+        .o_req       (req[i]),
+        .o_read      (read[i])
     );
 
     for (genvar p = 0; p < NPIX; p++) begin : g_tot
@@ -359,14 +308,69 @@ module erc_region
   // ---------------------------------------------------------------------------
   // Bus word
   // ---------------------------------------------------------------------------
+  logic [NENT-1:0] word_sel;
+  logic [TS_W-1:0] word_ts;
   logic [NPIX-1:0] word_map;
   logic [NPIX-1:0][TOT_W-1:0] word_tot;
 
+  // In TRIG at most one entry matches the sweep. In STREAM every ready entry
+  // requests and the oldest one is shown and granted.
+  if (STREAM) begin : g_oldest
+    logic [NENT-1:0][NENT-1:0] older_r;
+    logic [NENT-1:0][NENT-1:0] older;
+
+    // older_r[i][j], i < j, is set when entry j was allocated after entry i.
+    always_comb begin
+      for (int i = 0; i < NENT; i++) begin
+        for (int j = 0; j < NENT; j++) begin
+          if (i < j) begin
+            older[i][j] = older_r[i][j];
+          end else if (i > j) begin
+            older[i][j] = ~older_r[j][i];
+          end else begin
+            older[i][j] = 1'b1;
+          end
+        end
+      end
+      for (int i = 0; i < NENT; i++) begin
+        word_sel[i] = req[i];
+        for (int j = 0; j < NENT; j++) begin
+          if (req[j] && !older[i][j]) begin
+            word_sel[i] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        older_r <= '0;
+      end else begin
+        for (int i = 0; i < NENT; i++) begin
+          for (int j = i + 1; j < NENT; j++) begin
+            if (alloc[j]) begin
+              older_r[i][j] <= 1'b1;
+            end else if (alloc[i]) begin
+              older_r[i][j] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    assign entry_gnt = i_gnt ? word_sel : '0;
+  end else begin : g_match
+    assign word_sel  = req;
+    assign entry_gnt = {NENT{i_gnt}};
+  end
+
   always_comb begin
+    word_ts  = '0;
     word_map = '0;
     word_tot = '0;
     for (int i = 0; i < NENT; i++) begin
-      if (req[i]) begin
+      if (word_sel[i]) begin
+        word_ts  |= STREAM ? key_q[i] : '0;
         word_map |= map_q[i];
         word_tot |= tot_q[i];
       end
@@ -378,7 +382,7 @@ module erc_region
     end
   end
 
-  assign o_word = {word_map, word_tot};
+  assign o_word = {word_ts, word_map, word_tot};
   assign o_req  = |req;
 
   // ---------------------------------------------------------------------------
@@ -390,14 +394,18 @@ module erc_region
   logic [RATE_W-1:0] rate_nxt;
   logic [       2:0] rate_add;
 
+  logic [NPIX-1:0] own_dec_map;
+
   always_comb begin
-    dec_map = i_pool_dec_map;
+    own_dec_map = '0;
     for (int i = 0; i < NENT; i++) begin
       if (decided[i]) begin
-        dec_map |= map_q[i];
+        own_dec_map |= map_q[i];
       end
     end
   end
+
+  assign dec_map = STREAM ? own_dec_map : (own_dec_map | i_pool_dec_map);
 
   // The window strobe restarts the count from this cycle's addition.
   assign rate_add = trig.dec_storm ? 3'd0 : popcount4(dec_map);
@@ -418,24 +426,31 @@ module erc_region
   // ---------------------------------------------------------------------------
   // Counts of this cycle
   // ---------------------------------------------------------------------------
+  // In STREAM the alias count carries age drops and the purge count storm
+  // drops. At most one entry is decided in a cycle, so the decided map
+  // serves the count that comes from a decision.
   logic [NPIX-1:0] alias_map;
   logic [NPIX-1:0] purge_map;
+  logic [NPIX-1:0] other_map;
   logic [     5:0] flush_cnt;
 
   always_comb begin
-    alias_map = '0;
-    purge_map = '0;
+    other_map = '0;
     flush_cnt = '0;
     for (int i = 0; i < NENT; i++) begin
-      if (aliased[i]) begin
-        alias_map |= map_q[i];
-      end
-      if (purged[i]) begin
-        purge_map |= map_q[i];
+      if (STREAM ? aliased[i] : purged[i]) begin
+        other_map |= map_q[i];
       end
       if (flushed[i]) begin
         flush_cnt += 6'(popcount4(map_q[i]));
       end
+    end
+    if (STREAM) begin
+      alias_map = other_map;
+      purge_map = trig.dec_storm ? own_dec_map : '0;
+    end else begin
+      alias_map = (trig.dec_keep && alias_any) ? own_dec_map : '0;
+      purge_map = other_map;
     end
   end
 
@@ -459,11 +474,12 @@ module erc_region
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  function automatic bit keys_unique(input ent_state_e [NENT-1:0] states,
-                                     input logic [NENT-1:0][TS_W-1:0] keys);
+  function automatic bit keys_unique(input logic [NENT-1:0][1:0] states,
+                                     input logic [NENT-1:0][TS_W-1:0] keys,
+                                     input logic [1:0] kind);
     for (int a = 0; a < NENT; a++) begin
       for (int b = a + 1; b < NENT; b++) begin
-        if (states[a] == ENT_TRIG && states[b] == ENT_TRIG && keys[a] == keys[b]) begin
+        if (states[a] == kind && states[b] == kind && keys[a] == keys[b]) begin
           return 1'b0;
         end
       end
@@ -471,32 +487,82 @@ module erc_region
     return 1'b1;
   endfunction
 
-  function automatic bit states_legal(input ent_state_e [NENT-1:0] states);
+  function automatic bit live_unique(input logic [NENT-1:0][1:0] states,
+                                     input logic [NENT-1:0][TS_W-1:0] keys);
     for (int a = 0; a < NENT; a++) begin
-      if (!(states[a] inside {ENT_FREE, ENT_WAIT, ENT_TRIG})) begin
-        return 1'b0;
+      for (int b = a + 1; b < NENT; b++) begin
+        if (states[a] != ST_FREE && states[b] != ST_FREE && keys[a] == keys[b]) begin
+          return 1'b0;
+        end
       end
     end
     return 1'b1;
   endfunction
 
   a_trig_key_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_unique(state_r, key_q));
-
-  a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_unique(state_r, key_q, ST_TRIG));
 
   a_one_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(decided));
 
+  a_one_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(alloc));
+
+  // Occupancy rises by one entry at most, and a group is dropped or sent to
+  // the pool only with every entry live.
+  a_occupancy_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(~is_free) <= $past($countones(~is_free)) + 1);
+
+  a_full_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    has_lead && alloc == '0 |-> $countones(~is_free) == NENT);
+
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> o_req);
 
-  a_purge_no_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trig.purge |-> !(i_gnt && o_req));
+  if (!STREAM) begin : g_trig_check
+    a_one_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req));
 
-  a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) states_legal(state_r));
+    a_purge_no_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) trig.purge |-> !(i_gnt && o_req));
+  end else begin : g_stream_check
+    logic [NENT-1:0][TS_W-1:0] age;
+
+    always_comb begin
+      for (int i = 0; i < NENT; i++) begin
+        age[i] = i_ts - key_q[i];
+      end
+    end
+
+    // Timestamps of live entries are unique because the age limit stays
+    // below 512 and one entry at most is allocated per crossing.
+    a_ready_ts_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_unique(state_r, key_q, ST_TRIG));
+
+    a_live_ts_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) live_unique(state_r, key_q));
+
+    a_one_shown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(word_sel) && (o_req == (|word_sel)));
+
+    a_grant_one_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(entry_gnt) && ((|entry_gnt) == i_gnt));
+
+    for (genvar i = 0; i < NENT; i++) begin : g_age
+      a_age_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[i] != ST_FREE |-> age[i] != '0 && age[i] <= TS_W'(STR_AGE_MAX));
+
+      a_word_age :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req[i] |-> age[i] < TS_W'(STR_AGE_MAX));
+
+      a_ready_tot_done :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) req[i] |-> !tot_busy[i]);
+    end
+  end
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ rtl/erc_cg_reg.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_tbase.sv
 rtl/erc_bx_io.sv
+rtl/erc_entry.sv
 rtl/erc_region.sv
 rtl/erc_pool.sv
 rtl/erc_core.sv

@@ -30,7 +30,7 @@ module region_harness
   logic full;
   logic alias_region;
   logic region_req;
-  logic [WORD_W-1:0] region_word;
+  logic [TS_W+WORD_W-1:0] region_word;
   logic [2:0] cnt_accepted;
   logic [2:0] cnt_full;
   logic [2:0] cnt_alias;

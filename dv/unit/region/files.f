@@ -3,6 +3,7 @@
 // =============================================================================
 rtl/erc_pkg.sv
 rtl/erc_cg_reg.sv
+rtl/erc_entry.sv
 rtl/erc_region.sv
 rtl/erc_pool.sv
 rtl/erc_core.sv

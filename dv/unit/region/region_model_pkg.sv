@@ -1,5 +1,5 @@
 // =============================================================================
-// region_model_pkg.sv : cycle model of one core, regions and pool
+// region_model_pkg.sv : cycle models of one core, TRIG and STREAM
 // =============================================================================
 
 package region_model_pkg;
@@ -49,22 +49,94 @@ package region_model_pkg;
     int storm_skip;
   } cover_t;
 
-  class core_model;
+  // ---------------------------------------------------------------------------
+  // Pixels, configuration, rate counter and flags, the same in both builds
+  // ---------------------------------------------------------------------------
+  class pixel_model;
+    bit disc_s [NREG][NPIX];
+    bit level_r[NREG][NPIX];
+    bit arm    [NREG][NPIX];
+    int count  [NREG][NPIX];
+    bit mask   [NREG][NPIX];
+    bit inj    [NREG][NPIX];
+    bit amask  [NREG][NPIX];
+    bit hot    [NREG];
+    bit stuck  [NREG];
+    int rate   [NREG];
+    int hot_sets;
+    int stuck_sets;
+    int storm_skips;
+
+    function void reset_pixels();
+      for (int r = 0; r < NREG; r++) begin
+        for (int p = 0; p < NPIX; p++) begin
+          disc_s[r][p]  = 0;
+          level_r[r][p] = 0;
+          arm[r][p]     = 0;
+          count[r][p]   = 0;
+          mask[r][p]    = 0;
+          inj[r][p]     = 0;
+          amask[r][p]   = 0;
+        end
+        hot[r]   = 0;
+        stuck[r] = 0;
+        rate[r]  = 0;
+      end
+    endfunction
+
+    static function int popc(bit [3:0] bits);
+      return int'(bits[0]) + int'(bits[1]) + int'(bits[2]) + int'(bits[3]);
+    endfunction
+
+    function bit level(int r, int p);
+      return disc_s[r][p] & ~mask[r][p] & ~amask[r][p];
+    endfunction
+
+    // Rate, hot, stuck, auto-mask and configuration of region r at one edge
+    function void guard_step(input int r, input bit lvl[NPIX], input bit [3:0] dec_map,
+                             input bit dec_storm, input bc_guard_t g, input bit cfg_wr,
+                             input bit clr_auto, input pix_cfg_t data, input bit clr_flag,
+                             input logic [7:0][7:0] disc);
+      int base;
+      int sum;
+      bit hot_set;
+      bit any_stuck;
+      base = g.win_stb ? 0 : rate[r];
+      sum  = base + (dec_storm ? 0 : popc(dec_map));
+      if (dec_storm && dec_map != 0) storm_skips++;
+      if (sum > 255) sum = 255;
+      hot_set = g.rate_thr != 0 && base < int'(g.rate_thr) && sum >= int'(g.rate_thr);
+      rate[r] = sum;
+      if (hot_set) hot_sets++;
+      any_stuck = 0;
+      for (int p = 0; p < NPIX; p++) begin
+        bit stuck_set;
+        stuck_set = g.win_stb && arm[r][p] && lvl[p];
+        if (stuck_set) begin
+          any_stuck = 1;
+          stuck_sets++;
+        end
+        if (clr_auto) amask[r][p] = 0;
+        if (g.automask_en && (stuck_set || (hot_set && dec_map[p]))) amask[r][p] = 1;
+        if (cfg_wr) begin
+          mask[r][p] = data.mask[p];
+          inj[r][p]  = data.inj[p];
+        end
+        arm[r][p]     = g.win_stb ? lvl[p] : (arm[r][p] & lvl[p]);
+        level_r[r][p] = lvl[p];
+        disc_s[r][p]  = disc[2*(r%4)+p/2][2*(r/4)+p%2];
+      end
+      hot[r]   = (hot[r] && !clr_flag) || hot_set;
+      stuck[r] = (stuck[r] && !clr_flag) || any_stuck;
+    endfunction
+  endclass
+
+  class core_model extends pixel_model;
     int unsigned ccol;
     int unsigned crow;
 
-    bit          disc_s  [       NREG] [NPIX];
-    bit          level_r [       NREG] [NPIX];
-    bit          arm     [       NREG] [NPIX];
-    int          count   [       NREG] [NPIX];
     bit          ptr_pool[       NREG] [NPIX];
     int          ptr_idx [       NREG] [NPIX];
-    bit          mask    [       NREG] [NPIX];
-    bit          inj     [       NREG] [NPIX];
-    bit          amask   [       NREG] [NPIX];
-    bit          hot     [       NREG];
-    bit          stuck   [       NREG];
-    int          rate    [       NREG];
     entry_t      ent     [       NREG] [NENT];
     entry_t      pool    [      NPOOL];
     core_st_t    st1     [DC_PER_CORE];
@@ -80,21 +152,12 @@ package region_model_pkg;
     endfunction
 
     function void reset();
+      reset_pixels();
       for (int r = 0; r < NREG; r++) begin
         for (int p = 0; p < NPIX; p++) begin
-          disc_s[r][p]   = 0;
-          level_r[r][p]  = 0;
-          arm[r][p]      = 0;
-          count[r][p]    = 0;
           ptr_pool[r][p] = 0;
           ptr_idx[r][p]  = 0;
-          mask[r][p]     = 0;
-          inj[r][p]      = 0;
-          amask[r][p]    = 0;
         end
-        hot[r]   = 0;
-        stuck[r] = 0;
-        rate[r]  = 0;
         for (int i = 0; i < NENT; i++) begin
           ent[r][i].state  = FREE;
           ent[r][i].nm1    = 0;
@@ -117,14 +180,6 @@ package region_model_pkg;
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
-    static function int popc(bit [3:0] bits);
-      return int'(bits[0]) + int'(bits[1]) + int'(bits[2]) + int'(bits[3]);
-    endfunction
-
-    function bit level(int r, int p);
-      return disc_s[r][p] & ~mask[r][p] & ~amask[r][p];
-    endfunction
-
     function bit [3:0] lead_map(int r);
       bit [3:0] m;
       for (int p = 0; p < NPIX; p++) begin
@@ -380,44 +435,18 @@ package region_model_pkg;
 
       // Guard: rate, hot, stuck, auto-mask, configuration
       for (int r = 0; r < NREG; r++) begin
-        int base;
-        int sum;
-        bit hot_set;
-        bit any_stuck;
         bit sel;
         bit clr_flag;
-        base = g.win_stb ? 0 : rate[r];
-        sum  = base + (t.dec_storm ? 0 : popc(dec_map[r]));
-        if (t.dec_storm && dec_map[r] != 0) cov.storm_skip++;
-        if (sum > 255) sum = 255;
-        hot_set = g.rate_thr != 0 && base < int'(g.rate_thr) && sum >= int'(g.rate_thr);
-        rate[r] = sum;
-        if (hot_set) cov.hot_set++;
         sel = pc.valid && (pc.dc_all || int'(pc.dc) == 4 * ccol + r / 4)
               && (pc.row_all || int'(pc.row) == 4 * crow + r % 4);
         clr_flag = g.flag_clr && int'(g.flag_clr_dc) == 4 * ccol + r / 4
                    && int'(g.flag_clr_row) == 4 * crow + r % 4;
-        any_stuck = 0;
-        for (int p = 0; p < NPIX; p++) begin
-          bit stuck_set;
-          stuck_set = g.win_stb && arm[r][p] && lvl[r][p];
-          if (stuck_set) begin
-            any_stuck = 1;
-            cov.stuck_set++;
-          end
-          if (sel && pc.op == PCFG_CLR_AUTO) amask[r][p] = 0;
-          if (g.automask_en && (stuck_set || (hot_set && dec_map[r][p]))) amask[r][p] = 1;
-          if (sel && pc.op == PCFG_WRITE) begin
-            mask[r][p] = pc.data.mask[p];
-            inj[r][p]  = pc.data.inj[p];
-          end
-          arm[r][p]     = g.win_stb ? lvl[r][p] : (arm[r][p] & lvl[r][p]);
-          level_r[r][p] = lvl[r][p];
-          disc_s[r][p]  = disc[2*(r%4)+p/2][2*(r/4)+p%2];
-        end
-        hot[r]   = (hot[r] && !clr_flag) || hot_set;
-        stuck[r] = (stuck[r] && !clr_flag) || any_stuck;
+        guard_step(r, lvl[r], dec_map[r], t.dec_storm, g, sel && pc.op == PCFG_WRITE,
+                   sel && pc.op == PCFG_CLR_AUTO, pc.data, clr_flag, disc);
       end
+      cov.hot_set    = hot_sets;
+      cov.stuck_set  = stuck_sets;
+      cov.storm_skip = storm_skips;
 
       ent = ent_n;
       pool = pool_n;
@@ -519,6 +548,248 @@ package region_model_pkg;
         if (pool[e].state != FREE) return 0;
       end
       return 1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // STREAM regions of one core, from the STREAM rules of the region document
+  // ---------------------------------------------------------------------------
+  localparam int SENT = STR_ENTRIES;
+  localparam int READY = 2;
+  localparam int AGE_LIMIT = STR_AGE_MAX;
+
+  typedef struct {
+    int       state;
+    int       ts;
+    bit [3:0] map;
+    int       tot[NPIX];
+    longint   order;
+  } sentry_t;
+
+  typedef struct {
+    int grants;
+    int ready;
+    int storm_drops;
+    int age_wait;
+    int age_ready;
+    int full_drops;
+    int flushed;
+    int tot_sat;
+    int ready_before_tot;
+    int choice;
+    int hot_set;
+    int stuck_set;
+    int storm_skip;
+  } scover_t;
+
+  class stream_model extends pixel_model;
+    int       ptr     [NREG][NPIX];
+    sentry_t  ent     [NREG][SENT];
+    longint   seq;
+    int       cnt_acc  [NREG];
+    int       cnt_full [NREG];
+    int       cnt_age  [NREG];
+    int       cnt_storm[NREG];
+    int       cnt_flush[NREG];
+    scover_t  cov;
+
+    function new();
+      cov = '{default: 0};
+      reset();
+    endfunction
+
+    function void reset();
+      seq = 0;
+      reset_pixels();
+      for (int r = 0; r < NREG; r++) begin
+        for (int p = 0; p < NPIX; p++) begin
+          ptr[r][p] = 0;
+        end
+        cnt_acc[r]   = 0;
+        cnt_full[r]  = 0;
+        cnt_age[r]   = 0;
+        cnt_storm[r] = 0;
+        cnt_flush[r] = 0;
+        for (int i = 0; i < SENT; i++) begin
+          ent[r][i].state = FREE;
+          ent[r][i].ts    = 0;
+          ent[r][i].map   = 0;
+          ent[r][i].tot   = '{default: 0};
+          ent[r][i].order = 0;
+        end
+      end
+    endfunction
+
+    static function int age(int now, int ts);
+      return (now - ts) & ((1 << TS_W) - 1);
+    endfunction
+
+    // A pixel of the hit map whose ToT still runs for this entry
+    function bit tot_running(int r, int i);
+      for (int p = 0; p < NPIX; p++) begin
+        if (ent[r][i].map[p] && count[r][p] != 0 && ptr[r][p] == i) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit requests(int r, int i, int now, bc_trig_t t);
+      return ent[r][i].state == READY && !tot_running(r, i) && age(now, ent[r][i].ts) != AGE_LIMIT
+             && !t.flush_all;
+    endfunction
+
+    // Oldest requesting entry of a region, or -1
+    function int shown(int r, int now, bc_trig_t t);
+      int pick;
+      int n;
+      pick = -1;
+      n = 0;
+      for (int i = 0; i < SENT; i++) begin
+        if (requests(r, i, now, t)) begin
+          n++;
+          if (pick < 0 || ent[r][i].order < ent[r][pick].order) pick = i;
+        end
+      end
+      if (n > 1) cov.choice++;
+      return pick;
+    endfunction
+
+    function void bus(input int now, input bc_trig_t t, output logic [NREG-1:0] req,
+                      output logic [NREG-1:0][TS_W+19:0] word);
+      req  = '0;
+      word = '0;
+      for (int r = 0; r < NREG; r++) begin
+        int i;
+        i = shown(r, now, t);
+        if (i >= 0) begin
+          req[r] = 1'b1;
+          word[r][TS_W+19:20] = TS_W'(ent[r][i].ts);
+          word[r][19:16] = ent[r][i].map;
+          for (int p = 0; p < NPIX; p++) begin
+            word[r][4*p+:4] = ent[r][i].map[p] ? 4'(ent[r][i].tot[p]) : 4'd0;
+          end
+        end
+      end
+    endfunction
+
+    function bit all_free();
+      cov.hot_set    = hot_sets;
+      cov.stuck_set  = stuck_sets;
+      cov.storm_skip = storm_skips;
+      for (int r = 0; r < NREG; r++) begin
+        for (int i = 0; i < SENT; i++) begin
+          if (ent[r][i].state != FREE) return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // One clk_bx edge. Configuration acts per region: write, auto-mask clear
+    // and flag clear.
+    function void step(input logic [7:0][7:0] disc, input int now, input bcast_t bc,
+                       input logic [NREG-1:0] cfg_wr, input logic [NREG-1:0] clr_auto,
+                       input pix_cfg_t cfg_data, input logic [NREG-1:0] flag_clr,
+                       input logic [NREG-1:0] gnt);
+      bc_trig_t  t;
+      bc_guard_t g;
+      t = bc.trig;
+      g = bc.guard;
+      for (int r = 0; r < NREG; r++) begin
+        bit      [3:0] lead;
+        bit      [3:0] dec_map;
+        bit            full;
+        bit            lvl      [NPIX];
+        bit            done     [NPIX];
+        int            tval     [NPIX];
+        sentry_t       nxt      [SENT];
+        int            pick;
+        int            free_at;
+
+        lead    = 0;
+        dec_map = 0;
+        for (int p = 0; p < NPIX; p++) begin
+          lvl[p]  = level(r, p);
+          lead[p] = lvl[p] & ~level_r[r][p];
+          done[p] = count[r][p] != 0 && (!lvl[p] || count[r][p] == 14);
+          tval[p] = lvl[p] ? 15 : count[r][p];
+        end
+        free_at = -1;
+        for (int i = SENT - 1; i >= 0; i--) begin
+          if (ent[r][i].state == FREE) free_at = i;
+        end
+        full = free_at < 0;
+        pick = shown(r, now, t);
+        cnt_acc[r]   = 0;
+        cnt_full[r]  = 0;
+        cnt_age[r]   = 0;
+        cnt_storm[r] = 0;
+        cnt_flush[r] = 0;
+
+        // Entries, from their state before the edge
+        nxt = ent[r];
+        for (int i = 0; i < SENT; i++) begin
+          if (ent[r][i].state == FREE) continue;
+          if (ent[r][i].state == READY && tot_running(r, i)) cov.ready_before_tot++;
+          if (t.flush_all) begin
+            nxt[i].state = FREE;
+            cnt_flush[r] += popc(ent[r][i].map);
+            cov.flushed++;
+          end else if (age(now, ent[r][i].ts) == AGE_LIMIT) begin
+            nxt[i].state = FREE;
+            cnt_age[r] += popc(ent[r][i].map);
+            if (ent[r][i].state == WAIT) cov.age_wait++;
+            else cov.age_ready++;
+          end else if (ent[r][i].state == WAIT && t.dec_valid && ent[r][i].ts == int'(t.dec_ts)) begin
+            dec_map |= ent[r][i].map;
+            if (t.dec_storm) begin
+              nxt[i].state = FREE;
+              cnt_storm[r] += popc(ent[r][i].map);
+              cov.storm_drops++;
+            end else begin
+              nxt[i].state = READY;
+              cov.ready++;
+            end
+          end else if (i == pick && gnt[r]) begin
+            nxt[i].state = FREE;
+            cov.grants++;
+          end
+        end
+
+        // ToT writes land in the entry of the hit, fields outside a new map
+        // are never shown
+        for (int p = 0; p < NPIX; p++) begin
+          if (done[p]) begin
+            nxt[ptr[r][p]].tot[p] = tval[p];
+            if (tval[p] == 15) cov.tot_sat++;
+          end
+        end
+
+        // New group
+        if (lead != 0) begin
+          if (!full) begin
+            nxt[free_at].state = WAIT;
+            nxt[free_at].ts    = now;
+            nxt[free_at].map   = lead;
+            nxt[free_at].order = seq++;
+            cnt_acc[r] += popc(lead);
+          end else begin
+            cnt_full[r] += popc(lead);
+            cov.full_drops++;
+          end
+        end
+        for (int p = 0; p < NPIX; p++) begin
+          if (lead[p]) begin
+            count[r][p] = full ? 0 : 1;
+            if (!full) ptr[r][p] = free_at;
+          end else if (done[p]) begin
+            count[r][p] = 0;
+          end else if (count[r][p] != 0) begin
+            count[r][p]++;
+          end
+        end
+        ent[r] = nxt;
+
+        guard_step(r, lvl, dec_map, t.dec_storm, g, cfg_wr[r], clr_auto[r], cfg_data, flag_clr[r], disc);
+      end
     endfunction
   endclass
 

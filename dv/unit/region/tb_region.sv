@@ -60,6 +60,84 @@ module tb_region;
     assign dut_empty[r] = dut.g_region[r].u_region.state_r == '0;
   end
 
+  // ---------------------------------------------------------------------------
+  // STREAM regions of one core, driven directly
+  // ---------------------------------------------------------------------------
+  localparam int SWORD_W = TS_W + 20;
+
+  logic      [       7:0][ 7:0]        s_disc;
+  bcast_t                              s_bc;
+  logic      [  NREG-1:0]              s_cfg_wr;
+  logic      [  NREG-1:0]              s_clr_auto;
+  pix_cfg_t                            s_cfg_data;
+  logic      [  NREG-1:0]              s_flag_clr;
+  logic      [  NREG-1:0]              s_req;
+  logic      [  NREG-1:0]              s_gnt;
+  logic      [  NREG-1:0][SWORD_W-1:0] s_word;
+  logic      [  NREG-1:0][   NPIX-1:0] s_inj;
+  pix_cfg_t  [  NREG-1:0]              s_cfg;
+  logic      [  NREG-1:0][   NPIX-1:0] s_amask;
+  logic      [  NREG-1:0]              s_hot;
+  logic      [  NREG-1:0]              s_stuck;
+  logic      [  NREG-1:0][        2:0] s_cnt_acc;
+  logic      [  NREG-1:0][        2:0] s_cnt_full;
+  logic      [  NREG-1:0][        2:0] s_cnt_age;
+  logic      [  NREG-1:0][        2:0] s_cnt_storm;
+  logic      [  NREG-1:0][        5:0] s_cnt_flush;
+  logic      [  NREG-1:0]              s_empty;
+
+  for (genvar r = 0; r < NREG; r++) begin : g_stream
+    localparam int SLICE = r / 4;
+    localparam int RROW = r % 4;
+
+    logic [NPIX-1:0] disc_r;
+
+    for (genvar p = 0; p < NPIX; p++) begin : g_pix
+      assign disc_r[p] = s_disc[2*RROW+p/2][2*SLICE+p%2];
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    erc_region #(
+        .STREAM(1'b1)
+    ) u_region (
+        .i_clk         (clk),
+        .i_rst_n       (rst_n),
+        .i_disc        (disc_r),
+        .o_inj         (s_inj[r]),
+        .i_ts          (ts),
+        .i_bcast       (s_bc),
+        .i_cfg_wr      (s_cfg_wr[r]),
+        .i_cfg_clr_auto(s_clr_auto[r]),
+        .i_cfg_data    (s_cfg_data),
+        .i_flag_clr    (s_flag_clr[r]),
+        .o_cfg         (s_cfg[r]),
+        .o_automask    (s_amask[r]),
+        .o_hot         (s_hot[r]),
+        .o_stuck       (s_stuck[r]),
+        .o_lead        (),
+        .o_full        (),
+        .i_pool_ok     (1'b0),
+        .i_pool_idx    ('0),
+        .o_pool_tot_wr (),
+        .o_pool_tot_idx(),
+        .o_pool_tot    (),
+        .o_alias       (),
+        .i_pool_alias  (1'b0),
+        .i_pool_dec_map('0),
+        .o_req         (s_req[r]),
+        .i_gnt         (s_gnt[r]),
+        .o_word        (s_word[r]),
+        .o_cnt_accepted(s_cnt_acc[r]),
+        .o_cnt_full    (s_cnt_full[r]),
+        .o_cnt_alias   (s_cnt_age[r]),
+        .o_cnt_purge   (s_cnt_storm[r]),
+        .o_cnt_flush   (s_cnt_flush[r])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign s_empty[r] = u_region.state_r == '0;
+  end
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -93,11 +171,15 @@ module tb_region;
   int        hold_len;
   int        reset_every;
   int        burst_at;
+  bit        stream;
+  int        lag;  // STREAM decision lag in crossings
+  int        p_loss;  // per mille of STREAM decisions lost
 
   // ---------------------------------------------------------------------------
   // Checking
   // ---------------------------------------------------------------------------
   core_model model;
+  stream_model smodel;
   longint    checks;
   longint    cycle;
   int        rsp_seen;
@@ -456,6 +538,140 @@ module tb_region;
   endtask
 
   // ---------------------------------------------------------------------------
+  // STREAM crossing
+  // ---------------------------------------------------------------------------
+  // The storm decision of crossing x arrives lag crossings later. Sweep, keep
+  // and flush_wait fields carry noise, which the STREAM region must ignore.
+  task automatic drive_stream_decision(input bit quiet);
+    int x;
+    x = int'(cycle) - lag;
+    s_bc.trig            = bc_trig_t'({$urandom, $urandom});
+    s_bc.trig.dec_valid  = 1'b0;
+    s_bc.trig.dec_storm  = 1'($urandom);
+    s_bc.trig.flush_all  = !quiet && urand_pm(p_flush_all);
+    if (x >= 0 && !urand_pm(p_loss)) begin
+      s_bc.trig.dec_valid = 1'b1;
+      s_bc.trig.dec_ts    = TS_W'(x);
+      s_bc.trig.dec_storm = storm_at.exists(x) || urand_pm(p_storm / 4);
+    end
+    if (storm_at.exists(x)) storm_at.delete(x);
+  endtask
+
+  task automatic check_stream_bus(input logic [NREG-1:0] mreq,
+                                  input logic [NREG-1:0][SWORD_W-1:0] mword);
+    for (int r = 0; r < NREG; r++) begin
+      checks++;
+      if (s_req[r] !== mreq[r]) begin
+        fail($sformatf("STREAM o_req[%0d] ts=%0d expected %0b seen %0b", r, ts, mreq[r], s_req[r]));
+      end
+      if (mreq[r] && s_word[r] !== mword[r]) begin
+        fail($sformatf("STREAM o_word[%0d] expected %07h seen %07h", r, mword[r], s_word[r]));
+      end
+    end
+  endtask
+
+  task automatic check_stream_regs();
+    for (int r = 0; r < NREG; r++) begin
+      logic [3:0] am;
+      logic [3:0] mk;
+      logic [3:0] ij;
+      for (int p = 0; p < NPIX; p++) begin
+        am[p] = smodel.amask[r][p];
+        mk[p] = smodel.mask[r][p];
+        ij[p] = smodel.inj[r][p];
+      end
+      checks += 10;
+      if (s_cnt_acc[r] !== 3'(smodel.cnt_acc[r])
+          || s_cnt_full[r] !== 3'(smodel.cnt_full[r])
+          || s_cnt_age[r] !== 3'(smodel.cnt_age[r])
+          || s_cnt_storm[r] !== 3'(smodel.cnt_storm[r])
+          || s_cnt_flush[r] !== 6'(smodel.cnt_flush[r])) begin
+        fail($sformatf(
+             "STREAM counts of region %0d expected acc %0d full %0d age %0d storm %0d flush %0d seen acc %0d full %0d age %0d storm %0d flush %0d",
+             r, smodel.cnt_acc[r], smodel.cnt_full[r], smodel.cnt_age[r], smodel.cnt_storm[r],
+             smodel.cnt_flush[r], s_cnt_acc[r], s_cnt_full[r], s_cnt_age[r], s_cnt_storm[r],
+             s_cnt_flush[r]));
+      end
+      if (s_hot[r] !== smodel.hot[r]) fail($sformatf("STREAM hot[%0d] expected %0b", r, smodel.hot[r]));
+      if (s_stuck[r] !== smodel.stuck[r]) begin
+        fail($sformatf("STREAM stuck[%0d] expected %0b", r, smodel.stuck[r]));
+      end
+      if (s_amask[r] !== am) fail($sformatf("STREAM auto-mask[%0d] expected %h seen %h", r, am, s_amask[r]));
+      if (s_cfg[r].mask !== mk) fail($sformatf("STREAM mask[%0d] expected %h seen %h", r, mk, s_cfg[r].mask));
+      if (s_inj[r] !== ij || s_cfg[r].inj !== ij) begin
+        fail($sformatf("STREAM injection[%0d] expected %h seen %h", r, ij, s_inj[r]));
+      end
+    end
+  endtask
+
+  task automatic crossing_stream(input bit quiet);
+    logic [NREG-1:0] mreq;
+    logic [NREG-1:0][SWORD_W-1:0] mword;
+    bit holding;
+
+    @(negedge clk);
+    cycle++;
+    ts = TS_W'(cycle);
+
+    drive_pixels(quiet);
+    s_disc = disc;
+    disc   = '0;
+    drive_stream_decision(quiet);
+    drive_guard();
+    s_bc.guard = bc.guard;
+    bc.guard   = '0;
+    s_cfg_data.mask = PIX_PER_REGION'($urandom & $urandom & $urandom);
+    s_cfg_data.inj  = PIX_PER_REGION'($urandom);
+    for (int r = 0; r < NREG; r++) begin
+      s_cfg_wr[r]   = urand_pm(p_cfg / 4);
+      s_clr_auto[r] = urand_pm(p_cfg / 8);
+      s_flag_clr[r] = urand_pm(p_flag_clr / 4);
+    end
+    s_gnt = '0;
+
+    // Periphery reset: the broadcast holds its reset value
+    if (!quiet && burst_at > 0 && int'(cycle) >= burst_at && int'(cycle) < burst_at + 20) begin
+      s_bc.trig = BC_TRIG_RESET;
+    end
+
+    // Matrix reset alone, then a hit in the first cycle after it
+    if (!quiet && reset_every > 0 && cycle % longint'(reset_every) < 4) begin
+      rst_n = 1'b0;
+    end else begin
+      if (!rst_n && cycle > 10) begin
+        s_disc[4][2]            = 1'b1;
+        high_left[4*CORE_PIX+2] = 2;
+        reset_access++;
+      end
+      rst_n = 1'b1;
+    end
+
+    #1;
+    smodel.bus(int'(ts), s_bc.trig, mreq, mword);
+    if (cycle > 2) begin
+      check_stream_bus(mreq, mword);
+    end
+
+    // Grants, held back for hold_len crossings from hold_at
+    holding = hold_len > 0 && int'(cycle) >= hold_at && int'(cycle) < hold_at + hold_len;
+    for (int r = 0; r < NREG; r++) begin
+      if (mreq[r] && !holding && urand_pm(p_gnt)) s_gnt[r] = 1'b1;
+    end
+
+    #1;
+    if (cycle > 2) begin
+      check_stream_regs();
+    end
+
+    if (!rst_n) begin
+      smodel.reset();
+      resets_done++;
+    end else begin
+      smodel.step(s_disc, int'(ts), s_bc, s_cfg_wr, s_clr_auto, s_cfg_data, s_flag_clr, s_gnt);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Concurrent checks on the buffers
   // ---------------------------------------------------------------------------
   // Per region entry: reads owed since the keep, and whether the entry was
@@ -478,7 +694,7 @@ module tb_region;
       assign keep    = dut.g_region[r].u_region.keep[i];
       assign read    = dut.g_region[r].u_region.read[i];
       assign grant   = dut.g_region[r].u_region.req[i] & gnt[r];
-      assign nm1     = dut.g_region[r].u_region.nm1_r[i];
+      assign nm1     = dut.g_region[r].u_region.g_entry[i].u_entry.g_trig.nm1_r;
 
       always @(posedge clk) begin
         if (!rst_n || bc.trig.flush_all) begin
@@ -540,6 +756,9 @@ module tb_region;
     hold_len       = 0;
     reset_every    = 0;
     burst_at       = 0;
+    stream         = test.substr(0, 5) == "stream";
+    lag            = 1 + $urandom % 30;
+    p_loss         = 0;
     case (test)
       "basic": begin
         window  = 8;
@@ -580,7 +799,7 @@ module tb_region;
         p_flush_all  = 4;
         burst_at     = 1500;
       end
-      "guard": begin
+      "guard", "stream_guard": begin
         p_storm     = 10;
         p_flag_clr  = 30;
         rate_thr    = 4 + $urandom % 6;
@@ -595,6 +814,33 @@ module tb_region;
         reset_every = 700;
         p_cfg       = 20;
       end
+      "stream_basic": begin
+        lag       = 2 + $urandom % 8;
+        p_hit     = 12;
+        p_cluster = 200;
+        p_storm   = 5;
+        p_cfg     = 20;
+        rate_thr  = 10 + $urandom % 20;
+        p_gnt     = 500;
+      end
+      "stream_hold": begin
+        hold_at  = 1000;
+        hold_len = 600;
+        p_loss   = 20;
+        p_gnt    = 300;
+      end
+      "stream_lag": begin
+        lag            = AGE_LIMIT - 2;
+        traffic_cycles = 6000;
+        p_gnt          = 300;
+      end
+      "stream_flush": begin
+        p_flush_all = 4;
+        burst_at    = 1500;
+        reset_every = 900;
+        hot_regions = 3;
+        p_cfg       = 20;
+      end
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1);
@@ -607,15 +853,74 @@ module tb_region;
     if (value <= 0) fail($sformatf("test did not reach: %s", what));
   endtask
 
+  // STREAM run: traffic, then a drain in which decisions go on, grants are
+  // given and every entry must become free
+  task automatic run_stream();
+    int guard_cycles;
+    while (cycle < longint'(traffic_cycles)) begin
+      crossing_stream(1'b0);
+    end
+    rst_n        = 1'b1;
+    guard_cycles = 0;
+    while (!(smodel.all_free() && cycle > longint'(traffic_cycles + lag + 2))) begin
+      crossing_stream(1'b1);
+      guard_cycles++;
+      if (guard_cycles > 4000) fail("watchdog: STREAM entries did not drain");
+    end
+    repeat (4) crossing_stream(1'b1);
+
+    checks++;
+    if (s_empty != '1) fail($sformatf("STREAM entries left after drain, empty regions %04h", s_empty));
+
+    require("ready entries", smodel.cov.ready);
+    require("grants", smodel.cov.grants);
+    case (test)
+      "stream_basic": begin
+        require("two requesting entries in a region", smodel.cov.choice);
+        require("decision before the end of ToT", smodel.cov.ready_before_tot);
+        require("saturated ToT", smodel.cov.tot_sat);
+        require("storm drops", smodel.cov.storm_drops);
+      end
+      "stream_hold": begin
+        require("age drop of a ready entry", smodel.cov.age_ready);
+        require("age drop of a waiting entry", smodel.cov.age_wait);
+        require("full drops", smodel.cov.full_drops);
+      end
+      "stream_lag": begin
+        require("age drop at the last crossing", smodel.cov.age_ready);
+      end
+      "stream_flush": begin
+        require("flushed entries", smodel.cov.flushed);
+        require("matrix resets", resets_done);
+        require("access after reset", reset_access);
+        require("full drops", smodel.cov.full_drops);
+      end
+      "stream_guard": begin
+        require("hot", smodel.cov.hot_set);
+        require("stuck", smodel.cov.stuck_set);
+        require("storm crossing left out", smodel.cov.storm_skip);
+        require("storm drops", smodel.cov.storm_drops);
+      end
+      default: ;
+    endcase
+
+    $display(
+        "PASS tb_region test=%s seed=%0d lag=%0d checks=%0d cycles=%0d ready=%0d grants=%0d storm=%0d age=%0d/%0d full=%0d flushes=%0d",
+        test, seed, lag, checks, cycle, smodel.cov.ready, smodel.cov.grants, smodel.cov.storm_drops,
+        smodel.cov.age_wait, smodel.cov.age_ready, smodel.cov.full_drops, smodel.cov.flushed);
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     void'($urandom(seed));
     set_knobs();
-    $display("tb_region: test=%s seed=%0d latency=%0d window=%0d spacing=%0d", test, seed, latency,
-             window, spacing);
+    $display("tb_region: test=%s seed=%0d latency=%0d window=%0d spacing=%0d lag=%0d", test, seed,
+             latency, window, spacing, lag);
 
     model       = new(CCOL, CROW);
+    smodel      = new();
     checks      = 0;
     cycle       = 0;
     key_next    = $urandom % KEYS;
@@ -625,6 +930,13 @@ module tb_region;
     max_key_age = 0;
     disc        = '0;
     bc          = '0;
+    s_bc        = '0;
+    s_disc      = '0;
+    s_cfg_wr    = '0;
+    s_clr_auto  = '0;
+    s_cfg_data  = '0;
+    s_flag_clr  = '0;
+    s_gnt       = '0;
     pcfg        = '0;
     gnt         = '0;
     ts          = '0;
@@ -638,6 +950,10 @@ module tb_region;
     // Reset from random state
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    if (stream) begin
+      run_stream();
+    end
 
     // Traffic
     while (cycle < longint'(traffic_cycles)) begin
