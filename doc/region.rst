@@ -4,16 +4,19 @@ Electrum-ROC Region, Pool and Core
 
 .. sectnum::
 
-An 8x8 core (erc_core) contains 16 regions (erc_region) of 2x2 pixels and one
-spill pool (erc_pool) of 4 entries. Every region samples its four
-discriminators on clk_bx, measures time over threshold and keeps each
-crossing with hits in one entry of an 8-entry latency buffer until the
-decision for that crossing arrives. Triggered entries answer sweeps on the DC
-bus of the region. A group of hits that finds its region full is placed in
-the pool, and a group that finds the pool full as well is dropped and
-counted. All logic is in clk_bx and uses the synchronous matrix reset. Only
-the TRIG variant of the region is built, and ``STREAM = 1`` stops elaboration
-with an error.
+An 8x8 core (erc_core) contains 16 regions (erc_region) of 2x2 pixels. Every
+region samples its four discriminators on clk_bx, measures time over
+threshold and keeps each crossing with hits in one buffer entry. In the TRIG
+build (``STREAM = 0``) the buffer is an 8-entry latency buffer that holds each
+crossing until its trigger decision arrives, and triggered entries answer
+sweeps on the DC bus of the region. A group of hits that finds its region
+full is placed in the core's spill pool (erc_pool) of 4 entries, and a group
+that finds the pool full as well is dropped and counted. In the STREAM build
+(``STREAM = 1``) the buffer is a 4-entry output buffer whose entries request
+the bus as soon as their hits are complete, and the core has no pool. The
+state of one entry, its comparators and its timestamp and hit map banks are
+in erc_entry, which the region and the pool instantiate once per entry. All
+logic is in clk_bx and uses the synchronous matrix reset.
 
 Region r of a core is DC slice ``r / 4`` and region row ``r % 4``. Hit map
 bit p is pixel (column ``2 * (r / 4) + p % 2``, row ``2 * (r % 4) + p / 2``)
@@ -42,8 +45,9 @@ complete before its crossing is decided.
 Latency buffer
 ==============
 
-The entries of the latency buffer, their state changes and the rules that
-the broadcast must follow are given below.
+This section and the next apply to the TRIG build. The entries of the
+latency buffer, their state changes and the rules that the broadcast must
+follow are given below.
 
 Entries
 -------
@@ -130,12 +134,109 @@ sweep. At most one entry of a region and its pool entries matches a key,
 because a region has one entry per crossing. The ToT of a pooled hit comes
 from the pixel of its region.
 
+STREAM output buffer
+====================
+
+A STREAM region has STR_ENTRIES (4) entries and no spill pool. Pixels, ToT,
+masks, injection, the rate counter and the flags work as in TRIG. The
+decision fields of ``bc_trig_t`` carry the storm decision of each crossing,
+and the sweep fields, ``dec_keep``, ``dec_nm1``, ``dec_key`` and
+``flush_wait`` are ignored.
+
+Entries
+-------
+
+All pixels with a leading edge in the same crossing share one entry, and the
+lowest free entry is allocated. A group that finds every entry busy is
+dropped and counted as full. The fields of an entry are listed below.
+
+===========  =====  ==============================================================
+Field        Bits   Meaning
+===========  =====  ==============================================================
+ts           9      timestamp of the crossing
+map          4      hit map
+tot          16     four ToT codes
+state        2      FREE, WAIT or READY
+===========  =====  ==============================================================
+
+The age of an entry is ``(i_ts - ts) mod 512``. It is 1 in the cycle after
+the allocation, because ``i_ts`` advances by one every crossing.
+
+State changes
+-------------
+
+For each entry the first matching row of the table below applies at the
+edge, with the conditions taken before the edge as in TRIG.
+
+=====================================================  ======================================
+Condition                                              Result
+=====================================================  ======================================
+FREE and a leading-edge group is allocated here        WAIT, ts := timestamp
+not FREE and ``flush_all``                             FREE, hits counted as flushed
+not FREE and age = STR_AGE_MAX                         FREE, hits counted as age drops
+WAIT, ``dec_valid``, ts = ``dec_ts``, ``dec_storm``    FREE, hits counted as storm drops
+WAIT, ``dec_valid``, ts = ``dec_ts``, no storm         READY
+READY, shown on the bus and granted                    FREE
+=====================================================  ======================================
+
+Requests
+--------
+
+A READY entry requests when no pixel of its hit map still runs a ToT for it,
+its age is below STR_AGE_MAX and ``flush_all`` is clear. ``o_req`` is set
+when any entry requests, and ``o_word`` shows the oldest requesting entry,
+which is the one allocated first. ``i_gnt`` frees that entry at the same
+edge. Requests need no sweep, and ``o_req`` and ``o_word`` follow from the
+state with no register, as in TRIG. An entry therefore leaves the region at
+an age of STR_AGE_MAX - 1 (383) crossings at the most, which lets the DC foot
+extend its 9-bit timestamp exactly.
+
+Decision timing
+---------------
+
+The storm decision of crossing T must reach the region in a cycle in which
+the entry of T is 1 to STR_AGE_MAX - 2 (382) crossings old. A decision that
+comes later leaves the entry no cycle in which to request, and one that never
+comes, for example because the periphery was in reset when the crossing was
+summed, leaves the entry to the age limit. In both cases the hits are counted
+as age drops and nothing else is disturbed, because timestamps of live
+entries are unique.
+
+In the STREAM build the lag is fixed. The counts of crossing T reach the
+DC foot status word STATUS_LAT (6) crossings after the sample, the guard
+reports the storm bit of T SUM_LVL + 3 clk_per cycles after it samples the
+status (within two crossings for 200 double columns), and the decision then
+passes the broadcast register and the matrix edge register (EDGE_PIPE). The
+lag is therefore about 10 crossings, which leaves more than 370 crossings of
+margin. The STREAM top level is not built yet, so this lag has not been
+measured. An entry with a long ToT becomes READY before its ToT ends and
+requests from the cycle after its last ToT write, 15 crossings after its
+timestamp at the latest.
+
+Bus word
+========
+
+The word port of the region and the core is laid out as below in both
+builds.
+
+========  =====  ==============================================================
+Bits      Field  Value
+========  =====  ==============================================================
+28:20     ts     entry timestamp in STREAM, 0 in TRIG
+19:16     map    hit map
+15:0      tot    ToT field p in ``tot[4*p+3:4*p]``, 0 outside the hit map
+========  =====  ==============================================================
+
+The pool word has no timestamp field and holds bits 19:0.
+
 Rate counter and flags
 ======================
 
 Each region has an 8-bit saturating rate counter. When an entry of the
 region or one of its pool entries is decided, kept or not, the number of its
-hits is added, unless ``dec_storm`` is set. At ``win_stb`` the counter
+hits is added, unless ``dec_storm`` is set. In STREAM the decided entry is the
+waiting entry that matches ``dec_ts``, so storm crossings are left out as in
+TRIG. At ``win_stb`` the counter
 restarts from the addition of that cycle.
 
 The hot flag is set when an addition takes the counter from below
@@ -180,19 +281,52 @@ The counts of one cycle are registered in the regions and the pool and
 summed per DC slice into ``o_st`` one edge later. Counts of leading edges
 sampled at edge E are therefore on ``o_st`` between edges E + 2 and E + 3,
 and counts caused by the broadcast one cycle after the edge that acted on
-them. The table gives the largest value of each field per slice.
+them. The table gives what each field counts in both builds and its largest
+value per slice.
 
-============  ====  ==========================================================
-Field         Max   Counted
-============  ====  ==========================================================
-accepted      16    hits of groups placed in a region or the pool
-drop_full     16    hits of groups that found region and pool full
-drop_alias    16    hits of entries freed by the alias check
-drop_purge    16    hits of entries read by a purge
-drop_flush    144   hits of entries freed by ``flush_wait`` or ``flush_all``
-============  ====  ==========================================================
+============  ====  ==========================================  ================================
+Field         Max   TRIG                                        STREAM
+============  ====  ==========================================  ================================
+accepted      16    hits of groups placed in a region or pool   hits of groups placed
+drop_full     16    hits of groups that found region and pool   hits of groups that found the
+                    full                                        region full
+drop_alias    16    hits of entries freed by the alias check    hits of entries at the age limit
+drop_purge    16    hits of entries read by a purge             hits of storm crossings
+drop_flush    144   hits freed by ``flush_wait`` or             hits freed by ``flush_all``
+                    ``flush_all``                               (64 at the most)
+============  ====  ==========================================  ================================
 
 Nothing is counted while the matrix reset is asserted.
+
+Area
+====
+
+The figures below were measured with Yosys alone on one module: read_slang,
+synth with flattening, the flow's ABC area script, the ASAP7 RVT slow-corner
+libraries and the flow's dont-use list, before placement. ``make synth`` maps
+with the ABC speed script, so its figures differ, and a small change of the
+netlist moves these figures by up to about 5 %. Entry banks are enable flops
+in the flow, because it does not define ``ERC_ASAP7_CG``. The figures with
+that macro defined, where each bank is one ICG cell and plain flops, are
+given as well.
+
+===============================  ============  ============  =====  ====
+Module                           Cells         Cells, ICG    Flops  ICG
+===============================  ============  ============  =====  ====
+erc_region, TRIG, before         2,996         2,423         364    48
+erc_region, TRIG                 3,042         2,512         364    48
+erc_region, STREAM               1,566         1,531         209    24
+erc_pool, before                 6,469         6,341         216    12
+erc_pool                         6,241         5,972         216    24
+===============================  ============  ============  =====  ====
+
+The shared entry logic costs about the same as the two copies it replaces.
+The pool saves about 5 % by selecting the ToT writes of its owner region
+with a one-hot AND-OR instead of an index mux. The remaining pool logic is
+mostly the fan-out of four entries to the 16 word, request and decision-map
+ports of the regions. A TRIG region holds 280 bits of entry state and 84 other
+flops, so it stays above the specification's budget of about 330 flops and
+900 cells with 8 entries of the fields above.
 
 Verification
 ============
@@ -219,6 +353,29 @@ cfg       frequent configuration writes, reads and auto-mask clears
 reset     matrix reset in mid-traffic, a hit and a read right after it
 ========  ===============================================================
 
+The STREAM runs drive 16 STREAM regions directly, with the pixel mapping of a
+core, and compare ``o_req``, ``o_word``, the counts of each region, the flags,
+masks, auto-mask bits and injection enables in every cycle against a second
+cycle model, written from the STREAM rules of this document. The storm
+decision of each crossing comes a fixed lag after it, and the sweep and keep
+fields carry random values. Grants go to requesting regions at random. Each
+run ends with a drain in which every entry must become free. The runs are
+listed below.
+
+============  ===============================================================
+Test          Stimulus
+============  ===============================================================
+stream_basic  lag 2 to 9, clusters, storms, two or more ready entries in a
+              region, decisions before the end of a ToT
+stream_hold   grants held for 600 crossings, 2 % of decisions lost, age
+              drops of waiting and ready entries, full drops
+stream_lag    lag 382, the largest that lets an entry request, which it does
+              in one cycle before the age limit
+stream_flush  random flush_all, 20 crossings of periphery reset, matrix
+              resets, hot regions
+stream_guard  hot regions, stuck pixels, storm crossings, flag clear
+============  ===============================================================
+
 Two SymbiYosys proofs run one region with the pool, with the other regions
 of the pool idle. Both are complete proofs, not bounded ones.
 
@@ -242,4 +399,13 @@ region_keys    1-induction  No two TRIG entries of the region and its pool
 The same rules run as assertions in the testbench: keys unique per region
 and pool, at most one requesting and one decided entry per region, grants
 only to requesting regions, one read per sweep for each entry and reads owed
-equal to the stored count.
+equal to the stored count. The STREAM region asserts that live entries, and
+so ready ones, have unique timestamps, that every live entry is 1 to
+STR_AGE_MAX crossings old and every requesting one less than STR_AGE_MAX,
+that a requesting entry has no ToT running, that occupancy rises by one entry
+at most per cycle and a group is refused only with every entry live, and that
+one entry is shown and granted. The proofs cover the TRIG build only.
+
+The TRIG model was written with the TRIG RTL, so it is not independent of it.
+The STREAM model follows the rules of this document rather than the RTL, but
+it was written by the designer of the STREAM RTL.
