@@ -25,17 +25,18 @@ module tb_region;
   pcfg_rsp_t [DC_PER_CORE-1:0]       pcfg_rsp;
   logic      [       NREG-1:0]       req;
   logic      [       NREG-1:0]       gnt;
-  logic      [       NREG-1:0][19:0] word;
+  logic      [       NREG-1:0][CORE_WORD_W-1:0] word;
   core_st_t  [DC_PER_CORE-1:0]       st;
   logic      [       NREG-1:0]       hot;
   logic      [       NREG-1:0]       stuck;
 
   erc_core #(
-      .CCOL(CCOL),
-      .CROW(CROW)
+      .STREAM(1'b0)
   ) dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
+      .i_ccol    (CCOL_W'(CCOL)),
+      .i_crow    (CROW_W'(CROW)),
       .i_disc    (disc),
       .o_inj     (inj),
       .i_ts      (ts),
@@ -205,7 +206,7 @@ module tb_region;
              req[r]
              ));
       end
-      if (mreq[r] && word[r] !== mword[r]) begin
+      if (mreq[r] && word[r] !== CORE_WORD_W'(mword[r])) begin
         fail($sformatf(
              "o_word[%0d] key=%0d expected %05h seen %05h", r, bc.trig.sw_key, mword[r], word[r]));
       end
@@ -988,7 +989,7 @@ module tb_region;
 
     // Every DUT entry is free again
     checks++;
-    if (dut_empty != '1 || dut.u_pool.state_r != '0) begin
+    if (dut_empty != '1 || dut.g_pool.u_pool.state_r != '0) begin
       fail($sformatf("entries left after drain, empty regions %04h", dut_empty));
     end
 
