@@ -317,14 +317,15 @@ erc_region, TRIG, before         2,996         2,423         364    48
 erc_region, TRIG                 3,042         2,512         364    48
 erc_region, STREAM               1,566         1,531         209    24
 erc_pool, before                 6,469         6,341         216    12
-erc_pool                         6,241         5,972         216    24
+erc_pool                         5,576         5,280         216    24
 ===============================  ============  ============  =====  ====
 
 The shared entry logic costs about the same as the two copies it replaces.
-The pool saves about 5 % by selecting the ToT writes of its owner region
-with a one-hot AND-OR instead of an index mux. The remaining pool logic is
-mostly the fan-out of four entries to the 16 word, request and decision-map
-ports of the regions. A TRIG region holds 280 bits of entry state and 84 other
+The pool is about 14 % smaller, because it pairs wanting regions with free
+entries through one-hot rank matches and selects the ToT writes of the owner
+region with a one-hot AND-OR, where index muxes were used before. The
+remaining pool logic is mostly the fan-out of four entries to the 16 word,
+request and decision-map ports of the regions. A TRIG region holds 280 bits of entry state and 84 other
 flops, so it stays above the specification's budget of about 330 flops and
 900 cells with 8 entries of the fields above.
 

@@ -71,54 +71,53 @@ module erc_pool
   // Allocation
   // ---------------------------------------------------------------------------
   // The k-th wanting region, in region order, takes the k-th free entry.
+  // Ranks saturate at the pool size, because no later rank can match.
+  localparam int unsigned RANK_W = $clog2(NENT + 1);
+
   logic [REGIONS-1:0] want;
-  logic [REGIONS-1:0][RIDX_W:0] want_rank;
-  logic [NENT-1:0][PIDX_W:0] free_rank;
-  logic [RIDX_W:0] want_total;
-  logic [PIDX_W:0] free_total;
-  logic [NENT-1:0][PIDX_W-1:0] free_at_rank;
-  logic [NENT-1:0][RIDX_W-1:0] region_at_rank;
+  logic [REGIONS-1:0][RANK_W-1:0] want_rank;
+  logic [NENT-1:0][RANK_W-1:0] free_rank;
+  logic [NENT-1:0][REGIONS-1:0] pair;
   logic [NENT-1:0] alloc;
   logic [NENT-1:0][RIDX_W-1:0] alloc_ridx;
   logic [NENT-1:0][NPIX-1:0] alloc_map;
 
   always_comb begin
-    want_total = '0;
+    logic [RANK_W-1:0] count;
+
+    count = '0;
     for (int r = 0; r < REGIONS; r++) begin
       want[r]      = (|i_lead[r]) & i_full[r];
-      want_rank[r] = want_total;
-      want_total   = want_total + (RIDX_W + 1)'(want[r]);
-    end
-
-    free_total = '0;
-    for (int e = 0; e < NENT; e++) begin
-      free_rank[e] = free_total;
-      free_total   = free_total + (PIDX_W + 1)'(is_free[e]);
-    end
-
-    free_at_rank = '0;
-    for (int e = 0; e < NENT; e++) begin
-      if (is_free[e]) begin
-        free_at_rank[free_rank[e][PIDX_W-1:0]] = PIDX_W'(e);
+      want_rank[r] = count;
+      if (want[r] && count != RANK_W'(NENT)) begin
+        count = count + 1'b1;
       end
     end
 
-    region_at_rank = '0;
-    for (int r = 0; r < REGIONS; r++) begin
-      if (want[r] && want_rank[r] < (RIDX_W + 1)'(NENT)) begin
-        region_at_rank[want_rank[r][PIDX_W-1:0]] = RIDX_W'(r);
-      end
-    end
-
-    for (int r = 0; r < REGIONS; r++) begin
-      o_ok[r]  = want[r] && (want_rank[r] < (RIDX_W + 1)'(free_total));
-      o_idx[r] = free_at_rank[want_rank[r][PIDX_W-1:0]];
+    count = '0;
+    for (int e = 0; e < NENT; e++) begin
+      free_rank[e] = count;
+      count        = count + RANK_W'(is_free[e]);
     end
 
     for (int e = 0; e < NENT; e++) begin
-      alloc[e]      = is_free[e] && ((RIDX_W + 1)'(free_rank[e]) < want_total);
-      alloc_ridx[e] = region_at_rank[free_rank[e][PIDX_W-1:0]];
-      alloc_map[e]  = i_lead[alloc_ridx[e]];
+      for (int r = 0; r < REGIONS; r++) begin
+        pair[e][r] = is_free[e] && want[r] && want_rank[r] == free_rank[e];
+      end
+    end
+
+    o_ok  = '0;
+    o_idx = '0;
+    for (int e = 0; e < NENT; e++) begin
+      alloc[e]      = |pair[e];
+      alloc_ridx[e] = '0;
+      alloc_map[e]  = '0;
+      for (int r = 0; r < REGIONS; r++) begin
+        alloc_ridx[e] |= RIDX_W'(r) & {RIDX_W{pair[e][r]}};
+        alloc_map[e]  |= i_lead[r] & {NPIX{pair[e][r]}};
+        o_ok[r]       |= pair[e][r];
+        o_idx[r]      |= PIDX_W'(e) & {PIDX_W{pair[e][r]}};
+      end
     end
   end
 
