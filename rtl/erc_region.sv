@@ -529,12 +529,21 @@ module erc_region
     assert property (@(posedge i_clk) disable iff (!i_rst_n) trig.purge |-> !(i_gnt && o_req));
   end else begin : g_stream_check
     logic [NENT-1:0][TS_W-1:0] age;
+    logic [TS_W-1:0] dec_age;
 
     always_comb begin
       for (int i = 0; i < NENT; i++) begin
         age[i] = i_ts - key_q[i];
       end
     end
+
+    // The storm decision of a crossing must come while an entry of that
+    // crossing can still become ready and request.
+    assign dec_age = i_ts - trig.dec_ts;
+
+    a_decision_lag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trig.dec_valid |-> dec_age != '0 && dec_age <= TS_W'(STR_AGE_MAX - 2));
 
     // Timestamps of live entries are unique because the age limit stays
     // below 512 and one entry at most is allocated per crossing.
