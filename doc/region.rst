@@ -404,8 +404,9 @@ equal to the stored count. The STREAM region asserts that live entries, and
 so ready ones, have unique timestamps, that every live entry is 1 to
 STR_AGE_MAX crossings old and every requesting one less than STR_AGE_MAX,
 that a requesting entry has no ToT running, that occupancy rises by one entry
-at most per cycle and a group is refused only with every entry live, and that
-one entry is shown and granted. The proofs cover the TRIG build only.
+at most per cycle and a group is refused only with every entry live, that
+one entry is shown and granted, and that every storm decision follows the
+decision timing rule. The proofs cover the TRIG build only.
 
 The TRIG model was written with the TRIG RTL, so it is not independent of it.
 The STREAM model follows the rules of this document rather than the RTL, but
