@@ -64,9 +64,11 @@ the lowest requesting slice of the DC takes it, so the priority wraps to the
 bottom. After every grant each slice sets the bit if the taker lies below
 it. Two request lines run up the DC (any request, and any request of a slice
 above the last served row), and their top values run back down to every
-slice. A slice therefore adds two gates to each upward line, and the longest
-path runs up the column, down once and up the bus word chain, well inside a
-crossing at 48 core rows.
+slice. A slice adds one OR gate to each upward line, and the longest path
+runs up the column, back down to the taker and down the bus word chain to
+the foot, about 100 gates and three column lengths of wire at 48 core rows
+against a crossing of 25 ns. This path has not been timed by synthesis at
+full size.
 
 The bus of DC d is enabled while the foot has credit (section 2.4) and the
 registered ``sw_abort`` is low.
@@ -324,6 +326,16 @@ unit-dcol                one core column of four real cores (4 DCs, N_CROW = 4)
                          crossing in which the last one is seen done, a matrix
                          reset with leading edges in the first cycle after it, and
                          a periphery reset (5 seeds)
+unit-dcol_stream         one STREAM core column of four cores (4 DCs, N_CROW = 4)
+                         with continuous buses, FIFOs and a storm decision for
+                         every crossing. Every word must match an entry of the
+                         model in region row, hit map, ToT and 16-bit crossing,
+                         with the count wrapping during the run. No word of a
+                         storm crossing may leave, and every entry never read
+                         must be counted by the status chain as an age or storm
+                         drop. Output phases from free to stopped for longer than
+                         STR_AGE_MAX fill the FIFOs and age entries out, and a
+                         matrix reset falls in mid-traffic (5 seeds)
 formal-dcol_bus          TRIG: grant bound, one grant per enabled cycle, lowest
                          core row first and foot contents, for two core rows of one
                          DC. Full proof by abc pdr
@@ -342,7 +354,8 @@ formal-dcol_eoc_credit   the same harness with a buffer of 2, so that the buffer
 =======================  ===========================================================
 
 The grant bounds are also checked in simulation by ``a_grant_bound`` and
-``a_grant_bound_stream`` in erc_matrix, and the marker properties by
+``a_grant_bound_stream`` in erc_matrix, which unit-dcol and unit-dcol_stream
+run, and the marker properties by
 ``a_marker_conserves`` and ``a_marker_last`` in the erc_eoc testbench. A full
 proof of the buffer properties with abc pdr did not finish within 25 minutes
 and is not claimed. With a buffer of 4 the buffer cannot fill within depth

@@ -29,7 +29,6 @@ module erc_core
   localparam int unsigned NPIX = PIX_PER_REGION;
   localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES);
   localparam int unsigned WORD_W = NPIX + NPIX * TOT_W;
-  localparam int unsigned REGION_WORD_W = WORD_W;
 
   logic [DC_W-1:0] dc_base;
   logic [ROW_W-1:0] row_base;
@@ -91,7 +90,7 @@ module erc_core
   logic [NREG-1:0][NPIX-1:0] pool_dec_map;
   logic [NREG-1:0] region_req;
   logic [NREG-1:0] pool_req;
-  logic [NREG-1:0][REGION_WORD_W-1:0] region_word;
+  logic [NREG-1:0][CORE_WORD_W-1:0] region_word;
   logic [NREG-1:0][WORD_W-1:0] pool_word;
   logic [NREG-1:0][2:0] cnt_accepted;
   logic [NREG-1:0][2:0] cnt_full;
@@ -204,7 +203,7 @@ module erc_core
   always_comb begin
     for (int r = 0; r < NREG; r++) begin
       o_req[r]  = region_req[r] | pool_req[r];
-      o_word[r] = CORE_WORD_W'(region_word[r]) | CORE_WORD_W'(pool_word[r]);
+      o_word[r] = region_word[r] | CORE_WORD_W'(pool_word[r]);
     end
   end
 

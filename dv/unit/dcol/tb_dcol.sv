@@ -13,32 +13,21 @@ module tb_dcol;
   localparam int unsigned N_REGIONS = REGIONS_PER_CORE * N_CCOL * N_CROW;
   localparam int unsigned LATENCY = 40;
   localparam int unsigned WATCHDOG = 2_000_000;
-  localparam time PER_HALF = 1250ps;
-  localparam time BX_HALF = 12500ps;
 
   // ---------------------------------------------------------------------------
   // Clocks and crossing strobe
   // ---------------------------------------------------------------------------
-  logic clk_per = 1'b0;
-  logic clk_bx = 1'b0;
-  int unsigned phase = 9;
-  logic bx_stb;
+  logic        clk_per;
+  logic        clk_bx;
+  int unsigned phase;
+  logic        bx_stb;
 
-  // Rising edges of the two clocks coincide, as from one PLL
-  always #(PER_HALF) clk_per = ~clk_per;
-
-  initial begin
-    #(PER_HALF);
-    forever begin
-      clk_bx = 1'b1;
-      #(BX_HALF);
-      clk_bx = 1'b0;
-      #(BX_HALF);
-    end
-  end
-
-  always @(posedge clk_per) phase <= (phase == 9) ? 0 : phase + 1;
-  assign bx_stb = (phase == 1);
+  tb_bx_clocks u_clocks (
+    .o_clk_per(clk_per),
+    .o_clk_bx (clk_bx),
+    .o_phase  (phase),
+    .o_bx_stb (bx_stb)
+  );
 
   // ---------------------------------------------------------------------------
   // Devices under test
