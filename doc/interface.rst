@@ -91,8 +91,9 @@ queue. A trigger that finds the queue full is counted, and the number lost
 is reported in the next event.
 
 The BCID of crossing x is (x - b) mod 4096, where b is the edge that sampled
-the first nibble of the latest BCR symbol at or before x. A matrix reset does
-not disturb BCIDs. After a periphery reset the BCID is not defined until the
+the first nibble of the latest BCR symbol at or before x. The rule holds
+however many BCR symbols arrive within one latency. A matrix reset does not
+disturb BCIDs. After a periphery reset the BCID is not defined until the
 next BCR, so a BCR must follow every periphery reset.
 
 Calibration

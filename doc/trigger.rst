@@ -133,12 +133,19 @@ After a reset the counter starts at 0.
 BCID
 ----
 
-The BCID of crossing x is (x - b) mod 4096, where b is the crossing count of
-the latest BCR symbol at or before x. The unit keeps the last four BCR
-crossings. A crossing before all four gets its BCID from the oldest, so the
-label is wrong only if four BCRs arrive within one latency. Before the first
-BCR after a reset b is 0, so the BCID is x mod 4096. A BCR changes no buffer,
-key, tag or ordering.
+The BCID of crossing x is (x - b) mod 4096, where b is the ``bx`` field of
+the latest BCR symbol with ``bx`` at or before x. The rule holds for any
+number of BCRs within one latency, down to one BCR in every symbol. Before the
+first BCR after a reset b is 0, so the BCID is x mod 4096. A BCR changes no
+buffer, key, tag or ordering.
+
+The BCIDs of the last 512 crossings are kept in a table in RAM, one entry per
+crossing, written in crossing order BCID_LAG (8) crossings behind the
+crossing count, so every BCR symbol of a crossing has arrived before its
+entry is written. A trigger reads the entry of its crossing x, which lies
+13 to 503 crossings before the first nibble of its symbol, so the entry has
+been written and not yet overwritten. A forward jump of the count is filled
+in at one crossing per cycle. Entries written before a reset are not used.
 
 Sweep keys
 ==========
