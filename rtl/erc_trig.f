@@ -8,6 +8,7 @@ rtl/erc_enc_pkg.sv
 rtl/erc_rst_sync.sv
 rtl/erc_cg_reg.sv
 rtl/erc_ram_1r1w.sv
+rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_tbase.sv
 rtl/erc_bx_io.sv
 rtl/erc_region.sv
@@ -19,6 +20,7 @@ rtl/erc_eoc.sv
 rtl/erc_trig_evq.sv
 rtl/erc_trig_dec.sv
 rtl/erc_trig_sweep.sv
+rtl/erc_trig_bcid.sv
 rtl/erc_trig.sv
 rtl/erc_evb_skid.sv
 rtl/erc_merge_node.sv

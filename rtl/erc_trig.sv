@@ -44,11 +44,8 @@ module erc_trig
   localparam int unsigned TAGS = 1 << TAG_BITS;
   localparam int unsigned PTR_W = TAG_BITS + 1;
   localparam int unsigned SLOT_W = $clog2(WIN_MAX);
-  localparam int unsigned BCR_HIST = 4;
-  localparam int unsigned GAP_W = 11;
   localparam int unsigned AGE_W = 10;
 
-  localparam logic [GAP_W-1:0] GAP_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   // Cycles after bx_stb at which the decision of the next crossing starts
@@ -298,46 +295,6 @@ module erc_trig
   end
 
   // ---------------------------------------------------------------------------
-  // BCR history
-  // ---------------------------------------------------------------------------
-  // Each entry holds a BCR crossing and the distance from the newest one,
-  // saturated, so the lookup never compares counts that may have wrapped.
-  logic [BCR_HIST-1:0][ BX_W-1:0] bcr_at_r;
-  logic [BCR_HIST-1:0][GAP_W-1:0] bcr_back_r;
-  logic [   AGE_W-1:0]            bcr_age_r;
-  logic [    BX_W-1:0]            bcr_gap_full;
-  logic [   GAP_W-1:0]            bcr_gap;
-  logic [     GAP_W:0]            bcr_sum      [BCR_HIST];
-
-  assign bcr_gap_full = i_bcr.bx - bcr_at_r[0];
-  assign bcr_gap = ((bcr_age_r == AGE_MAX) || (bcr_gap_full >= BX_W'(GAP_MAX))) ? GAP_MAX : bcr_gap_full[GAP_W-1:0];
-
-  always_comb begin
-    bcr_sum[0] = '0;
-    for (int i = 1; i < BCR_HIST; i++) begin
-      bcr_sum[i] = {1'b0, bcr_gap} + {1'b0, bcr_back_r[i-1]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bcr_at_r   <= '0;
-      bcr_back_r <= '1;
-      bcr_age_r  <= AGE_MAX;
-    end else if (i_bcr.valid) begin
-      bcr_at_r[0]   <= i_bcr.bx;
-      bcr_back_r[0] <= '0;
-      for (int i = 1; i < BCR_HIST; i++) begin
-        bcr_at_r[i]   <= bcr_at_r[i-1];
-        bcr_back_r[i] <= bcr_sum[i][GAP_W] ? GAP_MAX : bcr_sum[i][GAP_W-1:0];
-      end
-      bcr_age_r <= '0;
-    end else if (i_bx_stb && (bcr_age_r != AGE_MAX)) begin
-      bcr_age_r <= bcr_age_r + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Trigger symbol
   // ---------------------------------------------------------------------------
   // Symbols arrive at least 40 cycles apart, and the four pattern bits are
@@ -431,16 +388,14 @@ module erc_trig
   // ---------------------------------------------------------------------------
   // Trigger checks
   // ---------------------------------------------------------------------------
-  logic [    BX_W-1:0]           x_last_r;
-  logic [    BX_W-1:0]           union_end_r;
-  logic [    TS_W-1:0]           key_end_r;
-  logic [   AGE_W-1:0]           last_age_r;
-  logic [    BX_W-1:0]           since_last_r;
-  logic [    BX_W-1:0]           union_over_r;
-  logic [    BX_W-1:0]           x_end_r;
-  logic [    BX_W-1:0]           from_point_r;
-  logic [BCR_HIST-1:0][BX_W-1:0] from_bcr_r;
-  logic [    BX_W-1:0]           before_bcr_r;
+  logic [ BX_W-1:0] x_last_r;
+  logic [ BX_W-1:0] union_end_r;
+  logic [ TS_W-1:0] key_end_r;
+  logic [AGE_W-1:0] last_age_r;
+  logic [ BX_W-1:0] since_last_r;
+  logic [ BX_W-1:0] union_over_r;
+  logic [ BX_W-1:0] x_end_r;
+  logic [ BX_W-1:0] from_point_r;
 
   always_ff @(posedge i_clk) begin
     if (tstate_r == T_DIFF) begin
@@ -448,10 +403,6 @@ module erc_trig
       union_over_r <= union_end_r - x_r;
       x_end_r      <= x_r + BX_W'(sym_win_r) - 1'b1;
       from_point_r <= x_r - hist_point_r;
-      before_bcr_r <= bcr_at_r[0] - x_r;
-      for (int i = 0; i < BCR_HIST; i++) begin
-        from_bcr_r[i] <= x_r - bcr_at_r[i];
-      end
     end
   end
 
@@ -488,18 +439,17 @@ module erc_trig
 
   assign hist_lost = sym_flush_r || flush_now || (hist_pend_r && from_point_r[BX_W-1]);
 
-  always_comb begin
-    bcid = from_bcr_r[BCR_HIST-1][BCID_W-1:0];
-    if ((bcr_age_r == AGE_MAX) || !from_bcr_r[0][BX_W-1]) begin
-      bcid = from_bcr_r[0][BCID_W-1:0];
-    end else begin
-      for (int i = BCR_HIST - 2; i >= 1; i--) begin
-        if (before_bcr_r <= BX_W'(bcr_back_r[i])) begin
-          bcid = from_bcr_r[i][BCID_W-1:0];
-        end
-      end
-    end
-  end
+  // BCID of the trigger crossing, read in T_DIFF and valid in T_DECIDE
+  erc_trig_bcid u_bcid (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_bx_stb  (i_bx_stb),
+    .i_bx_count(i_bx_count),
+    .i_bcr     (i_bcr),
+    .i_rd      (tstate_r == T_DIFF),
+    .i_x       (x_r),
+    .o_bcid    (bcid)
+  );
 
   always_comb begin
     entry              = '0;

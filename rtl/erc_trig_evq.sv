@@ -20,6 +20,40 @@ module erc_trig_evq
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned OCC_W = ADDR_W + 1;
   localparam int unsigned ENTRY_W = $bits(evq_entry_t);
+  localparam int unsigned REST_W = ENTRY_W - 3;
+  localparam int unsigned WORD_W = REST_W + 2;
+
+  // ---------------------------------------------------------------------------
+  // Entry packing
+  // ---------------------------------------------------------------------------
+  // At most one of accepted, rej_spacing and rej_capacity is set, so the three
+  // leading bits are stored as a 2-bit code. A 128-entry queue of 64-bit
+  // words then fits one register file macro.
+  typedef enum logic [1:0] {
+    OUT_NONE     = 2'd0,
+    OUT_ACCEPTED = 2'd1,
+    OUT_SPACING  = 2'd2,
+    OUT_CAPACITY = 2'd3
+  } outcome_e;
+
+  localparam evq_entry_t OUTCOME_BITS = '{accepted: 1'b1, rej_spacing: 1'b1, rej_capacity: 1'b1, default: '0};
+
+  if (OUTCOME_BITS != evq_entry_t'({3'b111, REST_W'(0)})) begin : g_layout
+    $error("evq_entry_t must start with accepted, rej_spacing and rej_capacity");
+  end
+
+  function automatic logic [WORD_W-1:0] pack(input evq_entry_t entry);
+    outcome_e outcome;
+    outcome = entry.accepted ? OUT_ACCEPTED : entry.rej_spacing ? OUT_SPACING :
+              entry.rej_capacity ? OUT_CAPACITY : OUT_NONE;
+    return {outcome, entry[REST_W-1:0]};
+  endfunction
+
+  function automatic evq_entry_t unpack(input logic [WORD_W-1:0] word);
+    outcome_e outcome;
+    outcome = outcome_e'(word[WORD_W-1-:2]);
+    return evq_entry_t'({outcome == OUT_ACCEPTED, outcome == OUT_SPACING, outcome == OUT_CAPACITY, word[REST_W-1:0]});
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pointers and occupancy
@@ -32,7 +66,7 @@ module erc_trig_evq
   logic               we;
   logic               re;
   logic               pop;
-  logic [ENTRY_W-1:0] rd_data;
+  logic [ WORD_W-1:0] rd_data;
 
   // The head is the registered RAM output, so a read is issued whenever the
   // head is empty or leaves in this cycle.
@@ -66,18 +100,18 @@ module erc_trig_evq
   // ---------------------------------------------------------------------------
   erc_ram_1r1w #(
     .DEPTH(DEPTH),
-    .WIDTH(ENTRY_W)
+    .WIDTH(WORD_W)
   ) u_ram (
     .i_clk  (i_clk),
     .i_we   (we),
     .i_waddr(wr_ptr_r),
-    .i_wdata(i_entry),
+    .i_wdata(pack(i_entry)),
     .i_re   (re),
     .i_raddr(rd_ptr_r),
     .o_rdata(rd_data)
   );
 
-  assign o_entry = evq_entry_t'(rd_data);
+  assign o_entry = unpack(rd_data);
   assign o_valid = head_valid_r;
 
   // ---------------------------------------------------------------------------
@@ -89,6 +123,11 @@ module erc_trig_evq
 
   a_occ_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r == ram_cnt_r + OCC_W'(head_valid_r));
+
+  a_outcome_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) we |-> $onehot0(
+    {i_entry.accepted, i_entry.rej_spacing, i_entry.rej_capacity}
+  ));
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r);

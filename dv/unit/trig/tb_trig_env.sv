@@ -87,6 +87,7 @@ module tb_trig_env
   int unsigned watchdog;
   int unsigned seg_len;
   int unsigned dense_pct;
+  int unsigned bcr_pct;
   bit          need_full;
   longint      mat_rst_at;
   longint      per_rst_at;
@@ -109,6 +110,8 @@ module tb_trig_env
   int unsigned n_drain;
   int unsigned n_hits_lost;
   int unsigned n_hist_lost;
+  int unsigned n_bcr;
+  int unsigned n_bcr_burst;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -202,6 +205,16 @@ module tb_trig_env
     return int'((x - b) % 4096);
   endfunction
 
+  // BCRs after crossing x that had arrived when its trigger was taken
+  function automatic int bcrs_after(input longint x);
+    int n;
+    n = 0;
+    for (int i = bcr_list.size() - 1; (i >= 0) && (bcr_list[i] > x); i--) begin
+      n++;
+    end
+    return n;
+  endfunction
+
   function automatic longint sat_add(input longint value, input longint max);
     return (value >= max) ? max : value + 1;
   endfunction
@@ -279,6 +292,9 @@ module tb_trig_env
       e          = '0;
       e.label    = {id, 2'(k)};
       e.bcid     = BCID_W'(bcid_of(x));
+      if (bcrs_after(x) >= 4) begin
+        n_bcr_burst++;
+      end
       e.trig_cnt = EV_CNT_W'(trig_cnt);
       e.window   = WIN_W'(win);
       e.evq_lost = EV_CNT_W'(evq_lost_acc);
@@ -612,6 +628,9 @@ module tb_trig_env
     if (!$value$plusargs("dense=%d", dense_pct)) begin
       dense_pct = 20;
     end
+    if (!$value$plusargs("bcr_pct=%d", bcr_pct)) begin
+      bcr_pct = 0;
+    end
     need_full = $test$plusargs("need_full");
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
@@ -640,6 +659,8 @@ module tb_trig_env
     n_drain         = 0;
     n_hits_lost     = 0;
     n_hist_lost     = 0;
+    n_bcr           = 0;
+    n_bcr_burst     = 0;
     n_ovf_pulse     = 0;
     clear_done      = 0;
     per_rst_done    = 0;
@@ -822,11 +843,15 @@ module tb_trig_env
       logic [3:0] pat;
       logic [5:0] id;
       slot_cnt++;
-      if (abs_c >= next_bcr) begin
+      // +bcr_pct adds BCR bursts, up to one BCR in every symbol slot
+      if ((abs_c >= next_bcr) || ((bcr_pct > 0) && ($urandom_range(0, 99) < bcr_pct))) begin
         bcr.valid <= 1'b1;
         bcr.bx    <= BX_W'(abs_c - 3);
         bcr_list.push_back(abs_c - 3);
-        next_bcr = abs_c - 3 + longint'(BCR_PERIOD);
+        n_bcr++;
+        if (abs_c >= next_bcr) begin
+          next_bcr = abs_c - 3 + longint'(BCR_PERIOD);
+        end
       end else if ($urandom_range(0, 99) < 2) begin
         ecr.valid <= 1'b1;
         ecr.bx    <= BX_W'(abs_c - 3);
@@ -953,6 +978,11 @@ module tb_trig_env
         check(n_hist[n] > 0, $sformatf("no decision with n = %0d", n));
       end
     end
+    // Runs with BCR bursts must see triggers with four or more BCRs between
+    // their crossing and their symbol.
+    if (bcr_pct > 0) begin
+      check(n_bcr_burst > 0, "no trigger behind a burst of four BCRs");
+    end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
     if (checks == 0 || n_events == 0) begin
       fail("no checks done");
@@ -963,6 +993,7 @@ module tb_trig_env
       "events %0d rej_spacing %0d rej_capacity %0d lost %0d sweeps %0d drain %0d aborts %0d replaced %0d flushes %0d hist_lost %0d hits_lost %0d",
       n_events, n_rej_sp, n_rej_cap, n_lost, n_sweeps, n_drain, n_aborts, n_replaced, n_flushes, n_hist_lost,
       n_hits_lost);
+    $display("bcrs %0d triggers behind four or more bcrs %0d", n_bcr, n_bcr_burst);
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
   endtask
