@@ -12,8 +12,8 @@ first sweep key. Every trigger, accepted or not, gives one entry in a
 crossing is computed from the tags near the head of the decision list, and
 the sweep sequencer reads out the windows of decided tags in tag order. The
 unit is split into erc_trig (acceptance, flush, flags and counters),
-erc_trig_dec (covering count), erc_trig_sweep (sweep sequencer) and
-erc_trig_evq (event queue).
+erc_trig_dec (covering count), erc_trig_sweep (sweep sequencer),
+erc_trig_evq (event queue) and erc_trig_bcid (BCID table).
 
 Ports
 =====
@@ -119,7 +119,9 @@ evq_lost      triggers lost since the previous entry, saturating at 0xFFFF
 
 The head of the queue is the registered RAM output. ``o_evq_valid`` rises
 two cycles after an entry is written into an empty queue, and after a pop the
-next entry is the head in the following cycle.
+next entry is the head in the following cycle. Each entry is stored in 64
+bits, with accepted, rej_spacing and rej_capacity coded in two, so the queue
+fits one 128 x 64 register file.
 
 Trigger counter and ECR
 -----------------------
@@ -306,7 +308,9 @@ dense segments (W = 8, S = 0 or 1, every pattern bit set), stalls of the
 event queue and of tag frees, a BCR every 3,564 crossings, ECRs, a matrix
 reset with a count jump and a periphery reset followed by a trigger in its
 first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
-``+need_full`` must see every n up to min(8, tags).
+``+need_full`` must see every n up to min(8, tags). Runs with ``+bcr_pct=P``
+send a BCR in P % of the symbol slots as well, and must see triggers with
+four or more BCRs between their crossing and their symbol.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -314,8 +318,10 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    110k to 141k
-seeds 4, 5, and 6, 20 with dense windows           4     99k to 107k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    101k to 140k
+seeds 4, 5, and 6, 20 with dense windows           4     97k to 111k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    116k to 121k
+seed 33 with BCR bursts (60 %)                     4     94k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.
