@@ -122,6 +122,8 @@ def encode(event, tot_drop=False):
         out.append("00")
     out.append("0")
     dropped = getattr(event, "dropped", 0)
+    if not isinstance(dropped, int):
+        dropped = event.drain or 0
     flags = flag_word(event.flags)
     if flags == 0 and dropped == 0 and event.evq_lost == 0:
         out.append("0")

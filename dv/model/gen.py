@@ -38,6 +38,14 @@ COUNT_SETTLE  = 32
 PCFG_WRITE    = 0
 PCFG_READ     = 1
 
+# Error block kinds and flag kinds
+ERR_HOT       = 1
+ERR_STUCK     = 2
+ERR_BUDGET    = 3
+ERR_STORM     = 6
+FLAG_HOT      = 1
+FLAG_STUCK    = 2
+
 
 class CaseError(Exception):
     pass
@@ -96,6 +104,9 @@ class Builder:
         self.reserved = []
         self.held = []
         self.mask_sets = []
+        self.blocks = []
+        self.relations = []
+        self.expected_hot = ()
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -360,7 +371,7 @@ class Builder:
         for key, (lo, hi) in self.mask_state.items():
             masked.setdefault(key, []).append((lo, 1 << 40))
 
-        model = TrigModel(self.geometry, self.final_regs())
+        model = TrigModel(self.geometry, self.final_regs(), self.case.get("drain", DRAIN))
         model.hits = pixel_hits(waveforms, masked, self.ignored)
         model.triggers = self.triggers
         model.wipes = self.wipes
@@ -375,13 +386,41 @@ class Builder:
         self.pairs = list(zip(sorted(self.triggers, key=lambda t: t.arrival), events))
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
-        model.check_guard()
+        model.check_guard(self.expected_hot)
+        self.mark_losses(events)
+        self.storm_blocks()
+        if self.varied and (model.storm or any(e.flags["trunc"] or e.flags["col_ovf"] for e in events)):
+            raise CaseError(f"{', '.join(self.varied)} changes during the case and acts")
         for lo, hi in self.per_resets:
             for trig in self.triggers:
                 leaves = trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival) + DRAIN
                 if leaves >= lo and trig.arrival <= hi:
                     raise CaseError(f"trigger at {trig.arrival} may be in flight at a periphery reset")
         return events
+
+    def mark_losses(self, events):
+        """Events whose window holds a crossing at risk of region overflow are
+        compared in conservation mode."""
+        for trig, event in self.pairs:
+            if not event.accepted:
+                continue
+            window = range(trig.crossing, trig.crossing + trig.window)
+            if not any(c in self.model.risk for c in window):
+                continue
+            event.loss = ("hits_lost",)
+            if event.flags["storm"]:
+                event.drain = event.dropped
+                event.dropped = "*"
+            elif event.flags["col_ovf"] or event.flags["trunc"]:
+                raise CaseError(f"limits act on event {event.label} whose hits may be lost")
+
+    def storm_blocks(self):
+        for crossing, total in self.model.storm_starts:
+            self.blocks.append(("ERR", ERR_STORM << 52 | min(total, 0xFFFF) << 20,
+                                0xF << 52 | 0xFFFF << 20))
+
+    def at_risk(self):
+        return bool(self.model.risk)
 
     def final_regs(self):
         """Guard settings for the bounds, the tightest of reset and written values."""
@@ -394,12 +433,23 @@ class Builder:
             active = [v for v in values[name] if v]
             return min(active) if active else 1 << 30
 
-        return {
+        # Settings the model predicts from must not change during the case
+        # A case that changes one of them gets the tightest value, and must
+        # then not reach it (checked after the run).
+        settings = {}
+        self.varied = []
+        for name, default in (("STORM_THR", 2048), ("STORM_HOLDOFF", 16), ("HIT_LIMIT", 0xFFFF),
+                              ("COL_LIMIT", 0x3FFF)):
+            written = {v for _, _, n, v in self.reg_log if n == name and v is not None}
+            if len(written) > 1:
+                self.varied.append(name)
+            active = [v for v in written if v or name != "STORM_THR"]
+            settings[name] = min(active) if active else default
+        return dict(settings, **{
             "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
-            "STORM_THR":    tightest("STORM_THR"),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": max(values["GUARD_WINDOW"]),
-        }
+            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"]),
+        })
 
     # -------------------------------------------------------------------------
     # Files
@@ -431,15 +481,33 @@ class Builder:
 
         with open(os.path.join(out, "events.txt"), "w") as f:
             for event in events:
+                if event.loss:
+                    f.write(f"LOSS {event.crossing} {' '.join(event.loss)}\n")
+                if event.drain is not None:
+                    f.write(f"DRAIN {event.drain}\n")
                 for line in ev.text(event, tot_drop):
                     f.write(line + "\n")
+
+        with open(os.path.join(out, "blocks.txt"), "w") as f:
+            for kind, value, care in self.blocks:
+                f.write(f"{kind} {value:014x} {care:014x}\n")
+
 
         readbacks = []
         with open(os.path.join(out, "ctrl.txt"), "w") as f:
             for edge, addr, value in sorted(self.reads, key=lambda r: r[0]):
-                data = (value(self, edge) if callable(value) else value) & 0xFFFFFFFF
+                data = value(self, edge) if callable(value) else value
+                if data is None:
+                    readbacks.append((addr, 0))
+                    f.write(f"RDBK {addr:04x} *\n")
+                    continue
+                data &= 0xFFFFFFFF
                 readbacks.append((addr, data))
                 f.write(f"RDBK {addr:04x} {data:08x}\n")
+
+        with open(os.path.join(out, "relations.txt"), "w") as f:
+            for relation in dict.fromkeys(self.relations):
+                f.write(relation + "\n")
 
         # Lane words of the expected output from this model's own link encoder
         with open(os.path.join(out, "lanes.txt"), "w") as f:
@@ -507,6 +575,17 @@ def _hits_since_reset(b, edge):
     return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
 
 
+def _intake(b, edge, name):
+    """HITS_ACCEPTED and DROP_FULL are exact without overflow. With it, their
+    sum is the model's hits and DROP_FULL covers every hit lost to it."""
+    total = _hits_since_reset(b, edge)
+    if not b.at_risk():
+        return total if name == "HITS_ACCEPTED" else 0
+    b.relations.append(f"CHECK EQ {total} +R{ADDRESS['HITS_ACCEPTED']:04x} +R{ADDRESS['DROP_FULL']:04x}")
+    b.relations.append(f"CHECK GE 0 +R{ADDRESS['DROP_FULL']:04x} -Uhits_lost")
+    return None
+
+
 COUNTERS = {
     "CHIP_ID":        lambda b, edge: CHIP_ID_VALUE,
     "TRIG_RECEIVED":  lambda b, edge: len(_since_reset(b, edge)),
@@ -514,8 +593,11 @@ COUNTERS = {
     "TRIG_REJ_SPACE": lambda b, edge: sum(e.flags["rej_spacing"] for _, e in _since_reset(b, edge)),
     "TRIG_REJ_CAP":   lambda b, edge: sum(e.flags["rej_capacity"] for _, e in _since_reset(b, edge)),
     "TRIG_EVQ_OVF":   lambda b, edge: 0,
-    "HITS_ACCEPTED":  lambda b, edge: _hits_since_reset(b, edge),
-    "DROP_FULL":      lambda b, edge: 0,
+    "HITS_ACCEPTED":  lambda b, edge: _intake(b, edge, "HITS_ACCEPTED"),
+    "DROP_FULL":      lambda b, edge: _intake(b, edge, "DROP_FULL"),
+    "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts if c < edge]),
+    "TRUNCATED":      lambda b, edge: sum(e.flags["trunc"] for _, e in _since_reset(b, edge)),
+    "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
     "DROP_ALIAS":     lambda b, edge: 0,
 }
 

@@ -241,10 +241,33 @@ class Behaviour(unittest.TestCase):
         with self.assertRaises(Unpredictable):
             model.run()
 
-    def test_overflow_refused(self):
+    def test_overflow_marks_risk(self):
         hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]
-        with self.assertRaises(Unpredictable):
-            self._model([], hits).check_occupancy(set())
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.risk, {116})
+
+    def test_storm_crossings(self):
+        hits = [Hit(c, x, y, 1) for c in (100, 102, 130) for x in range(16) for y in range(16)]
+        model = self._model([], hits)
+        model.regs.update({"STORM_THR": 200, "STORM_HOLDOFF": 4})
+        model.find_storms()
+        self.assertEqual(model.storm, set(range(100, 107)) | set(range(130, 135)))
+        self.assertEqual(model.storm_starts, [(100, 256), (130, 256)])
+
+    def test_column_and_hit_limits(self):
+        # One entry per DC slice: DC 0 rows 0 and 4 (two core rows), DC 1 row 0
+        frame = [Hit(100, 0, 0, 3), Hit(100, 1, 0, 3), Hit(100, 0, 8, 3), Hit(100, 0, 9, 3),
+                 Hit(100, 2, 0, 3)]
+        triggers = [Trigger(arrival=592, crossing=100, trig_id=0, bit=0, window=1, spacing=1)]
+        model = self._model(triggers, frame)
+        model.regs.update({"COL_LIMIT": 3, "HIT_LIMIT": 0xFFFF})
+        event = model.run()[0]
+        self.assertEqual((event.hits, event.dropped, event.flags["col_ovf"]), (3, 2, True))
+        model = self._model(triggers, frame)
+        model.regs.update({"COL_LIMIT": 0x3FFF, "HIT_LIMIT": 2})
+        event = model.run()[0]
+        self.assertEqual((event.hits, event.dropped, event.flags["trunc"]), (2, 3, True))
 
 
 # =============================================================================

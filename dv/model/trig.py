@@ -62,6 +62,9 @@ class Event:
     flags: dict
     frames: list = field(default_factory=list)
     evq_lost: int = 0
+    dropped: object = 0
+    loss: tuple = ()
+    drain: object = None
 
     @property
     def accepted(self):
@@ -142,9 +145,13 @@ def pixel_hits(pulses, masked, ignored):
 # Behaviour model
 # -----------------------------------------------------------------------------
 class TrigModel:
-    def __init__(self, geometry, regs):
+    def __init__(self, geometry, regs, drain=DRAIN):
         self.geometry = geometry
         self.regs = regs
+        self.drain = drain
+        self.storm = set()
+        self.storm_starts = []
+        self.risk = set()
         self.hits = []
         self.triggers = []
         self.wipes = []
@@ -178,53 +185,133 @@ class TrigModel:
     # Occupancy and guard bounds
     # -------------------------------------------------------------------------
     def check_occupancy(self, kept):
-        """Refuse stimulus that could fill a region.
+        """Crossings whose groups may find their region full.
 
         An entry is counted from its crossing to its decision, and a kept one
-        to DRAIN crossings after it. The spill pool is not relied on.
+        to drain crossings after it. The spill pool is not relied on, so a
+        crossing is at risk whenever the bound passes the region's entries.
         """
         latency = self.regs["LATENCY"]
         entries = defaultdict(set)
         for hit in self.hits:
             entries[self.geometry.region(hit.col, hit.row)].add(hit.crossing)
         worst = 0
+        risk = set()
         for region, crossings in entries.items():
             changes = []
             for c in crossings:
-                end = c + latency + (DRAIN if c in kept else 0)
-                changes.append((c, 1))
-                changes.append((end + 1, -1))
+                end = c + latency + (self.drain if c in kept else 0)
+                changes.append((c, 1, c))
+                changes.append((end + 1, -1, c))
             changes.sort()
             level = 0
-            for _, step in changes:
+            for _, step, c in changes:
                 level += step
                 worst = max(worst, level)
-                if level > params.REGION_ENTRIES:
-                    raise Unpredictable(f"region {region} may hold {level} entries")
-        self.notes.append(f"worst region occupancy bound {worst} of {params.REGION_ENTRIES}")
+                if step > 0 and level > params.REGION_ENTRIES:
+                    risk.add(c)
+        self.notes.append(f"worst region occupancy bound {worst} of {params.REGION_ENTRIES}, "
+                          f"{len(risk)} crossings at risk of overflow")
+        self.risk = risk
         return worst
 
-    def check_guard(self):
-        """Refuse stimulus that could start a storm or an auto-mask."""
-        per_crossing = defaultdict(int)
-        for hit in self.hits:
-            per_crossing[hit.crossing] += 1
-        if per_crossing and max(per_crossing.values()) >= self.regs["STORM_THR"]:
-            raise Unpredictable("a crossing reaches STORM_THR")
+    def check_guard(self, expected_hot=()):
+        """Refuse stimulus that could start an unplanned auto-mask.
 
+        Storm crossings are left out of the rate counters. A guard window of
+        0 never restarts them, so the whole run counts as one window.
+        """
         window = self.regs["GUARD_WINDOW"]
         rate_thr = self.regs["RATE_THR"]
         per_region = defaultdict(list)
         for hit in self.hits:
-            per_region[self.geometry.region(hit.col, hit.row)].append(hit.crossing)
+            if hit.crossing not in self.storm:
+                per_region[self.geometry.region(hit.col, hit.row)].append(hit.crossing)
         for region, crossings in per_region.items():
+            if region in expected_hot:
+                continue
             crossings.sort()
             first = 0
             for last in range(len(crossings)):
-                while crossings[last] - crossings[first] >= 2 * window:
+                while window and crossings[last] - crossings[first] >= 2 * window:
                     first += 1
                 if last - first + 1 >= rate_thr:
                     raise Unpredictable(f"region {region} may reach RATE_THR")
+
+    # -------------------------------------------------------------------------
+    # Storms
+    # -------------------------------------------------------------------------
+    def find_storms(self):
+        """Storm crossings and the first crossing and sum of every storm."""
+        thr = self.regs.get("STORM_THR", 2048)
+        holdoff = self.regs.get("STORM_HOLDOFF", 16)
+        sums = defaultdict(int)
+        for hit in self.hits:
+            sums[hit.crossing] += 1
+        self.storm = set()
+        self.storm_starts = []
+        if not thr:
+            return
+        last_high = None
+        for c in sorted(c for c, n in sums.items() if n >= thr):
+            if last_high is None or c > last_high + holdoff + 1:
+                self.storm_starts.append((c, sums[c]))
+            if last_high is not None and c <= last_high + holdoff + 1:
+                self.storm.update(range(last_high + 1, c))
+            self.storm.add(c)
+            last_high = c
+            self.storm.update(range(c + 1, c + holdoff + 1))
+
+    # -------------------------------------------------------------------------
+    # Column and hit limits
+    # -------------------------------------------------------------------------
+    def apply_limits(self, event):
+        """Column limit at the end-of-column buffers, then the hit limit.
+
+        Entries of one crossing arrive in core column, core row and DC order.
+        Two entries in one DC slice of a core arrive in round-robin order, so
+        the model refuses them wherever a limit acts.
+        """
+        col_limit = self.regs.get("COL_LIMIT", 0x3FFF)
+        hit_limit = self.regs.get("HIT_LIMIT", 0xFFFF)
+        column_count = defaultdict(int)
+        overflow = set()
+        dropped = 0
+        forwarded = 0
+        frames = []
+        limited = False
+        for frame in event.frames:
+            entries = defaultdict(list)
+            for hit in frame:
+                entries[self.geometry.region(hit.col, hit.row)].append(hit)
+            order = sorted(entries, key=lambda r: (r[0] // 4, r[1] // 4, r[0] % 4, r[1]))
+            kept = []
+            slices = defaultdict(int)
+            for region in order:
+                slices[(region[0], region[1] // 4)] += 1
+            for region in order:
+                hits = entries[region]
+                dc = region[0]
+                shared = slices[(dc, region[1] // 4)] > 1
+                if dc in overflow or column_count[dc] + len(hits) > col_limit:
+                    overflow.add(dc)
+                    dropped += len(hits)
+                    limited = limited or shared
+                    continue
+                column_count[dc] += len(hits)
+                if forwarded + len(hits) > hit_limit:
+                    event.flags["trunc"] = True
+                    dropped += len(hits)
+                    limited = limited or shared
+                    continue
+                forwarded += len(hits)
+                kept.extend(hits)
+            frames.append(kept)
+        if limited:
+            raise Unpredictable(f"limits act on event {event.label} with two entries in one DC slice")
+        event.flags["col_ovf"] = bool(overflow)
+        event.frames = frames
+        event.dropped = dropped
 
     # -------------------------------------------------------------------------
     # Stored hits
@@ -237,7 +324,7 @@ class TrigModel:
         for wipe in self.wipes:
             if wipe.hi < crossing:
                 continue
-            if kept_decision + DRAIN < wipe.lo:
+            if kept_decision + self.drain < wipe.lo:
                 continue
             if wipe.kind == "flush_wait" and kept_decision + KEEP_SLACK < wipe.lo:
                 continue
@@ -264,7 +351,7 @@ class TrigModel:
                     and held_until > point.hi):
                 lost = True
                 continue
-            if last_decision + DRAIN < point.start:
+            if last_decision + self.drain < point.start:
                 continue
             raise Unpredictable(
                 f"trigger of crossing {trigger.crossing} at {trigger.arrival} meets the "
@@ -287,6 +374,7 @@ class TrigModel:
         for hit in self.hits:
             by_crossing[hit.crossing].append(hit)
         self.by_crossing = by_crossing
+        self.find_storms()
 
         resets = sorted(self.periphery_resets)
         for trigger in sorted(self.triggers, key=lambda t: t.arrival):
@@ -324,7 +412,7 @@ class TrigModel:
             event = Event(label=self.label(trigger), bcid=self.bcid(trigger.crossing, trigger.arrival),
                           trig_cnt=trig_cnt, crossing=trigger.crossing,
                           window=trigger.window, flags=flags)
-            leave = trigger.arrival + DRAIN
+            leave = trigger.arrival + self.drain
             trig_cnt = (trig_cnt + 1) % params.EV_CNT_MOD
 
             if event.accepted:
@@ -339,8 +427,15 @@ class TrigModel:
                 start = max(sweep_end if sweep_end is not None else 0, last_decision + 1)
                 sweep_end = start + sum(max(1, b) for b in busiest)
                 flags["hist_lost"] = self.history_lost(trigger, last_decision, sweep_end)
-                tags.append((sweep_end, last_decision + DRAIN))
-                leave = last_decision + DRAIN
+                window = range(trigger.crossing, trigger.crossing + trigger.window)
+                if any(c in self.storm for c in window):
+                    flags["storm"] = True
+                    event.dropped = event.hits
+                    event.frames = [[] for _ in event.frames]
+                else:
+                    self.apply_limits(event)
+                tags.append((sweep_end, last_decision + self.drain))
+                leave = last_decision + self.drain
             leaves.append(leave)
             events.append(event)
         return events

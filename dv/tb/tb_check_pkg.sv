@@ -8,6 +8,40 @@
 package tb_check_pkg;
 
   // ===========================================================================
+  // Expected files
+  // ===========================================================================
+  function automatic string trim(string line);
+    int first;
+    int last;
+    first = 0;
+    last  = line.len() - 1;
+    while (first <= last && (line[first] == " " || line[first] == "\t")) first++;
+    while (last >= first && (line[last] == " " || line[last] == "\t" ||
+                             line[last] == "\n" || line[last] == 8'd13))
+    last--;
+    return (first > last) ? "" : line.substr(first, last);
+  endfunction
+
+  // Trimmed lines without blanks and comments. Returns "" or the error.
+  function automatic string read_lines(string path, ref string lines[$]);
+    int    file;
+    string line;
+    lines.delete();
+    file = $fopen(path, "r");
+    if (file == 0) return $sformatf("cannot open expected file %s", path);
+    forever begin
+      if ($feof(file)) break;
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      line = trim(line);
+      if (line.len() == 0 || line.substr(0, 0) == "#") continue;
+      lines.push_back(line);
+    end
+    $fclose(file);
+    return "";
+  endfunction
+
+  // ===========================================================================
   // Line comparer
   // ===========================================================================
   class line_checker;
@@ -22,42 +56,26 @@ package tb_check_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     function new(string title, string expected_path, string got_path);
-      int    file;
-      string line;
+      string lines[$];
       int    events;
       name      = title;
       got_count = 0;
       events    = 0;
-      file      = $fopen(expected_path, "r");
-      if (file == 0) begin
-        message = $sformatf("cannot open expected file %s", expected_path);
-        return;
-      end
-      forever begin
-        if ($feof(file)) break;
-        line = "";
-        if ($fgets(line, file) == 0) break;
-        line = trim(line);
-        if (line.len() == 0 || line.substr(0, 0) == "#") continue;
-        if (line.len() >= 5 && line.substr(0, 4) == "EVENT") events++;
-        expected.push_back(line);
+      message   = read_lines(expected_path, lines);
+      if (message.len() > 0) return;
+      foreach (lines[i]) begin
+        if (is_directive(lines[i])) continue;
+        if (lines[i].len() >= 5 && lines[i].substr(0, 4) == "EVENT") events++;
+        expected.push_back(lines[i]);
         expected_event.push_back(events - 1);
       end
-      $fclose(file);
       got_file = $fopen(got_path, "w");
       if (got_file == 0) message = $sformatf("cannot write %s", got_path);
     endfunction
 
-    static function string trim(string line);
-      int first;
-      int last;
-      first = 0;
-      last  = line.len() - 1;
-      while (first <= last && (line[first] == " " || line[first] == "\t")) first++;
-      while (last >= first && (line[last] == " " || line[last] == "\t" ||
-                               line[last] == "\n" || line[last] == 8'd13))
-      last--;
-      return (first > last) ? "" : line.substr(first, last);
+    // Conservation directives of the event file are read by event_checker
+    static function bit is_directive(string line);
+      return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN");
     endfunction
 
     // Expected fields of a single '*' match any seen field
@@ -194,6 +212,452 @@ package tb_check_pkg;
       sorted = samples;
       sorted.sort();
       return sorted[sorted.size()-1];
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Field helpers
+  // ===========================================================================
+  function automatic void split_fields(input string line, output string fields[$]);
+    string word;
+    word = "";
+    fields.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t") begin
+        if (word.len() > 0) fields.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) fields.push_back(word);
+  endfunction
+
+  // Bit of each flag in the 9-bit flag word, rej_spacing in bit 8
+  function automatic int flag_bit(string name);
+    case (name)
+      "rej_spacing":  return 8;
+      "rej_capacity": return 7;
+      "hist_lost":    return 6;
+      "hits_lost":    return 5;
+      "storm":        return 4;
+      "evq_ovf":      return 3;
+      "col_ovf":      return 2;
+      "trunc":        return 1;
+      "timeout":      return 0;
+      default:        return -1;
+    endcase
+  endfunction
+
+  function automatic string flag_name(int bit_index);
+    case (bit_index)
+      8:       return "rej_spacing";
+      7:       return "rej_capacity";
+      6:       return "hist_lost";
+      5:       return "hits_lost";
+      4:       return "storm";
+      3:       return "evq_ovf";
+      2:       return "col_ovf";
+      1:       return "trunc";
+      default: return "timeout";
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Event comparer with conservation mode
+  // ===========================================================================
+  // An event preceded by LOSS may lose hits to the named flags. Its seen hits
+  // must be an ordered subset of each expected frame, a lost hit needs one of
+  // those flags, and the flags themselves are not compared. A DRAIN event has
+  // no hits, and its dropped count may fall short of the model's hits by the
+  // hits lost. Lost hits are tallied for the counter relations.
+  class event_checker;
+    string name;
+    string lines      [$];
+    int    event_first[$];
+    int    event_size [$];
+    int    event_loss [$];
+    int    event_cross[$];
+    int    event_drain[$];
+    int    got_count;
+    int    got_lines;
+    int    got_file;
+    int    missing_sum   [string];
+    int    missing_unique[string];
+    int    flagged       [string];
+    bit    lost_key      [string];
+    int    lossy_events;
+    int    lossy_short;
+    string pending_keys[$];
+    /* verilator lint_off UNUSEDSIGNAL */
+    string message;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function new(string title, string expected_path, string got_path);
+      string text[$];
+      string fields[$];
+      int    loss;
+      int    first_crossing;
+      int    drain;
+      int    bit_index;
+      name           = title;
+      got_count      = 0;
+      got_lines      = 0;
+      lossy_events   = 0;
+      lossy_short    = 0;
+      loss           = 0;
+      first_crossing = 0;
+      drain          = -1;
+      for (int b = 0; b < 9; b++) begin
+        missing_sum[flag_name(b)]    = 0;
+        missing_unique[flag_name(b)] = 0;
+        flagged[flag_name(b)]        = 0;
+      end
+      message = read_lines(expected_path, text);
+      if (message.len() > 0) return;
+      foreach (text[i]) begin
+        split_fields(text[i], fields);
+        case (fields[0])
+          "LOSS": begin
+            if (fields.size() < 3) message = $sformatf("bad directive '%s'", text[i]);
+            else first_crossing = fields[1].atoi();
+            for (int k = 2; k < fields.size(); k++) begin
+              bit_index = flag_bit(fields[k]);
+              if (bit_index < 0) message = $sformatf("unknown flag in '%s'", text[i]);
+              else loss |= 1 << bit_index;
+            end
+            continue;
+          end
+          "DRAIN": begin
+            if (fields.size() != 2) message = $sformatf("bad directive '%s'", text[i]);
+            else drain = fields[1].atoi();
+            continue;
+          end
+          "EVENT": begin
+            event_first.push_back(lines.size());
+            event_size.push_back(0);
+            event_loss.push_back(loss);
+            event_cross.push_back(first_crossing);
+            event_drain.push_back(drain);
+            loss  = 0;
+            drain = -1;
+          end
+          default: ;
+        endcase
+        if (event_first.size() == 0) begin
+          message = $sformatf("line '%s' before the first EVENT", text[i]);
+          return;
+        end
+        lines.push_back(text[i]);
+        event_size[event_size.size()-1]++;
+      end
+      got_file = $fopen(got_path, "w");
+      if (got_file == 0) message = $sformatf("cannot write %s", got_path);
+    endfunction
+
+    function int expected_count();
+      return event_first.size();
+    endfunction
+
+    function bit complete();
+      return got_count >= event_first.size();
+    endfunction
+
+    function string missing();
+      if (complete()) return "";
+      return $sformatf("%s: %0d of %0d events seen, next expected '%s'", name, got_count,
+                       event_first.size(), lines[event_first[got_count]]);
+    endfunction
+
+    function void close();
+      if (got_file != 0) $fclose(got_file);
+      got_file = 0;
+    endfunction
+
+    function bit mismatch(int index, string expected_line, string seen_line);
+      message = $sformatf("%s event index %0d: expected '%s', seen '%s'", name, index,
+                          expected_line, seen_line);
+      return 1'b0;
+    endfunction
+
+    // Returns 0 and fills message on the first difference
+    function bit add(string seen[$]);
+      int    index;
+      int    first;
+      int    size;
+      foreach (seen[i]) begin
+        $fdisplay(got_file, "%s", seen[i]);
+        got_lines++;
+      end
+      index = got_count;
+      got_count++;
+      if (index >= event_first.size()) begin
+        message = $sformatf("%s: event %0d seen and none expected: '%s'", name, index, seen[0]);
+        return 1'b0;
+      end
+      first = event_first[index];
+      size  = event_size[index];
+      if (event_loss[index] == 0) begin
+        for (int i = 0; i < size || i < seen.size(); i++) begin
+          if (i >= size) return mismatch(index, "(end of event)", seen[i]);
+          if (i >= seen.size()) return mismatch(index, lines[first+i], "(end of event)");
+          if (!line_checker::same(lines[first+i], seen[i]))
+            return mismatch(index, lines[first+i], seen[i]);
+        end
+        count_flags(seen[seen.size()-1]);
+        return 1'b1;
+      end
+      return add_lossy(index, seen);
+    endfunction
+
+    function void count_flags(string end_line);
+      string    fields[$];
+      bit [8:0] flags;
+      split_fields(end_line, fields);
+      flags = 9'(fields[4].atohex());
+      for (int b = 0; b < 9; b++) begin
+        if (flags[b]) flagged[flag_name(b)]++;
+      end
+    endfunction
+
+    function bit add_lossy(int index, string seen[$]);
+      int       first;
+      int       size;
+      int       e;
+      int       frame;
+      int       lost;
+      string    exp_end[$];
+      string    got_end[$];
+      bit [8:0] loss;
+      bit [8:0] exp_flags;
+      bit [8:0] got_flags;
+      string    reason;
+      string    key;
+      first = event_first[index];
+      size  = event_size[index];
+      loss  = 9'(event_loss[index]);
+      pending_keys.delete();
+      lossy_events++;
+      if (!line_checker::same(lines[first], seen[0])) return mismatch(index, lines[first], seen[0]);
+
+      // Seen hits an ordered subset of each expected frame
+      e     = first + 1;
+      frame = -1;
+      lost  = 0;
+      for (int i = 1; i < seen.size() - 1; i++) begin
+        if (seen[i].substr(0, 4) == "FRAME") begin
+          while (e < first + size - 1 && lines[e].substr(0, 3) == "HIT ") begin
+            key = $sformatf("%0d %s", event_cross[index] + frame, lines[e]);
+            note_lost(key);
+            lost++;
+            e++;
+          end
+          if (e >= first + size - 1 || lines[e] != seen[i]) return mismatch(index, lines[e], seen[i]);
+          frame++;
+          e++;
+          continue;
+        end
+        while (e < first + size - 1 && lines[e].substr(0, 3) == "HIT " &&
+               !line_checker::same(lines[e], seen[i])) begin
+          key = $sformatf("%0d %s", event_cross[index] + frame, lines[e]);
+          note_lost(key);
+          lost++;
+          e++;
+        end
+        if (e >= first + size - 1 || lines[e].substr(0, 3) != "HIT ")
+          return mismatch(index, "(a hit of the model)", seen[i]);
+        e++;
+      end
+      while (e < first + size - 1) begin
+        if (lines[e].substr(0, 3) != "HIT ") return mismatch(index, lines[e], "(end of frames)");
+        key = $sformatf("%0d %s", event_cross[index] + frame, lines[e]);
+        note_lost(key);
+        lost++;
+        e++;
+      end
+
+      // Trailer: lost-hit flags are free, the others compared
+      split_fields(lines[first+size-1], exp_end);
+      split_fields(seen[seen.size()-1], got_end);
+      exp_flags = 9'(exp_end[4].atohex());
+      got_flags = 9'(got_end[4].atohex());
+      if ((exp_flags & ~loss) != (got_flags & ~loss) || exp_end[3] != got_end[3])
+        return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
+      if (event_drain[index] >= 0) begin
+        if (got_end[2].atoi() > event_drain[index])
+          return mismatch(index, $sformatf("END 0 <= %0d ...", event_drain[index]),
+                          seen[seen.size()-1]);
+        lost += event_drain[index] - got_end[2].atoi();
+      end else if (exp_end[2] != "*" && exp_end[2] != got_end[2]) begin
+        return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
+      end
+      count_flags(seen[seen.size()-1]);
+      if (lost == 0) return 1'b1;
+
+      // A lost hit is charged to the first loss flag the event carries
+      lossy_short++;
+      reason = "";
+      for (int b = 8; b >= 0; b--) begin
+        if (loss[b] && got_flags[b] && reason.len() == 0) reason = flag_name(b);
+      end
+      if (reason.len() == 0) begin
+        message = $sformatf("%s event index %0d: %0d hits of the model missing without a flag (%s)",
+                            name, index, lost, seen[seen.size()-1]);
+        return 1'b0;
+      end
+      missing_sum[reason] += lost;
+      foreach (pending_keys[k]) begin
+        if (!lost_key.exists({reason, " ", pending_keys[k]})) begin
+          lost_key[{reason, " ", pending_keys[k]}] = 1'b1;
+          missing_unique[reason]++;
+        end
+      end
+      pending_keys.delete();
+      return 1'b1;
+    endfunction
+
+    function void note_lost(string key);
+      pending_keys.push_back(key);
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Status and error blocks against the model
+  // ===========================================================================
+  // Each expected line is "ERR <value> <care>" or "STAT <value> <care>" with
+  // 14 hexadecimal digits of payload each, compared under the care mask.
+  class block_checker;
+    string       kinds [$];
+    bit   [55:0] values[$];
+    bit   [55:0] cares [$];
+    int          got_count;
+    int          got_file;
+    /* verilator lint_off UNUSEDSIGNAL */
+    string       message;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function new(string expected_path, string got_path);
+      string text[$];
+      string fields[$];
+      got_count = 0;
+      message   = read_lines(expected_path, text);
+      if (message.len() > 0) return;
+      foreach (text[i]) begin
+        split_fields(text[i], fields);
+        if (fields.size() != 3 || (fields[0] != "ERR" && fields[0] != "STAT")) begin
+          message = $sformatf("bad block line '%s'", text[i]);
+          return;
+        end
+        kinds.push_back(fields[0]);
+        values.push_back(56'(fields[1].atohex()));
+        cares.push_back(56'(fields[2].atohex()));
+      end
+      got_file = $fopen(got_path, "w");
+      if (got_file == 0) message = $sformatf("cannot write %s", got_path);
+    endfunction
+
+    function bit add(bit [7:0] btype, bit [55:0] payload);
+      string kind;
+      kind = (btype == 8'h55) ? "ERR" : "STAT";
+      $fdisplay(got_file, "%s %014h", kind, payload);
+      if (got_count >= kinds.size()) begin
+        message = $sformatf("block %0d: expected none, seen %s %014h", got_count, kind, payload);
+        got_count++;
+        return 1'b0;
+      end
+      if (kind != kinds[got_count] || (payload & cares[got_count]) != (values[got_count] & cares[got_count])) begin
+        message = $sformatf("block %0d: expected %s %014h care %014h, seen %s %014h", got_count,
+                            kinds[got_count], values[got_count], cares[got_count], kind, payload);
+        got_count++;
+        return 1'b0;
+      end
+      got_count++;
+      return 1'b1;
+    endfunction
+
+    function bit complete();
+      return got_count >= kinds.size();
+    endfunction
+
+    function string missing();
+      if (complete()) return "";
+      return $sformatf("blocks: %0d of %0d seen, next expected %s %014h", got_count, kinds.size(),
+                       kinds[got_count], values[got_count]);
+    endfunction
+
+    function void close();
+      if (got_file != 0) $fclose(got_file);
+      got_file = 0;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Counter relations checked at the end of a run
+  // ===========================================================================
+  // "CHECK <EQ|GE> <constant> <term>..." holds when the sum of the terms
+  // compares so with the constant. A term is a sign and R<addr> (last readback
+  // of that register), S<flag> (hits missing from events charged to the flag,
+  // once per event), U<flag> (the same, once per hit) or F<flag> (events seen
+  // with the flag).
+  class relation_checker;
+    string  relations[$];
+    int     checked;
+    /* verilator lint_off UNUSEDSIGNAL */
+    string  message;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function new(string path);
+      checked = 0;
+      message = read_lines(path, relations);
+    endfunction
+
+    function bit run(longint readback[int], event_checker events);
+      string  fields[$];
+      longint total;
+      longint value;
+      string  term;
+      string  what;
+      int     addr;
+      foreach (relations[i]) begin
+        split_fields(relations[i], fields);
+        if (fields.size() < 4 || fields[0] != "CHECK") begin
+          message = $sformatf("bad relation '%s'", relations[i]);
+          return 1'b0;
+        end
+        total = 0;
+        for (int k = 3; k < fields.size(); k++) begin
+          term = fields[k];
+          what = term.substr(2, term.len() - 1);
+          case (term.substr(1, 1))
+            "R": begin
+              addr = what.atohex();
+              if (!readback.exists(addr)) begin
+                message = $sformatf("relation '%s': register %s never read back", relations[i], what);
+                return 1'b0;
+              end
+              value = readback[addr];
+            end
+            "S": value = events.missing_sum.exists(what) ? longint'(events.missing_sum[what]) : -1;
+            "U": value = events.missing_unique.exists(what) ? longint'(events.missing_unique[what]) : -1;
+            "F": value = events.flagged.exists(what) ? longint'(events.flagged[what]) : -1;
+            default: value = -1;
+          endcase
+          if (value < 0) begin
+            message = $sformatf("relation '%s': unknown term %s", relations[i], term);
+            return 1'b0;
+          end
+          total += (term.substr(0, 0) == "-") ? -value : value;
+        end
+        value = longint'(fields[2].atoi());
+        if ((fields[1] == "EQ" && total != value) || (fields[1] == "GE" && total < value) ||
+            (fields[1] != "EQ" && fields[1] != "GE")) begin
+          message = $sformatf("relation '%s' fails: terms sum to %0d", relations[i], total);
+          return 1'b0;
+        end
+        $display("[tb_top] relation '%s' holds (%0d)", relations[i], total);
+        checked++;
+      end
+      return 1'b1;
     endfunction
   endclass
 

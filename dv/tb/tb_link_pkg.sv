@@ -131,6 +131,7 @@ package tb_link_pkg;
     int            data_blocks;
     int            markers;
     bit     [63:0] error_payloads  [    $];
+    bit     [63:0] guard_blocks    [    $];
 
     function new();
       for (int l = 0; l < LANES; l++) lanes[l] = new(l);
@@ -298,10 +299,14 @@ package tb_link_pkg;
               end
               readbacks.push_back(rdbk);
             end
-            BLK_STAT:  status_blocks++;
+            BLK_STAT: begin
+              status_blocks++;
+              guard_blocks.push_back(blk[l].payload);
+            end
             BLK_ERR: begin
               error_blocks++;
               error_payloads.push_back(blk[l].payload);
+              guard_blocks.push_back(blk[l].payload);
             end
             default: begin
               error = $sformatf(

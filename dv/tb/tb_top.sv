@@ -96,13 +96,21 @@ module tb_top #(
       .o_lane     (lane)
   );
 
+  tb_targets_cover #(
+      .N_CCOL(N_CCOL),
+      .N_CROW(N_CROW)
+  ) u_cover ();
+
   // ===========================================================================
   // Lane monitor and comparison
   // ===========================================================================
   link_rx        link;
   event_parser   parser;
-  line_checker   event_check;
+  event_checker  event_check;
   line_checker   ctrl_check;
+  block_checker  block_check;
+  relation_checker relations;
+  longint        readback[int];
   latency_meter  latency;
   trigger_finder finder;
   string         case_name;
@@ -112,11 +120,15 @@ module tb_top #(
   real           latency_limit;
   int            expected_events;
   int            expected_readbacks;
+  bit            record_events;
+  longint        event_bits;
+  int            event_hits;
 
   task automatic fail(input string message);
     $display("FAIL top %s %s", case_name, message);
     if (event_check != null) event_check.close();
     if (ctrl_check != null) ctrl_check.close();
+    if (block_check != null) block_check.close();
     $fatal(1, "top-level comparison failed");
   endtask
 
@@ -130,20 +142,46 @@ module tb_top #(
     return count;
   endfunction
 
-  // Error and status blocks are not compared, only logged
-  function automatic void log_control();
-    while (link.error_payloads.size() > 0) begin
-      bit [63:0] payload = link.error_payloads.pop_front();
-      $display("[tb_top] error block kind %0d crossing count %0d payload %h", payload[55:52],
-               payload[51:36], payload);
+  // Status and error blocks in arrival order against the model
+  task automatic take_blocks();
+    while (link.guard_blocks.size() > 0) begin
+      bit [63:0] payload = link.guard_blocks.pop_front();
+      if (payload[63:56] == BLK_ERR) begin
+        u_cover.error_block(payload[55:52]);
+        $display("[tb_top] error block kind %0d crossing count %0d payload %h", payload[55:52],
+                 payload[51:36], payload);
+      end
+      if (!block_check.add(payload[63:56], payload[55:0])) fail(block_check.message);
     end
+    link.error_payloads.delete();
+  endtask
+
+  function automatic string folder_of(string path);
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == "/") return path.substr(0, i - 1);
+    end
+    return ".";
   endfunction
 
   task automatic take_events(int crossing);
+    longint first;
+    int     skips;
     forever begin
+      first = parser.position;
+      skips = parser.fill_skips;
       if (!parser.decode(link)) break;
-      foreach (parser.lines[i]) begin
-        if (!event_check.add(parser.lines[i])) fail(event_check.message);
+      u_cover.take_event(parser);
+
+      // Encoded length from the start bit, after any fill skipped in this call
+      if (parser.fill_skips > skips) first = (first / 64 + (longint'(parser.fill_skips) - longint'(skips))) * 64;
+      event_bits += parser.last_bit + 1 - first;
+      event_hits += parser.hit_x.size();
+
+      // With +record_events the events are written for a later check and not compared here
+      if (record_events) begin
+        foreach (parser.lines[i]) $fdisplay(event_check.got_file, "%s", parser.lines[i]);
+      end else if (!event_check.add(parser.lines)) begin
+        fail(event_check.message);
       end
       latency.event_done(parser.label, link.crossing_of_data_bit(parser.last_bit));
       link.release_data((parser.position / 64) * 64);
@@ -156,6 +194,7 @@ module tb_top #(
       rdbk_t rdbk = link.readbacks.pop_front();
       if (!ctrl_check.add($sformatf("RDBK %04h %08h", rdbk.addr, rdbk.data)))
         fail(ctrl_check.message);
+      readback[int'(rdbk.addr)] = longint'(rdbk.data);
     end
   endtask
 
@@ -178,9 +217,12 @@ module tb_top #(
     end else begin
       $display("LATENCY no event matched to a trigger");
     end
-    $display("CHECKS %0d lines compared (%0d event lines, %0d readback lines)",
-             event_check.got_count + ctrl_check.got_count, event_check.got_count,
-             ctrl_check.got_count);
+    $display("BITS %0d event bits, %0d events, %0d pixel hits", event_bits, parser.events,
+             event_hits);
+    $display(
+        "CHECKS %0d events (%0d in conservation mode, %0d short of the model), %0d readbacks, %0d blocks, %0d relations",
+        event_check.got_count, event_check.lossy_events, event_check.lossy_short,
+        ctrl_check.got_count, block_check.got_count, relations.checked);
     if (latency_limit > 0.0) begin
       if (p999 < 0) fail("no latency sample for the latency limit");
       if (real'(p999) * CROSSING_US >= latency_limit) begin
@@ -224,6 +266,9 @@ module tb_top #(
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($value$plusargs("latency_limit_us=%s", text)) latency_limit = text.atoreal();
+    record_events = $test$plusargs("record_events");
+    event_bits    = 0;
+    event_hits    = 0;
 
     link        = new();
     parser      = new(N_CCOL, N_CROW);
@@ -231,9 +276,13 @@ module tb_top #(
     finder      = new();
     event_check = new("events", events_path, {out_dir, "/got_events.txt"});
     ctrl_check  = new("ctrl", ctrl_path, {out_dir, "/got_ctrl.txt"});
+    block_check = new({folder_of(events_path), "/blocks.txt"}, {out_dir, "/got_blocks.txt"});
+    relations   = new({folder_of(events_path), "/relations.txt"});
     if (event_check.message.len() > 0) fail(event_check.message);
     if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
-    expected_events    = count_prefix(event_check, "EVENT");
+    if (block_check.message.len() > 0) fail(block_check.message);
+    if (relations.message.len() > 0) fail(relations.message);
+    expected_events    = event_check.expected_count();
     expected_readbacks = count_prefix(ctrl_check, "RDBK");
     if (expected_events + expected_readbacks == 0)
       fail("expected files hold no event and no readback");
@@ -254,6 +303,8 @@ module tb_top #(
           if (pattern[k]) latency.trigger(int'({trig_id, 2'(k)}), sample_edge);
         end
       end
+
+      u_cover.crossing(sample_edge, rst_per_n, rst_bx_n, disc, stim_cmd);
 
       // Lanes carry zero words in periphery reset, and the receiver restarts
       reset_now = (rst_per_n == 1'b0);
@@ -276,30 +327,39 @@ module tb_top #(
         if (link.error.len() > 0) fail(link.error);
         take_events(sample_edge);
         take_readbacks();
-        log_control();
+        take_blocks();
       end
 
       // End of run
-      if (finish_at < 0 && stim_done && event_check.complete() && ctrl_check.complete()) begin
+      if (finish_at < 0 && stim_done && ctrl_check.complete() && block_check.complete() &&
+          (record_events ? parser.events >= expected_events : event_check.complete())) begin
         finish_at = sample_edge + margin;
       end
       if (finish_at >= 0 && sample_edge >= finish_at) break;
       if ((last_edge >= 0 && sample_edge > last_edge + watchdog) || sample_edge > MAX_CROSSINGS) begin
         fail($sformatf(
-             "watchdog at crossing %0d (last stimulus edge %0d): %s %s",
+             "watchdog at crossing %0d (last stimulus edge %0d): %s %s %s",
              sample_edge,
              last_edge,
              event_check.missing(),
-             ctrl_check.missing()
+             ctrl_check.missing(),
+             block_check.missing()
              ));
       end
     end
 
+    if (!record_events && !relations.run(readback, event_check)) fail(relations.message);
+    u_cover.finish(flips, slips);
     summary(finish_at);
     event_check.close();
     ctrl_check.close();
-    $display("PASS top %s (%0d events, %0d readbacks compared)", case_name, expected_events,
-             expected_readbacks);
+    block_check.close();
+    if (record_events)
+      $display("PASS top %s (%0d events recorded, %0d readbacks compared)", case_name,
+               parser.events, expected_readbacks);
+    else
+      $display("PASS top %s (%0d events, %0d readbacks compared)", case_name, expected_events,
+               expected_readbacks);
     $finish;
   end
 
