@@ -10,4 +10,5 @@ dv/tb/tb_pll.sv
 dv/tb/tb_stim_player.sv
 dv/tb/tb_front_end.sv
 dv/tb/tb_cmd_cdr.sv
+dv/tb/tb_targets_cover.sv
 dv/tb/tb_top.sv
