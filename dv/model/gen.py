@@ -107,6 +107,8 @@ class Builder:
         self.blocks = []
         self.relations = []
         self.expected_hot = ()
+        self.expected_stuck = ()
+        self.recovery = None
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -448,7 +450,7 @@ class Builder:
         return dict(settings, **{
             "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"]),
+            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"][1:] or [4096]),
         })
 
     # -------------------------------------------------------------------------
@@ -597,6 +599,9 @@ COUNTERS = {
     "DROP_FULL":      lambda b, edge: _intake(b, edge, "DROP_FULL"),
     "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts if c < edge]),
     "TRUNCATED":      lambda b, edge: sum(e.flags["trunc"] for _, e in _since_reset(b, edge)),
+    "HOT_REGIONS":    lambda b, edge: len(b.expected_hot),
+    "STUCK_REGIONS":  lambda b, edge: len(b.expected_stuck),
+    "BUDGET_USED":    lambda b, edge: len(b.expected_hot) + len(b.expected_stuck),
     "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
     "DROP_ALIAS":     lambda b, edge: 0,
 }
@@ -1080,6 +1085,50 @@ def case_latency_change(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
 
 
+def storm_pulses(b, first, crossings):
+    """Every pixel of the matrix high for one edge in every other crossing."""
+    for k in range(0, crossings, 2):
+        for col in range(b.geometry.cols):
+            for row in range(b.geometry.rows):
+                b.pulse(first + k, col, row, 1)
+    return first + crossings - 1
+
+
+def case_storm(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    holdoff = b.regs["STORM_HOLDOFF"]
+    rate = cfg.get("rate_scale", 0.5)
+    span = cfg.get("crossings", 4000)
+
+    # Storm in the middle of Poisson traffic
+    s = start + span // 3
+    last = storm_pulses(b, s, cfg.get("storm_crossings", 20))
+    last_high = last - 1
+    periodic_bcr(b, start, start + span + latency)
+    b.random_hits(start, start + span, rate)
+
+    # Triggers on storm, holdoff, drop and recovered crossings, then 1 MHz
+    directed = [s - 3, s, s + 1, s + 16, last_high, last_high + holdoff,
+                last_high + holdoff + 1, last_high + holdoff + 4, last_high + latency // 2,
+                last_high + latency - 2, last_high + latency + 1, last_high + latency + 3]
+    for k, x in enumerate(directed):
+        if x > last_high + holdoff:
+            cluster(b, x, (5 * k) % (b.geometry.cols - 1), (3 * k) % (b.geometry.rows - 1))
+        b.trigger(x, required=False)
+    taken = {t.crossing for t in b.triggers}
+    for x in stimulus.draw_trigger_crossings(b.rng, start + 1, start + span,
+                                             cfg.get("trigger_rate", params.TRIGGER_RATE)):
+        if all(abs(x - y) > 1 for y in taken):
+            b.trigger(x, required=False)
+    b.recovery = last_high + max(latency, holdoff) + 1
+
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "STORMS",
+                            "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED", "DROP_ALIAS", "EVENTS"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1093,6 +1142,7 @@ CASES = {
     "expiry_trigger":   case_expiry_trigger,
     "mask_wait":        case_mask_wait,
     "latency_change":   case_latency_change,
+    "storm":            case_storm,
 }
 
 

@@ -191,7 +191,6 @@ class TrigModel:
         to drain crossings after it. The spill pool is not relied on, so a
         crossing is at risk whenever the bound passes the region's entries.
         """
-        latency = self.regs["LATENCY"]
         entries = defaultdict(set)
         for hit in self.hits:
             entries[self.geometry.region(hit.col, hit.row)].add(hit.crossing)
@@ -200,6 +199,7 @@ class TrigModel:
         for region, crossings in entries.items():
             changes = []
             for c in crossings:
+                latency = max(self._latency_at(c), self._latency_at(c + params.LATENCY_MAX))
                 end = c + latency + (self.drain if c in kept else 0)
                 changes.append((c, 1, c))
                 changes.append((end + 1, -1, c))

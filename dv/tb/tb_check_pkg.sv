@@ -537,8 +537,10 @@ package tb_check_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
 
     function new(string expected_path, string got_path);
-      string text[$];
-      string fields[$];
+      string       text  [$];
+      string       fields[$];
+      bit   [55:0] value;
+      bit   [55:0] care;
       got_count = 0;
       message   = read_lines(expected_path, text);
       if (message.len() > 0) return;
@@ -548,9 +550,11 @@ package tb_check_pkg;
           message = $sformatf("bad block line '%s'", text[i]);
           return;
         end
+        void'($sscanf(fields[1], "%h", value));
+        void'($sscanf(fields[2], "%h", care));
         kinds.push_back(fields[0]);
-        values.push_back(56'(fields[1].atohex()));
-        cares.push_back(56'(fields[2].atohex()));
+        values.push_back(value);
+        cares.push_back(care);
       end
       got_file = $fopen(got_path, "w");
       if (got_file == 0) message = $sformatf("cannot write %s", got_path);
