@@ -1129,6 +1129,37 @@ def case_storm(b):
                             "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED", "DROP_ALIAS", "EVENTS"])
 
 
+def slice_entries(b, x, density):
+    """At most one region of every DC slice of every core hit in crossing x,
+    so the entries of x reach the limits in a known order."""
+    rng = b.rng
+    for dc in range(b.geometry.dcs):
+        for crow in range(b.geometry.n_crow):
+            if rng.random() >= density:
+                continue
+            region_row = 4 * crow + int(rng.integers(4))
+            pixels = int(rng.integers(1, 16))
+            for p in range(4):
+                if pixels >> p & 1:
+                    b.pulse(x, 2 * dc + p % 2, 2 * region_row + p // 2, int(rng.integers(1, 15)))
+
+
+def case_limits(b):
+    start = preamble(b)
+    cfg = b.case
+    window = b.regs["WINDOW"]
+    x = start + 40
+    for k in range(cfg.get("events", 40)):
+        x = b.free_crossing(x)
+        for f in range(window):
+            slice_entries(b, x + f, cfg.get("density", 0.7) if k % 4 else 0.1)
+        b.trigger(x)
+        x += window + cfg.get("gap", 30)
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "TRUNCATED",
+                            "EVENTS"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1143,6 +1174,7 @@ CASES = {
     "mask_wait":        case_mask_wait,
     "latency_change":   case_latency_change,
     "storm":            case_storm,
+    "limits":           case_limits,
 }
 
 
