@@ -389,6 +389,10 @@ class Builder:
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
         model.check_guard(self.expected_hot)
+        for region in self.expected_hot:
+            if any(self.geometry.region(h.col, h.row) == region for c in model.risk
+                   for h in model.by_crossing[c]):
+                raise CaseError(f"hot region {region} may overflow, so its count is not known")
         self.mark_losses(events)
         self.storm_blocks()
         if self.varied and (model.storm or any(e.flags["trunc"] or e.flags["col_ovf"] for e in events)):
@@ -1160,6 +1164,89 @@ def case_limits(b):
                             "EVENTS"])
 
 
+def guard_block(kind, dc, region_row, flag):
+    value = kind << 52 | dc << 28 | region_row << 20 | flag << 18
+    return ("ERR", value, 0xF << 52 | 0xFF << 28 | 0xFF << 20 | 0x3 << 18)
+
+
+def case_noisy_stuck(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate_thr = b.regs["RATE_THR"]
+    if b.regs["GUARD_WINDOW"] != 0:
+        raise CaseError("the hot pixel needs GUARD_WINDOW 0, so its count never restarts")
+
+    # Hot pixel and a neighbour in its region. With no window strobe the
+    # region counts every decided hit, and the one that reaches RATE_THR
+    # masks the pixels of its entry at its decision.
+    hot = tuple(cfg.get("hot_pixel", (5, 6)))
+    neighbour = (hot[0] ^ 1, hot[1])
+    region = b.geometry.region(*hot)
+    period = cfg.get("hot_period", 20)
+    t0 = b.free_crossing(start + 40)
+    hot_pulses = [t0 + period * k for k in range(cfg.get("hot_pulses", 40))]
+    neighbour_pulses = [t0 + 7, t0 + 150, t0 + 260]
+    counted = sorted([(c, 1) for c in hot_pulses] + [(c, 1) for c in neighbour_pulses])
+    total = 0
+    for crossing, hits in counted:
+        total += hits
+        if total >= rate_thr:
+            decided = crossing
+            break
+    else:
+        raise CaseError("the hot pixel never reaches RATE_THR")
+    if decided not in hot_pulses or decided in neighbour_pulses:
+        raise CaseError("the entry that reaches RATE_THR is not the hot pixel's alone")
+    lands = decided + latency
+    b.set_mask(lands - 2, lands + 3, hot[0], hot[1], True)
+    _, quiet_lo, quiet_hi = b.mask_sets[-1]
+    for c in hot_pulses:
+        if not quiet_lo - 3 <= c <= quiet_hi:
+            b.pulse(c, *hot, 2)
+    for c in neighbour_pulses + [lands + 40, lands + 90]:
+        b.pulse(c, *neighbour, 3)
+    for c in [t0, decided, lands + 30, lands + 40, lands + 70,
+              lands + 90]:
+        c = b.free_crossing(c)
+        b.trigger(c)
+    b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
+    b.expected_hot = (region,)
+    edge = b.pixcfg(lands + 120, PCFG_READ, dc=region[0], row=region[1])
+    p = hot[0] % 2 + 2 * (hot[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+
+    # Stuck pixel, found at two window strobes with no low level between
+    window = cfg.get("stuck_window", 64)
+    edge = b.write(edge, "GUARD_WINDOW", window)
+    stuck = tuple(cfg.get("stuck_pixel", (11, 2)))
+    stuck_region = b.geometry.region(*stuck)
+    other = (stuck[0], stuck[1] ^ 1)
+    s0 = b.free_crossing(edge + 2 * POINT_MARGIN)
+    b.set_mask(s0 + window - 2, s0 + 2 * window + 4, stuck[0], stuck[1], True)
+    _, _, held_hi = b.mask_sets[-1]
+    b.held_pulse(s0, *stuck, held_hi + 40 - s0)
+    b.trigger(s0)
+    for k, c in enumerate((s0 + 30, held_hi + 10, held_hi + 60, held_hi + 120)):
+        b.pulse(c, *other, 2 + k)
+        b.pulse(c + 3, *stuck, 2)
+        b.trigger(b.free_crossing(c))
+    b.blocks.append(guard_block(ERR_STUCK, stuck_region[0], stuck_region[1], FLAG_STUCK))
+    b.expected_stuck = (stuck_region,)
+    edge = b.pixcfg(held_hi + 160, PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
+    p = stuck[0] % 2 + 2 * (stuck[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+
+    # Sparse background away from both regions
+    end = after_events(b)
+    for r in (region, stuck_region):
+        for p in range(4):
+            b.reserved.append(((2 * r[0] + p % 2, 2 * r[1] + p // 2), start, end))
+    b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.1))
+    counter_reads(b, max(edge, end), ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL",
+                                      "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1175,6 +1262,7 @@ CASES = {
     "latency_change":   case_latency_change,
     "storm":            case_storm,
     "limits":           case_limits,
+    "noisy_stuck":      case_noisy_stuck,
 }
 
 
