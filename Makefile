@@ -21,6 +21,7 @@ TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
 .PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
+.PHONY: slice-short coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -137,10 +138,83 @@ $(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
 formal: $(addprefix formal-,$(FORMALS))
 
 # -----------------------------------------------------------------------------
-# Targets measured on the reference model (48-column slice, 50,000 crossings)
+# Targets on the RTL: 48-column slice, 3 GHz/cm2, 1 MHz triggers, window 1
 # -----------------------------------------------------------------------------
-targets:
-	$(PYTHON) dv/model/targets.py
+# Modules are not inlined, because the flattened slice does not fit in memory.
+SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
+SLICE_THREADS   ?= 2
+SLICE_CROSSINGS ?= 50000
+SLICE_SHORT     ?= 2000
+SLICE_SEED      ?= 1
+# SLICE_RECORD=1 writes the events without the testbench's own comparison,
+# so that the figures come out even where an event does not match
+SLICE_RECORD    ?=
+
+$(BUILD)/slice/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(BUILD)/slice
+	$(VERILATOR) --binary $(VFLAGS) -fno-inline --threads $(SLICE_THREADS) -j $(JOBS) \
+	  --build-jobs $(JOBS) $(SLICE_PARAMS) -f dv/tb/tb_top.f --top-module tb_top \
+	  -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
+
+# $(1) folder, $(2) crossings with hits
+define slice_run
+	@mkdir -p $(1)
+	$(PYTHON) dv/model/targets.py generate --crossings $(2) --seed $(SLICE_SEED) --out $(1) \
+	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; exit 1; }
+	@start=$$(date +%s); $(BUILD)/slice/sim $(RUNFLAGS) $(if $(SLICE_RECORD),+record_events) \
+	  +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1) \
+	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "simulation wall time $$(( $$(date +%s) - start )) s"
+	$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log'
+endef
+
+slice-short: $(BUILD)/slice/sim unit-cmd
+	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT))
+
+targets: $(BUILD)/slice/sim unit-cmd
+	$(PYTHON) dv/model/targets.py model
+	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS))
+
+# -----------------------------------------------------------------------------
+# Coverage: line, branch and cover points over the unit and top-level tests
+# -----------------------------------------------------------------------------
+COV_DIR   := $(BUILD)/cov
+COV_FLAGS := --coverage-line --coverage-user
+
+$(COV_DIR)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) -Mdir $(@D) -o sim \
+	  -f dv/unit/$*/files.f --top-module tb_$* > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) \
+	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(@D)/obj -o ../sim \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# A run that fails still leaves its data, and the report names the failure
+coverage: $(addprefix $(COV_DIR)/unit/,$(addsuffix /sim,$(UNITS))) $(COV_DIR)/top/sim
+	@rm -rf $(COV_DIR)/data; mkdir -p $(COV_DIR)/data; : > $(COV_DIR)/failed.txt
+	@for u in $(UNITS); do n=0; \
+	  while IFS= read -r args || [ -n "$$args" ]; do \
+	    case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
+	    $(COV_DIR)/unit/$$u/sim $(RUNFLAGS) $$args +verilator+coverage+file+$(COV_DIR)/data/unit_$${u}_$$n.dat \
+	      > $(COV_DIR)/unit/$$u/run$$n.log 2>&1 && grep -q "^PASS" $(COV_DIR)/unit/$$u/run$$n.log \
+	      || echo "unit-$$u run $$n" >> $(COV_DIR)/failed.txt; \
+	  done < dv/unit/$$u/seeds; \
+	done
+	@for c in $(TOP_CASES); do mkdir -p $(COV_DIR)/top/$$c; \
+	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $(COV_DIR)/top/$$c > $(COV_DIR)/top/$$c/gen.log 2>&1 \
+	    || { echo "top-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
+	  $(COV_DIR)/top/sim $(RUNFLAGS) +stim=$(COV_DIR)/top/$$c/stim.txt +exp_events=$(COV_DIR)/top/$$c/events.txt \
+	    +exp_ctrl=$(COV_DIR)/top/$$c/ctrl.txt +out=$(COV_DIR)/top/$$c \
+	    +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat > $(COV_DIR)/top/$$c/run.log 2>&1 \
+	    && grep -q "^PASS top" $(COV_DIR)/top/$$c/run.log || echo "top-$$c" >> $(COV_DIR)/failed.txt; \
+	done
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	$(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat --failed $(COV_DIR)/failed.txt \
+	  --out $(COV_DIR)/report.txt
 
 # -----------------------------------------------------------------------------
 # Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh
@@ -161,10 +235,10 @@ mutants: mutant-equiv
 	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Synthesis on ASAP7 with the hierarchy kept, reduced matrix by default
+# Synthesis on ASAP7 with the hierarchy kept, one full core column by default
 # -----------------------------------------------------------------------------
 SYNTH_CCOL ?= 1
-SYNTH_CROW ?= 2
+SYNTH_CROW ?= 48
 SYNTH_DIR  := $(CURDIR)/$(BUILD)/synth_$(SYNTH_CCOL)x$(SYNTH_CROW)
 ORFS       := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) ERC_ROOT=$(CURDIR) \
@@ -176,13 +250,16 @@ synth:
 	@netlist=$$(ls $(SYNTH_DIR)/results/asap7/*/base/1_2_yosys.v 2>/dev/null | head -1); \
 	[ -n "$$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }; \
 	for corner in WC BC; do \
-	  libs=$$($(ORFS) print-$${corner}_NLDM_LIB_FILES | sed 's/^[^:]*: *//'); \
+	  libs=$$($(ORFS) print-$${corner}_LIB_FILES | sed 's/^[^:]*: *//'); \
 	  ERC_LIBS="$$libs" ERC_NETLIST=$$netlist ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
 	    sta -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
 	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; exit 1; }; \
 	  grep "^==" $(SYNTH_DIR)/timing_$$corner.txt; \
+	  [ $$(grep -c "^== crossing" $(SYNTH_DIR)/timing_$$corner.txt) -eq 2 ] \
+	    || { echo "FAIL synth: no crossing report at $$corner"; exit 1; }; \
 	done
-	@cat $$(ls $(SYNTH_DIR)/reports/asap7/*/base/synth_stat.txt | head -1) | grep -i -E "chip area|cells$$|^ *[0-9]+ +cells" | head -5
+	@$(PYTHON) syn/cells.py $$(ls $(SYNTH_DIR)/reports/asap7/*/base/synth_stat.txt | head -1) \
+	  > $(SYNTH_DIR)/cells.txt || { echo "FAIL synth: cell report"; exit 1; }; cat $(SYNTH_DIR)/cells.txt
 
 clean:
 	rm -rf $(BUILD)

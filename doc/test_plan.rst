@@ -55,3 +55,143 @@ crossings with hits in flight, the 80 MHz/cm2 rate with the link load, a
 storm whose late entries must be dropped and counted or flagged late with
 their true time, and an output 70 crossings behind whose frames must keep
 their own BCIDs.
+
+Targets and coverage
+====================
+
+The specification's three targets are measured on the RTL of the 48-column
+slice, and code and functional coverage are collected over the unit and
+top-level tests.
+
+Slice run
+---------
+
+``make targets`` simulates erc_top with N_CCOL = 6 and N_CROW = 48, which is
+24 DCs and 4,608 regions, under the settings listed below. The modules of the
+slice are not inlined by Verilator, because the flattened model does not fit
+in the memory of a build machine, and the model runs on two threads.
+
+=======================  ====================================================
+Setting                  Value
+=======================  ====================================================
+Crossings with hits      50,000, seed 1
+Hit rate                 3 GHz/cm2, 34.6 pixel hits per crossing
+Clusters                 Poisson, mean size 4 pixels, shapes of the
+                         reference model
+Triggers                 1 MHz Poisson, at most one per crossing
+LATENCY, WINDOW          500, 1
+SPACING                  1
+Other registers          reset values (HIT_LIMIT 0xFFFF, COL_LIMIT 0x3FFF,
+                         EVB_TIMEOUT 512, STORM_THR 2048, RATE_THR 128,
+                         GUARD_WINDOW 4096, AUTOMASK_BUDGET 32)
+BCR                      every 3,564 crossings
+=======================  ====================================================
+
+``dv/model/targets.py generate`` writes the stimulus with the case builder
+of the reference model, the expected events and the trigger windows. At this
+rate some region of the slice always exceeds the model's occupancy bound,
+which leaves out the spill pool, so the model predicts every hit in its
+events and the comparison decides what a missing hit means. The testbench
+runs with ``+record_events``, which writes the decoded events without
+comparing them line by line, and reads every drop, trigger and event
+counter through the register path after the last event. ``targets.py
+check`` then compares the run with the model as given below, and every
+mismatch fails the target.
+
+==========================  =====================================================
+Item                        Check
+==========================  =====================================================
+Event header                label and BCID as predicted, one event per trigger
+                            count, none unexpected
+Rejected trigger            the predicted empty event, line for line
+Hits of an event            none outside the stimulus, none twice, and a missing
+                            hit only in an event flagged hits_lost, col_ovf,
+                            trunc or timeout
+Complete event              every line as predicted, in stream order
+Missing events              equal to the evq_lost counts of later events
+Counters                    HITS_ACCEPTED + DROP_FULL equals the pixel hits of the
+                            stimulus, and the trigger, event, truncation and
+                            timeout counters equal the decoded events
+Guard                       no storm, hot or stuck region, no auto-mask
+==========================  =====================================================
+
+Figures
+-------
+
+The figures are defined as follows.
+
+* The digital inefficiency is the fraction of the pixel hits in triggered
+  windows that the chip does not send. It counts region and pool overflow
+  (hits missing from an event flagged hits_lost), truncation, the column
+  limit, timeouts and dead time. The target is also checked on the matrix
+  drop counters, as DROP_FULL + DROP_ALIAS + DROP_PURGE + DROP_FLUSH over all
+  pixel hits of the stimulus, and both figures must be below 0.1 %.
+* Dead time is the time in which the chip cannot take a trigger. Its loss is
+  the pixel hits in the windows of triggers that give no readout, which are
+  the triggers rejected for spacing or capacity and those lost to a full
+  event queue. Triggers sent while the command decoder is unlocked count as
+  well, and the testbench lists them as skipped. A pixel that is still high
+  gives no new hit, which is the front end's dead time and is already in the
+  stimulus model.
+* Encoded bits per pixel hit are the bits of every event from its start bit
+  to the end of its trailer, over the pixel hits sent. Fill bits, sync
+  headers, markers and control blocks are not counted, and the share of data
+  blocks in all blocks is given beside it.
+* Latency runs from the edge of the last nibble of a trigger symbol to the
+  crossing of the lane word that holds the last bit of the event, at 25 ns
+  per crossing. The 99.9th percentile is taken by nearest rank.
+* The command decoder figure is the worst relock of the three seeds of
+  ``unit-cmd``, each 100,000 symbols at a bit-error rate of 1e-4 with bursts
+  and slips, against two sync intervals (256 crossings).
+
+``make slice-short`` runs the same generator, testbench and checks over
+2,000 crossings.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench
+with ``--coverage-line --coverage-user``, runs every seed and case, merges
+the data with ``verilator_coverage`` and reports lines and branches for each
+file of ``rtl``, merged over instances. A line counts as covered when a
+block that holds it was entered, and a branch is one arm of an ``if`` or
+``case``. Exclusions are listed with their reasons in
+``scripts/coverage_report.py`` and in the report. The goal is 90 % of lines
+and of branches, and every cover point bin hit.
+
+The cover points are covergroups of ``tb_targets_cover``, which watches only
+the ports, the played command stream and the decoded events. They are listed
+below.
+
+=================  ==========================  ==========================================
+Covergroup         Bins                        Hit when
+=================  ==========================  ==========================================
+cg_flags           one per event flag          a decoded event carries the flag
+cg_errors          hot, stuck, budget, bcid,   an error block of that kind is received
+                   evq_ovf, storm, errq_ovf
+cg_corners         expiry                      a region has a hit in an event in the
+                                               crossing that decides another of its hits
+                                               sent in an earlier event
+                   overlap_shared              one hit is sent in two events
+                   mask_wait                   a hit is sent whose pixel was masked by a
+                                               PIXCFG write between its crossing and its
+                                               decision
+                   tag_wrap_full_load          trigger ID 0 follows 63 on an event with
+                                               hits, at full load
+                   ts_wrap_full_load           an event with hits for a crossing at least
+                                               1,024 crossings into the run, at full load
+                   storm_then_normal           an event with hits and no storm flag
+                                               follows a storm-flagged event
+cg_bad_input       noisy_pixel, stuck_pixel,   hot or stuck error block, storm flag,
+                   storm, cmd_bit_flips,       CDR bit flips or a slip in a passing run,
+                   cmd_slip, trig_spacing,     spacing or capacity rejection, a trigger
+                   trig_capacity, evq_full     lost to a full event queue
+cg_resets          matrix and periphery,       a reset of one domain alone, begun within
+                   crossed with an access in   64 crossings of a pixel edge and one
+                   the first cycle after it    latency of a trigger, with a pixel edge
+                                               or a command symbol in its first cycle
+=================  ==========================  ==========================================
+
+Full load means at least 90 % of the 3 GHz/cm2 rate over the last 512
+crossings. The crossing of an event is found from its BCID and the BCRs of
+the played command stream.

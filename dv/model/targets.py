@@ -1,24 +1,54 @@
 #!/usr/bin/env python3
 # =============================================================================
-# targets.py : bits per hit and link load
+# targets.py : slice targets on the RTL and the model
 # =============================================================================
 
 import argparse
+import glob
+import json
+import os
+import re
 import sys
 from collections import defaultdict
 
 import numpy as np
 
 import event as ev
+import gen
 import params
 import stimulus
 from link import LinkModel
-from trig import FLAG_NAMES, Event, pixel_hits
+from registers import ADDRESS, CHIP_ID_VALUE
+from trig import DRAIN, FLAG_NAMES, Event, Unpredictable, pixel_hits
 
-BITS_PER_HIT_MAX = 14.0
-LINK_PAYLOAD     = params.LANES * params.LANE_W * 64 / 66
+# -----------------------------------------------------------------------------
+# Targets and slice settings
+# -----------------------------------------------------------------------------
+BITS_PER_HIT_MAX   = 14.0
+INEFFICIENCY_MAX   = 0.1     # percent of pixel hits
+LATENCY_P999_MAX   = 25.0    # us
+RELOCK_MAX         = 2 * params.SYNC_INTERVAL * params.NIBBLES
+
+SLICE              = {"n_ccol": 6, "n_crow": 48, "tag_bits": 6}
+REGISTERS          = {"LATENCY": 500, "WINDOW": 1, "SPACING": 1}
+LINK_PAYLOAD       = params.LANES * params.LANE_W * 64 / 66
+
+# Read back at the end of the run. The values are measured, so ctrl.txt
+# carries '*' in their data field and the check compares them afterwards.
+COUNTERS = ("HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH",
+            "TRIG_RECEIVED", "TRIG_ACCEPTED", "TRIG_REJ_SPACE", "TRIG_REJ_CAP", "TRIG_EVQ_OVF",
+            "EVENTS", "TRUNCATED", "TIMEOUTS", "STORMS", "HOT_REGIONS", "STUCK_REGIONS",
+            "BUDGET_USED", "ERRQ_OVF", "CMD_LOCK_LOSS", "CMD_INVALID")
+
+FLAG_BIT  = {name: len(FLAG_NAMES) - 1 - index for index, name in enumerate(FLAG_NAMES)}
+LOSS_KIND = (("trunc", "truncation"), ("col_ovf", "column limit"), ("timeout", "timeout"),
+             ("hits_lost", "overflow"))
+REJECTED  = ("rej_spacing", "rej_capacity")
 
 
+# =============================================================================
+# Model figures
+# =============================================================================
 def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500, link=True):
     geometry = params.Geometry(n_ccol, n_crow)
     rng = np.random.default_rng(seed)
@@ -69,20 +99,378 @@ def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500,
     return result
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Bits per pixel hit and link load on the 48-column slice")
-    parser.add_argument("--crossings", type=int, default=50000)
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args(argv)
+def model_main(args):
     result = measure(crossings=args.crossings, seed=args.seed)
     for name, value in result.items():
         text = f"{value:.2f}" if isinstance(value, float) else str(value)
         print(f"{name:<20} {text:>12}")
     if result["bits per hit"] > BITS_PER_HIT_MAX:
-        print(f"FAIL bits per hit {result['bits per hit']:.2f} above {BITS_PER_HIT_MAX}")
+        print(f"FAIL model bits per hit {result['bits per hit']:.2f} above {BITS_PER_HIT_MAX}")
         return 1
-    print(f"PASS bits per hit {result['bits per hit']:.2f} at most {BITS_PER_HIT_MAX}")
+    print(f"PASS model bits per hit {result['bits per hit']:.2f} at most {BITS_PER_HIT_MAX}")
     return 0
+
+
+# =============================================================================
+# Slice case for the RTL
+# =============================================================================
+def build_slice(crossings, seed, geometry=SLICE):
+    case = {"name": f"slice_{crossings}", "seed": seed, "geometry": geometry,
+            "registers": dict(REGISTERS)}
+    builder = gen.Builder(case)
+    start = gen.preamble(builder)
+    window = REGISTERS["WINDOW"]
+    latency = REGISTERS["LATENCY"]
+    last_hit = start + crossings - 1
+
+    gen.periodic_bcr(builder, start, last_hit + latency)
+    builder.random_hits(start, last_hit, 1.0)
+    gen.poisson_triggers(builder, start, last_hit - window + 1, params.TRIGGER_RATE)
+
+    # Counters once every event has left. Those the model does not predict
+    # are read as '*' and checked against the decoded events afterwards.
+    edge = last_hit + latency + DRAIN
+    edge = builder.read(edge, "CHIP_ID", CHIP_ID_VALUE)
+    for name in COUNTERS:
+        edge = builder.read(edge, name, gen.COUNTERS.get(name, lambda b, at: None))
+    return builder, start, last_hit
+
+
+def generate_main(args):
+    try:
+        geometry = dict(SLICE, n_ccol=args.core_cols, n_crow=args.core_rows)
+        builder, start, last_hit = build_slice(args.crossings, args.seed, geometry)
+        events = builder.run_model()
+        last = builder.write_files(args.out, events)
+    except (gen.CaseError, Unpredictable) as error:
+        print(f"FAIL slice case: {error}", file=sys.stderr)
+        return 1
+
+    by_crossing = builder.model.by_crossing
+    with open(os.path.join(args.out, "windows.txt"), "w") as f:
+        f.write("# trig_cnt crossing window hits\n")
+        for trigger, event in builder.pairs:
+            hits = sum(len(by_crossing.get(trigger.crossing + k, ())) for k in range(trigger.window))
+            f.write(f"{event.trig_cnt} {trigger.crossing} {trigger.window} {hits}\n")
+
+    info = {"crossings": args.crossings, "seed": args.seed, "first_hit": start,
+            "last_hit": last_hit, "last_edge": last, "pixel_hits": len(builder.model.hits),
+            "triggers": len(builder.triggers), "notes": builder.model.notes + builder.notes}
+    with open(os.path.join(args.out, "slice.json"), "w") as f:
+        json.dump(info, f, indent=1)
+    print(f"slice case: {args.crossings} crossings from edge {start}, {info['pixel_hits']} pixel "
+          f"hits, {info['triggers']} triggers, last edge {last}, files in {args.out}")
+    for note in info["notes"]:
+        print(f"  note: {note}")
+    return 0
+
+
+# =============================================================================
+# Check of a slice run
+# =============================================================================
+def read_events(path):
+    events = []
+    with open(path) as f:
+        for raw in f:
+            line = raw.strip()
+            if not line or line.startswith(("#", "LOSS", "DRAIN")):
+                continue
+            word = line.split()
+            if word[0] == "EVENT":
+                events.append({"label": int(word[1]), "bcid": word[2], "trig_cnt": int(word[3]),
+                               "frames": [], "lines": [line]})
+                continue
+            current = events[-1]
+            current["lines"].append(line)
+            if word[0] == "FRAME":
+                current["frames"].append([])
+            elif word[0] == "HIT":
+                current["frames"][-1].append((int(word[1]), int(word[2]), word[3]))
+            elif word[0] == "END":
+                current["end"] = [int(word[1]), int(word[2]), int(word[3]), int(word[4], 16)]
+    return events
+
+
+def read_counters(path):
+    names = {address: name for name, address in ADDRESS.items()}
+    values = {}
+    with open(path) as f:
+        for line in f:
+            word = line.split()
+            if len(word) == 3 and word[0] == "RDBK":
+                values[names.get(int(word[1], 16), word[1])] = int(word[2], 16)
+    return values
+
+
+def flags_of(word):
+    return {name for name, bit in FLAG_BIT.items() if word >> bit & 1}
+
+
+class SliceCheck:
+    def __init__(self, folder):
+        self.errors = []
+        self.lost = defaultdict(int)
+        self.folder = folder
+        with open(os.path.join(folder, "slice.json")) as f:
+            self.info = json.load(f)
+        self.window_hits = {}
+        with open(os.path.join(folder, "windows.txt")) as f:
+            for line in f:
+                if not line.startswith("#"):
+                    trig_cnt, _, _, hits = map(int, line.split())
+                    self.window_hits[trig_cnt] = hits
+        self.expected = read_events(os.path.join(folder, "events.txt"))
+        self.seen = read_events(os.path.join(folder, "got_events.txt"))
+        self.counters = read_counters(os.path.join(folder, "got_ctrl.txt"))
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            print(f"ERROR {text}")
+        self.errors.append(text)
+
+    # -------------------------------------------------------------------------
+    # Events against the model
+    # -------------------------------------------------------------------------
+    def events(self):
+        seen = {}
+        for event in self.seen:
+            if event["trig_cnt"] in seen:
+                self.error(f"trigger count {event['trig_cnt']} sent twice")
+            seen[event["trig_cnt"]] = event
+        expected_counts = {event["trig_cnt"] for event in self.expected}
+        for count in sorted(set(seen) - expected_counts):
+            self.error(f"event with trigger count {count} not expected")
+
+        missing_events = 0
+        for event in self.expected:
+            got = seen.get(event["trig_cnt"])
+            if got is None:
+                missing_events += 1
+                self.lost["dead time"] += self.window_hits[event["trig_cnt"]]
+                continue
+            self.event(event, got)
+        evq_lost = sum(event["end"][2] for event in self.seen if "end" in event)
+        if missing_events != evq_lost:
+            self.error(f"{missing_events} events missing, {evq_lost} counted as lost to the event queue")
+        self.missing_events = missing_events
+        self.evq_lost = evq_lost
+
+    def event(self, expected, got):
+        where = f"event {expected['trig_cnt']}"
+        if "end" not in got:
+            self.error(f"{where} has no trailer")
+            return
+        if got["label"] != expected["label"] or expected["bcid"] not in ("*", got["bcid"]):
+            self.error(f"{where}: header '{got['lines'][0]}', expected '{expected['lines'][0]}'")
+        want = flags_of(expected["end"][3])
+        have = flags_of(got["end"][3])
+        extra = have - want
+        allowed = {name for name, _ in LOSS_KIND} | ({"evq_ovf"} if got["end"][2] else set())
+        if extra - allowed or want - have:
+            self.error(f"{where}: flags {sorted(have)}, expected {sorted(want)}")
+        if want & set(REJECTED):
+            self.lost["dead time"] += self.window_hits[expected["trig_cnt"]]
+            if got["lines"] != expected["lines"]:
+                self.error(f"{where}: rejected event differs, {got['lines']}")
+            return
+
+        if len(got["frames"]) != len(expected["frames"]):
+            self.error(f"{where}: {len(got['frames'])} frames, expected {len(expected['frames'])}")
+            return
+        missing = 0
+        for index, (want_hits, got_hits) in enumerate(zip(expected["frames"], got["frames"])):
+            if len(set(got_hits)) != len(got_hits):
+                self.error(f"{where} frame {index}: a hit is sent twice")
+            stray = set(got_hits) - set(want_hits)
+            if stray:
+                self.error(f"{where} frame {index}: hits not in the stimulus {sorted(stray)[:4]}")
+            missing += len(set(want_hits) - set(got_hits))
+        sent = sum(len(frame) for frame in got["frames"])
+        if got["end"][0] != sent:
+            self.error(f"{where}: trailer counts {got['end'][0]} hits, {sent} sent")
+
+        if missing:
+            kind = next((text for name, text in LOSS_KIND if name in have), None)
+            if kind is None:
+                self.error(f"{where}: {missing} hits missing and no flag set")
+                kind = "unflagged"
+            self.lost[kind] += missing
+        elif not extra and got["lines"] != expected["lines"]:
+            self.error(f"{where}: hit order differs from the model")
+
+    # -------------------------------------------------------------------------
+    # Counters against the stimulus and the events
+    # -------------------------------------------------------------------------
+    def registers(self):
+        c = self.counters
+        absent = [name for name in COUNTERS + ("CHIP_ID",) if name not in c]
+        if absent:
+            self.error(f"counters not read back: {absent}")
+            return
+        if c["CHIP_ID"] != CHIP_ID_VALUE:
+            self.error(f"CHIP_ID {c['CHIP_ID']:08x}")
+        pixel_hits_total = self.info["pixel_hits"]
+        if c["HITS_ACCEPTED"] + c["DROP_FULL"] != pixel_hits_total:
+            self.error(f"HITS_ACCEPTED {c['HITS_ACCEPTED']} + DROP_FULL {c['DROP_FULL']} is not "
+                       f"the {pixel_hits_total} pixel hits of the stimulus")
+        rejected = sum(bool(flags_of(e["end"][3]) & {"rej_spacing"}) for e in self.seen)
+        capacity = sum(bool(flags_of(e["end"][3]) & {"rej_capacity"}) for e in self.seen)
+        expect = {
+            "TRIG_RECEIVED":  len(self.expected),
+            "TRIG_ACCEPTED":  len(self.seen) - rejected - capacity,
+            "TRIG_REJ_SPACE": rejected,
+            "TRIG_REJ_CAP":   capacity,
+            "TRIG_EVQ_OVF":   self.evq_lost,
+            "EVENTS":         len(self.seen),
+            "TRUNCATED":      sum("trunc" in flags_of(e["end"][3]) for e in self.seen),
+            "TIMEOUTS":       sum("timeout" in flags_of(e["end"][3]) for e in self.seen),
+            "STORMS":         0,
+            "HOT_REGIONS":    0,
+            "STUCK_REGIONS":  0,
+            "BUDGET_USED":    0,
+            "CMD_INVALID":    0,
+        }
+        for name, value in expect.items():
+            if c[name] != value:
+                self.error(f"{name} reads {c[name]}, expected {value}")
+
+    def run(self):
+        self.events()
+        self.registers()
+
+
+def parse_run_log(path):
+    figures = {}
+    with open(path) as f:
+        text = f.read()
+    found = re.search(r"^LATENCY p99\.9 ([\d.]+) us, max ([\d.]+) us, over (\d+) events "
+                      r"\((\d+) trigger symbols, (\d+) skipped, (\d+) unmatched\)", text, re.M)
+    if found:
+        figures["p999"], figures["latency max"] = float(found[1]), float(found[2])
+        figures["latency samples"], figures["skipped"], figures["unmatched"] = (
+            int(found[3]), int(found[5]), int(found[6]))
+    found = re.search(r"^BITS (\d+) event bits, (\d+) events, (\d+) pixel hits", text, re.M)
+    if found:
+        figures["event bits"], figures["events"], figures["hits"] = map(int, found.groups())
+    found = re.search(r"^\[tb_top\] crossings (\d+), data blocks (\d+), markers (\d+), idle (\d+), "
+                      r"status (\d+), error (\d+)", text, re.M)
+    if found:
+        figures["run crossings"], figures["data blocks"] = int(found[1]), int(found[2])
+        figures["all blocks"] = sum(int(n) for n in found.groups()[1:])
+    figures["passed"] = re.search(r"^PASS top ", text, re.M) is not None
+    figures["failure"] = next((line for line in text.splitlines() if line.startswith("FAIL")), "")
+    return figures
+
+
+def parse_relock(paths):
+    worst = None
+    symbols = 0
+    for path in paths:
+        with open(path) as f:
+            text = f.read()
+        found = re.search(r"^relock: worst (\d+) crossings after a loss, (\d+) after a slip", text, re.M)
+        noisy = re.search(r"^noisy: (\d+) symbols", text, re.M)
+        if not found or not noisy or not re.search(r"^PASS", text, re.M):
+            return None, 0, len(paths)
+        symbols += int(noisy[1])
+        worst = max(worst or 0, int(found[1]), int(found[2]))
+    return worst, symbols, len(paths)
+
+
+def check_main(args):
+    folder = args.out
+    run = parse_run_log(os.path.join(folder, "run.log"))
+    failures = []
+    if not run["passed"]:
+        failures.append(f"testbench run did not pass: {run['failure'] or 'no PASS line'}")
+    for needed in ("p999", "event bits"):
+        if needed not in run:
+            failures.append(f"run.log has no {needed} figure")
+    if failures:
+        for text in failures:
+            print(f"FAIL targets: {text}")
+        return 1
+
+    check = SliceCheck(folder)
+    check.run()
+    c = check.counters
+    window_hits = sum(check.window_hits.values())
+    lost_events = sum(check.lost.values())
+    ineff_events = 100.0 * lost_events / window_hits if window_hits else float("inf")
+    matrix_lost = sum(c.get(name, 0) for name in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE",
+                                                   "DROP_FLUSH"))
+    ineff_matrix = 100.0 * matrix_lost / check.info["pixel_hits"]
+    sent_hits = sum(len(frame) for event in check.seen for frame in event["frames"])
+    if run["hits"] != sent_hits:
+        check.error(f"testbench counted {run['hits']} hits, got_events.txt holds {sent_hits}")
+    bits_per_hit = run["event bits"] / run["hits"] if run["hits"] else float("inf")
+    relock, symbols, logs = parse_relock(args.cmd_logs)
+
+    rows = [
+        ("Crossings with hits", f"{check.info['crossings']:,}"),
+        ("Pixel hits", f"{check.info['pixel_hits']:,}"),
+        ("Triggers (events)", f"{len(check.expected):,} ({len(check.seen):,})"),
+        ("Pixel hits in triggered windows", f"{window_hits:,}"),
+        ("Pixel hits sent", f"{sent_hits:,}"),
+    ]
+    for kind in ("overflow", "dead time", "truncation", "column limit", "timeout", "unflagged"):
+        rows.append((f"Lost in events, {kind}", f"{check.lost.get(kind, 0):,}"))
+    rows += [
+        ("Matrix drop counters (full, alias, purge, flush)",
+         " ".join(str(c.get(n, "-")) for n in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH"))),
+        ("Inefficiency from events", f"{ineff_events:.4f} %"),
+        ("Inefficiency from counters", f"{ineff_matrix:.4f} %"),
+        ("Encoded bits per pixel hit", f"{bits_per_hit:.2f}"),
+        ("Data blocks of all blocks", f"{100.0 * run['data blocks'] / run['all blocks']:.1f} %"
+         if run.get("all blocks") else "-"),
+        ("Latency 99.9th percentile, max", f"{run['p999']:.3f} us, {run['latency max']:.3f} us"),
+        ("Latency samples, skipped, unmatched",
+         f"{run['latency samples']}, {run['skipped']}, {run['unmatched']}"),
+        ("Command relock, worst", f"{relock} crossings over {symbols:,} symbols" if relock is not None
+         else "no figure"),
+        ("Event and counter mismatches", f"{len(check.errors)}"),
+    ]
+    width = max(len(name) for name, _ in rows)
+    lines = [f"{name:<{width}}  {value}" for name, value in rows]
+
+    verdicts = [
+        ("events and counters match the model", not check.errors),
+        (f"digital inefficiency below {INEFFICIENCY_MAX} %",
+         ineff_events < INEFFICIENCY_MAX and ineff_matrix < INEFFICIENCY_MAX),
+        (f"bits per pixel hit at most {BITS_PER_HIT_MAX:g}", bits_per_hit <= BITS_PER_HIT_MAX),
+        (f"99.9th percentile latency under {LATENCY_P999_MAX:g} us", run["p999"] < LATENCY_P999_MAX),
+        (f"command relock within {RELOCK_MAX} crossings",
+         relock is not None and relock <= RELOCK_MAX and logs > 0),
+    ]
+    lines += [("PASS " if ok else "FAIL ") + text for text, ok in verdicts]
+    with open(os.path.join(folder, "results.txt"), "w") as f:
+        f.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 0 if all(ok for _, ok in verdicts) else 1
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Targets of the 48-column slice")
+    sub = parser.add_subparsers(dest="step", required=True)
+    model = sub.add_parser("model", help="bits per hit and link load on the reference model")
+    model.add_argument("--crossings", type=int, default=50000)
+    model.add_argument("--seed", type=int, default=1)
+    generate = sub.add_parser("generate", help="stimulus and expected files of the slice run")
+    generate.add_argument("--crossings", type=int, default=50000)
+    generate.add_argument("--seed", type=int, default=1)
+    generate.add_argument("--out", required=True)
+    generate.add_argument("--core-cols", type=int, default=SLICE["n_ccol"])
+    generate.add_argument("--core-rows", type=int, default=SLICE["n_crow"])
+    check = sub.add_parser("check", help="figures and checks of a finished slice run")
+    check.add_argument("--out", required=True)
+    check.add_argument("--cmd-logs", nargs="*", default=[])
+    args = parser.parse_args(argv)
+    if args.step == "check" and args.cmd_logs:
+        args.cmd_logs = sorted(p for pattern in args.cmd_logs for p in glob.glob(pattern))
+    return {"model": model_main, "generate": generate_main, "check": check_main}[args.step](args)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_report.py : line, branch and cover point report
+# =============================================================================
+
+import argparse
+import os
+import re
+import sys
+from collections import defaultdict
+
+GOAL = 90.0
+
+# File, first and last line, reason. Points inside the range are left out of
+# the figures and listed in the report.
+EXCLUSIONS = (
+)
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as f:
+        for line in f:
+            found = pattern.match(line.rstrip("\n"))
+            if not found:
+                if line.startswith("#") or not line.strip():
+                    continue
+                raise ValueError(f"unparsed line in {path}: {line[:80]!r}")
+            fields = {}
+            for item in found[1].split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            fields["count"] = int(found[2])
+            points.append(fields)
+    return points
+
+
+def span(text, first):
+    lines = set()
+    for part in (text or str(first)).split(","):
+        if "-" in part:
+            low, high = part.split("-")
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def excluded(path, line):
+    for name, low, high, reason in EXCLUSIONS:
+        if path == name and low <= line <= high:
+            return reason
+    return None
+
+
+def code_coverage(points):
+    """Lines and branches of every rtl file, merged over instances."""
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    waived = defaultdict(set)
+    for p in points:
+        path = p.get("f", "")
+        if not path.startswith("rtl/"):
+            continue
+        first = int(p["l"])
+        reason = excluded(path, first)
+        if reason:
+            waived[(path, reason)].add(first)
+            continue
+        if p.get("t") == "line":
+            for number in span(p.get("S"), first):
+                lines[path][number] = max(lines[path][number], p["count"])
+        elif p.get("t") == "branch":
+            key = (first, p.get("n"), p.get("o"))
+            branches[path][key] = max(branches[path][key], p["count"])
+    return lines, branches, waived
+
+
+def cover_points(points):
+    bins = defaultdict(int)
+    for p in points:
+        if p.get("t") == "covergroup":
+            bins[p["h"]] += p["count"]
+    return bins
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Coverage report from merged Verilator data")
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--failed", help="file listing the runs that failed")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--list", type=int, default=12, help="missed lines listed per file")
+    args = parser.parse_args(argv)
+
+    points = read_points(args.data)
+    lines, branches, waived = code_coverage(points)
+    bins = cover_points(points)
+    failed = []
+    if args.failed and os.path.exists(args.failed):
+        with open(args.failed) as f:
+            failed = [line.strip() for line in f if line.strip()]
+
+    out = []
+    out.append(f"{'File':<32}{'Lines':>16}{'%':>8}{'Branches':>16}{'%':>8}")
+    line_hit = line_all = branch_hit = branch_all = 0
+    missed = {}
+    for path in sorted(set(lines) | set(branches)):
+        lh = sum(1 for c in lines[path].values() if c)
+        la = len(lines[path])
+        bh = sum(1 for c in branches[path].values() if c)
+        ba = len(branches[path])
+        line_hit, line_all, branch_hit, branch_all = line_hit + lh, line_all + la, branch_hit + bh, branch_all + ba
+        out.append(f"{os.path.basename(path):<32}{f'{lh}/{la}':>16}{percent(lh, la):>8.1f}"
+                   f"{f'{bh}/{ba}':>16}{percent(bh, ba):>8.1f}")
+        missed[path] = (sorted(n for n, c in lines[path].items() if not c),
+                        sorted(f"{k[0]} {k[2]}" for k, c in branches[path].items() if not c))
+    total_lines = percent(line_hit, line_all)
+    total_branches = percent(branch_hit, branch_all)
+    out.append(f"{'all':<32}{f'{line_hit}/{line_all}':>16}{total_lines:>8.1f}"
+               f"{f'{branch_hit}/{branch_all}':>16}{total_branches:>8.1f}")
+
+    out.append("")
+    out.append("Missed lines and branches (line number, branch kind)")
+    for path, (miss_lines, miss_branches) in missed.items():
+        if not miss_lines and not miss_branches:
+            continue
+        shown = ", ".join(map(str, miss_lines[:args.list])) + (" ..." if len(miss_lines) > args.list else "")
+        out.append(f"  {path}: lines {shown or '-'}")
+        shown = ", ".join(miss_branches[:args.list]) + (" ..." if len(miss_branches) > args.list else "")
+        out.append(f"  {' ' * len(path)}  branches {shown or '-'}")
+
+    out.append("")
+    out.append("Exclusions")
+    if not waived:
+        out.append("  none")
+    for (path, reason), numbers in sorted(waived.items()):
+        out.append(f"  {path} lines {min(numbers)}-{max(numbers)}: {reason}")
+
+    out.append("")
+    out.append("Cover points")
+    if not bins:
+        out.append("  no cover point in the data")
+    hit_bins = sum(1 for c in bins.values() if c)
+    for name in sorted(bins):
+        out.append(f"  {'hit ' if bins[name] else 'MISS'} {bins[name]:>8}  {name}")
+    out.append(f"  {hit_bins} of {len(bins)} bins hit")
+
+    verdicts = [
+        ("every coverage run passed" + (f" ({', '.join(failed)} failed)" if failed else ""), not failed),
+        (f"line coverage {total_lines:.1f} % at least {GOAL:g} %", total_lines >= GOAL),
+        (f"branch coverage {total_branches:.1f} % at least {GOAL:g} %", total_branches >= GOAL),
+        (f"cover points {hit_bins} of {len(bins)} bins hit", bool(bins) and hit_bins == len(bins)),
+    ]
+    out.append("")
+    out += [("PASS " if ok else "FAIL ") + text for text, ok in verdicts]
+    with open(args.out, "w") as f:
+        f.write("\n".join(out) + "\n")
+    print("\n".join(out))
+    return 0 if all(ok for _, ok in verdicts) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
