@@ -109,6 +109,7 @@ class Builder:
         self.expected_hot = ()
         self.expected_stuck = ()
         self.recovery = None
+        self.loss_everywhere = ()
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -406,14 +407,16 @@ class Builder:
 
     def mark_losses(self, events):
         """Events whose window holds a crossing at risk of region overflow are
-        compared in conservation mode."""
+        compared in conservation mode, and so is every accepted event of a
+        case whose timeouts depend on readout timing."""
         for trig, event in self.pairs:
             if not event.accepted:
                 continue
             window = range(trig.crossing, trig.crossing + trig.window)
-            if not any(c in self.model.risk for c in window):
+            overflow = any(c in self.model.risk for c in window)
+            event.loss = ("hits_lost",) * overflow + self.loss_everywhere
+            if not overflow:
                 continue
-            event.loss = ("hits_lost",)
             if event.flags["storm"]:
                 event.drain = event.dropped
                 event.dropped = "*"
@@ -607,6 +610,8 @@ COUNTERS = {
     "STUCK_REGIONS":  lambda b, edge: len(b.expected_stuck),
     "BUDGET_USED":    lambda b, edge: len(b.expected_hot) + len(b.expected_stuck),
     "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
+    "TIMEOUTS":       lambda b, edge: None,
+    "DROP_PURGE":     lambda b, edge: None,
     "DROP_ALIAS":     lambda b, edge: 0,
 }
 
@@ -1247,6 +1252,34 @@ def case_noisy_stuck(b):
                                       "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
+def case_timeout(b):
+    """Overlapping windows over long sweeps with a short EVB_TIMEOUT. Which
+    sweeps time out depends on readout timing, so every accepted event may
+    lose hits to a purge, and an event without the timeout flag must hold
+    every hit, including those shared with a timed-out neighbour."""
+    start = preamble(b)
+    cfg = b.case
+    window = b.regs["WINDOW"]
+    edge = start
+    for group in range(cfg.get("groups", 10)):
+        x = crossing_after_sync(b, trigger_edge(b, edge + 20))
+        b.random_hits(x - 2, x + 2 * window + 2, cfg.get("rate_scale", 8.0))
+        dc = group % b.geometry.dcs
+        for region_row in range(b.geometry.rows // 2):
+            p = region_row % 4
+            b.pulse(x + 1, 2 * dc + p % 2, 2 * region_row + p // 2, 1 + region_row % 5)
+        for k in range(window + 1):
+            b.trigger(x + k)
+        edge = after_events(b)
+    b.loss_everywhere = ("timeout",)
+    b.relations += [f"CHECK EQ 0 +R{ADDRESS['TIMEOUTS']:04x} -Ftimeout",
+                    f"CHECK EQ 0 +R{ADDRESS['DROP_PURGE']:04x} -Stimeout",
+                    "CHECK GE 1 +Stimeout",
+                    "CHECK GE 1 +Ntimeout"]
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "EVENTS",
+                            "TIMEOUTS", "DROP_PURGE"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1263,6 +1296,7 @@ CASES = {
     "storm":            case_storm,
     "limits":           case_limits,
     "noisy_stuck":      case_noisy_stuck,
+    "timeout":          case_timeout,
 }
 
 

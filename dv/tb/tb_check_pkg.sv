@@ -285,6 +285,7 @@ package tb_check_pkg;
     int    missing_sum   [string];
     int    missing_unique[string];
     int    flagged       [string];
+    int    unflagged     [string];
     bit    lost_key      [string];
     int    lossy_events;
     int    lossy_short;
@@ -312,6 +313,7 @@ package tb_check_pkg;
         missing_sum[flag_name(b)]    = 0;
         missing_unique[flag_name(b)] = 0;
         flagged[flag_name(b)]        = 0;
+        unflagged[flag_name(b)]      = 0;
       end
       message = read_lines(expected_path, text);
       if (message.len() > 0) return;
@@ -492,6 +494,9 @@ package tb_check_pkg;
         return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
       end
       count_flags(seen[seen.size()-1]);
+      for (int b = 0; b < 9; b++) begin
+        if (loss[b] && !got_flags[b]) unflagged[flag_name(b)]++;
+      end
       if (lost == 0) return 1'b1;
 
       // A lost hit is charged to the first loss flag the event carries
@@ -601,8 +606,9 @@ package tb_check_pkg;
   // "CHECK <EQ|GE> <constant> <term>..." holds when the sum of the terms
   // compares so with the constant. A term is a sign and R<addr> (last readback
   // of that register), S<flag> (hits missing from events charged to the flag,
-  // once per event), U<flag> (the same, once per hit) or F<flag> (events seen
-  // with the flag).
+  // once per event), U<flag> (the same, once per hit), F<flag> (events seen
+  // with the flag) or N<flag> (events that could lose hits to the flag and
+  // were seen without it).
   class relation_checker;
     string  relations[$];
     int     checked;
@@ -644,6 +650,7 @@ package tb_check_pkg;
             "S": value = events.missing_sum.exists(what) ? longint'(events.missing_sum[what]) : -1;
             "U": value = events.missing_unique.exists(what) ? longint'(events.missing_unique[what]) : -1;
             "F": value = events.flagged.exists(what) ? longint'(events.flagged[what]) : -1;
+            "N": value = events.unflagged.exists(what) ? longint'(events.unflagged[what]) : -1;
             default: value = -1;
           endcase
           if (value < 0) begin
