@@ -110,6 +110,7 @@ class Builder:
         self.expected_stuck = ()
         self.recovery = None
         self.loss_everywhere = ()
+        self.drain = case.get("drain", DRAIN)
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -374,7 +375,7 @@ class Builder:
         for key, (lo, hi) in self.mask_state.items():
             masked.setdefault(key, []).append((lo, 1 << 40))
 
-        model = TrigModel(self.geometry, self.final_regs(), self.case.get("drain", DRAIN))
+        model = TrigModel(self.geometry, self.final_regs(), self.drain)
         model.hits = pixel_hits(waveforms, masked, self.ignored)
         model.triggers = self.triggers
         model.wipes = self.wipes
@@ -400,7 +401,8 @@ class Builder:
             raise CaseError(f"{', '.join(self.varied)} changes during the case and acts")
         for lo, hi in self.per_resets:
             for trig in self.triggers:
-                leaves = trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival) + DRAIN
+                leaves = (trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival)
+                          + self.drain)
                 if leaves >= lo and trig.arrival <= hi:
                     raise CaseError(f"trigger at {trig.arrival} may be in flight at a periphery reset")
         return events
@@ -640,7 +642,7 @@ def cluster(b, n, col, row, width=2, height=2, length=5):
 
 def after_events(b):
     """First edge at which every event so far has certainly left."""
-    leaves = [t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + DRAIN for t in b.triggers]
+    leaves = [t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + b.drain for t in b.triggers]
     return max(leaves, default=0) + POINT_MARGIN
 
 
@@ -1280,6 +1282,63 @@ def case_timeout(b):
                             "TIMEOUTS", "DROP_PURGE"])
 
 
+def case_sweep_lag(b):
+    """A storm on core column 0 triggered at every crossing with window 8.
+    Its drain sweeps hold the sweeps of later tags back by more than 512
+    crossings, while core column 1 takes hits 512 crossings apart in one
+    region, both triggered. Each must be read by its own tag only."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    holdoff = b.regs["STORM_HOLDOFF"]
+    window = b.regs["WINDOW"]
+    half = b.geometry.cols // 2
+
+    # Storm on the left half, one trigger per crossing across it
+    s = b.free_crossing(start + 100)
+    length = cfg.get("storm_crossings", 20)
+    for k in range(0, length, 2):
+        for col in range(half):
+            for row in range(b.geometry.rows):
+                b.pulse(s + k, col, row, 1)
+    storm_end = s + length - 2 + holdoff
+    for x in range(s - window + 1, s + length):
+        b.trigger(x, required=False)
+
+    # Hits of one right-half region 512 crossings apart, all triggered, and
+    # an untriggered hit of the same region at the same timestamp
+    lag = [b.free_crossing(storm_end + window + 20 + 9 * k) for k in range(cfg.get("pairs", 4))]
+    for k, x in enumerate(lag):
+        col, row = half + 2 * k, 2 * k
+        b.pulse(x, col, row, 3 + k)
+        b.pulse(x, col + 1, row + 1, 2)
+        b.trigger(x)
+        later = b.free_crossing(x + 512)
+        if later != x + 512:
+            raise CaseError(f"no trigger slot for crossing {x + 512}")
+        b.pulse(later, col + 1, row, 4)
+        b.trigger(later)
+        b.pulse(x + 1024, col, row + 1, 5)
+
+    # Sparse 1 MHz traffic on the right half
+    last = lag[-1] + 1024 + latency
+    for x in stimulus.draw_trigger_crossings(b.rng, storm_end + window + 60, last,
+                                             cfg.get("trigger_rate", 0.01)):
+        if all(abs(x - t.crossing) > window for t in b.triggers):
+            b.trigger(x, required=False)
+    end = after_events(b)
+    for col in range(half):
+        for row in range(b.geometry.rows):
+            b.reserved.append(((col, row), s - 40, end))
+    for k in range(len(lag)):
+        for col in (half + 2 * k, half + 2 * k + 1):
+            for row in (2 * k, 2 * k + 1):
+                b.reserved.append(((col, row), lag[0] - 40, end))
+    b.random_hits(start, last, cfg.get("rate_scale", 0.5))
+    counter_reads(b, end, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS",
+                           "STORMS", "EVENTS"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1297,6 +1356,7 @@ CASES = {
     "limits":           case_limits,
     "noisy_stuck":      case_noisy_stuck,
     "timeout":          case_timeout,
+    "sweep_lag":        case_sweep_lag,
 }
 
 

@@ -111,6 +111,7 @@ module tb_top #(
   block_checker  block_check;
   relation_checker relations;
   longint        readback[int];
+  int            times_file;
   latency_meter  latency;
   trigger_finder finder;
   string         case_name;
@@ -184,6 +185,7 @@ module tb_top #(
         fail(event_check.message);
       end
       latency.event_done(parser.label, link.crossing_of_data_bit(parser.last_bit));
+      $fdisplay(times_file, "%0d %0d", parser.label, link.crossing_of_data_bit(parser.last_bit));
       link.release_data((parser.position / 64) * 64);
     end
     if (parser.error.len() > 0) fail($sformatf("crossing %0d: %s", crossing, parser.error));
@@ -278,6 +280,7 @@ module tb_top #(
     ctrl_check  = new("ctrl", ctrl_path, {out_dir, "/got_ctrl.txt"});
     block_check = new({folder_of(events_path), "/blocks.txt"}, {out_dir, "/got_blocks.txt"});
     relations   = new({folder_of(events_path), "/relations.txt"});
+    times_file  = $fopen({out_dir, "/got_times.txt"}, "w");
     if (event_check.message.len() > 0) fail(event_check.message);
     if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
     if (block_check.message.len() > 0) fail(block_check.message);
