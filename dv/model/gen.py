@@ -384,6 +384,7 @@ class Builder:
         model.ecr_edges = self.ecr_edges
         model.latency_changes = self.latency_changes
         model.periphery_resets = self.per_resets
+        model.reset_loss = self.case.get("reset_loss", False)
         self.model = model
         events = model.run()
 
@@ -416,7 +417,7 @@ class Builder:
                 continue
             window = range(trig.crossing, trig.crossing + trig.window)
             overflow = any(c in self.model.risk for c in window)
-            event.loss = ("hits_lost",) * overflow + self.loss_everywhere
+            event.loss = tuple(event.loss) + ("hits_lost",) * overflow + self.loss_everywhere
             if not overflow:
                 continue
             if event.flags["storm"]:
@@ -1339,6 +1340,38 @@ def case_sweep_lag(b):
                            "STORMS", "EVENTS"])
 
 
+def case_lanes_reset_bx(b):
+    """Large window-8 events, each followed by a matrix reset at a different
+    distance, so that the reset finds one event in its sweeps, one on the
+    lanes and one already sent. Events that may be in flight at the reset
+    may lose hits, and then carry hist_lost."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    window = b.regs["WINDOW"]
+    length = cfg.get("reset_edges", 2)
+    edge = start + 40
+    for delay in cfg.get("reset_delays", (5, 15, 25, 35, 50)):
+        x = b.free_crossing(edge)
+        for f in range(window):
+            slice_entries(b, x + f, cfg.get("density", 1.0))
+        b.trigger(x)
+        n = x + latency + window + delay
+        end = b.reset_bx(n, length)
+
+        # A trigger after the reset for a crossing before it, and a pulse in
+        # the first cycle after it, which is ignored
+        b.trigger(b.free_crossing(n - 60))
+        b.access.append((end, 2 * b.geometry.dcs - 1, 0))
+        b.pulse(end, 2 * b.geometry.dcs - 1, 0, 1)
+        after = end + params.RESET_SYNC_EDGES + POINT_MARGIN + QUIET_MARGIN + 1
+        y = b.free_crossing(after + 4)
+        cluster(b, y, 6, 6)
+        b.trigger(y)
+        edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "EVENTS"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1357,6 +1390,7 @@ CASES = {
     "noisy_stuck":      case_noisy_stuck,
     "timeout":          case_timeout,
     "sweep_lag":        case_sweep_lag,
+    "lanes_reset_bx":   case_lanes_reset_bx,
 }
 
 

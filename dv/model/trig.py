@@ -152,6 +152,8 @@ class TrigModel:
         self.storm = set()
         self.storm_starts = []
         self.risk = set()
+        self.reset_loss = False
+        self.uncertain = False
         self.hits = []
         self.triggers = []
         self.wipes = []
@@ -331,6 +333,11 @@ class TrigModel:
             waiting = kept_decision > wipe.hi + 1
             if waiting and (crossing < wipe.lo or wipe.kind == "reset_per"):
                 return []
+
+            # A kept entry that a matrix reset may wipe before its sweep
+            if self.reset_loss and wipe.kind == "reset_bx" and crossing < wipe.lo:
+                self.uncertain = True
+                return list(hits)
             raise Unpredictable(
                 f"crossing {crossing} decided at {kept_decision} meets {wipe.kind} "
                 f"at {wipe.lo}..{wipe.hi}")
@@ -352,6 +359,9 @@ class TrigModel:
                 lost = True
                 continue
             if last_decision + self.drain < point.start:
+                continue
+            if self.reset_loss and not point.flush:
+                self.uncertain = True
                 continue
             raise Unpredictable(
                 f"trigger of crossing {trigger.crossing} at {trigger.arrival} meets the "
@@ -415,6 +425,7 @@ class TrigModel:
             leave = trigger.arrival + self.drain
             trig_cnt = (trig_cnt + 1) % params.EV_CNT_MOD
 
+            self.uncertain = False
             if event.accepted:
                 last_accepted = trigger.crossing
                 busiest = []
@@ -427,6 +438,8 @@ class TrigModel:
                 start = max(sweep_end if sweep_end is not None else 0, last_decision + 1)
                 sweep_end = start + sum(max(1, b) for b in busiest)
                 flags["hist_lost"] = self.history_lost(trigger, last_decision, sweep_end)
+                if self.uncertain:
+                    event.loss = ("hist_lost",)
                 window = range(trigger.crossing, trigger.crossing + trigger.window)
                 if any(c in self.storm for c in window):
                     flags["storm"] = True
