@@ -35,6 +35,9 @@ PARK_NIBBLE   = 0x3
 # Crossings a hit may take to reach the chip counters
 COUNT_SETTLE  = 32
 
+# Crossings from a leading edge to its status word at the column foot
+STATUS_LAT    = 6
+
 PCFG_WRITE    = 0
 PCFG_READ     = 1
 
@@ -580,8 +583,12 @@ def _since_reset(b, edge):
     return [(t, e) for t, e in b.pairs if begin <= t.arrival < edge]
 
 
+def _last_reset(b, edge):
+    return max([end for _, end in b.per_resets if end <= edge], default=0)
+
+
 def _hits_since_reset(b, edge):
-    begin = max([end for _, end in b.per_resets if end <= edge], default=0)
+    begin = _last_reset(b, edge)
     if any(edge - COUNT_SETTLE <= h.crossing <= edge for h in b.model.hits):
         raise CaseError(f"hits near the counter read at edge {edge} may or may not be counted")
     return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
@@ -607,7 +614,8 @@ COUNTERS = {
     "TRIG_EVQ_OVF":   lambda b, edge: 0,
     "HITS_ACCEPTED":  lambda b, edge: _intake(b, edge, "HITS_ACCEPTED"),
     "DROP_FULL":      lambda b, edge: _intake(b, edge, "DROP_FULL"),
-    "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts if c < edge]),
+    "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts
+                                       if _last_reset(b, edge) <= c < edge]),
     "TRUNCATED":      lambda b, edge: sum(e.flags["trunc"] for _, e in _since_reset(b, edge)),
     "HOT_REGIONS":    lambda b, edge: len(b.expected_hot),
     "STUCK_REGIONS":  lambda b, edge: len(b.expected_stuck),
@@ -1097,12 +1105,16 @@ def case_latency_change(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
 
 
-def storm_pulses(b, first, crossings):
-    """Every pixel of the matrix high for one edge in every other crossing."""
+def storm_pulses(b, first, crossings, hole=None):
+    """Every pixel of the matrix high for one edge in every other crossing,
+    none in the hole (lo, hi) around a reset."""
     for k in range(0, crossings, 2):
+        if hole and hole[0] <= first + k <= hole[1]:
+            continue
         for col in range(b.geometry.cols):
             for row in range(b.geometry.rows):
                 b.pulse(first + k, col, row, 1)
+                b.access.append((first + k, col, row))
     return first + crossings - 1
 
 
@@ -1113,28 +1125,85 @@ def case_storm(b):
     holdoff = b.regs["STORM_HOLDOFF"]
     rate = cfg.get("rate_scale", 0.5)
     span = cfg.get("crossings", 4000)
+    reset = cfg.get("reset")
+    storm_crossings = cfg.get("storm_crossings", 20)
+    window = b.regs["WINDOW"]
 
-    # Storm in the middle of Poisson traffic
+    # Storm in the middle of Poisson traffic, with a reset of one domain
     s = start + span // 3
-    last = storm_pulses(b, s, cfg.get("storm_crossings", 20))
-    last_high = last - 1
-    periodic_bcr(b, start, start + span + latency)
-    b.random_hits(start, start + span, rate)
+    band = None
+    if reset == "bx":
+        n, length = s + cfg.get("reset_at", 8), cfg.get("reset_edges", 3)
+        end = b.reset_bx(n, length)
+        band = (n - 12, end + 24)
 
-    # Triggers on storm, holdoff, drop and recovered crossings, then 1 MHz
+        # The reset clears the status pipeline, so crossings up to STATUS_LAT
+        # before it may go uncounted. The storm leaves them out.
+        last = storm_pulses(b, s, storm_crossings, (n - STATUS_LAT - 3, end + 5))
+
+        # A pulse in the first cycle after the reset is ignored
+        b.access.append((end, b.geometry.cols - 1, 1))
+        b.pulse(end, b.geometry.cols - 1, 1, 1)
+    elif reset == "per":
+        last = storm_pulses(b, s, storm_crossings)
+        n, length = s + cfg.get("reset_at", 36), cfg.get("reset_edges", 20)
+        while (n + length - STREAM_START) % params.NIBBLES:
+            n += 1
+    else:
+        last = storm_pulses(b, s, storm_crossings)
+    last_high = last - 1
+    periodic_bcr(b, start, n - 100 if reset == "per" else start + span + latency)
+
+    # Triggers on storm, holdoff, drop and recovered crossings, then 1 MHz.
+    # Crossings decided close to a matrix reset are left out, because their
+    # storm flag may or may not be collected.
+    def allowed(x):
+        if band and (band[0] <= x <= band[1] or band[0] <= x + latency <= band[1]):
+            return False
+        if reset == "per":
+            return x + window + latency + b.drain < n
+        return True
+
     directed = [s - 3, s, s + 1, s + 16, last_high, last_high + holdoff,
                 last_high + holdoff + 1, last_high + holdoff + 4, last_high + latency // 2,
                 last_high + latency - 2, last_high + latency + 1, last_high + latency + 3]
     for k, x in enumerate(directed):
+        if not allowed(x):
+            continue
         if x > last_high + holdoff:
             cluster(b, x, (5 * k) % (b.geometry.cols - 1), (3 * k) % (b.geometry.rows - 1))
         b.trigger(x, required=False)
     taken = {t.crossing for t in b.triggers}
-    for x in stimulus.draw_trigger_crossings(b.rng, start + 1, start + span,
+    last_trigger = start + span
+    if reset == "per":
+        last_trigger = n - 1
+    for x in stimulus.draw_trigger_crossings(b.rng, start + 1, last_trigger,
                                              cfg.get("trigger_rate", params.TRIGGER_RATE)):
-        if all(abs(x - y) > 1 for y in taken):
+        if allowed(x) and all(abs(x - y) > 1 for y in taken):
             b.trigger(x, required=False)
-    b.recovery = last_high + max(latency, holdoff) + 1
+
+    if reset == "per":
+        # A trigger symbol in the first cycle after the reset must not act,
+        # then relock, settings and a trigger for a crossing before the reset
+        end = b.reset_per(n, length)
+        slot = b.stream.slot_at(end)
+        if not b.stream.free(slot):
+            raise CaseError("first slot after the periphery reset is a sync slot")
+        b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
+        b.write(b.lock_edge, "WINDOW", cfg["registers"]["WINDOW"])
+        act = b.write(b.lock_edge, "SPACING", cfg["registers"]["SPACING"])
+        b.trigger(n - 6)
+        edge = b.bcr(act + 8)
+        # LATENCY keeps its reset value, so no flush meets the trigger above
+        for name, value in cfg["registers"].items():
+            if name not in ("WINDOW", "SPACING", "LATENCY"):
+                edge = b.write(edge, name, int(value))
+        after = max(edge, b.bcr_edges[-1]) + 2 * POINT_MARGIN
+        b.random_hits(start, n - QUIET_MARGIN, rate)
+        b.random_hits(after, after + span // 2, rate)
+        poisson_triggers(b, after + 1, after + span // 2, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    else:
+        b.random_hits(start, start + span, rate)
 
     edge = after_events(b)
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "STORMS",

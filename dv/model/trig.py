@@ -368,6 +368,18 @@ class TrigModel:
                 f"history point {point.lo}..{point.hi}")
         return lost
 
+    def flag_collected(self, crossing, decision):
+        """Storm and drop flags reach a tag only with a broadcast decision, and
+        no decision is broadcast for a crossing before a history-lost point."""
+        for point in self.history:
+            if crossing > point.hi or decision < point.start:
+                continue
+            if crossing < point.lo and decision > point.hi:
+                return False
+            raise Unpredictable(f"decision of crossing {crossing} meets the history point "
+                                f"{point.lo}..{point.hi}")
+        return True
+
     # -------------------------------------------------------------------------
     # Triggers to events
     # -------------------------------------------------------------------------
@@ -441,7 +453,7 @@ class TrigModel:
                 if self.uncertain:
                     event.loss = ("hist_lost",)
                 window = range(trigger.crossing, trigger.crossing + trigger.window)
-                if any(c in self.storm for c in window):
+                if any(c in self.storm and self.flag_collected(c, c + latency) for c in window):
                     flags["storm"] = True
                     event.dropped = event.hits
                     event.frames = [[] for _ in event.frames]
