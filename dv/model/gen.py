@@ -622,6 +622,7 @@ COUNTERS = {
     "BUDGET_USED":    lambda b, edge: len(b.expected_hot) + len(b.expected_stuck),
     "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
     "TIMEOUTS":       lambda b, edge: None,
+    "BCID_ERR":       lambda b, edge: 0,
     "DROP_PURGE":     lambda b, edge: None,
     "DROP_ALIAS":     lambda b, edge: 0,
 }
@@ -1441,6 +1442,39 @@ def case_lanes_reset_bx(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "EVENTS"])
 
 
+def case_bcr_burst(b):
+    """BCR symbols in up to every free slot around triggered crossings, so
+    four or more BCRs fall within one latency of each trigger, and BCRs on
+    the triggered crossing itself."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    edge = start + 40
+    for group, density in enumerate(cfg.get("densities", (0.3, 0.6, 1.0, 1.0, 0.5))):
+        # A BCR whose first nibble is on the first triggered crossing
+        slot = b.stream.slot_at(edge + latency)
+        while not (b.stream.free(slot) and b.trigger_slot_free(b.stream.edge(slot))):
+            slot += 1
+        first = b.stream.edge(slot)
+        crossings = [first] + [b.free_crossing(first + 5 + 9 * k) for k in range(cfg.get("triggers", 6))]
+        for k, x in enumerate(crossings):
+            cluster(b, x, (3 * k + group) % (b.geometry.cols - 1), (5 * k + 2 * group) % (b.geometry.rows - 1))
+            b.trigger(x)
+        b.bcr(first)
+        for slot in range(b.stream.slot_at(first - latency // 2), b.stream.slot_at(crossings[-1] + latency)):
+            if b.stream.free(slot) and b.rng.random() < density:
+                b.bcr(b.stream.edge(slot))
+        edge = after_events(b)
+    for trig in b.triggers:
+        between = [e for e in b.bcr_edges if trig.crossing < e <= trig.arrival]
+        if len(between) < 4:
+            raise CaseError(f"trigger of crossing {trig.crossing} sees {len(between)} BCRs in its latency")
+    b.notes.append(f"fewest BCRs between a crossing and its trigger: "
+                   f"{min(sum(t.crossing < e <= t.arrival for e in b.bcr_edges) for t in b.triggers)}")
+    b.random_hits(start, edge - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.3))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "BCID_ERR"])
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1460,6 +1494,7 @@ CASES = {
     "timeout":          case_timeout,
     "sweep_lag":        case_sweep_lag,
     "lanes_reset_bx":   case_lanes_reset_bx,
+    "bcr_burst":        case_bcr_burst,
 }
 
 
