@@ -57,8 +57,9 @@ def excluded(path, line):
 
 def code_coverage(points):
     """Lines and branches of every rtl file, merged over instances."""
-    lines = defaultdict(lambda: defaultdict(int))
+    blocks = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
+    spans = {}
     waived = defaultdict(set)
     for p in points:
         path = p.get("f", "")
@@ -69,12 +70,20 @@ def code_coverage(points):
         if reason:
             waived[(path, reason)].add(first)
             continue
+        key = (first, p.get("n"), p.get("o"))
         if p.get("t") == "line":
-            for number in span(p.get("S"), first):
-                lines[path][number] = max(lines[path][number], p["count"])
-        elif p.get("t") == "branch":
-            key = (first, p.get("n"), p.get("o"))
+            blocks[path][key] = max(blocks[path][key], p["count"])
+            spans[(path, key)] = span(p.get("S"), first)
+        # A case item is an arm as much as an if or a ternary is
+        if p.get("t") == "branch" or (p.get("t") == "line" and p.get("o") == "case"):
             branches[path][key] = max(branches[path][key], p["count"])
+
+    # A line is covered when every block that holds it was entered
+    lines = defaultdict(dict)
+    for path, keys in blocks.items():
+        for key, count in keys.items():
+            for number in spans[(path, key)]:
+                lines[path][number] = min(lines[path].get(number, count), count)
     return lines, branches, waived
 
 
