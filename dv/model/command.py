@@ -157,3 +157,184 @@ class CommandStream:
                 symbol = self.slots.get(slot, (IDLE, None))[0]
             for k, value in enumerate(nibbles(symbol)):
                 yield self.edge(slot, k), value
+
+
+# -----------------------------------------------------------------------------
+# Decoder: alignment, lock, symbols, frames and error counters
+# -----------------------------------------------------------------------------
+SYNC_INTERVAL_NIBBLES = params.SYNC_INTERVAL * params.NIBBLES
+CONFIRM_DISTANCES = tuple(k * SYNC_INTERVAL_NIBBLES for k in range(1, 5))
+
+
+def sync_like(window):
+    return bin(window ^ SYNC).count("1") <= 1
+
+
+def classify(word):
+    """Kind of a 16-bit window: invalid, or the symbol it names."""
+    if not is_codeword(word) or word == 0:
+        return "invalid"
+    data = data_of(word)
+    if data >> 10:
+        return "trigger" if data >> 6 & 0xF else "invalid"
+    group = data >> 8
+    if group == 0b010:
+        return "data"
+    if group != 0b000:
+        return "invalid"
+    opcode, argument = data >> 4 & 0xF, data & 0xF
+    if opcode == 0b0011:
+        return "cal"
+    named = {0b0001: ("idle", 0), 0b0010: ("sync", 0b0101), 0b0100: ("bcr", 0), 0b0101: ("ecr", 0),
+             0b0110: ("write", 0), 0b0111: ("read", 0)}
+    if opcode in named and argument == named[opcode][1]:
+        return named[opcode][0]
+    return "invalid"
+
+
+UNLOCKED_KINDS = ("cal", "bcr", "ecr", "write", "read", "data", "trigger")
+
+
+class Decoder:
+    """The decoder of the command document, one nibble per edge.
+
+    Alignments are edge numbers modulo 4, which differ from the decoder's own
+    nibble count by a constant. Acted symbols are listed with the edge of
+    their first nibble.
+    """
+
+    def __init__(self):
+        self.anchor = [None] * 4
+        self.locked = False
+        self.align = 0
+        self.slot_end = None
+        self.miss = False
+        self.windows = {}
+        self.frame = None
+        self.count = dict.fromkeys(("invalid", "crc", "malformed", "lock_loss", "unlocked"), 0)
+        self.acted = []
+        self.losses = []
+        self.locks = []
+
+    def run(self, nibbles, snapshot_at=None):
+        """nibbles: (edge, value) for consecutive edges. The counters are
+        copied into snapshot before the edge snapshot_at."""
+        window = 0
+        self.snapshot = dict(self.count)
+        for edge, value in nibbles:
+            if edge == snapshot_at:
+                self.snapshot = dict(self.count)
+            window = (window << 4 | value) & 0xFFFF
+            self.windows[edge] = window
+            self.step(edge, window)
+        return self
+
+    # Hunters run at all times
+    def _confirm(self, edge, window):
+        a = edge % 4
+        anchor = self.anchor[a]
+        if anchor is not None and edge - anchor > CONFIRM_DISTANCES[-1]:
+            anchor = None
+        confirmed = sync_like(window) and anchor is not None and edge - anchor in CONFIRM_DISTANCES
+        if sync_like(window):
+            self.anchor[a] = edge
+        else:
+            self.anchor[a] = anchor
+        return confirmed
+
+    def _lose(self, edge, moved):
+        self.count["lock_loss"] += 1
+        if self.frame is not None:
+            self.count["malformed"] += 1
+            self.frame = None
+        if not moved:
+            self.locked = False
+            self.losses.append(edge)
+
+    def _lock(self, edge, slot_end):
+        self.align = slot_end % 4
+        self.slot_end = slot_end + SYNC_INTERVAL_NIBBLES
+        self.miss = False
+        if not self.locked:
+            self.locks.append(edge)
+        self.locked = True
+
+    def step(self, edge, window):
+        confirmed = self._confirm(edge, window)
+        if not self.locked:
+            if edge % 4 == self.align and classify(window) in UNLOCKED_KINDS:
+                self.count["unlocked"] += 1
+            if confirmed:
+                self._lock(edge, edge)
+            return
+
+        # Judgement of the sync slot, one nibble after its last nibble
+        if edge == self.slot_end + 1:
+            slot = self.windows[self.slot_end]
+            if sync_like(slot):
+                if slot != SYNC:
+                    self.count["invalid"] += 1
+                else:
+                    self.acted.append((self.slot_end - 3, "sync", None))
+                self.slot_end += SYNC_INTERVAL_NIBBLES
+                self.miss = False
+            else:
+                self.symbol(self.slot_end, slot)
+                if sync_like(self.windows[self.slot_end - 1]):
+                    self._lose(edge, True)
+                    self._lock(edge, self.slot_end - 1)
+                elif sync_like(window):
+                    self._lose(edge, True)
+                    self._lock(edge, edge)
+                    return
+                elif self.miss:
+                    self._lose(edge, False)
+                    return
+                else:
+                    self.miss = True
+                    self.slot_end += SYNC_INTERVAL_NIBBLES
+
+        # A lock that missed its last sync follows any confirmed sync
+        if self.miss and confirmed and edge != self.slot_end:
+            self._lose(edge, True)
+            self._lock(edge, edge)
+            return
+        if edge % 4 == self.align and edge != self.slot_end:
+            self.symbol(edge, window)
+
+    def symbol(self, edge, window):
+        first = edge - 3
+        kind = classify(window)
+        if kind == "invalid" or (kind == "sync" and window != SYNC) or sync_like(window) and window != SYNC:
+            self.count["invalid"] += 1
+            if self.frame is not None:
+                self.count["malformed"] += 1
+                self.frame = None
+            return
+        if kind in ("write", "read"):
+            if self.frame is not None:
+                self.count["malformed"] += 1
+            self.frame = (kind, first, [])
+            return
+        if kind == "data":
+            if self.frame is None:
+                self.count["malformed"] += 1
+                return
+            frame_kind, start, data = self.frame
+            data.append(data_of(window) & 0xFF)
+            if len(data) == (8 if frame_kind == "write" else 4):
+                self.frame = None
+                if crc16(data) != 0:
+                    self.count["crc"] += 1
+                    return
+                addr = data[0] << 8 | data[1]
+                value = int.from_bytes(bytes(data[2:6]), "big") if frame_kind == "write" else None
+                self.acted.append((first, frame_kind, (addr, value)))
+            return
+        if kind == "trigger":
+            data = data_of(window)
+            self.acted.append((first, "trigger", (data >> 6 & 0xF, data & 0x3F)))
+        elif kind == "sync":
+            self.acted.append((first, "sync", None))
+        elif kind in ("bcr", "ecr", "cal"):
+            self.acted.append((first, kind, data_of(window) & 0xF))

@@ -114,6 +114,8 @@ class Builder:
         self.recovery = None
         self.loss_everywhere = ()
         self.drain = case.get("drain", DRAIN)
+        self.nibble_override = None
+        self.decoder_counts = {}
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -478,7 +480,8 @@ class Builder:
             records.append((n, 0, f"R {n} {domain} {length}"))
         for n, col, row, length in sorted(self.pulses):
             records.append((n, 1, f"H {n} {col} {row} {length}"))
-        for edge, nibble in self.stream.nibble_stream(last_cmd):
+        nibbles = self.nibble_override or self.stream.nibble_stream(last_cmd)
+        for edge, nibble in nibbles:
             records.append((edge, 2, f"C {edge} {nibble:x}"))
         park = self.stream.edge(last_cmd + 1)
         records.append((park, 2, f"C {park} {PARK_NIBBLE:x}"))
@@ -1475,6 +1478,164 @@ def case_bcr_burst(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "BCID_ERR"])
 
 
+def flip(nibbles, index, mask):
+    edge, value = nibbles[index]
+    nibbles[index] = (edge, value ^ mask)
+
+
+def case_cmd_errors(b):
+    """Bit errors at the specification's rate, a lost and a repeated nibble
+    and a burst over two syncs on the command input. The decoder model of
+    the command document decides which symbols act, and the testbench plays
+    the corrupted nibbles."""
+    start = preamble(b)
+    cfg = b.case
+    rng = b.rng
+    span = cfg.get("crossings", 20000)
+    window_lo, window_hi = start + 100, start + 100 + span
+    interval = params.SYNC_INTERVAL * params.NIBBLES
+
+    # Poisson triggers, and every other slot around the burst
+    poisson_triggers(b, window_lo - b.regs["LATENCY"], window_hi - b.regs["LATENCY"],
+                     cfg.get("trigger_rate", params.TRIGGER_RATE))
+    burst_slot = b.stream.slot_at(window_lo + int(0.75 * span))
+    while not b.stream.is_sync_slot(burst_slot):
+        burst_slot += 1
+    dense_lo = b.stream.edge(burst_slot) - interval // 4
+    dense_hi = b.stream.edge(burst_slot) + 4 * interval
+    for slot in range(b.stream.slot_at(dense_lo), b.stream.slot_at(dense_hi), 2):
+        edge = b.stream.edge(slot)
+        if b.stream.free(slot):
+            b.trigger(edge - b.regs["LATENCY"] + params.DEC_PIPE, required=False)
+    b.random_hits(start, window_hi + 200, cfg.get("rate_scale", 0.3))
+
+    # Frames that must not act: a write with a bad CRC, one with a flipped bit
+    edge = window_hi + 100
+    symbols = command.write_frame(ADDRESS["SPACING"], 7)
+    symbols[-1] = command.data_byte((command.data_of(symbols[-1]) & 0xFF) ^ 0x01)
+    _, last = b.frame(edge, symbols, ("bad crc",))
+    symbols = command.write_frame(ADDRESS["SPACING"], 5)
+    symbols[3] ^= 0x0100
+    _, last = b.frame(last + 1, symbols, ("flipped data",))
+    reads_from = last + 1
+    edge = b.read(reads_from, "SPACING", b.regs["SPACING"])
+    names = ["CMD_INVALID", "CMD_CRC", "CMD_MALFORMED", "CMD_LOCK_LOSS", "CMD_UNLOCKED", "CMD_STATUS",
+             "BCID_ERR", "TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"]
+    end = after_events(b)
+    for name in names:
+        end = b.read(max(end, edge), name, lambda b, e, name=name: b.decoder_counts[name]
+                     if name in b.decoder_counts else COUNTERS[name](b, e))
+
+    # Corrupt the clean stream
+    last_cmd = b.stream.last_slot() + 1
+    last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
+    clean = list(b.stream.nibble_stream(last_cmd))
+    first_edge = clean[0][0]
+    nibbles = list(clean)
+    flips = 0
+    for i, (e, _) in enumerate(nibbles):
+        if window_lo <= e < window_hi:
+            for bit in range(4):
+                if rng.random() < cfg.get("ber", 1e-4):
+                    flip(nibbles, i, 1 << bit)
+                    flips += 1
+
+    # Burst over two consecutive syncs
+    for k in range(2):
+        sync_first = b.stream.edge(burst_slot + k * params.SYNC_INTERVAL) - first_edge
+        flip(nibbles, sync_first + 1, 0b0110)
+        flip(nibbles, sync_first + 2, 0b1000)
+
+    # A lost nibble, then a repeated one, each in an idle stretch
+    values = [v for _, v in nibbles]
+    for kind, at in (("drop", 0.25), ("repeat", 0.5)):
+        slot = b.stream.slot_at(window_lo + int(at * span))
+        while any(s in b.stream.slots for s in range(slot - 2, slot + 34)):
+            slot += 1
+        index = b.stream.edge(slot, 1) - first_edge
+        if kind == "drop":
+            del values[index]
+            values.append(values[-4])
+        else:
+            values.insert(index, values[index])
+            del values[-1]
+        b.notes.append(f"nibble {kind} at edge {first_edge + index}")
+    nibbles = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(f"{flips} random bit flips in edges {window_lo}..{window_hi}")
+    b.nibble_override = nibbles
+
+    # Decoder model, from the reset release with zero nibbles
+    lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, first_edge)]
+    decoder = command.Decoder().run(lead + nibbles, snapshot_at=reads_from)
+    b.decoder_counts = {"CMD_INVALID": decoder.snapshot["invalid"], "CMD_CRC": decoder.snapshot["crc"],
+                        "CMD_MALFORMED": decoder.snapshot["malformed"],
+                        "CMD_LOCK_LOSS": decoder.snapshot["lock_loss"],
+                        "CMD_UNLOCKED": decoder.snapshot["unlocked"], "CMD_STATUS": 1}
+    for loss in decoder.losses:
+        relock = min((lock for lock in decoder.locks if lock > loss), default=None)
+        if relock is None or relock - loss > 2 * interval:
+            raise CaseError(f"the decoder model does not relock within two intervals of {loss}")
+        b.notes.append(f"lock lost at edge {loss}, regained at {relock}")
+    if decoder.snapshot["lock_loss"] < 3:
+        raise CaseError("the stream gives fewer than three lock losses and moves")
+    b.notes.append(f"decoder counts {decoder.snapshot}")
+
+    # What acted: triggers, BCR and ECR from the model, frames as placed
+    placed = []
+    for slot, (_, what) in sorted(b.stream.slots.items()):
+        if not placed or placed[-1][1] is not what:
+            placed.append((b.stream.edge(slot), what))
+    triggers = []
+    bcrs, ecrs, frames = [], [], []
+    for first, kind, detail in decoder.acted:
+        if kind == "trigger":
+            pattern, trig_id = detail
+            for bit in range(params.NIBBLES):
+                if pattern >> bit & 1:
+                    arrival = first + bit
+                    latency = b.reg_at("LATENCY", arrival)
+                    triggers.append(Trigger(arrival=arrival, crossing=arrival - latency + params.DEC_PIPE,
+                                            trig_id=trig_id, bit=bit, window=b.reg_at("WINDOW", arrival),
+                                            spacing=b.reg_at("SPACING", arrival)))
+        elif kind == "bcr":
+            bcrs.append(first)
+        elif kind == "ecr":
+            ecrs.append(first)
+        elif kind in ("write", "read"):
+            frames.append((kind, detail[0], detail[1]))
+        elif kind == "cal":
+            raise CaseError(f"a calibration symbol acts at edge {first}")
+
+    # BCID check of the guard: phase of the first sync after the last BCR,
+    # compared at every later sync
+    bcr, recorded, mismatches = None, None, 0
+    for first, kind, _ in decoder.acted:
+        if kind == "bcr":
+            bcr, recorded = first, None
+        elif kind == "sync" and bcr is not None:
+            phase = (first - bcr) % 128
+            if recorded is None:
+                recorded = phase
+            elif phase != recorded:
+                mismatches += 1
+                b.blocks.append(("ERR", 4 << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22))
+    b.decoder_counts["BCID_ERR"] = mismatches
+    b.notes.append(f"{mismatches} BCID mismatches at sync")
+    expected_frames = [(what[0] if what[0] in ("write", "read") else "write",
+                        ADDRESS[what[1]] if what[0] in ("write", "read") else ADDRESS["PIXCFG"],
+                        what[2] if what[0] == "write" else None)
+                       for _, what in placed if what[0] in ("write", "read", "pixcfg")]
+    if frames != expected_frames:
+        raise CaseError(f"frames acted differ from those placed: {frames[:6]} against {expected_frames[:6]}")
+    if bcrs != b.bcr_edges or ecrs != b.ecr_edges:
+        raise CaseError("a BCR or ECR is lost or made by the errors")
+    lost = len(b.triggers) - len(triggers)
+    b.notes.append(f"{len(triggers)} of {len(b.triggers)} triggers act")
+    if lost <= 0:
+        raise CaseError("no trigger is lost to the errors")
+    b.triggers = triggers
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1495,6 +1656,7 @@ CASES = {
     "sweep_lag":        case_sweep_lag,
     "lanes_reset_bx":   case_lanes_reset_bx,
     "bcr_burst":        case_bcr_burst,
+    "cmd_errors":       case_cmd_errors,
 }
 
 
