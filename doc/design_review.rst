@@ -71,14 +71,15 @@ registers, and the sixth added a flag.
 =====  ========  ==============================================  ==============================================  =================================================
 ID     Severity  Failing case                                    Fix                                             Test or run
 =====  ========  ==============================================  ==============================================  =================================================
-S1     high      Latency 500, window 8, a storm drains for 768   A kept crossing gets a 9-bit serial key that    unit-region hold test, formal-region_keys,
-                 crossings. Tag C triggers 512 crossings after   replaces its timestamp, and sweeps match keys.  unit-trig (key wrap at full load). A top-level
-                 tag B, and C's hits become triggered in         At most 512 keys are outstanding, so keys       case with sweeps lagging past 512 crossings is
-                 regions without a B entry, so B's sweep takes   never alias.                                    not yet written.
-                 them.
-S2     high      Window 3, triggers at 10 and 11. The second     A sweep-start pulse clears every served bit.    top-overlap (window 3 and every other window
-                 sweep of crossing 11 has the same toggle as     An entry requests while its bit is clear.       with spacing 1), unit-region random tests with
-                 the first and the shared hit is lost.                                                           n up to 8.
+S1     high      Latency 500, window 8, a storm drains for 768   A kept crossing gets a 9-bit serial key that    top-sweep_lag (sweeps about 1,000 crossings
+                 crossings. Tag C triggers 512 crossings after   replaces its timestamp, and sweeps match keys.  behind their decisions, hits 512 crossings apart
+                 tag B, and C's hits become triggered in         At most 512 keys are outstanding, so keys       in one region, each read by its own tag),
+                 regions without a B entry, so B's sweep takes   never alias.                                    unit-region hold test, formal-region_keys,
+                 them.                                                                                           unit-trig (key wrap at full load).
+S2     high      Window 3, triggers at 10 and 11. The second     A sweep-start pulse clears every served bit.    top-overlap (window 3 and every other window with
+                 sweep of crossing 11 has the same toggle as     An entry requests while its bit is clear.       spacing 1), top-timeout (shared hits kept by the
+                 the first and the shared hit is lost.                                                           next tag after a purge), unit-region random tests
+                                                                                                                 with n up to 8.
 S3     high      STREAM after a storm sends entries older than   Rule in the specification: STREAM regions free  Not yet written, because the STREAM build is not
                  512 crossings with wrong timestamps.            and count entries at a fixed age below 512,     built. The case is in the test plan.
                                                                  and the timestamp is extended to 16 bits at
@@ -87,12 +88,15 @@ S4     high      STREAM output 64 crossings late takes the       Rule in the spe
                  BCID of a later crossing from the 128-entry     its BCID on arrival in a 512-entry table, and   built. The case is in the test plan.
                  table.                                          an entry whose slot holds an earlier crossing
                                                                  stalls.
-S5     high      A matrix reset alone clears the lane word       Lane word, command nibble, calibration and      top-reset_bx checks that commands and lanes keep
-                 registers and destroys events on the lanes.     strobe flops take the periphery reset           running through a matrix reset. A case with an
-                                                                 synchronized into clk_bx.                       event on the lanes during the reset is not yet
-                                                                                                                 written.
-S6     high      After a storm, normal events lose hits at full  The guard records matrix drops per crossing,    unit-guard (drop flags and storm on accepted plus
-                 regions with no flag, and the storm ends        erc_trig flags hits_lost on every event whose   dropped hits), unit-trig (hits_lost from drop
-                 because only accepted hits are counted.         window holds such a crossing, and storms are    flags). The top-level storm case is not yet
-                                                                 detected on accepted plus dropped hits.         written.
+S5     high      A matrix reset alone clears the lane word       Lane word, command nibble, calibration and      top-lanes_reset_bx (matrix resets while events
+                 registers and destroys events on the lanes.     strobe flops take the periphery reset           are read out and on the lanes, every event
+                                                                 synchronized into clk_bx.                       leaving once), top-reset_bx and
+                                                                                                                 top-storm_reset_bx (commands and lanes keep
+                                                                                                                 running through a matrix reset).
+S6     high      After a storm, normal events lose hits at full  The guard records matrix drops per crossing,    top-storm (storm and hits_lost flags, drained
+                 regions with no flag, and the storm ends        erc_trig flags hits_lost on every event whose   storm events, DROP_FULL against the hits missing,
+                 because only accepted hits are counted.         window holds such a crossing, and storms are    exact events after the recovery bound),
+                                                                 detected on accepted plus dropped hits.         unit-guard (drop flags and storm on accepted plus
+                                                                                                                 dropped hits), unit-trig (hits_lost from drop
+                                                                                                                 flags).
 =====  ========  ==============================================  ==============================================  =================================================

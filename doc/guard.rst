@@ -89,6 +89,24 @@ after the sample, where SUM_LVL is ceil(log2 N_DC) and at least 1. It
 carries the crossing's matrix timestamp, ``storm`` for a storm crossing and
 ``drop`` when the crossing's drop_full sum is not zero.
 
+Recovery after a storm
+----------------------
+
+Let s be the last crossing whose storm sum reaches STORM_THR. Crossings after
+s + STORM_HOLDOFF are no longer storm crossings, so an event whose window
+starts after that crossing is neither flagged storm nor drained. The entries
+that the storm left in the regions and pools are freed at the decisions of
+their crossings, all by crossing s + LATENCY + 1, except those of triggered
+storm crossings, which are freed when the drain sweeps of their tags read
+them. An event whose window starts after s + max(LATENCY, STORM_HOLDOFF)
+therefore carries neither the storm nor the hits_lost flag and holds every
+pixel hit of its window, provided that fewer than eight triggered storm
+crossings of any region wait for their drain sweeps and that the traffic
+itself fills no region. A matrix reset clears the status pipeline, so the
+sums of up to STATUS_LAT crossings before it are lost, and a storm whose
+threshold crossings fall only there can end early and start again after the
+reset.
+
 Broadcast
 =========
 

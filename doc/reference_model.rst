@@ -54,39 +54,70 @@ What is left out
 
 The model has no clock-level timing inside the chip. It cannot tell when a
 sweep reads a kept entry or when a tag is freed, so it keeps conservative
-bounds instead and refuses every stimulus whose outcome would depend on that
-timing. A refused case stops the generator with the reason. The outcomes that
-are bounded rather than predicted are listed below.
+bounds instead. Where an outcome follows from the specification alone it is
+predicted exactly, and where it depends on readout timing the event is
+compared in conservation mode (:doc:`testbench`) and the drop counters are
+checked by relations. Stimulus whose outcome can be neither is refused, and a
+refused case stops the generator with the reason. The outcomes are listed
+below.
 
 =========================  =====================================================
-Outcome                    Bound applied by the generator
+Outcome                    Treatment
 =========================  =====================================================
-Region or pool overflow    At most 8 entries in any region at any time, counting
-                           an entry from its crossing to its decision, and a kept
-                           entry DRAIN crossings longer. The spill pool is not
-                           relied on, and hits_lost is therefore never set.
-Storm                      No crossing reaches STORM_THR.
-Auto-mask                  No region can reach RATE_THR within two guard windows.
-Capacity                   A trigger is rejected only when 64 earlier tags are
-                           certainly still in flight, and accepted only when
-                           fewer than 64 can be. A tag is held at least until
-                           the decision of its last crossing plus one crossing
-                           per sweep, and per entry of the busiest DC.
+Spacing, capacity          Predicted. A trigger is rejected for capacity only
+                           when 64 earlier tags are certainly still in flight,
+                           and accepted only when fewer than 64 can be, and
+                           refused otherwise.
+Storm                      Predicted from the accepted plus dropped pixel hits
+                           of each crossing, which are all the hits of the
+                           crossing, by the guard's rule with STORM_THR and
+                           STORM_HOLDOFF. An accepted event with a storm
+                           crossing in its window carries the storm flag, has
+                           no hits, and counts its stored hits as dropped. A
+                           STORM error block is expected for every storm.
+                           Storm flags come only from broadcast decisions, so
+                           a crossing before a history-lost point whose
+                           decision falls after it adds none.
+Column and hit limits      Predicted from the entry order: core column, core
+                           row and DC within a crossing, window crossings in
+                           order. A stimulus with two entries in one DC slice
+                           of a core where a limit acts is refused, because
+                           their order is round robin.
+Hot and stuck pixels       Predicted in the noisy_stuck case, with no window
+                           strobe while the hot pixel counts. Elsewhere no
+                           region may reach RATE_THR within two guard windows,
+                           storm crossings left out.
+Region or pool overflow    Conservation. An entry is counted from its crossing
+                           to its decision, and a kept one DRAIN crossings
+                           longer. A crossing whose group finds more than 8
+                           entries in its region is at risk, and an event
+                           holding one may lose hits to hits_lost.
+                           HITS_ACCEPTED plus DROP_FULL must equal the model's
+                           hits, and DROP_FULL must cover every hit missing.
+Timeout                    Conservation in the timeout case. Every accepted
+                           event may lose hits to the timeout flag, TIMEOUTS
+                           equals the events flagged, and DROP_PURGE equals the
+                           hits they miss. Elsewhere EVB_TIMEOUT is set out of
+                           reach.
+Matrix reset               A kept entry that the reset may wipe before its
+                           sweep, or a tag that may be in flight at it, is
+                           refused, except in cases with ``reset_loss``, where
+                           the event may lose hits to hist_lost.
 Event queue                Fewer than 128 events may be waiting at any trigger.
 History lost               A trigger whose window starts near a reset end or a
                            latency or window write, or whose event may be in
                            flight at that point, is refused. A tag whose sweep
                            bound ends after the latest point of a latency or
                            window write is certainly in flight at the flush.
-Reset and flush            A crossing with hits whose entries may be read either
-                           before or after a reset or flush is refused. A
-                           crossing kept more than KEEP_SLACK crossings before
-                           a latency or window write is read as usual.
+Command errors             Predicted. The decoder of the command document runs
+                           over the corrupted nibble stream and decides which
+                           symbols act, the lock, the error counters and the
+                           BCID check of the guard at every sync.
 =========================  =====================================================
 
-Column overflow, truncation, timeout and event queue overflow are not
-modelled. Every case writes COL_LIMIT, HIT_LIMIT and EVB_TIMEOUT well above
-what it needs, so these flags must stay clear.
+Event queue overflow is not modelled, and every case keeps the queue below
+its depth. Status blocks are not modelled, and every case keeps
+STATUS_PERIOD at 0.
 
 Assumptions
 -----------
@@ -99,7 +130,7 @@ Name               Value    Meaning
 =================  =======  ====================================================
 DRAIN              500      crossings from the decision of a tag's last window
                             crossing until its event has left and its entries
-                            are read
+                            are read (a case may set its own, ``drain``)
 TRIG_CHECK_SLACK   8        crossings from a trigger nibble to the capacity check
 KEEP_SLACK         8        crossings from a keep decision to the earliest flush
                             that still finds the entry kept
@@ -110,8 +141,11 @@ QUIET_MARGIN       16       pulse-free crossings around a reset or a mask change
 COUNT_SETTLE       32       hit-free crossings before a read of HITS_ACCEPTED
 =================  =======  ====================================================
 
-The bounds for storms and auto-masking use the tightest of the reset value
-and every written value of STORM_THR, RATE_THR and GUARD_WINDOW.
+The auto-mask bound uses the tightest of the reset value and every written
+value of RATE_THR, and the last written GUARD_WINDOW, where 0 never restarts
+the count. Storms and limits use the written STORM_THR, STORM_HOLDOFF,
+HIT_LIMIT and COL_LIMIT. A case that writes one of them twice gets the
+tightest value and is refused if that value acts.
 
 The BCID follows the interface rule in edges, so a matrix reset does not
 change the BCID of a crossing. A periphery reset loses the BCR history, and
@@ -175,7 +209,7 @@ and every one can be generated with another seed through ``--seed``.
 =================  =============================================================
 Case               Contents
 =================  =============================================================
-nominal            Poisson clusters at half of 3 GHz/cm2, 1 MHz Poisson
+nominal            Poisson clusters at 3 GHz/cm2, 1 MHz Poisson
                    triggers, window 1, latency 500, BCR every 3,564 crossings,
                    counters read at the end
 overlap            windows 2 to 8 at latency 120. Per window, W + 1 triggers in
@@ -219,7 +253,44 @@ latency_change     LATENCY 120 to 200, 200 to 40, then WINDOW 8 to 3, each
                    swept. Crossings flushed while waiting are triggered under
                    the new settings, followed by crossings after the
                    history-lost point and Poisson traffic
+storm              a 20-crossing storm of every pixel (one-crossing pulses in
+                   every other crossing) in Poisson traffic, STORM_THR 128,
+                   RATE_THR 32 with a guard window of 256, triggers on storm,
+                   holdoff, drop and recovered crossings and at 1 MHz
+storm_reset_bx     the storm with a 3-crossing matrix reset in its middle, no
+                   pulse from 9 crossings before to 5 after it, so the storm
+                   restarts after it, and a pulse in the first cycle after it
+storm_reset_per    the storm with a 20-crossing periphery reset in its
+                   holdoff, a trigger symbol in the first cycle after it,
+                   relock, a trigger for a crossing before it and traffic at
+                   the reset value of LATENCY
+sweep_lag          a storm on core column 0 triggered at every crossing with
+                   window 8, whose drain sweeps hold later sweeps back by
+                   about 1,000 crossings, and hits 512 crossings apart in one
+                   region of core column 1, both triggered
+timeout            windows of 4 with five triggers in consecutive crossings
+                   over dense hits and one full DC, EVB_TIMEOUT 3
+truncation         window 2 and HIT_LIMIT 24 over events of up to 16 entries
+                   per crossing, one per DC slice
+col_limit          window 3 and COL_LIMIT 5 over the same kind of events
+noisy_stuck        a pixel firing every 24 crossings until RATE_THR 16 masks
+                   it (GUARD_WINDOW 0), then a pixel held high across two
+                   window strobes of a 64-crossing window, with their
+                   neighbours, error blocks, auto-mask readback and counters
+lanes_reset_bx     window-8 events of about 190 hits, each followed by a
+                   2-crossing matrix reset 5 to 50 crossings after its last
+                   decision, a trigger after each reset for a crossing before
+                   it and a pulse in the first cycle after it
+cmd_errors         20,000 crossings of bit errors at 1e-4, a lost and a
+                   repeated nibble, a burst over two syncs with triggers in
+                   every other slot around it, a write with a bad CRC and one
+                   with a flipped bit, and every command error counter
+bcr_burst          BCR symbols in 30 % to all free slots around triggered
+                   crossings (at least 12 BCRs within each latency), and BCRs
+                   on triggered crossings
 =================  =============================================================
+
+The nominal case runs at the full 3 GHz/cm2.
 
 Files
 =====
@@ -232,8 +303,13 @@ when the case is refused.
 File           Contents
 =============  =================================================================
 stim.txt       stimulus for the testbench player
-events.txt     every event in the decoded text form of the event format
-ctrl.txt       one ``RDBK <addr hex4> <data hex8>`` line per readback, in order
+events.txt     every event in the decoded text form of the event format, with
+               ``LOSS`` and ``DRAIN`` lines before events compared in
+               conservation mode
+ctrl.txt       one ``RDBK <addr hex4> <data hex8>`` line per readback, in order,
+               with ``*`` as data where a relation checks it
+blocks.txt     every status and error block, value and care mask
+relations.txt  relations between counters and the events seen
 lanes.txt      ``W <n>`` and four lane words per crossing, the expected events
                and readbacks sent by the model's own link encoder
 summary.txt    counts and the worst region occupancy bound
@@ -308,10 +384,17 @@ Lanes                                      scrambler round trip and recovery
                                            receiver, alignment marker period
 Stimulus                                   mean cluster size, hit and trigger
                                            rates, saturated fraction
+Decoder                                    lock after two syncs with clean
+                                           symbols acting, loss at the second
+                                           missed sync and relock one interval
+                                           later, a lost nibble moving the lock
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
-                                           history lost, overflow refusal
-Cases                                      every case generates, trigger
+                                           history lost, overflow risk, storm
+                                           crossings and starts, column and
+                                           hit limits
+Cases                                      every case generates all its files,
+                                           trigger
                                            symbols decode to their crossings,
                                            nominal, expiry_trigger and
                                            latency_change events against an

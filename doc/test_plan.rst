@@ -13,38 +13,83 @@ watchdog. The make targets are ``unit-<name>``, ``top-<case>`` and
 Top-level cases
 ===============
 
-The top-level cases are listed below with their state.
+The top-level cases run erc_top with N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6
+against the reference model. Each event is compared exactly, or in
+conservation mode where readout timing decides whether it loses hits, and
+every status and error block and the counter relations of the case are
+checked (:doc:`testbench`). The cases are listed below with their state.
 
 ==================  ==========================================================  ===========
 Case                Contents                                                    State
 ==================  ==========================================================  ===========
-nominal             1 MHz Poisson triggers, window 1, BCR every 3,564           written
-                    crossings
-overlap             windows 2 to 8 with spacing 1, shared hits                  written
-spacing_capacity    triggers too close and beyond the tags in flight            written
-regs                register writes and reads through the command input and     written
+nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      passes
+                    3,564 crossings, timestamp and tag wrap at full load
+overlap             windows 2 to 8 with spacing 1, shared hits                  passes
+spacing_capacity    triggers too close and beyond the tags in flight            passes
+regs                register writes and reads through the command input and     passes
                     the lanes, chip ID
-pixcfg              mask and injection configuration, calibration injection     written
-tot_drop            events without ToT                                          written
-reset_bx            matrix reset alone in mid-traffic, an access in the first   written
+pixcfg              mask and injection configuration, calibration injection     passes
+tot_drop            events without ToT                                          passes
+reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
                     cycle after it
-reset_per           periphery reset alone in mid-traffic, an access in the      written
+reset_per           periphery reset alone in mid-traffic, an access in the      passes
                     first cycle after it
-latency_change      latency and window written with triggers in flight          written
-storm               20-crossing whole-matrix storm followed by normal           planned
-                    triggers, hits_lost and storm flags, no auto-mask
-sweep_lag           sweeps held back past 512 crossings by a drained storm      planned
-timeout             event builder timeout with overlapping windows              planned
-lanes_reset_bx      matrix reset while an event is on the lanes                 planned
-expiry_trigger      a trigger on the crossing where a hit's latency expires     written
-cmd_errors          command bit errors and slips through the decoder            planned
-mask_wait           a pixel masked while its hits wait                          written
+latency_change      latency and window written with triggers in flight          passes
+expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
+mask_wait           a pixel masked while its hits wait                          passes
+storm               20-crossing whole-matrix storm followed by normal           passes
+                    triggers, storm and hits_lost flags, drained events, no
+                    auto-mask, recovery bound of :doc:`guard`
+storm_reset_bx      matrix reset alone during the storm, an access in the       passes
+                    first cycle after it
+storm_reset_per     periphery reset alone during the storm, an access in the    passes
+                    first cycle after it
+sweep_lag           sweeps held back past 512 crossings by a drained storm      passes
+timeout             event builder timeout with overlapping windows              passes
+truncation          events over the hit limit                                   passes
+col_limit           columns over the column limit                               passes
+noisy_stuck         hot and stuck pixels auto-masked under the budget           passes
+lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
+cmd_errors          command bit errors, nibble slips and a sync burst           passes
+bcr_burst           four or more BCRs within one latency                        passes
 ==================  ==========================================================  ===========
 
-Every written case passes except latency_change. Its three tags that are
-still being swept when LATENCY or WINDOW is written are read out in full but
-carry no history-lost flag, which the trigger table requires for every tag in
-flight at a flush. Its other events match.
+The checks that each bad-input case adds are given below.
+
+================  ==================================================================
+Case              Checked
+================  ==================================================================
+storm             Storm crossings by the guard's rule on accepted plus dropped hits,
+                  the storm flag and a drain (no hits, stored hits as dropped) on
+                  every event with a storm crossing, one STORM block with the hits
+                  of the first storm crossing, HOT_REGIONS and BUDGET_USED 0 with
+                  RATE_THR at 32 (which the storm would pass if counted), and exact
+                  events for windows starting after the recovery bound. Events
+                  whose crossings may find a full region are compared in
+                  conservation mode, and HITS_ACCEPTED plus DROP_FULL equals the
+                  model's hits.
+sweep_lag         Hits 512 crossings apart in one region, both triggered while
+                  sweeps lag by about 1,000 crossings, each read by its own tag
+                  only. DROP_ALIAS 0.
+timeout           TIMEOUTS equals the events flagged timeout, DROP_PURGE equals
+                  the hits they miss, and every event without the flag holds all
+                  its hits, including those it shares with a timed-out tag. The
+                  run must see both kinds of event.
+truncation,       Forwarded hits, dropped counts and the trunc and col_ovf flags of
+col_limit         every event, and TRUNCATED.
+noisy_stuck       The hot pixel masked at the decision that takes its region to
+                  RATE_THR and the stuck pixel after two window strobes, each with
+                  its HOT or STUCK block (DC, region row, flag kind), auto-mask
+                  bits in PIXCFG_RDATA, HOT_REGIONS, STUCK_REGIONS and
+                  BUDGET_USED, and the hits of their neighbours.
+lanes_reset_bx    Every event leaves once and in order. An event in flight at the
+                  reset may lose hits only with hist_lost.
+cmd_errors        The triggers that act, every command error counter, the lock
+                  lost and regained within two sync intervals (127 crossings),
+                  a write with a bad CRC that has no effect, and a BCID block at
+                  every sync between the lost and the repeated nibble.
+bcr_burst         Every BCID from the latest BCR at or before its crossing.
+================  ==================================================================
 
 STREAM cases
 ============

@@ -56,7 +56,9 @@ probability, drawn from ``$urandom`` seeded by ``+seed``. ``+slip=<n>``
 repeats one bit at the nibble of edge n, so every later nibble arrives one bit
 late, as after a slip of the recovered clock. Without these options the
 nibbles pass unchanged, and the counts of flips and slips are printed at the
-end of the run.
+end of the run. The cmd_errors case does not use these options. Its bit
+errors, lost and repeated nibbles are written into ``stim.txt`` by the
+reference model, which therefore knows every corrupted symbol.
 
 Lane receiver
 -------------
@@ -69,9 +71,9 @@ alignment marker on all four lanes, with the lane number and a marker count
 that rises by one from 0, and that idle and readback blocks have no stray
 payload bits. Data blocks of one index are taken in lane order 0 to 3.
 Readback blocks become ``RDBK`` lines, and status and error blocks are
-counted and error blocks are printed, but neither is compared. While
-``i_rst_per_n`` is low the receiver is held in reset, and lane words other
-than zero from the second crossing of a reset fail the run.
+compared with the reference model in arrival order. While ``i_rst_per_n`` is
+low the receiver is held in reset, and lane words other than zero from the
+second crossing of a reset fail the run.
 
 File formats
 ============
@@ -87,16 +89,22 @@ stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS>`` first, then ``H <n> <col>
                 ``C <n> <nibble>`` (i_cmd from edge n on), ``R <n> bx|per
                 <len>`` (reset low at edges n to n + len - 1) and ``E <n>``
                 (last stimulus edge), sorted by n
-events.txt      expected EVENT, FRAME, HIT and END lines of the event format
+events.txt      expected EVENT, FRAME, HIT and END lines of the event format,
+                each event optionally preceded by ``LOSS`` and ``DRAIN``
+                lines (section 4)
 ctrl.txt        ``RDBK <addr> <data>`` per readback block, 4 and 8 hexadecimal
-                digits in lower case
+                digits in lower case, or ``*`` for data checked by a relation
+blocks.txt      ``ERR <value> <care>`` or ``STAT <value> <care>`` per status or
+                error block, 14 hexadecimal digits of payload each
+relations.txt   ``CHECK <EQ|GE> <constant> <term> ...`` per counter relation
 lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
                 per crossing, read only by ``tb_lanes``
 ==============  ==============================================================
 
 The P record must match the testbench parameters, and records out of order
 or after E fail the run. A pulse that overlaps an earlier pulse of the same
-pixel extends it.
+pixel extends it. The testbench reads ``blocks.txt`` and ``relations.txt``
+from the folder of ``+exp_events``, and a missing file fails the run.
 
 Options
 =======
@@ -117,28 +125,86 @@ Plusarg                 Default   Meaning
 +seed=<n>               1         seed of the CDR errors
 +ber=<rate>             0         bit-error rate of the CDR
 +slip=<n>               none      edge of a one-bit slip
++record_events          off       write decoded events without comparing them
 ======================  ========  ==================================================
 
 Checks
 ======
 
-Every decoded line is written to ``got_events.txt`` or ``got_ctrl.txt`` and
-compared at once with the next expected line. The first difference ends the
-run with a line of the form below, followed by ``$fatal``.
+Every decoded event is written to ``got_events.txt``, with the crossing of its
+last lane word in ``got_times.txt``, and compared at once with the next
+expected event. Readbacks go to ``got_ctrl.txt`` and status and error blocks
+to ``got_blocks.txt``, each compared with the next expected line. The first
+difference ends the run with a line of the form below, followed by
+``$fatal``.
 
 .. code-block:: text
 
-   FAIL top <case> events line <k> (event index <i>): expected '<line>', seen '<line>'
+   FAIL top <case> events event index <i>: expected '<line>', seen '<line>'
 
-Once the stimulus has ended and every expected line has been seen, the run
-continues for the margin, so that an extra event or readback also fails. A
-receiver error, a lane word in reset, a decoding error or the watchdog fails
-the run in the same way. A run passes with the line below, and expected files
-that hold no event and no readback fail.
+Once the stimulus has ended and every expected event, readback and block has
+been seen, the run continues for the margin, so that an extra one also
+fails. A receiver error, a lane word in reset, a decoding error or the
+watchdog fails the run in the same way. A run passes with the line below,
+and expected files that hold no event and no readback fail.
 
 .. code-block:: text
 
    PASS top <case> (<N> events, <M> readbacks compared)
+
+The ``CHECKS`` line of the run log gives the events compared, how many of
+them in conservation mode and how many short of the model, and the
+readbacks, blocks and relations checked.
+
+Events
+------
+
+An event without directives must match its expected lines exactly, where an
+expected field of ``*`` matches any value. An event preceded by
+``LOSS <crossing> <flag> ...`` is compared in conservation mode, because the
+reference model cannot tell whether it loses hits to readout timing. Its
+header, frame count, ``evq_lost`` and every flag not named must match. The
+seen hits of each frame must be an ordered subset of the expected ones, and
+if any hit is missing the event must carry one of the named flags. Missing
+hits are charged to the first named flag it carries, counted once per event
+and once per pixel hit (crossing, column and row). An event that is also
+preceded by ``DRAIN <hits>`` is a drained storm event. It has no hits, and
+its dropped count may fall short of ``<hits>`` by the hits lost, which are
+charged as above. The named flags themselves are not compared.
+
+Blocks
+------
+
+Every status block (type 0x4B) and error block (type 0x55) is compared with
+the next line of ``blocks.txt``. The type must match, and the 56-bit payload
+must equal the expected value in every bit set in the care mask. The model
+leaves the crossing count of every block, and the matrix timestamp of a STORM
+block, out of the mask, because the ports do not fix them. Blocks seen after
+the last expected one fail the run.
+
+Relations
+---------
+
+Once the run has ended, each line of ``relations.txt`` is evaluated. Its
+terms are summed and compared with the constant. A term is a sign followed by
+one of the quantities below.
+
+==========  ================================================================
+Term        Value
+==========  ================================================================
+R<addr>     data of the last readback of register ``<addr>`` (hexadecimal)
+S<flag>     hits missing from events and charged to the flag, per event
+U<flag>     the same, each pixel hit counted once
+F<flag>     events seen with the flag
+N<flag>     events that could lose hits to the flag and were seen without it
+==========  ================================================================
+
+A register named in a relation and never read back fails the run. For
+example ``CHECK EQ 8234 +R0120 +R0121`` requires HITS_ACCEPTED plus
+DROP_FULL to equal the model's 8,234 pixel hits, and
+``CHECK GE 0 +R0121 -Uhits_lost`` requires every hit missing under hits_lost
+to be counted in DROP_FULL.
+
 
 The design's own assertions are compiled in and stop the run when they fail.
 

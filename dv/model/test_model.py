@@ -84,6 +84,42 @@ class CommandCode(unittest.TestCase):
             self.assertEqual(symbol == command.SYNC, slot % 32 == 0)
 
 
+class Decoder(unittest.TestCase):
+    def _stream(self, slots):
+        stream = command.CommandStream(16)
+        for slot, symbol in slots.items():
+            stream.slots[slot] = (symbol, ("test",))
+        return [(e, 0) for e in range(6, 16)] + list(stream.nibble_stream(32 * 12))
+
+    def test_lock_after_two_syncs_and_clean_symbols(self):
+        nibbles = self._stream({100: command.trigger(0x5, 9), 101: command.BCR})
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.locks, [16 + 4 * 32 + 3])
+        kinds = [kind for _, kind, _ in decoder.acted if kind != "sync"]
+        self.assertEqual(kinds, ["trigger", "bcr"])
+        self.assertEqual(set(decoder.count.values()), {0})
+
+    def test_two_missed_syncs_lose_and_relock_one_interval_later(self):
+        nibbles = self._stream({})
+        for slot in (128, 160):
+            index = [e for e, _ in nibbles].index(16 + 4 * slot)
+            edge, value = nibbles[index + 1]
+            nibbles[index + 1] = (edge, value ^ 0b0110)
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(len(decoder.losses), 1)
+        self.assertEqual(decoder.locks[1] - decoder.losses[0], 4 * 32 - 1)
+        self.assertEqual(decoder.count["invalid"], 2)
+
+    def test_lost_nibble_moves_the_lock(self):
+        nibbles = self._stream({})
+        values = [v for _, v in nibbles]
+        del values[16 + 4 * 100 - 6]
+        nibbles = [(6 + i, v) for i, v in enumerate(values)]
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["lock_loss"], 1)
+        self.assertEqual(decoder.losses, [])
+
+
 # =============================================================================
 # Event format
 # =============================================================================
@@ -299,12 +335,15 @@ class Cases(unittest.TestCase):
 
     def test_every_case_generates(self):
         for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "regs", "pixcfg",
-                     "tot_drop", "expiry_trigger", "mask_wait", "latency_change"):
+                     "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
+                     "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
+                     "lanes_reset_bx", "cmd_errors", "bcr_burst"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):
                 builder, events, out = self._generate(name)
-                for kind in ("stim.txt", "events.txt", "ctrl.txt", "lanes.txt", "summary.txt"):
+                for kind in ("stim.txt", "events.txt", "ctrl.txt", "blocks.txt", "relations.txt", "lanes.txt",
+                             "summary.txt"):
                     self.assertTrue(os.path.exists(os.path.join(out, kind)))
                 lines = [l.split() for l in open(os.path.join(out, "stim.txt")) if not l.startswith("#")]
                 self.assertEqual(lines[0][0], "P")
