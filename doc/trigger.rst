@@ -264,7 +264,10 @@ BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
 
 The hist_lost flag of a tag is set in either case below.
 
-* The tag is in flight at a flush, or its symbol is being taken during one.
+* The tag is in flight at a flush or in a cycle with ``i_mat_rst`` high, or
+  its symbol is being taken during either. A matrix reset wipes the stored
+  hits at once, and a tag can be swept and freed before the flush that ends
+  the reset.
 * Its crossing x is before P and no decision for a crossing at or after P
   has been broadcast yet.
 
@@ -310,7 +313,9 @@ reset with a count jump and a periphery reset followed by a trigger in its
 first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
 ``+need_full`` must see every n up to min(8, tags). Runs with ``+bcr_pct=P``
 send a BCR in P % of the symbol slots as well, and must see triggers with
-four or more BCRs between their crossing and their symbol.
+four or more BCRs between their crossing and their symbol. Runs with
+``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
+while it is held.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -322,6 +327,8 @@ seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    101k to 140k
 seeds 4, 5, and 6, 20 with dense windows           4     97k to 111k
 seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    116k to 121k
 seed 33 with BCR bursts (60 %)                     4     94k
+seed 43 with a matrix reset of 150 crossings       64    122k
+seed 42 with a matrix reset of 120 crossings       4     96k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

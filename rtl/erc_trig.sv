@@ -203,7 +203,8 @@ module erc_trig
   // Storm and drop flags of each crossing, written at its timestamp
   erc_ram_1r1w #(
     .DEPTH(1 << TS_W),
-    .WIDTH(2)
+    .WIDTH(2),
+    .MACRO(1'b1)
   ) u_xflags (
     .i_clk  (i_clk),
     .i_we   (i_xflags.valid),
@@ -437,7 +438,9 @@ module erc_trig
   assign first_key = overlap ? (key_end_r - TS_W'(union_over_r[SLOT_W:0])) : (key_end_r + 1'b1);
   assign grow = overlap ? (5'(sym_win_r) - 5'd1 - 5'(union_over_r[SLOT_W:0])) : 5'(sym_win_r);
 
-  assign hist_lost = sym_flush_r || flush_now || (hist_pend_r && from_point_r[BX_W-1]);
+  // A matrix reset wipes the hits of every tag in flight at once, while the
+  // flush follows only at its end, so the reset itself sets the flag.
+  assign hist_lost = sym_flush_r || flush_now || i_mat_rst || (hist_pend_r && from_point_r[BX_W-1]);
 
   // BCID of the trigger crossing, read in T_DIFF and valid in T_DECIDE
   erc_trig_bcid u_bcid (
@@ -527,7 +530,7 @@ module erc_trig
       tag_hits_r  <= '0;
       tag_storm_r <= '0;
     end else begin
-      if (flush_now) begin
+      if (flush_now || i_mat_rst) begin
         tag_hist_r <= '1;
       end
       if (dec_ok) begin

@@ -33,18 +33,20 @@ module erc_trig_bcid
   // ---------------------------------------------------------------------------
   // Crossing to write
   // ---------------------------------------------------------------------------
+  // w_nxt_r is the crossing the next step writes, kept as a register so
+  // that the BCID subtraction starts from a flop.
   logic            started_r;
   logic [BX_W-1:0] target_r;
-  logic [BX_W-1:0] w_r;
+  logic [BX_W-1:0] w_nxt_r;
   logic [BX_W-1:0] w_nxt;
   logic [BX_W-1:0] ahead;
   logic            step;
   logic            restart;
 
-  assign w_nxt   = w_r + 1'b1;
-  assign ahead   = target_r - w_r;
-  assign step    = started_r && !ahead[BX_W-1] && (ahead != '0);
-  assign restart = started_r && ahead[BX_W-1];
+  assign w_nxt   = w_nxt_r;
+  assign ahead   = target_r - w_nxt_r;
+  assign step    = started_r && !ahead[BX_W-1];
+  assign restart = started_r && ahead[BX_W-1] && (ahead != '1);
 
   // ---------------------------------------------------------------------------
   // Pending BCRs
@@ -57,12 +59,12 @@ module erc_trig_bcid
   logic [  BX_W-1:0]           head_from;
   logic                        apply;
   logic [  BX_W-1:0]           b_r;
-  logic [  BX_W-1:0]           b_now;
+  logic [  BX_W-1:0]           bcr_ahead;
 
   assign head_bx   = pend_bx_r[pend_rd_r];
   assign head_from = w_nxt - head_bx;
   assign apply     = step && (pend_cnt_r != '0) && !head_from[BX_W-1];
-  assign b_now     = apply ? head_bx : b_r;
+  assign bcr_ahead = i_bcr.bx - w_nxt_r;
 
   always_ff @(posedge i_clk) begin
     if (i_bcr.valid) begin
@@ -105,7 +107,7 @@ module erc_trig_bcid
     if (!i_rst_n) begin
       started_r <= 1'b0;
       target_r  <= '0;
-      w_r       <= '0;
+      w_nxt_r   <= '0;
       span_r    <= '0;
       end_r     <= '0;
       valid_r   <= '0;
@@ -115,14 +117,14 @@ module erc_trig_bcid
       end
       if (i_bx_stb && !started_r) begin
         started_r <= 1'b1;
-        w_r       <= i_bx_count - BX_W'(BCID_LAG + 1);
+        w_nxt_r   <= i_bx_count - BX_W'(BCID_LAG);
       end else if (restart) begin
-        w_r     <= target_r - 1'b1;
+        w_nxt_r <= target_r;
         span_r  <= '0;
         valid_r <= '0;
       end else if (step) begin
-        w_r    <= w_nxt;
-        span_r <= span_nxt;
+        w_nxt_r <= w_nxt_r + 1'b1;
+        span_r  <= span_nxt;
         if (line_done) begin
           end_r   <= w_nxt;
           valid_r <= span_nxt;
@@ -136,13 +138,18 @@ module erc_trig_bcid
   // ---------------------------------------------------------------------------
   logic [PER_LINE-2:0][BCID_W-1:0] slot_r;
   logic [ BCID_W-1:0]           bcid_w;
+  logic [ BCID_W-1:0]           bcid_new;
+  logic [ BCID_W-1:0]           bcid_old;
   logic [PER_LINE*BCID_W-1:0]      line_rd;
   logic [  SLOT_W-1:0]          rd_slot_r;
   logic                         rd_hit_r;
   logic [ BCID_W-1:0]           rd_plain_r;
   logic [  BX_W-1:0]            rd_back;
 
-  assign bcid_w = BCID_W'(w_nxt - b_now);
+  // Both candidates are formed in parallel with the BCR compare
+  assign bcid_new = BCID_W'(w_nxt - head_bx);
+  assign bcid_old = BCID_W'(w_nxt - b_r);
+  assign bcid_w   = apply ? bcid_new : bcid_old;
 
   always_ff @(posedge i_clk) begin
     if (step && !line_done) begin
@@ -190,8 +197,7 @@ module erc_trig_bcid
 
   // Every BCR arrives before its crossing is written.
   a_bcr_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bcr.valid && started_r) |-> (BX_W'(i_bcr.bx - w_r)
-                                                                                             < BX_W'(32768)) && (i_bcr.bx != w_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bcr.valid && started_r) |-> !bcr_ahead[BX_W-1]);
 
   // A trigger never reads a crossing that is written but not yet in the RAM.
   a_read_written :

@@ -88,6 +88,7 @@ module tb_trig_env
   int unsigned seg_len;
   int unsigned dense_pct;
   int unsigned bcr_pct;
+  int unsigned mat_rst_len;
   bit          need_full;
   longint      mat_rst_at;
   longint      per_rst_at;
@@ -112,6 +113,7 @@ module tb_trig_env
   int unsigned n_hist_lost;
   int unsigned n_bcr;
   int unsigned n_bcr_burst;
+  int unsigned n_free_mat_rst;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -631,6 +633,9 @@ module tb_trig_env
     if (!$value$plusargs("bcr_pct=%d", bcr_pct)) begin
       bcr_pct = 0;
     end
+    if (!$value$plusargs("mat_rst_len=%d", mat_rst_len)) begin
+      mat_rst_len = 0;
+    end
     need_full = $test$plusargs("need_full");
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
@@ -661,6 +666,7 @@ module tb_trig_env
     n_hist_lost     = 0;
     n_bcr           = 0;
     n_bcr_burst     = 0;
+    n_free_mat_rst  = 0;
     n_ovf_pulse     = 0;
     clear_done      = 0;
     per_rst_done    = 0;
@@ -799,6 +805,13 @@ module tb_trig_env
       return;
     end
 
+    // ---- a matrix reset flags every tag in flight ------------------------------
+    if (mat_rst) begin
+      for (int i = free_idx; i < mtags.size(); i++) begin
+        mtags[i].hist = 1;
+      end
+    end
+
     // ---- observe outputs of the cycle that ends now ----------------------------
     if (bc_check) begin
       check_bc();
@@ -817,6 +830,9 @@ module tb_trig_env
             "tag %0d flags %b expected %b", t.tag, tag_flags, {t.hist, t.hits, t.storm}));
       n_hist_lost += t.hist;
       n_hits_lost += t.hits;
+      if (mat_rst) begin
+        n_free_mat_rst++;
+      end
       tag_free <= 1'b1;
       mtags[flag_idx].freed = 1;
       free_idx++;
@@ -877,7 +893,8 @@ module tb_trig_env
       end
       if ((abs_c - start_c) == mat_rst_at) begin
         mat_rst <= 1'b1;
-        mat_rst_end = abs_c + longint'($urandom_range(3, 30));
+        // +mat_rst_len holds the matrix reset long enough for tags to finish
+        mat_rst_end = abs_c + ((mat_rst_len > 0) ? longint'(mat_rst_len) : longint'($urandom_range(3, 30)));
       end
       if (mat_rst && (abs_c >= mat_rst_end)) begin
         mat_rst <= 1'b0;
@@ -983,6 +1000,10 @@ module tb_trig_env
     if (bcr_pct > 0) begin
       check(n_bcr_burst > 0, "no trigger behind a burst of four BCRs");
     end
+    // Runs with a long matrix reset must free tags while it is held.
+    if (mat_rst_len > 0) begin
+      check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
+    end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
     if (checks == 0 || n_events == 0) begin
       fail("no checks done");
@@ -993,7 +1014,8 @@ module tb_trig_env
       "events %0d rej_spacing %0d rej_capacity %0d lost %0d sweeps %0d drain %0d aborts %0d replaced %0d flushes %0d hist_lost %0d hits_lost %0d",
       n_events, n_rej_sp, n_rej_cap, n_lost, n_sweeps, n_drain, n_aborts, n_replaced, n_flushes, n_hist_lost,
       n_hits_lost);
-    $display("bcrs %0d triggers behind four or more bcrs %0d", n_bcr, n_bcr_burst);
+    $display("bcrs %0d triggers behind four or more bcrs %0d, tags freed in the matrix reset %0d", n_bcr, n_bcr_burst,
+             n_free_mat_rst);
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
   endtask

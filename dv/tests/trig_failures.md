@@ -20,3 +20,11 @@ because of the flag.
 Seen: event index 6 (label 24) leaves with 157 of the 194 hits and flags 000.
 The two events of the same case with resets at 5 and 15 crossings carry
 hist_lost (flags 040) with 34 and 117 hits.
+
+Fix: erc_trig now sets hist_lost on every tag in flight in each cycle with
+i_mat_rst high, and on a tag accepted in such a cycle, besides the flush at
+the end of the reset. Before, the flag came only from that flush, so a tag
+swept and freed while the matrix was still in reset left unflagged. The trig
+unit test holds the matrix reset for 120 and 150 crossings in two new runs
+(seeds 42 and 43) and checks the flags of the tags freed during it.
+`make top-lanes_reset_bx` passes.
