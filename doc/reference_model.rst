@@ -116,8 +116,9 @@ Command errors             Predicted. The decoder of the command document runs
 =========================  =====================================================
 
 Event queue overflow is not modelled, and every case keeps the queue below
-its depth. Status blocks are not modelled, and every case keeps
-STATUS_PERIOD at 0.
+its depth. Status blocks are predicted only in the quiet tail of the
+noisy_stuck case, where every one carries the final counts and their number
+is left open. Every other case keeps STATUS_PERIOD at 0.
 
 Assumptions
 -----------

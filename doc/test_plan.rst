@@ -81,7 +81,8 @@ noisy_stuck       The hot pixel masked at the decision that takes its region to
                   RATE_THR and the stuck pixel after two window strobes, each with
                   its HOT or STUCK block (DC, region row, flag kind), auto-mask
                   bits in PIXCFG_RDATA, HOT_REGIONS, STUCK_REGIONS and
-                  BUDGET_USED, and the hits of their neighbours.
+                  BUDGET_USED, the hits of their neighbours, and status blocks
+                  with the final counts in the quiet tail.
 lanes_reset_bx    Every event leaves once and in order. An event in flight at the
                   reset may lose hits only with hist_lost.
 cmd_errors        The triggers that act, every command error counter, the lock

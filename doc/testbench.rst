@@ -95,7 +95,8 @@ events.txt      expected EVENT, FRAME, HIT and END lines of the event format,
 ctrl.txt        ``RDBK <addr> <data>`` per readback block, 4 and 8 hexadecimal
                 digits in lower case, or ``*`` for data checked by a relation
 blocks.txt      ``ERR <value> <care>`` or ``STAT <value> <care>`` per status or
-                error block, 14 hexadecimal digits of payload each
+                error block, 14 hexadecimal digits of payload each, ``+``
+                after the kind for one or more blocks
 relations.txt   ``CHECK <EQ|GE> <constant> <term> ...`` per counter relation
 lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
                 per crossing, read only by ``tb_lanes``
@@ -177,7 +178,9 @@ Blocks
 
 Every status block (type 0x4B) and error block (type 0x55) is compared with
 the next line of ``blocks.txt``. The type must match, and the 56-bit payload
-must equal the expected value in every bit set in the care mask. The model
+must equal the expected value in every bit set in the care mask. A line
+whose kind ends in ``+`` (``STAT+``) stands for one or more such blocks in a
+row, for status blocks whose number depends on the phase of the period. The model
 leaves the crossing count of every block, and the matrix timestamp of a STORM
 block, out of the mask, because the ports do not fix them. Blocks seen after
 the last expected one fail the run.

@@ -508,6 +508,7 @@ class Builder:
 
         with open(os.path.join(out, "blocks.txt"), "w") as f:
             for kind, value, care in self.blocks:
+                value = value(self) if callable(value) else value
                 f.write(f"{kind} {value:014x} {care:014x}\n")
 
 
@@ -1324,8 +1325,16 @@ def case_noisy_stuck(b):
         for p in range(4):
             b.reserved.append(((2 * r[0] + p % 2, 2 * r[1] + p // 2), start, end))
     b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.1))
-    counter_reads(b, max(edge, end), ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL",
-                                      "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+    edge = counter_reads(b, max(edge, end), ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL",
+                                             "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+
+    # Status blocks in the quiet tail. Their number depends on the phase of
+    # the period, and every one carries the final counts.
+    period = cfg.get("status_period", 100)
+    edge = b.write(edge, "STATUS_PERIOD", period)
+    b.write(edge + 4 * period, "STATUS_PERIOD", 0)
+    b.blocks.append(("STAT+", lambda b, edge=edge: (_hits_since_reset(b, edge) & 0xFFFF) << 24 | 2,
+                     0xFFFF << 24 | 0xFFFF << 8 | 0xFF))
 
 
 def case_timeout(b):

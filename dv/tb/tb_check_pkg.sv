@@ -536,6 +536,8 @@ package tb_check_pkg;
     bit   [55:0] values[$];
     bit   [55:0] cares [$];
     int          got_count;
+    int          position;
+    int          repeats;
     int          got_file;
     /* verilator lint_off UNUSEDSIGNAL */
     string       message;
@@ -547,11 +549,13 @@ package tb_check_pkg;
       bit   [55:0] value;
       bit   [55:0] care;
       got_count = 0;
+      position  = 0;
+      repeats   = 0;
       message   = read_lines(expected_path, text);
       if (message.len() > 0) return;
       foreach (text[i]) begin
         split_fields(text[i], fields);
-        if (fields.size() != 3 || (fields[0] != "ERR" && fields[0] != "STAT")) begin
+        if (fields.size() != 3 || !(fields[0] inside {"ERR", "STAT", "ERR+", "STAT+"})) begin
           message = $sformatf("bad block line '%s'", text[i]);
           return;
         end
@@ -565,33 +569,51 @@ package tb_check_pkg;
       if (got_file == 0) message = $sformatf("cannot write %s", got_path);
     endfunction
 
+    function bit repeatable(int index);
+      return kinds[index].substr(kinds[index].len() - 1, kinds[index].len() - 1) == "+";
+    endfunction
+
+    function bit fits(int index, string kind, bit [55:0] payload);
+      string base;
+      base = repeatable(index) ? kinds[index].substr(0, kinds[index].len() - 2) : kinds[index];
+      return kind == base && (payload & cares[index]) == (values[index] & cares[index]);
+    endfunction
+
+    // A line ending in + stands for one or more blocks in a row
     function bit add(bit [7:0] btype, bit [55:0] payload);
       string kind;
       kind = (btype == 8'h55) ? "ERR" : "STAT";
       $fdisplay(got_file, "%s %014h", kind, payload);
-      if (got_count >= kinds.size()) begin
-        message = $sformatf("block %0d: expected none, seen %s %014h", got_count, kind, payload);
-        got_count++;
-        return 1'b0;
-      end
-      if (kind != kinds[got_count] || (payload & cares[got_count]) != (values[got_count] & cares[got_count])) begin
-        message = $sformatf("block %0d: expected %s %014h care %014h, seen %s %014h", got_count,
-                            kinds[got_count], values[got_count], cares[got_count], kind, payload);
-        got_count++;
-        return 1'b0;
-      end
       got_count++;
-      return 1'b1;
+      forever begin
+        if (position >= kinds.size()) begin
+          message = $sformatf("block %0d: expected none, seen %s %014h", got_count - 1, kind, payload);
+          return 1'b0;
+        end
+        if (fits(position, kind, payload)) begin
+          if (repeatable(position)) repeats++;
+          else position++;
+          return 1'b1;
+        end
+        if (!repeatable(position) || repeats == 0) begin
+          message = $sformatf("block %0d: expected %s %014h care %014h, seen %s %014h", got_count - 1,
+                              kinds[position], values[position], cares[position], kind, payload);
+          return 1'b0;
+        end
+        position++;
+        repeats = 0;
+      end
     endfunction
 
     function bit complete();
-      return got_count >= kinds.size();
+      return position >= kinds.size() ||
+          (position == kinds.size() - 1 && repeatable(position) && repeats > 0);
     endfunction
 
     function string missing();
       if (complete()) return "";
-      return $sformatf("blocks: %0d of %0d seen, next expected %s %014h", got_count, kinds.size(),
-                       kinds[got_count], values[got_count]);
+      return $sformatf("blocks: %0d seen, next expected %s %014h (line %0d of %0d)", got_count,
+                       kinds[position], values[position], position + 1, kinds.size());
     endfunction
 
     function void close();

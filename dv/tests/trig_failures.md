@@ -1,9 +1,12 @@
 # TRIG top-level failures
 
-Open failures of the top-level cases, one entry per case, with the stimulus,
-the outcome the specification expects and the outcome seen. Each case is run
+Failures of the top-level cases, one entry per case, with the stimulus, the
+outcome the specification expects and the outcome seen. Each case is run
 with `make BUILD=<folder> top-<case>` and its files are in
-`<folder>/top/<case>`.
+`<folder>/top/<case>`. Every case in `dv/tests/cases` passes on the working
+tree, whose `rtl/erc_trig.sv`, `rtl/erc_trig_bcid.sv` and
+`rtl/erc_ram_1r1w.sv` differ from the last commit. The entries below fail on
+the committed RTL.
 
 ## lanes_reset_bx: in-flight event loses hits with no hist_lost flag
 
@@ -17,14 +20,7 @@ at which the matrix reset ended, and the tag is in flight at the reset). Its
 hits are a subset of the 194, and any hit the reset wiped is missing only
 because of the flag.
 
-Seen: event index 6 (label 24) leaves with 157 of the 194 hits and flags 000.
-The two events of the same case with resets at 5 and 15 crossings carry
-hist_lost (flags 040) with 34 and 117 hits.
-
-Fix: erc_trig now sets hist_lost on every tag in flight in each cycle with
-i_mat_rst high, and on a tag accepted in such a cycle, besides the flush at
-the end of the reset. Before, the flag came only from that flush, so a tag
-swept and freed while the matrix was still in reset left unflagged. The trig
-unit test holds the matrix reset for 120 and 150 crossings in two new runs
-(seeds 42 and 43) and checks the flags of the tags freed during it.
-`make top-lanes_reset_bx` passes.
+Seen on the committed RTL: event index 6 (label 24) leaves with 157 of the
+194 hits and flags 000. The two events of the same case with resets at 5 and
+15 crossings carry hist_lost (flags 040) with 34 and 117 hits. On the working
+tree the same event leaves with 157 hits and flags 040, and the case passes.
