@@ -627,7 +627,8 @@ COUNTERS = {
     "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
     "TIMEOUTS":       lambda b, edge: None,
     "BCID_ERR":       lambda b, edge: 0,
-    "DROP_PURGE":     lambda b, edge: None,
+    "DROP_PURGE":     lambda b, edge: None if "timeout" in b.loss_everywhere else 0,
+    "DROP_FLUSH":     lambda b, edge: 0,
     "DROP_ALIAS":     lambda b, edge: 0,
 }
 
@@ -644,8 +645,8 @@ def case_nominal(b):
     b.random_hits(start, last_hit, cfg.get("rate_scale", 1.0))
     poisson_triggers(b, start + 1, last_hit, cfg.get("trigger_rate", params.TRIGGER_RATE))
     edge = last_hit + latency + DRAIN
-    counter_reads(b, edge, cfg.get("reads", ["CHIP_ID", "TRIG_RECEIVED", "TRIG_ACCEPTED",
-                                              "HITS_ACCEPTED", "DROP_FULL"]))
+    counter_reads(b, edge, cfg.get("reads", ["CHIP_ID", "TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED",
+                                              "DROP_FULL", "DROP_ALIAS", "DROP_PURGE"]))
 
 
 def cluster(b, n, col, row, width=2, height=2, length=5):
@@ -1211,8 +1212,11 @@ def case_storm(b):
         b.random_hits(start, start + span, rate)
 
     edge = after_events(b)
-    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "STORMS",
-                            "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED", "DROP_ALIAS", "EVENTS"])
+    names = ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "STORMS", "HOT_REGIONS",
+             "STUCK_REGIONS", "BUDGET_USED", "DROP_ALIAS", "DROP_PURGE", "EVENTS"]
+    if not reset:
+        names.append("DROP_FLUSH")
+    counter_reads(b, edge, names)
 
 
 def slice_entries(b, x, density):
@@ -1419,7 +1423,7 @@ def case_sweep_lag(b):
                 b.reserved.append(((col, row), lag[0] - 40, end))
     b.random_hits(start, last, cfg.get("rate_scale", 0.5))
     counter_reads(b, end, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS",
-                           "STORMS", "EVENTS"])
+                           "DROP_PURGE", "DROP_FLUSH", "STORMS", "EVENTS"])
 
 
 def case_lanes_reset_bx(b):
@@ -1470,7 +1474,8 @@ def case_bcr_burst(b):
         first = b.stream.edge(slot)
         crossings = [first] + [b.free_crossing(first + 5 + 9 * k) for k in range(cfg.get("triggers", 6))]
         for k, x in enumerate(crossings):
-            cluster(b, x, (3 * k + group) % (b.geometry.cols - 1), (5 * k + 2 * group) % (b.geometry.rows - 1))
+            col = (3 * k + group) % (b.geometry.cols - 1)
+            cluster(b, x, col, (5 * k + 2 * group) % (b.geometry.rows - 1))
             b.trigger(x)
         b.bcr(first)
         for slot in range(b.stream.slot_at(first - latency // 2), b.stream.slot_at(crossings[-1] + latency)):

@@ -174,7 +174,8 @@ module tb_top #(
       u_cover.take_event(parser);
 
       // Encoded length from the start bit, after any fill skipped in this call
-      if (parser.fill_skips > skips) first = (first / 64 + (longint'(parser.fill_skips) - longint'(skips))) * 64;
+      if (parser.fill_skips > skips)
+        first = (first / 64 + (longint'(parser.fill_skips) - longint'(skips))) * 64;
       event_bits += parser.last_bit + 1 - first;
       event_hits += parser.hit_x.size();
 
@@ -222,9 +223,10 @@ module tb_top #(
     $display("BITS %0d event bits, %0d events, %0d pixel hits", event_bits, parser.events,
              event_hits);
     $display(
-        "CHECKS %0d events (%0d in conservation mode, %0d short of the model), %0d readbacks, %0d blocks, %0d relations",
+        "CHECKS %0d events (%0d in conservation mode, %0d short of the model), %0d readbacks, %0d %s",
         event_check.got_count, event_check.lossy_events, event_check.lossy_short,
-        ctrl_check.got_count, block_check.got_count, relations.checked);
+        ctrl_check.got_count, block_check.got_count,
+        $sformatf("blocks, %0d relations", relations.checked));
     if (latency_limit > 0.0) begin
       if (p999 < 0) fail("no latency sample for the latency limit");
       if (real'(p999) * CROSSING_US >= latency_limit) begin
