@@ -11,11 +11,15 @@ rtl/erc_ram_1r1w.sv
 rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_tbase.sv
 rtl/erc_bx_io.sv
+rtl/erc_entry.sv
 rtl/erc_region.sv
 rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
 rtl/erc_matrix.sv
+rtl/erc_eoc_buf.sv
+rtl/erc_eoc_trig.sv
+rtl/erc_eoc_fifo.sv
 rtl/erc_eoc.sv
 rtl/erc_trig_evq.sv
 rtl/erc_trig_dec.sv
