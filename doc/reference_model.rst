@@ -91,7 +91,10 @@ Region or pool overflow    Conservation. An entry is counted from its crossing
                            to its decision, and a kept one DRAIN crossings
                            longer. A crossing whose group finds more than 8
                            entries in its region is at risk, and an event
-                           holding one may lose hits to hits_lost.
+                           holding one may lose hits to hits_lost. Where more
+                           regions of a core than the pool holds are certainly
+                           full, the crossing certainly drops and the event
+                           must carry hits_lost.
                            HITS_ACCEPTED plus DROP_FULL must equal the model's
                            hits, and DROP_FULL must cover every hit missing.
 Timeout                    Conservation in the timeout case. Every accepted
@@ -255,9 +258,10 @@ latency_change     LATENCY 120 to 200, 200 to 40, then WINDOW 8 to 3, each
                    the new settings, followed by crossings after the
                    history-lost point and Poisson traffic
 storm              a 20-crossing storm of every pixel (one-crossing pulses in
-                   every other crossing) in Poisson traffic, STORM_THR 128,
-                   RATE_THR 32 with a guard window of 256, triggers on storm,
-                   holdoff, drop and recovered crossings and at 1 MHz
+                   every other crossing) in Poisson traffic with none in the
+                   latency before it, STORM_THR 128, RATE_THR 32 with a guard
+                   window of 256, triggers on storm, holdoff, drop and
+                   recovered crossings and at 1 MHz
 storm_reset_bx     the storm with a 3-crossing matrix reset in its middle, no
                    pulse from 9 crossings before to 5 after it, so the storm
                    restarts after it, and a pulse in the first cycle after it
@@ -270,7 +274,8 @@ sweep_lag          a storm on core column 0 triggered at every crossing with
                    about 1,000 crossings, and hits 512 crossings apart in one
                    region of core column 1, both triggered
 timeout            windows of 4 with five triggers in consecutive crossings
-                   over dense hits and one full DC, EVB_TIMEOUT 3
+                   over dense hits and one full DC, in 12 groups with
+                   EVB_TIMEOUT from 2 to 8, written between groups
 truncation         window 2 and HIT_LIMIT 24 over events of up to 16 entries
                    per crossing, one per DC slice
 col_limit          window 3 and COL_LIMIT 5 over the same kind of events

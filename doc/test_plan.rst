@@ -61,13 +61,13 @@ Case              Checked
 ================  ==================================================================
 storm             Storm crossings by the guard's rule on accepted plus dropped hits,
                   the storm flag and a drain (no hits, stored hits as dropped) on
-                  every event with a storm crossing, one STORM block with the hits
-                  of the first storm crossing, HOT_REGIONS and BUDGET_USED 0 with
+                  every event with a storm crossing, hits_lost on every event with a
+                  crossing that certainly drops, one STORM block with the hits of
+                  the first storm crossing, HOT_REGIONS and BUDGET_USED 0 with
                   RATE_THR at 32 (which the storm would pass if counted), and exact
-                  events for windows starting after the recovery bound. Events
-                  whose crossings may find a full region are compared in
-                  conservation mode, and HITS_ACCEPTED plus DROP_FULL equals the
-                  model's hits.
+                  events for windows starting after the recovery bound. Events whose
+                  crossings may find a full region are compared in conservation
+                  mode, and HITS_ACCEPTED plus DROP_FULL equals the model's hits.
 sweep_lag         Hits 512 crossings apart in one region, both triggered while
                   sweeps lag by about 1,000 crossings, each read by its own tag
                   only. DROP_ALIAS 0.

@@ -171,7 +171,9 @@ hits are charged to the first named flag it carries, counted once per event
 and once per pixel hit (crossing, column and row). An event that is also
 preceded by ``DRAIN <hits>`` is a drained storm event. It has no hits, and
 its dropped count may fall short of ``<hits>`` by the hits lost, which are
-charged as above. The named flags themselves are not compared.
+charged as above. The named flags themselves are not compared, except that
+a flag named with a trailing ``!`` must be set, which the model asks for
+where a crossing of the window certainly dropped hits.
 
 Blocks
 ------

@@ -422,7 +422,11 @@ class Builder:
                 continue
             window = range(trig.crossing, trig.crossing + trig.window)
             overflow = any(c in self.model.risk for c in window)
-            event.loss = tuple(event.loss) + ("hits_lost",) * overflow + self.loss_everywhere
+            certain = any(c in self.model.certain_drop and self.model.flag_collected(
+                c, c + self.reg_at("LATENCY", trig.arrival)) for c in window)
+            event.flags["hits_lost"] = event.flags["hits_lost"] or certain
+            lost = "hits_lost!" if certain else "hits_lost"
+            event.loss = tuple(event.loss) + (lost,) * overflow + self.loss_everywhere
             if not overflow:
                 continue
             if event.flags["storm"]:
@@ -1135,8 +1139,11 @@ def case_storm(b):
     storm_crossings = cfg.get("storm_crossings", 20)
     window = b.regs["WINDOW"]
 
-    # Storm in the middle of Poisson traffic, with a reset of one domain
+    # Storm in the middle of Poisson traffic, with a reset of one domain. No
+    # background hit comes within a latency of the storm, so its regions
+    # certainly fill and the crossings that drop are known.
     s = start + span // 3
+    b.quiet.append((s - latency - 60, s - 1))
     band = None
     if reset == "bx":
         n, length = s + cfg.get("reset_at", 8), cfg.get("reset_edges", 3)
@@ -1350,7 +1357,11 @@ def case_timeout(b):
     cfg = b.case
     window = b.regs["WINDOW"]
     edge = start
+    # EVB_TIMEOUT changes between groups, while no event is in flight, so
+    # that some groups time out on the first tag only
+    timeouts = cfg.get("timeouts", [b.regs["EVB_TIMEOUT"]])
     for group in range(cfg.get("groups", 10)):
+        edge = b.write(edge, "EVB_TIMEOUT", timeouts[group % len(timeouts)])
         x = crossing_after_sync(b, trigger_edge(b, edge + 20))
         b.random_hits(x - 2, x + 2 * window + 2, cfg.get("rate_scale", 8.0))
         dc = group % b.geometry.dcs

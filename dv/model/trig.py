@@ -152,6 +152,7 @@ class TrigModel:
         self.storm = set()
         self.storm_starts = []
         self.risk = set()
+        self.certain_drop = set()
         self.reset_loss = False
         self.uncertain = False
         self.hits = []
@@ -215,6 +216,29 @@ class TrigModel:
         self.notes.append(f"worst region occupancy bound {worst} of {params.REGION_ENTRIES}, "
                           f"{len(risk)} crossings at risk of overflow")
         self.risk = risk
+
+        # A crossing certainly drops when, in one core, more regions than the
+        # pool holds are full of entries that were certainly placed and that
+        # no decision, reset or flush can have freed yet.
+        certain = set()
+        asking = defaultdict(list)
+        for region, crossings in entries.items():
+            for c in crossings:
+                asking[c].append(region)
+        for c, regions in asking.items():
+            if c not in risk:
+                continue
+            latency = min(self._latency_at(c - params.LATENCY_MAX), self._latency_at(c))
+            full = defaultdict(int)
+            for region in regions:
+                alive = [e for e in entries[region] if c - latency + 2 <= e < c and e not in risk]
+                if any(w.lo <= c and w.hi >= min(alive, default=c) for w in self.wipes):
+                    continue
+                if len(alive) >= params.REGION_ENTRIES:
+                    full[(region[0] // 4, region[1] // 4)] += 1
+            if any(n > params.POOL_ENTRIES for n in full.values()):
+                certain.add(c)
+        self.certain_drop = certain
         return worst
 
     def check_guard(self, expected_hot=()):

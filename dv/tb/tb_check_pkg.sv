@@ -277,6 +277,7 @@ package tb_check_pkg;
     int    event_first[$];
     int    event_size [$];
     int    event_loss [$];
+    int    event_must [$];
     int    event_cross[$];
     int    event_drain[$];
     int    got_count;
@@ -298,6 +299,7 @@ package tb_check_pkg;
       string text[$];
       string fields[$];
       int    loss;
+      int    must;
       int    first_crossing;
       int    drain;
       int    bit_index;
@@ -307,6 +309,7 @@ package tb_check_pkg;
       lossy_events   = 0;
       lossy_short    = 0;
       loss           = 0;
+      must           = 0;
       first_crossing = 0;
       drain          = -1;
       for (int b = 0; b < 9; b++) begin
@@ -324,6 +327,11 @@ package tb_check_pkg;
             if (fields.size() < 3) message = $sformatf("bad directive '%s'", text[i]);
             else first_crossing = fields[1].atoi();
             for (int k = 2; k < fields.size(); k++) begin
+              if (fields[k].substr(fields[k].len() - 1, fields[k].len() - 1) == "!") begin
+                fields[k] = fields[k].substr(0, fields[k].len() - 2);
+                bit_index = flag_bit(fields[k]);
+                if (bit_index >= 0) must |= 1 << bit_index;
+              end
               bit_index = flag_bit(fields[k]);
               if (bit_index < 0) message = $sformatf("unknown flag in '%s'", text[i]);
               else loss |= 1 << bit_index;
@@ -339,9 +347,11 @@ package tb_check_pkg;
             event_first.push_back(lines.size());
             event_size.push_back(0);
             event_loss.push_back(loss);
+            event_must.push_back(must);
             event_cross.push_back(first_crossing);
             event_drain.push_back(drain);
             loss  = 0;
+            must  = 0;
             drain = -1;
           end
           default: ;
@@ -485,6 +495,9 @@ package tb_check_pkg;
       got_flags = 9'(got_end[4].atohex());
       if ((exp_flags & ~loss) != (got_flags & ~loss) || exp_end[3] != got_end[3])
         return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
+      if ((got_flags & 9'(event_must[index])) != 9'(event_must[index]))
+        return mismatch(index, $sformatf("flags with %03h set", event_must[index]),
+                        seen[seen.size()-1]);
       if (event_drain[index] >= 0) begin
         if (got_end[2].atoi() > event_drain[index])
           return mismatch(index, $sformatf("END 0 <= %0d ...", event_drain[index]),
