@@ -171,7 +171,8 @@ Timing
 ------
 
 At the end of the bx_stb cycle of crossing C, ``o_bc`` takes the decision
-for h = C - L. It is computed during crossing C - 1 from the predicted count
+for h = C + EDGE_PIPE - L, where EDGE_PIPE (1) covers the register at the
+matrix edge. It is computed during crossing C - 1 from the predicted count
 C = ``i_bx_count`` + 1. If the count at the strobe differs from the
 prediction (a realignment after a reset) the decision is dropped.
 
@@ -205,7 +206,7 @@ Matrix flags
 history, which is read at h. At a broadcast decision the storm flag is ORed
 into the storm flag of every covering tag and the drop flag into its
 hits_lost flag. Flags of dropped decisions are not collected. The guard must
-write the flags of a crossing within L - 2 crossings after it.
+write the flags of a crossing within L - 3 crossings after it.
 
 Sweeps
 ======
@@ -258,8 +259,8 @@ A flush is requested by a change of the LATENCY or WINDOW register, by the
 falling edge of ``i_mat_rst`` and by the end of this unit's own reset. It
 takes effect at the first bx_stb cycle after the request cycle, at crossing
 C\ :sub:`f`. That crossing carries ``flush_wait``, the decision settings are
-loaded, and the history-lost point becomes P = C\ :sub:`f` + 1, the first
-crossing whose hits survive the flush. During reset ``o_bc`` holds
+loaded, and the history-lost point becomes P = C\ :sub:`f` + 1 + EDGE_PIPE,
+the first crossing whose hits survive the flush. During reset ``o_bc`` holds
 BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
 
 The hist_lost flag of a tag is set in either case below.
@@ -323,12 +324,12 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    101k to 140k
-seeds 4, 5, and 6, 20 with dense windows           4     97k to 111k
-seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    116k to 121k
-seed 33 with BCR bursts (60 %)                     4     94k
-seed 43 with a matrix reset of 150 crossings       64    122k
-seed 42 with a matrix reset of 120 crossings       4     96k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    117k to 130k
+seeds 4, 5, and 6, 20 with dense windows           4     96k to 107k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    119k to 128k
+seed 33 with BCR bursts (60 %)                     4     100k
+seed 43 with a matrix reset of 150 crossings       64    138k
+seed 45 with a matrix reset of 120 crossings       4     105k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

@@ -410,7 +410,7 @@ module tb_trig_env
     int     n;
 
     stb_since_reset++;
-    h = c_prev + 1 - longint'(lat_model);
+    h = c_prev + 1 + longint'(EDGE_PIPE) - longint'(lat_model);
     flush_here = flush_due && (cyc >= flush_after);
     ok = (stb_since_reset >= 2) && !flush_here && (abs_c == c_prev + 1) && (!point_valid || (h >= point));
 
@@ -450,7 +450,7 @@ module tb_trig_env
     if (flush_here) begin
       n_flushes++;
       flush_due   = 0;
-      point       = abs_c + 1;
+      point       = abs_c + 1 + longint'(EDGE_PIPE);
       point_valid = 1;
       lat_model   = lat_eff(cfg.latency);
       for (int i = free_idx; i < mtags.size(); i++) begin
