@@ -403,6 +403,11 @@ class Builder:
                 raise CaseError(f"hot region {region} may overflow, so its count is not known")
         self.mark_losses(events)
         self.storm_blocks()
+        if self.recovery is not None:
+            recovered = [e for t, e in self.pairs if self.recovery <= t.crossing <= self.recovery + 8]
+            if not recovered or any(e.loss or e.flags["storm"] or e.flags["hits_lost"] for e in recovered):
+                raise CaseError(f"events after the recovery bound {self.recovery} are not all exact")
+            self.notes.append(f"{len(recovered)} exact events from the recovery bound {self.recovery}")
         if self.varied and (model.storm or any(e.flags["trunc"] or e.flags["col_ovf"] for e in events)):
             raise CaseError(f"{', '.join(self.varied)} changes during the case and acts")
         for lo, hi in self.per_resets:
@@ -1186,6 +1191,8 @@ def case_storm(b):
         if x > last_high + holdoff:
             cluster(b, x, (5 * k) % (b.geometry.cols - 1), (3 * k) % (b.geometry.rows - 1))
         b.trigger(x, required=False)
+    if reset != "per":
+        b.recovery = last_high + max(latency, holdoff) + 1
     taken = {t.crossing for t in b.triggers}
     last_trigger = start + span
     if reset == "per":
