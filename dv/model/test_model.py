@@ -283,6 +283,26 @@ class Behaviour(unittest.TestCase):
         model.check_occupancy(set())
         self.assertEqual(model.risk, {116})
 
+    def test_full_core_certainly_drops(self):
+        # Every region of core 0 holds 8 entries, so the pool of 4 cannot take
+        # the 16 groups of the ninth crossing
+        hits = [Hit(100 + 2 * k, x, y, 1) for k in range(9) for x in range(8) for y in range(8)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.risk, {116})
+        self.assertEqual(model.certain_drop, {116})
+
+        # Five full regions in one core are more than the pool takes, four
+        # are not
+        hits = [Hit(100 + 2 * k, x, y, 1) for k in range(9) for x in (0, 2, 4) for y in (0, 2)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.certain_drop, {116})
+        hits = [Hit(100 + 2 * k, x, 0, 1) for k in range(9) for x in range(0, 8, 2)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual((model.risk, model.certain_drop), ({116}, set()))
+
     def test_storm_crossings(self):
         hits = [Hit(c, x, y, 1) for c in (100, 102, 130) for x in range(16) for y in range(16)]
         model = self._model([], hits)
