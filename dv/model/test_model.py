@@ -292,7 +292,7 @@ class Behaviour(unittest.TestCase):
         self.assertEqual(model.risk, {116})
         self.assertEqual(model.certain_drop, {116})
 
-        # Five full regions in one core are more than the pool takes, four
+        # Six full regions in one core are more than the pool takes, four
         # are not
         hits = [Hit(100 + 2 * k, x, y, 1) for k in range(9) for x in (0, 2, 4) for y in (0, 2)]
         model = self._model([], hits)
