@@ -30,7 +30,10 @@ one hit. Triggers are taken from the command stream in order, with the
 crossing, window, label, BCID and trigger count of the interface document.
 Spacing and capacity are checked as specified, and every trigger gives one
 event. Each accepted event has one frame per window crossing holding every
-stored hit of that crossing, in core order and then tree order.
+stored hit of that crossing, in core order and then tree order, less the
+entries that the column and hit limits hold back. Storms, drains, auto-masks,
+region overflow and the command decoder are modelled as given in the next
+section.
 
 The modules of the model are listed below.
 
@@ -40,7 +43,8 @@ Module            Contents
 ``params``        geometry, widths and timing figures
 ``registers``     register addresses
 ``stimulus``      cluster shapes, ToT distribution, Poisson hits and triggers
-``command``       [16,11,4] symbol code, CRC-16 frames, symbol slots and syncs
+``command``       [16,11,4] symbol code, CRC-16 frames, symbol slots and syncs,
+                  and the decoder with its lock, frames and error counters
 ``trig``          pixel waveforms to hits, triggers to events and flags
 ``event``         event encoder, decoder and text form
 ``link``          block assignment, scrambler, gearbox and lane receiver
