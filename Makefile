@@ -193,10 +193,12 @@ $(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(@D)/obj -o ../sim \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# A run that fails still leaves its data, and the report names the failure
-coverage: $(addprefix $(COV_DIR)/unit/,$(addsuffix /sim,$(UNITS))) $(COV_DIR)/top/sim
+# A build or run that fails is listed, and the report fails with the list
+coverage:
 	@rm -rf $(COV_DIR)/data; mkdir -p $(COV_DIR)/data; : > $(COV_DIR)/failed.txt
 	@for u in $(UNITS); do n=0; \
+	  $(MAKE) --no-print-directory $(COV_DIR)/unit/$$u/sim > /dev/null \
+	    || { echo "unit-$$u build" >> $(COV_DIR)/failed.txt; continue; }; \
 	  while IFS= read -r args || [ -n "$$args" ]; do \
 	    case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
 	    $(COV_DIR)/unit/$$u/sim $(RUNFLAGS) $$args +verilator+coverage+file+$(COV_DIR)/data/unit_$${u}_$$n.dat \
@@ -204,7 +206,8 @@ coverage: $(addprefix $(COV_DIR)/unit/,$(addsuffix /sim,$(UNITS))) $(COV_DIR)/to
 	      || echo "unit-$$u run $$n" >> $(COV_DIR)/failed.txt; \
 	  done < dv/unit/$$u/seeds; \
 	done
-	@for c in $(TOP_CASES); do mkdir -p $(COV_DIR)/top/$$c; \
+	@$(MAKE) --no-print-directory $(COV_DIR)/top/sim > /dev/null || echo "top build" >> $(COV_DIR)/failed.txt
+	@for c in $(TOP_CASES); do mkdir -p $(COV_DIR)/top/$$c; grep -q "^top build" $(COV_DIR)/failed.txt && break; \
 	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $(COV_DIR)/top/$$c > $(COV_DIR)/top/$$c/gen.log 2>&1 \
 	    || { echo "top-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
 	  $(COV_DIR)/top/sim $(RUNFLAGS) +stim=$(COV_DIR)/top/$$c/stim.txt +exp_events=$(COV_DIR)/top/$$c/events.txt \
