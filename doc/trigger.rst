@@ -12,8 +12,8 @@ first sweep key. Every trigger, accepted or not, gives one entry in a
 crossing is computed from the tags near the head of the decision list, and
 the sweep sequencer reads out the windows of decided tags in tag order. The
 unit is split into erc_trig (acceptance, flush, flags and counters),
-erc_trig_dec (covering count), erc_trig_sweep (sweep sequencer) and
-erc_trig_evq (event queue).
+erc_trig_dec (covering count), erc_trig_sweep (sweep sequencer),
+erc_trig_evq (event queue) and erc_trig_bcid (BCID table).
 
 Ports
 =====
@@ -119,7 +119,9 @@ evq_lost      triggers lost since the previous entry, saturating at 0xFFFF
 
 The head of the queue is the registered RAM output. ``o_evq_valid`` rises
 two cycles after an entry is written into an empty queue, and after a pop the
-next entry is the head in the following cycle.
+next entry is the head in the following cycle. Each entry is stored in 64
+bits, with accepted, rej_spacing and rej_capacity coded in two, so the queue
+fits one 128 x 64 register file.
 
 Trigger counter and ECR
 -----------------------
@@ -133,12 +135,19 @@ After a reset the counter starts at 0.
 BCID
 ----
 
-The BCID of crossing x is (x - b) mod 4096, where b is the crossing count of
-the latest BCR symbol at or before x. The unit keeps the last four BCR
-crossings. A crossing before all four gets its BCID from the oldest, so the
-label is wrong only if four BCRs arrive within one latency. Before the first
-BCR after a reset b is 0, so the BCID is x mod 4096. A BCR changes no buffer,
-key, tag or ordering.
+The BCID of crossing x is (x - b) mod 4096, where b is the ``bx`` field of
+the latest BCR symbol with ``bx`` at or before x. The rule holds for any
+number of BCRs within one latency, down to one BCR in every symbol. Before the
+first BCR after a reset b is 0, so the BCID is x mod 4096. A BCR changes no
+buffer, key, tag or ordering.
+
+The BCIDs of the last 512 crossings are kept in a table in RAM, one entry per
+crossing, written in crossing order BCID_LAG (8) crossings behind the
+crossing count, so every BCR symbol of a crossing has arrived before its
+entry is written. A trigger reads the entry of its crossing x, which lies
+13 to 503 crossings before the first nibble of its symbol, so the entry has
+been written and not yet overwritten. A forward jump of the count is filled
+in at one crossing per cycle. Entries written before a reset are not used.
 
 Sweep keys
 ==========
@@ -162,7 +171,8 @@ Timing
 ------
 
 At the end of the bx_stb cycle of crossing C, ``o_bc`` takes the decision
-for h = C - L. It is computed during crossing C - 1 from the predicted count
+for h = C + EDGE_PIPE - L, where EDGE_PIPE (1) covers the register at the
+matrix edge. It is computed during crossing C - 1 from the predicted count
 C = ``i_bx_count`` + 1. If the count at the strobe differs from the
 prediction (a realignment after a reset) the decision is dropped.
 
@@ -196,7 +206,7 @@ Matrix flags
 history, which is read at h. At a broadcast decision the storm flag is ORed
 into the storm flag of every covering tag and the drop flag into its
 hits_lost flag. Flags of dropped decisions are not collected. The guard must
-write the flags of a crossing within L - 2 crossings after it.
+write the flags of a crossing within L - 3 crossings after it.
 
 Sweeps
 ======
@@ -249,13 +259,16 @@ A flush is requested by a change of the LATENCY or WINDOW register, by the
 falling edge of ``i_mat_rst`` and by the end of this unit's own reset. It
 takes effect at the first bx_stb cycle after the request cycle, at crossing
 C\ :sub:`f`. That crossing carries ``flush_wait``, the decision settings are
-loaded, and the history-lost point becomes P = C\ :sub:`f` + 1, the first
-crossing whose hits survive the flush. During reset ``o_bc`` holds
+loaded, and the history-lost point becomes P = C\ :sub:`f` + 1 + EDGE_PIPE,
+the first crossing whose hits survive the flush. During reset ``o_bc`` holds
 BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
 
 The hist_lost flag of a tag is set in either case below.
 
-* The tag is in flight at a flush, or its symbol is being taken during one.
+* The tag is in flight at a flush or in a cycle with ``i_mat_rst`` high, or
+  its symbol is being taken during either. A matrix reset wipes the stored
+  hits at once, and a tag can be swept and freed before the flush that ends
+  the reset.
 * Its crossing x is before P and no decision for a crossing at or after P
   has been broadcast yet.
 
@@ -299,7 +312,11 @@ dense segments (W = 8, S = 0 or 1, every pattern bit set), stalls of the
 event queue and of tag frees, a BCR every 3,564 crossings, ECRs, a matrix
 reset with a count jump and a periphery reset followed by a trigger in its
 first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
-``+need_full`` must see every n up to min(8, tags).
+``+need_full`` must see every n up to min(8, tags). Runs with ``+bcr_pct=P``
+send a BCR in P % of the symbol slots as well, and must see triggers with
+four or more BCRs between their crossing and their symbol. Runs with
+``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
+while it is held.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -307,8 +324,12 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    110k to 141k
-seeds 4, 5, and 6, 20 with dense windows           4     99k to 107k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    117k to 130k
+seeds 4, 5, and 6, 20 with dense windows           4     96k to 107k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    119k to 128k
+seed 33 with BCR bursts (60 %)                     4     100k
+seed 43 with a matrix reset of 150 crossings       64    138k
+seed 45 with a matrix reset of 120 crossings       4     105k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

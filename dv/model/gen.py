@@ -35,8 +35,19 @@ PARK_NIBBLE   = 0x3
 # Crossings a hit may take to reach the chip counters
 COUNT_SETTLE  = 32
 
+# Crossings from a leading edge to its status word at the column foot
+STATUS_LAT    = 6
+
 PCFG_WRITE    = 0
 PCFG_READ     = 1
+
+# Error block kinds and flag kinds
+ERR_HOT       = 1
+ERR_STUCK     = 2
+ERR_BUDGET    = 3
+ERR_STORM     = 6
+FLAG_HOT      = 1
+FLAG_STUCK    = 2
 
 
 class CaseError(Exception):
@@ -96,6 +107,15 @@ class Builder:
         self.reserved = []
         self.held = []
         self.mask_sets = []
+        self.blocks = []
+        self.relations = []
+        self.expected_hot = ()
+        self.expected_stuck = ()
+        self.recovery = None
+        self.loss_everywhere = ()
+        self.drain = case.get("drain", DRAIN)
+        self.nibble_override = None
+        self.decoder_counts = {}
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -360,7 +380,7 @@ class Builder:
         for key, (lo, hi) in self.mask_state.items():
             masked.setdefault(key, []).append((lo, 1 << 40))
 
-        model = TrigModel(self.geometry, self.final_regs())
+        model = TrigModel(self.geometry, self.final_regs(), self.drain)
         model.hits = pixel_hits(waveforms, masked, self.ignored)
         model.triggers = self.triggers
         model.wipes = self.wipes
@@ -369,19 +389,64 @@ class Builder:
         model.ecr_edges = self.ecr_edges
         model.latency_changes = self.latency_changes
         model.periphery_resets = self.per_resets
+        model.reset_loss = self.case.get("reset_loss", False)
         self.model = model
         events = model.run()
 
         self.pairs = list(zip(sorted(self.triggers, key=lambda t: t.arrival), events))
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
-        model.check_guard()
+        model.check_guard(self.expected_hot)
+        for region in self.expected_hot:
+            if any(self.geometry.region(h.col, h.row) == region for c in model.risk
+                   for h in model.by_crossing[c]):
+                raise CaseError(f"hot region {region} may overflow, so its count is not known")
+        self.mark_losses(events)
+        self.storm_blocks()
+        if self.recovery is not None:
+            recovered = [e for t, e in self.pairs if self.recovery <= t.crossing <= self.recovery + 8]
+            if not recovered or any(e.loss or e.flags["storm"] or e.flags["hits_lost"] for e in recovered):
+                raise CaseError(f"events after the recovery bound {self.recovery} are not all exact")
+            self.notes.append(f"{len(recovered)} exact events from the recovery bound {self.recovery}")
+        if self.varied and (model.storm or any(e.flags["trunc"] or e.flags["col_ovf"] for e in events)):
+            raise CaseError(f"{', '.join(self.varied)} changes during the case and acts")
         for lo, hi in self.per_resets:
             for trig in self.triggers:
-                leaves = trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival) + DRAIN
+                leaves = (trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival)
+                          + self.drain)
                 if leaves >= lo and trig.arrival <= hi:
                     raise CaseError(f"trigger at {trig.arrival} may be in flight at a periphery reset")
         return events
+
+    def mark_losses(self, events):
+        """Events whose window holds a crossing at risk of region overflow are
+        compared in conservation mode, and so is every accepted event of a
+        case whose timeouts depend on readout timing."""
+        for trig, event in self.pairs:
+            if not event.accepted:
+                continue
+            window = range(trig.crossing, trig.crossing + trig.window)
+            overflow = any(c in self.model.risk for c in window)
+            certain = any(c in self.model.certain_drop and self.model.flag_collected(
+                c, c + self.reg_at("LATENCY", trig.arrival)) for c in window)
+            event.flags["hits_lost"] = event.flags["hits_lost"] or certain
+            lost = "hits_lost!" if certain else "hits_lost"
+            event.loss = tuple(event.loss) + (lost,) * overflow + self.loss_everywhere
+            if not overflow:
+                continue
+            if event.flags["storm"]:
+                event.drain = event.dropped
+                event.dropped = "*"
+            elif event.flags["col_ovf"] or event.flags["trunc"]:
+                raise CaseError(f"limits act on event {event.label} whose hits may be lost")
+
+    def storm_blocks(self):
+        for crossing, total in self.model.storm_starts:
+            self.blocks.append(("ERR", ERR_STORM << 52 | min(total, 0xFFFF) << 20,
+                                0xF << 52 | 0xFFFF << 20))
+
+    def at_risk(self):
+        return bool(self.model.risk)
 
     def final_regs(self):
         """Guard settings for the bounds, the tightest of reset and written values."""
@@ -394,12 +459,23 @@ class Builder:
             active = [v for v in values[name] if v]
             return min(active) if active else 1 << 30
 
-        return {
+        # Settings the model predicts from must not change during the case
+        # A case that changes one of them gets the tightest value, and must
+        # then not reach it (checked after the run).
+        settings = {}
+        self.varied = []
+        for name, default in (("STORM_THR", 2048), ("STORM_HOLDOFF", 16), ("HIT_LIMIT", 0xFFFF),
+                              ("COL_LIMIT", 0x3FFF)):
+            written = {v for _, _, n, v in self.reg_log if n == name and v is not None}
+            if len(written) > 1:
+                self.varied.append(name)
+            active = [v for v in written if v or name != "STORM_THR"]
+            settings[name] = min(active) if active else default
+        return dict(settings, **{
             "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
-            "STORM_THR":    tightest("STORM_THR"),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": max(values["GUARD_WINDOW"]),
-        }
+            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"][1:] or [4096]),
+        })
 
     # -------------------------------------------------------------------------
     # Files
@@ -413,7 +489,8 @@ class Builder:
             records.append((n, 0, f"R {n} {domain} {length}"))
         for n, col, row, length in sorted(self.pulses):
             records.append((n, 1, f"H {n} {col} {row} {length}"))
-        for edge, nibble in self.stream.nibble_stream(last_cmd):
+        nibbles = self.nibble_override or self.stream.nibble_stream(last_cmd)
+        for edge, nibble in nibbles:
             records.append((edge, 2, f"C {edge} {nibble:x}"))
         park = self.stream.edge(last_cmd + 1)
         records.append((park, 2, f"C {park} {PARK_NIBBLE:x}"))
@@ -431,15 +508,34 @@ class Builder:
 
         with open(os.path.join(out, "events.txt"), "w") as f:
             for event in events:
+                if event.loss:
+                    f.write(f"LOSS {event.crossing} {' '.join(event.loss)}\n")
+                if event.drain is not None:
+                    f.write(f"DRAIN {event.drain}\n")
                 for line in ev.text(event, tot_drop):
                     f.write(line + "\n")
+
+        with open(os.path.join(out, "blocks.txt"), "w") as f:
+            for kind, value, care in self.blocks:
+                value = value(self) if callable(value) else value
+                f.write(f"{kind} {value:014x} {care:014x}\n")
+
 
         readbacks = []
         with open(os.path.join(out, "ctrl.txt"), "w") as f:
             for edge, addr, value in sorted(self.reads, key=lambda r: r[0]):
-                data = (value(self, edge) if callable(value) else value) & 0xFFFFFFFF
+                data = value(self, edge) if callable(value) else value
+                if data is None:
+                    readbacks.append((addr, 0))
+                    f.write(f"RDBK {addr:04x} *\n")
+                    continue
+                data &= 0xFFFFFFFF
                 readbacks.append((addr, data))
                 f.write(f"RDBK {addr:04x} {data:08x}\n")
+
+        with open(os.path.join(out, "relations.txt"), "w") as f:
+            for relation in dict.fromkeys(self.relations):
+                f.write(relation + "\n")
 
         # Lane words of the expected output from this model's own link encoder
         with open(os.path.join(out, "lanes.txt"), "w") as f:
@@ -500,11 +596,26 @@ def _since_reset(b, edge):
     return [(t, e) for t, e in b.pairs if begin <= t.arrival < edge]
 
 
+def _last_reset(b, edge):
+    return max([end for _, end in b.per_resets if end <= edge], default=0)
+
+
 def _hits_since_reset(b, edge):
-    begin = max([end for _, end in b.per_resets if end <= edge], default=0)
+    begin = _last_reset(b, edge)
     if any(edge - COUNT_SETTLE <= h.crossing <= edge for h in b.model.hits):
         raise CaseError(f"hits near the counter read at edge {edge} may or may not be counted")
     return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
+
+
+def _intake(b, edge, name):
+    """HITS_ACCEPTED and DROP_FULL are exact without overflow. With it, their
+    sum is the model's hits and DROP_FULL covers every hit lost to it."""
+    total = _hits_since_reset(b, edge)
+    if not b.at_risk():
+        return total if name == "HITS_ACCEPTED" else 0
+    b.relations.append(f"CHECK EQ {total} +R{ADDRESS['HITS_ACCEPTED']:04x} +R{ADDRESS['DROP_FULL']:04x}")
+    b.relations.append(f"CHECK GE 0 +R{ADDRESS['DROP_FULL']:04x} -Uhits_lost")
+    return None
 
 
 COUNTERS = {
@@ -514,8 +625,19 @@ COUNTERS = {
     "TRIG_REJ_SPACE": lambda b, edge: sum(e.flags["rej_spacing"] for _, e in _since_reset(b, edge)),
     "TRIG_REJ_CAP":   lambda b, edge: sum(e.flags["rej_capacity"] for _, e in _since_reset(b, edge)),
     "TRIG_EVQ_OVF":   lambda b, edge: 0,
-    "HITS_ACCEPTED":  lambda b, edge: _hits_since_reset(b, edge),
-    "DROP_FULL":      lambda b, edge: 0,
+    "HITS_ACCEPTED":  lambda b, edge: _intake(b, edge, "HITS_ACCEPTED"),
+    "DROP_FULL":      lambda b, edge: _intake(b, edge, "DROP_FULL"),
+    "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts
+                                       if _last_reset(b, edge) <= c < edge]),
+    "TRUNCATED":      lambda b, edge: sum(e.flags["trunc"] for _, e in _since_reset(b, edge)),
+    "HOT_REGIONS":    lambda b, edge: len(b.expected_hot),
+    "STUCK_REGIONS":  lambda b, edge: len(b.expected_stuck),
+    "BUDGET_USED":    lambda b, edge: len(b.expected_hot) + len(b.expected_stuck),
+    "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
+    "TIMEOUTS":       lambda b, edge: None,
+    "BCID_ERR":       lambda b, edge: 0,
+    "DROP_PURGE":     lambda b, edge: None if "timeout" in b.loss_everywhere else 0,
+    "DROP_FLUSH":     lambda b, edge: 0,
     "DROP_ALIAS":     lambda b, edge: 0,
 }
 
@@ -532,8 +654,8 @@ def case_nominal(b):
     b.random_hits(start, last_hit, cfg.get("rate_scale", 1.0))
     poisson_triggers(b, start + 1, last_hit, cfg.get("trigger_rate", params.TRIGGER_RATE))
     edge = last_hit + latency + DRAIN
-    counter_reads(b, edge, cfg.get("reads", ["CHIP_ID", "TRIG_RECEIVED", "TRIG_ACCEPTED",
-                                              "HITS_ACCEPTED", "DROP_FULL"]))
+    counter_reads(b, edge, cfg.get("reads", ["CHIP_ID", "TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED",
+                                              "DROP_FULL", "DROP_ALIAS", "DROP_PURGE"]))
 
 
 def cluster(b, n, col, row, width=2, height=2, length=5):
@@ -544,7 +666,7 @@ def cluster(b, n, col, row, width=2, height=2, length=5):
 
 def after_events(b):
     """First edge at which every event so far has certainly left."""
-    leaves = [t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + DRAIN for t in b.triggers]
+    leaves = [t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + b.drain for t in b.triggers]
     return max(leaves, default=0) + POINT_MARGIN
 
 
@@ -998,6 +1120,554 @@ def case_latency_change(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
 
 
+def storm_pulses(b, first, crossings, hole=None):
+    """Every pixel of the matrix high for one edge in every other crossing,
+    none in the hole (lo, hi) around a reset."""
+    for k in range(0, crossings, 2):
+        if hole and hole[0] <= first + k <= hole[1]:
+            continue
+        for col in range(b.geometry.cols):
+            for row in range(b.geometry.rows):
+                b.pulse(first + k, col, row, 1)
+                b.access.append((first + k, col, row))
+    return first + crossings - 1
+
+
+def case_storm(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    holdoff = b.regs["STORM_HOLDOFF"]
+    rate = cfg.get("rate_scale", 0.5)
+    span = cfg.get("crossings", 4000)
+    reset = cfg.get("reset")
+    storm_crossings = cfg.get("storm_crossings", 20)
+    window = b.regs["WINDOW"]
+
+    # Storm in the middle of Poisson traffic, with a reset of one domain. No
+    # background hit comes within a latency of the storm, so its regions
+    # certainly fill and the crossings that drop are known.
+    s = start + span // 3
+    b.quiet.append((s - latency - 60, s - 1))
+    band = None
+    if reset == "bx":
+        n, length = s + cfg.get("reset_at", 8), cfg.get("reset_edges", 3)
+        end = b.reset_bx(n, length)
+        band = (n - 12, end + 24)
+
+        # The reset clears the status pipeline, so crossings up to STATUS_LAT
+        # before it may go uncounted. The storm leaves them out.
+        last = storm_pulses(b, s, storm_crossings, (n - STATUS_LAT - 3, end + 5))
+
+        # A pulse in the first cycle after the reset is ignored
+        b.access.append((end, b.geometry.cols - 1, 1))
+        b.pulse(end, b.geometry.cols - 1, 1, 1)
+    elif reset == "per":
+        last = storm_pulses(b, s, storm_crossings)
+        n, length = s + cfg.get("reset_at", 36), cfg.get("reset_edges", 20)
+        while (n + length - STREAM_START) % params.NIBBLES:
+            n += 1
+    else:
+        last = storm_pulses(b, s, storm_crossings)
+    last_high = last - 1
+    periodic_bcr(b, start, n - 100 if reset == "per" else start + span + latency)
+
+    # Triggers on storm, holdoff, drop and recovered crossings, then 1 MHz.
+    # Crossings decided close to a matrix reset are left out, because their
+    # storm flag may or may not be collected.
+    def allowed(x):
+        if band and (band[0] <= x <= band[1] or band[0] <= x + latency <= band[1]):
+            return False
+        if reset == "per":
+            return x + window + latency + b.drain < n
+        return True
+
+    directed = [s - 3, s, s + 1, s + 16, last_high, last_high + holdoff,
+                last_high + holdoff + 1, last_high + holdoff + 4, last_high + latency // 2,
+                last_high + latency - 2, last_high + latency + 1, last_high + latency + 3]
+    for k, x in enumerate(directed):
+        if not allowed(x):
+            continue
+        if x > last_high + holdoff:
+            cluster(b, x, (5 * k) % (b.geometry.cols - 1), (3 * k) % (b.geometry.rows - 1))
+        b.trigger(x, required=False)
+    if reset != "per":
+        b.recovery = last_high + max(latency, holdoff) + 1
+    taken = {t.crossing for t in b.triggers}
+    last_trigger = start + span
+    if reset == "per":
+        last_trigger = n - 1
+    for x in stimulus.draw_trigger_crossings(b.rng, start + 1, last_trigger,
+                                             cfg.get("trigger_rate", params.TRIGGER_RATE)):
+        if allowed(x) and all(abs(x - y) > 1 for y in taken):
+            b.trigger(x, required=False)
+
+    if reset == "per":
+        # A trigger symbol in the first cycle after the reset must not act,
+        # then relock, settings and a trigger for a crossing before the reset
+        end = b.reset_per(n, length)
+        slot = b.stream.slot_at(end)
+        if not b.stream.free(slot):
+            raise CaseError("first slot after the periphery reset is a sync slot")
+        b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
+        b.write(b.lock_edge, "WINDOW", cfg["registers"]["WINDOW"])
+        act = b.write(b.lock_edge, "SPACING", cfg["registers"]["SPACING"])
+        b.trigger(n - 6)
+        edge = b.bcr(act + 8)
+        # LATENCY keeps its reset value, so no flush meets the trigger above
+        for name, value in cfg["registers"].items():
+            if name not in ("WINDOW", "SPACING", "LATENCY"):
+                edge = b.write(edge, name, int(value))
+        after = max(edge, b.bcr_edges[-1]) + 2 * POINT_MARGIN
+        b.random_hits(start, n - QUIET_MARGIN, rate)
+        b.random_hits(after, after + span // 2, rate)
+        poisson_triggers(b, after + 1, after + span // 2, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    else:
+        b.random_hits(start, start + span, rate)
+
+    edge = after_events(b)
+    names = ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "STORMS", "HOT_REGIONS",
+             "STUCK_REGIONS", "BUDGET_USED", "DROP_ALIAS", "DROP_PURGE", "EVENTS"]
+    if not reset:
+        names.append("DROP_FLUSH")
+    counter_reads(b, edge, names)
+
+
+def slice_entries(b, x, density):
+    """At most one region of every DC slice of every core hit in crossing x,
+    so the entries of x reach the limits in a known order."""
+    rng = b.rng
+    for dc in range(b.geometry.dcs):
+        for crow in range(b.geometry.n_crow):
+            if rng.random() >= density:
+                continue
+            region_row = 4 * crow + int(rng.integers(4))
+            pixels = int(rng.integers(1, 16))
+            for p in range(4):
+                if pixels >> p & 1:
+                    b.pulse(x, 2 * dc + p % 2, 2 * region_row + p // 2, int(rng.integers(1, 15)))
+
+
+def case_limits(b):
+    start = preamble(b)
+    cfg = b.case
+    window = b.regs["WINDOW"]
+    x = start + 40
+    for k in range(cfg.get("events", 40)):
+        x = b.free_crossing(x)
+        for f in range(window):
+            slice_entries(b, x + f, cfg.get("density", 0.7) if k % 4 else 0.1)
+        b.trigger(x)
+        x += window + cfg.get("gap", 30)
+    edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "TRUNCATED",
+                            "EVENTS"])
+
+
+def guard_block(kind, dc, region_row, flag):
+    value = kind << 52 | dc << 28 | region_row << 20 | flag << 18
+    return ("ERR", value, 0xF << 52 | 0xFF << 28 | 0xFF << 20 | 0x3 << 18)
+
+
+def case_noisy_stuck(b):
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate_thr = b.regs["RATE_THR"]
+    if b.regs["GUARD_WINDOW"] != 0:
+        raise CaseError("the hot pixel needs GUARD_WINDOW 0, so its count never restarts")
+
+    # Hot pixel and a neighbour in its region. With no window strobe the
+    # region counts every decided hit, and the one that reaches RATE_THR
+    # masks the pixels of its entry at its decision.
+    hot = tuple(cfg.get("hot_pixel", (5, 6)))
+    neighbour = (hot[0] ^ 1, hot[1])
+    region = b.geometry.region(*hot)
+    period = cfg.get("hot_period", 20)
+    t0 = b.free_crossing(start + 40)
+    hot_pulses = [t0 + period * k for k in range(cfg.get("hot_pulses", 40))]
+    neighbour_pulses = [t0 + 7, t0 + 150, t0 + 260]
+    counted = sorted([(c, 1) for c in hot_pulses] + [(c, 1) for c in neighbour_pulses])
+    total = 0
+    for crossing, hits in counted:
+        total += hits
+        if total >= rate_thr:
+            decided = crossing
+            break
+    else:
+        raise CaseError("the hot pixel never reaches RATE_THR")
+    if decided not in hot_pulses or decided in neighbour_pulses:
+        raise CaseError("the entry that reaches RATE_THR is not the hot pixel's alone")
+    lands = decided + latency
+    b.set_mask(lands - 2, lands + 3, hot[0], hot[1], True)
+    _, quiet_lo, quiet_hi = b.mask_sets[-1]
+    for c in hot_pulses:
+        if not quiet_lo - 3 <= c <= quiet_hi:
+            b.pulse(c, *hot, 2)
+    for c in neighbour_pulses + [lands + 40, lands + 90]:
+        b.pulse(c, *neighbour, 3)
+    for c in [t0, decided, lands + 30, lands + 40, lands + 70,
+              lands + 90]:
+        c = b.free_crossing(c)
+        b.trigger(c)
+    b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
+    b.expected_hot = (region,)
+    edge = b.pixcfg(lands + 120, PCFG_READ, dc=region[0], row=region[1])
+    p = hot[0] % 2 + 2 * (hot[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+
+    # Stuck pixel, found at two window strobes with no low level between
+    window = cfg.get("stuck_window", 64)
+    edge = b.write(edge, "GUARD_WINDOW", window)
+    stuck = tuple(cfg.get("stuck_pixel", (11, 2)))
+    stuck_region = b.geometry.region(*stuck)
+    other = (stuck[0], stuck[1] ^ 1)
+    s0 = b.free_crossing(edge + 2 * POINT_MARGIN)
+    b.set_mask(s0 + window - 2, s0 + 2 * window + 4, stuck[0], stuck[1], True)
+    _, _, held_hi = b.mask_sets[-1]
+    b.held_pulse(s0, *stuck, held_hi + 40 - s0)
+    b.trigger(s0)
+    for k, c in enumerate((s0 + 30, held_hi + 10, held_hi + 60, held_hi + 120)):
+        b.pulse(c, *other, 2 + k)
+        b.pulse(c + 3, *stuck, 2)
+        b.trigger(b.free_crossing(c))
+    b.blocks.append(guard_block(ERR_STUCK, stuck_region[0], stuck_region[1], FLAG_STUCK))
+    b.expected_stuck = (stuck_region,)
+    edge = b.pixcfg(held_hi + 160, PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
+    p = stuck[0] % 2 + 2 * (stuck[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+
+    # Sparse background away from both regions
+    end = after_events(b)
+    for r in (region, stuck_region):
+        for p in range(4):
+            b.reserved.append(((2 * r[0] + p % 2, 2 * r[1] + p // 2), start, end))
+    b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.1))
+    edge = counter_reads(b, max(edge, end), ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL",
+                                             "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+
+    # Status blocks in the quiet tail. Their number depends on the phase of
+    # the period, and every one carries the final counts.
+    period = cfg.get("status_period", 100)
+    edge = b.write(edge, "STATUS_PERIOD", period)
+    b.write(edge + 4 * period, "STATUS_PERIOD", 0)
+    b.blocks.append(("STAT+", lambda b, edge=edge: (_hits_since_reset(b, edge) & 0xFFFF) << 24 | 2,
+                     0xFFFF << 24 | 0xFFFF << 8 | 0xFF))
+
+
+def case_timeout(b):
+    """Overlapping windows over long sweeps with a short EVB_TIMEOUT. Which
+    sweeps time out depends on readout timing, so every accepted event may
+    lose hits to a purge, and an event without the timeout flag must hold
+    every hit, including those shared with a timed-out neighbour."""
+    start = preamble(b)
+    cfg = b.case
+    window = b.regs["WINDOW"]
+    edge = start
+    # EVB_TIMEOUT changes between groups, while no event is in flight, so
+    # that some groups time out on the first tag only
+    timeouts = cfg.get("timeouts", [b.regs["EVB_TIMEOUT"]])
+    for group in range(cfg.get("groups", 10)):
+        edge = b.write(edge, "EVB_TIMEOUT", timeouts[group % len(timeouts)])
+        x = crossing_after_sync(b, trigger_edge(b, edge + 20))
+        b.random_hits(x - 2, x + 2 * window + 2, cfg.get("rate_scale", 8.0))
+        dc = group % b.geometry.dcs
+        for region_row in range(b.geometry.rows // 2):
+            p = region_row % 4
+            b.pulse(x + 1, 2 * dc + p % 2, 2 * region_row + p // 2, 1 + region_row % 5)
+        for k in range(window + 1):
+            b.trigger(x + k)
+        edge = after_events(b)
+    b.loss_everywhere = ("timeout",)
+    b.relations += [f"CHECK EQ 0 +R{ADDRESS['TIMEOUTS']:04x} -Ftimeout",
+                    f"CHECK EQ 0 +R{ADDRESS['DROP_PURGE']:04x} -Stimeout",
+                    "CHECK GE 1 +Stimeout",
+                    "CHECK GE 1 +Ntimeout"]
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "EVENTS",
+                            "TIMEOUTS", "DROP_PURGE"])
+
+
+def case_sweep_lag(b):
+    """A storm on core column 0 triggered at every crossing with window 8.
+    Its drain sweeps hold the sweeps of later tags back by more than 512
+    crossings, while core column 1 takes hits 512 crossings apart in one
+    region, both triggered. Each must be read by its own tag only."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    holdoff = b.regs["STORM_HOLDOFF"]
+    window = b.regs["WINDOW"]
+    half = b.geometry.cols // 2
+
+    # Storm on the left half, one trigger per crossing across it
+    s = b.free_crossing(start + 100)
+    length = cfg.get("storm_crossings", 20)
+    for k in range(0, length, 2):
+        for col in range(half):
+            for row in range(b.geometry.rows):
+                b.pulse(s + k, col, row, 1)
+    storm_end = s + length - 2 + holdoff
+    for x in range(s - window + 1, s + length):
+        b.trigger(x, required=False)
+
+    # Hits of one right-half region 512 crossings apart, all triggered, and
+    # an untriggered hit of the same region at the same timestamp
+    lag = [b.free_crossing(storm_end + window + 20 + 9 * k) for k in range(cfg.get("pairs", 4))]
+    for k, x in enumerate(lag):
+        col, row = half + 2 * k, 2 * k
+        b.pulse(x, col, row, 3 + k)
+        b.pulse(x, col + 1, row + 1, 2)
+        b.trigger(x)
+        later = b.free_crossing(x + 512)
+        if later != x + 512:
+            raise CaseError(f"no trigger slot for crossing {x + 512}")
+        b.pulse(later, col + 1, row, 4)
+        b.trigger(later)
+        b.pulse(x + 1024, col, row + 1, 5)
+
+    # Sparse 1 MHz traffic on the right half
+    last = lag[-1] + 1024 + latency
+    for x in stimulus.draw_trigger_crossings(b.rng, storm_end + window + 60, last,
+                                             cfg.get("trigger_rate", 0.01)):
+        if all(abs(x - t.crossing) > window for t in b.triggers):
+            b.trigger(x, required=False)
+    end = after_events(b)
+    for col in range(half):
+        for row in range(b.geometry.rows):
+            b.reserved.append(((col, row), s - 40, end))
+    for k in range(len(lag)):
+        for col in (half + 2 * k, half + 2 * k + 1):
+            for row in (2 * k, 2 * k + 1):
+                b.reserved.append(((col, row), lag[0] - 40, end))
+    b.random_hits(start, last, cfg.get("rate_scale", 0.5))
+    counter_reads(b, end, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS",
+                           "DROP_PURGE", "DROP_FLUSH", "STORMS", "EVENTS"])
+
+
+def case_lanes_reset_bx(b):
+    """Large window-8 events, each followed by a matrix reset at a different
+    distance, so that the reset finds one event in its sweeps, one on the
+    lanes and one already sent. Events that may be in flight at the reset
+    may lose hits, and then carry hist_lost."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    window = b.regs["WINDOW"]
+    length = cfg.get("reset_edges", 2)
+    edge = start + 40
+    for delay in cfg.get("reset_delays", (5, 15, 25, 35, 50)):
+        x = b.free_crossing(edge)
+        for f in range(window):
+            slice_entries(b, x + f, cfg.get("density", 1.0))
+        b.trigger(x)
+        n = x + latency + window + delay
+        end = b.reset_bx(n, length)
+
+        # A trigger after the reset for a crossing before it, and a pulse in
+        # the first cycle after it, which is ignored
+        b.trigger(b.free_crossing(n - 60))
+        b.access.append((end, 2 * b.geometry.dcs - 1, 0))
+        b.pulse(end, 2 * b.geometry.dcs - 1, 0, 1)
+        after = end + params.RESET_SYNC_EDGES + POINT_MARGIN + QUIET_MARGIN + 1
+        y = b.free_crossing(after + 4)
+        cluster(b, y, 6, 6)
+        b.trigger(y)
+        edge = after_events(b)
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "EVENTS"])
+
+
+def case_bcr_burst(b):
+    """BCR symbols in up to every free slot around triggered crossings, so
+    four or more BCRs fall within one latency of each trigger, and BCRs on
+    the triggered crossing itself."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    edge = start + 40
+    for group, density in enumerate(cfg.get("densities", (0.3, 0.6, 1.0, 1.0, 0.5))):
+        # A BCR whose first nibble is on the first triggered crossing
+        slot = b.stream.slot_at(edge + latency)
+        while not (b.stream.free(slot) and b.trigger_slot_free(b.stream.edge(slot))):
+            slot += 1
+        first = b.stream.edge(slot)
+        crossings = [first] + [b.free_crossing(first + 5 + 9 * k) for k in range(cfg.get("triggers", 6))]
+        for k, x in enumerate(crossings):
+            col = (3 * k + group) % (b.geometry.cols - 1)
+            cluster(b, x, col, (5 * k + 2 * group) % (b.geometry.rows - 1))
+            b.trigger(x)
+        b.bcr(first)
+        for slot in range(b.stream.slot_at(first - latency // 2), b.stream.slot_at(crossings[-1] + latency)):
+            if b.stream.free(slot) and b.rng.random() < density:
+                b.bcr(b.stream.edge(slot))
+        edge = after_events(b)
+    for trig in b.triggers:
+        between = [e for e in b.bcr_edges if trig.crossing < e <= trig.arrival]
+        if len(between) < 4:
+            raise CaseError(f"trigger of crossing {trig.crossing} sees {len(between)} BCRs in its latency")
+    b.notes.append(f"fewest BCRs between a crossing and its trigger: "
+                   f"{min(sum(t.crossing < e <= t.arrival for e in b.bcr_edges) for t in b.triggers)}")
+    b.random_hits(start, edge - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.3))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "BCID_ERR"])
+
+
+def flip(nibbles, index, mask):
+    edge, value = nibbles[index]
+    nibbles[index] = (edge, value ^ mask)
+
+
+def case_cmd_errors(b):
+    """Bit errors at the specification's rate, a lost and a repeated nibble
+    and a burst over two syncs on the command input. The decoder model of
+    the command document decides which symbols act, and the testbench plays
+    the corrupted nibbles."""
+    start = preamble(b)
+    cfg = b.case
+    rng = b.rng
+    span = cfg.get("crossings", 20000)
+    window_lo, window_hi = start + 100, start + 100 + span
+    interval = params.SYNC_INTERVAL * params.NIBBLES
+
+    # Poisson triggers, and every other slot around the burst
+    poisson_triggers(b, window_lo - b.regs["LATENCY"], window_hi - b.regs["LATENCY"],
+                     cfg.get("trigger_rate", params.TRIGGER_RATE))
+    burst_slot = b.stream.slot_at(window_lo + int(0.75 * span))
+    while not b.stream.is_sync_slot(burst_slot):
+        burst_slot += 1
+    dense_lo = b.stream.edge(burst_slot) - interval // 4
+    dense_hi = b.stream.edge(burst_slot) + 4 * interval
+    for slot in range(b.stream.slot_at(dense_lo), b.stream.slot_at(dense_hi), 2):
+        edge = b.stream.edge(slot)
+        if b.stream.free(slot):
+            b.trigger(edge - b.regs["LATENCY"] + params.DEC_PIPE, required=False)
+    b.random_hits(start, window_hi + 200, cfg.get("rate_scale", 0.3))
+
+    # Frames that must not act: a write with a bad CRC, one with a flipped bit
+    edge = window_hi + 100
+    symbols = command.write_frame(ADDRESS["SPACING"], 7)
+    symbols[-1] = command.data_byte((command.data_of(symbols[-1]) & 0xFF) ^ 0x01)
+    _, last = b.frame(edge, symbols, ("bad crc",))
+    symbols = command.write_frame(ADDRESS["SPACING"], 5)
+    symbols[3] ^= 0x0100
+    _, last = b.frame(last + 1, symbols, ("flipped data",))
+    reads_from = last + 1
+    edge = b.read(reads_from, "SPACING", b.regs["SPACING"])
+    names = ["CMD_INVALID", "CMD_CRC", "CMD_MALFORMED", "CMD_LOCK_LOSS", "CMD_UNLOCKED", "CMD_STATUS",
+             "BCID_ERR", "TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"]
+    end = after_events(b)
+    for name in names:
+        end = b.read(max(end, edge), name, lambda b, e, name=name: b.decoder_counts[name]
+                     if name in b.decoder_counts else COUNTERS[name](b, e))
+
+    # Corrupt the clean stream
+    last_cmd = b.stream.last_slot() + 1
+    last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
+    clean = list(b.stream.nibble_stream(last_cmd))
+    first_edge = clean[0][0]
+    nibbles = list(clean)
+    flips = 0
+    for i, (e, _) in enumerate(nibbles):
+        if window_lo <= e < window_hi:
+            for bit in range(4):
+                if rng.random() < cfg.get("ber", 1e-4):
+                    flip(nibbles, i, 1 << bit)
+                    flips += 1
+
+    # Burst over two consecutive syncs
+    for k in range(2):
+        sync_first = b.stream.edge(burst_slot + k * params.SYNC_INTERVAL) - first_edge
+        flip(nibbles, sync_first + 1, 0b0110)
+        flip(nibbles, sync_first + 2, 0b1000)
+
+    # A lost nibble, then a repeated one, each in an idle stretch
+    values = [v for _, v in nibbles]
+    for kind, at in (("drop", 0.25), ("repeat", 0.5)):
+        slot = b.stream.slot_at(window_lo + int(at * span))
+        while any(s in b.stream.slots for s in range(slot - 2, slot + 34)):
+            slot += 1
+        index = b.stream.edge(slot, 1) - first_edge
+        if kind == "drop":
+            del values[index]
+            values.append(values[-4])
+        else:
+            values.insert(index, values[index])
+            del values[-1]
+        b.notes.append(f"nibble {kind} at edge {first_edge + index}")
+    nibbles = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(f"{flips} random bit flips in edges {window_lo}..{window_hi}")
+    b.nibble_override = nibbles
+
+    # Decoder model, from the reset release with zero nibbles
+    lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, first_edge)]
+    decoder = command.Decoder().run(lead + nibbles, snapshot_at=reads_from)
+    b.decoder_counts = {"CMD_INVALID": decoder.snapshot["invalid"], "CMD_CRC": decoder.snapshot["crc"],
+                        "CMD_MALFORMED": decoder.snapshot["malformed"],
+                        "CMD_LOCK_LOSS": decoder.snapshot["lock_loss"],
+                        "CMD_UNLOCKED": decoder.snapshot["unlocked"], "CMD_STATUS": 1}
+    for loss in decoder.losses:
+        relock = min((lock for lock in decoder.locks if lock > loss), default=None)
+        if relock is None or relock - loss > 2 * interval:
+            raise CaseError(f"the decoder model does not relock within two intervals of {loss}")
+        b.notes.append(f"lock lost at edge {loss}, regained at {relock}")
+    if decoder.snapshot["lock_loss"] < 3:
+        raise CaseError("the stream gives fewer than three lock losses and moves")
+    b.notes.append(f"decoder counts {decoder.snapshot}")
+
+    # What acted: triggers, BCR and ECR from the model, frames as placed
+    placed = []
+    for slot, (_, what) in sorted(b.stream.slots.items()):
+        if not placed or placed[-1][1] is not what:
+            placed.append((b.stream.edge(slot), what))
+    triggers = []
+    bcrs, ecrs, frames = [], [], []
+    for first, kind, detail in decoder.acted:
+        if kind == "trigger":
+            pattern, trig_id = detail
+            for bit in range(params.NIBBLES):
+                if pattern >> bit & 1:
+                    arrival = first + bit
+                    latency = b.reg_at("LATENCY", arrival)
+                    triggers.append(Trigger(arrival=arrival, crossing=arrival - latency + params.DEC_PIPE,
+                                            trig_id=trig_id, bit=bit, window=b.reg_at("WINDOW", arrival),
+                                            spacing=b.reg_at("SPACING", arrival)))
+        elif kind == "bcr":
+            bcrs.append(first)
+        elif kind == "ecr":
+            ecrs.append(first)
+        elif kind in ("write", "read"):
+            frames.append((kind, detail[0], detail[1]))
+        elif kind == "cal":
+            raise CaseError(f"a calibration symbol acts at edge {first}")
+
+    # BCID check of the guard: phase of the first sync after the last BCR,
+    # compared at every later sync
+    bcr, recorded, mismatches = None, None, 0
+    for first, kind, _ in decoder.acted:
+        if kind == "bcr":
+            bcr, recorded = first, None
+        elif kind == "sync" and bcr is not None:
+            phase = (first - bcr) % 128
+            if recorded is None:
+                recorded = phase
+            elif phase != recorded:
+                mismatches += 1
+                b.blocks.append(("ERR", 4 << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22))
+    b.decoder_counts["BCID_ERR"] = mismatches
+    b.notes.append(f"{mismatches} BCID mismatches at sync")
+    expected_frames = [(what[0] if what[0] in ("write", "read") else "write",
+                        ADDRESS[what[1]] if what[0] in ("write", "read") else ADDRESS["PIXCFG"],
+                        what[2] if what[0] == "write" else None)
+                       for _, what in placed if what[0] in ("write", "read", "pixcfg")]
+    if frames != expected_frames:
+        raise CaseError(f"frames acted differ from those placed: {frames[:6]} against {expected_frames[:6]}")
+    if bcrs != b.bcr_edges or ecrs != b.ecr_edges:
+        raise CaseError("a BCR or ECR is lost or made by the errors")
+    lost = len(b.triggers) - len(triggers)
+    b.notes.append(f"{len(triggers)} of {len(b.triggers)} triggers act")
+    if lost <= 0:
+        raise CaseError("no trigger is lost to the errors")
+    b.triggers = triggers
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1011,6 +1681,14 @@ CASES = {
     "expiry_trigger":   case_expiry_trigger,
     "mask_wait":        case_mask_wait,
     "latency_change":   case_latency_change,
+    "storm":            case_storm,
+    "limits":           case_limits,
+    "noisy_stuck":      case_noisy_stuck,
+    "timeout":          case_timeout,
+    "sweep_lag":        case_sweep_lag,
+    "lanes_reset_bx":   case_lanes_reset_bx,
+    "bcr_burst":        case_bcr_burst,
+    "cmd_errors":       case_cmd_errors,
 }
 
 

@@ -84,6 +84,42 @@ class CommandCode(unittest.TestCase):
             self.assertEqual(symbol == command.SYNC, slot % 32 == 0)
 
 
+class Decoder(unittest.TestCase):
+    def _stream(self, slots):
+        stream = command.CommandStream(16)
+        for slot, symbol in slots.items():
+            stream.slots[slot] = (symbol, ("test",))
+        return [(e, 0) for e in range(6, 16)] + list(stream.nibble_stream(32 * 12))
+
+    def test_lock_after_two_syncs_and_clean_symbols(self):
+        nibbles = self._stream({100: command.trigger(0x5, 9), 101: command.BCR})
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.locks, [16 + 4 * 32 + 3])
+        kinds = [kind for _, kind, _ in decoder.acted if kind != "sync"]
+        self.assertEqual(kinds, ["trigger", "bcr"])
+        self.assertEqual(set(decoder.count.values()), {0})
+
+    def test_two_missed_syncs_lose_and_relock_one_interval_later(self):
+        nibbles = self._stream({})
+        for slot in (128, 160):
+            index = [e for e, _ in nibbles].index(16 + 4 * slot)
+            edge, value = nibbles[index + 1]
+            nibbles[index + 1] = (edge, value ^ 0b0110)
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(len(decoder.losses), 1)
+        self.assertEqual(decoder.locks[1] - decoder.losses[0], 4 * 32 - 1)
+        self.assertEqual(decoder.count["invalid"], 2)
+
+    def test_lost_nibble_moves_the_lock(self):
+        nibbles = self._stream({})
+        values = [v for _, v in nibbles]
+        del values[16 + 4 * 100 - 6]
+        nibbles = [(6 + i, v) for i, v in enumerate(values)]
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["lock_loss"], 1)
+        self.assertEqual(decoder.losses, [])
+
+
 # =============================================================================
 # Event format
 # =============================================================================
@@ -241,10 +277,53 @@ class Behaviour(unittest.TestCase):
         with self.assertRaises(Unpredictable):
             model.run()
 
-    def test_overflow_refused(self):
+    def test_overflow_marks_risk(self):
         hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]
-        with self.assertRaises(Unpredictable):
-            self._model([], hits).check_occupancy(set())
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.risk, {116})
+
+    def test_full_core_certainly_drops(self):
+        # Every region of core 0 holds 8 entries, so the pool of 4 cannot take
+        # the 16 groups of the ninth crossing
+        hits = [Hit(100 + 2 * k, x, y, 1) for k in range(9) for x in range(8) for y in range(8)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.risk, {116})
+        self.assertEqual(model.certain_drop, {116})
+
+        # Six full regions in one core are more than the pool takes, four
+        # are not
+        hits = [Hit(100 + 2 * k, x, y, 1) for k in range(9) for x in (0, 2, 4) for y in (0, 2)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual(model.certain_drop, {116})
+        hits = [Hit(100 + 2 * k, x, 0, 1) for k in range(9) for x in range(0, 8, 2)]
+        model = self._model([], hits)
+        model.check_occupancy(set())
+        self.assertEqual((model.risk, model.certain_drop), ({116}, set()))
+
+    def test_storm_crossings(self):
+        hits = [Hit(c, x, y, 1) for c in (100, 102, 130) for x in range(16) for y in range(16)]
+        model = self._model([], hits)
+        model.regs.update({"STORM_THR": 200, "STORM_HOLDOFF": 4})
+        model.find_storms()
+        self.assertEqual(model.storm, set(range(100, 107)) | set(range(130, 135)))
+        self.assertEqual(model.storm_starts, [(100, 256), (130, 256)])
+
+    def test_column_and_hit_limits(self):
+        # One entry per DC slice: DC 0 rows 0 and 4 (two core rows), DC 1 row 0
+        frame = [Hit(100, 0, 0, 3), Hit(100, 1, 0, 3), Hit(100, 0, 8, 3), Hit(100, 0, 9, 3),
+                 Hit(100, 2, 0, 3)]
+        triggers = [Trigger(arrival=592, crossing=100, trig_id=0, bit=0, window=1, spacing=1)]
+        model = self._model(triggers, frame)
+        model.regs.update({"COL_LIMIT": 3, "HIT_LIMIT": 0xFFFF})
+        event = model.run()[0]
+        self.assertEqual((event.hits, event.dropped, event.flags["col_ovf"]), (3, 2, True))
+        model = self._model(triggers, frame)
+        model.regs.update({"COL_LIMIT": 0x3FFF, "HIT_LIMIT": 2})
+        event = model.run()[0]
+        self.assertEqual((event.hits, event.dropped, event.flags["trunc"]), (2, 3, True))
 
 
 # =============================================================================
@@ -276,12 +355,15 @@ class Cases(unittest.TestCase):
 
     def test_every_case_generates(self):
         for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "regs", "pixcfg",
-                     "tot_drop", "expiry_trigger", "mask_wait", "latency_change"):
+                     "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
+                     "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
+                     "lanes_reset_bx", "cmd_errors", "bcr_burst"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):
                 builder, events, out = self._generate(name)
-                for kind in ("stim.txt", "events.txt", "ctrl.txt", "lanes.txt", "summary.txt"):
+                for kind in ("stim.txt", "events.txt", "ctrl.txt", "blocks.txt", "relations.txt", "lanes.txt",
+                             "summary.txt"):
                     self.assertTrue(os.path.exists(os.path.join(out, kind)))
                 lines = [l.split() for l in open(os.path.join(out, "stim.txt")) if not l.startswith("#")]
                 self.assertEqual(lines[0][0], "P")

@@ -87,6 +87,8 @@ module tb_trig_env
   int unsigned watchdog;
   int unsigned seg_len;
   int unsigned dense_pct;
+  int unsigned bcr_pct;
+  int unsigned mat_rst_len;
   bit          need_full;
   longint      mat_rst_at;
   longint      per_rst_at;
@@ -109,6 +111,9 @@ module tb_trig_env
   int unsigned n_drain;
   int unsigned n_hits_lost;
   int unsigned n_hist_lost;
+  int unsigned n_bcr;
+  int unsigned n_bcr_burst;
+  int unsigned n_free_mat_rst;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -202,6 +207,16 @@ module tb_trig_env
     return int'((x - b) % 4096);
   endfunction
 
+  // BCRs after crossing x that had arrived when its trigger was taken
+  function automatic int bcrs_after(input longint x);
+    int n;
+    n = 0;
+    for (int i = bcr_list.size() - 1; (i >= 0) && (bcr_list[i] > x); i--) begin
+      n++;
+    end
+    return n;
+  endfunction
+
   function automatic longint sat_add(input longint value, input longint max);
     return (value >= max) ? max : value + 1;
   endfunction
@@ -279,6 +294,9 @@ module tb_trig_env
       e          = '0;
       e.label    = {id, 2'(k)};
       e.bcid     = BCID_W'(bcid_of(x));
+      if (bcrs_after(x) >= 4) begin
+        n_bcr_burst++;
+      end
       e.trig_cnt = EV_CNT_W'(trig_cnt);
       e.window   = WIN_W'(win);
       e.evq_lost = EV_CNT_W'(evq_lost_acc);
@@ -392,7 +410,7 @@ module tb_trig_env
     int     n;
 
     stb_since_reset++;
-    h = c_prev + 1 - longint'(lat_model);
+    h = c_prev + 1 + longint'(EDGE_PIPE) - longint'(lat_model);
     flush_here = flush_due && (cyc >= flush_after);
     ok = (stb_since_reset >= 2) && !flush_here && (abs_c == c_prev + 1) && (!point_valid || (h >= point));
 
@@ -432,7 +450,7 @@ module tb_trig_env
     if (flush_here) begin
       n_flushes++;
       flush_due   = 0;
-      point       = abs_c + 1;
+      point       = abs_c + 1 + longint'(EDGE_PIPE);
       point_valid = 1;
       lat_model   = lat_eff(cfg.latency);
       for (int i = free_idx; i < mtags.size(); i++) begin
@@ -612,6 +630,12 @@ module tb_trig_env
     if (!$value$plusargs("dense=%d", dense_pct)) begin
       dense_pct = 20;
     end
+    if (!$value$plusargs("bcr_pct=%d", bcr_pct)) begin
+      bcr_pct = 0;
+    end
+    if (!$value$plusargs("mat_rst_len=%d", mat_rst_len)) begin
+      mat_rst_len = 0;
+    end
     need_full = $test$plusargs("need_full");
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
@@ -640,6 +664,9 @@ module tb_trig_env
     n_drain         = 0;
     n_hits_lost     = 0;
     n_hist_lost     = 0;
+    n_bcr           = 0;
+    n_bcr_burst     = 0;
+    n_free_mat_rst  = 0;
     n_ovf_pulse     = 0;
     clear_done      = 0;
     per_rst_done    = 0;
@@ -778,6 +805,13 @@ module tb_trig_env
       return;
     end
 
+    // ---- a matrix reset flags every tag in flight ------------------------------
+    if (mat_rst) begin
+      for (int i = free_idx; i < mtags.size(); i++) begin
+        mtags[i].hist = 1;
+      end
+    end
+
     // ---- observe outputs of the cycle that ends now ----------------------------
     if (bc_check) begin
       check_bc();
@@ -796,6 +830,9 @@ module tb_trig_env
             "tag %0d flags %b expected %b", t.tag, tag_flags, {t.hist, t.hits, t.storm}));
       n_hist_lost += t.hist;
       n_hits_lost += t.hits;
+      if (mat_rst) begin
+        n_free_mat_rst++;
+      end
       tag_free <= 1'b1;
       mtags[flag_idx].freed = 1;
       free_idx++;
@@ -822,11 +859,15 @@ module tb_trig_env
       logic [3:0] pat;
       logic [5:0] id;
       slot_cnt++;
-      if (abs_c >= next_bcr) begin
+      // +bcr_pct adds BCR bursts, up to one BCR in every symbol slot
+      if ((abs_c >= next_bcr) || ((bcr_pct > 0) && ($urandom_range(0, 99) < bcr_pct))) begin
         bcr.valid <= 1'b1;
         bcr.bx    <= BX_W'(abs_c - 3);
         bcr_list.push_back(abs_c - 3);
-        next_bcr = abs_c - 3 + longint'(BCR_PERIOD);
+        n_bcr++;
+        if (abs_c >= next_bcr) begin
+          next_bcr = abs_c - 3 + longint'(BCR_PERIOD);
+        end
       end else if ($urandom_range(0, 99) < 2) begin
         ecr.valid <= 1'b1;
         ecr.bx    <= BX_W'(abs_c - 3);
@@ -852,7 +893,8 @@ module tb_trig_env
       end
       if ((abs_c - start_c) == mat_rst_at) begin
         mat_rst <= 1'b1;
-        mat_rst_end = abs_c + longint'($urandom_range(3, 30));
+        // +mat_rst_len holds the matrix reset long enough for tags to finish
+        mat_rst_end = abs_c + ((mat_rst_len > 0) ? longint'(mat_rst_len) : longint'($urandom_range(3, 30)));
       end
       if (mat_rst && (abs_c >= mat_rst_end)) begin
         mat_rst <= 1'b0;
@@ -953,6 +995,15 @@ module tb_trig_env
         check(n_hist[n] > 0, $sformatf("no decision with n = %0d", n));
       end
     end
+    // Runs with BCR bursts must see triggers with four or more BCRs between
+    // their crossing and their symbol.
+    if (bcr_pct > 0) begin
+      check(n_bcr_burst > 0, "no trigger behind a burst of four BCRs");
+    end
+    // Runs with a long matrix reset must free tags while it is held.
+    if (mat_rst_len > 0) begin
+      check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
+    end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
     if (checks == 0 || n_events == 0) begin
       fail("no checks done");
@@ -963,6 +1014,8 @@ module tb_trig_env
       "events %0d rej_spacing %0d rej_capacity %0d lost %0d sweeps %0d drain %0d aborts %0d replaced %0d flushes %0d hist_lost %0d hits_lost %0d",
       n_events, n_rej_sp, n_rej_cap, n_lost, n_sweeps, n_drain, n_aborts, n_replaced, n_flushes, n_hist_lost,
       n_hits_lost);
+    $display("bcrs %0d triggers behind four or more bcrs %0d, tags freed in the matrix reset %0d", n_bcr, n_bcr_burst,
+             n_free_mat_rst);
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
   endtask
