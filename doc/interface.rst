@@ -6,8 +6,9 @@ Electrum-ROC Interface
 
 Electrum-ROC reads a hybrid pixel matrix of 400 x 384 pixels (50 x 50 um)
 through two clocks from one PLL. The TRIG build buffers every hit for the
-trigger latency and sends triggered events on four 64b/66b lanes. This
-document specifies what is visible at the ports and registers. The command
+trigger latency and sends triggered events on four 64b/66b lanes. The STREAM
+build sends every hit, in one frame for each crossing with hits, on the same
+lanes. This document specifies what is visible at the ports and registers. The command
 code, the register map, the event format and the lane format are given in
 their own documents, which belong to this specification:
 :doc:`command`, :doc:`registers`, :doc:`event_format` and
@@ -162,3 +163,166 @@ one lane                                  the control-block cap.
 Trigger and register frame symbols        A trigger symbol may stand between the symbols of a
                                           frame and acts at once.
 ========================================  =====================================================
+
+STREAM build
+============
+
+The STREAM build has no trigger. Every pixel hit that the matrix stores is
+sent in the frame of its own crossing, in the frame format of
+:doc:`event_format`. The sections above hold for STREAM except where this
+section says otherwise.
+
+Parameters and ports
+--------------------
+
+The top level ``erc_stream_top`` has the parameters listed below.
+
+==========  =========  ========  =============================================
+Parameter   Range      Product   Meaning
+==========  =========  ========  =============================================
+N_CCOL      1 to 50    50        core columns of 8 pixel columns (4 DCs)
+N_CROW      1 to 48    48        core rows of 8 pixel rows
+==========  =========  ========  =============================================
+
+Its ports are those of ``erc_top``, with the same names, widths and timing:
+``i_clk_per``, ``i_clk_bx``, ``i_rst_per_n``, ``i_rst_bx_n``, ``i_disc``,
+``o_inj``, ``o_cal``, ``i_cmd`` and ``o_lane``.
+
+Crossing count
+--------------
+
+Every frame carries the 16-bit crossing count C(n) of the edge n at which
+its pixel hits were sampled. Edge numbers here only enter as differences, so
+any fixed numbering of the i_clk_bx edges can be used. C is tied to the
+edges by the rules below.
+
+* C(n + 1) = C(n) + 1 modulo 65536 at every edge at which C is defined.
+* A matrix reset alone never changes C.
+* After a periphery reset, C is defined from edge e + 3, where e is the
+  last edge at which ``i_rst_per_n`` is sampled low.
+* If ``i_rst_bx_n`` is sampled low at edge e + 2 or later, C(e + 3) is 1.
+  Otherwise C(e + 3) is the number from 1 to 512 that equals M(e + 3)
+  modulo 512.
+
+M(n) is the 9-bit matrix timestamp of edge n. It also counts one per edge
+modulo 512, and only a matrix reset sets it. When the last edge at which
+``i_rst_bx_n`` is sampled low is b, M(b + 2) is C(b + 2) modulo 512 if C is
+defined at edge b + 1, and 0 if it is not.
+
+The cases that follow from these rules are listed below.
+
+=========================================  =====================================================
+Reset                                      Crossing count afterwards
+=========================================  =====================================================
+Both resets, last sampled low at edge R    C(n) = n - R - 2, so C(R + 3) = 1
+Periphery last low at e, matrix at b < e,  C(n) = n - b - 2
+and e - b below 512
+Matrix reset alone                         unchanged
+Periphery reset alone, last low at e       C(n) = C'(n) - 512 k from edge e + 3, where C' is the
+                                           count without the reset and k is chosen so that
+                                           C(e + 3) lies in 1 to 512
+=========================================  =====================================================
+
+A hit sampled at edge n is in the frame with crossing C(n). Frames leave in
+the order of C, and late frames (:doc:`event_format`) are the only frames
+out of that order.
+
+BCID
+----
+
+The BCID of a frame is (C - C\ :sub:`b`) mod 4096, where C is the frame's
+crossing count and C\ :sub:`b` is the crossing count of the edge that
+sampled the first nibble of the latest BCR symbol whose C\ :sub:`b` is at or
+before C. Before the first BCR after a periphery reset, C\ :sub:`b` is 0, so
+the BCID is C mod 4096. A matrix reset does not disturb BCIDs.
+
+Commands
+--------
+
+STREAM decodes every command symbol as TRIG does, with the lock and error
+counts of :doc:`command`. The action of each symbol is listed below.
+
+=============  ================================================================
+Symbol         Action in STREAM
+=============  ================================================================
+TRIGGER        none, and it is not counted
+BCR            sets the BCID reference for the frames that follow
+ECR            none
+SYNC           command lock and the BCID check of the guard, as in TRIG
+CAL            calibration pulse, as in TRIG
+register       register write or read, as in TRIG
+IDLE           none
+=============  ================================================================
+
+Registers
+---------
+
+STREAM has the register map of :doc:`registers`, with the differences
+listed below. Registers that are not listed act as in TRIG.
+
+=================================  ===============================================================
+Register                           In STREAM
+=================================  ===============================================================
+CTRL                               tot_drop applies to every frame from the next full header
+LATENCY, WINDOW, SPACING,          stored and read back, no effect
+HIT_LIMIT, COL_LIMIT, EVB_TIMEOUT
+TRIG_RECEIVED to TRIG_EVQ_OVF      read 0
+EVENTS, TRUNCATED, TIMEOUTS        read 0
+DROP_ALIAS                         pixel hits freed in the regions at the age limit
+DROP_PURGE                         pixel hits of storm crossings, freed in the regions
+SORT_FRAMES to SORT_STALLS         counters of erc_sort (:doc:`registers`)
+=================================  ===============================================================
+
+In the TRIG build the SORT registers read 0.
+
+Storms and noisy pixels
+-----------------------
+
+The guard finds storm crossings as in TRIG. Every hit of a storm crossing is
+freed in its region and counted in DROP_PURGE, so a storm crossing sends no
+frame, and each storm start sends a STORM error block. Storm crossings are
+left out of the rate counters. Hot and stuck regions are auto-masked,
+counted against the budget and reported in error blocks as in TRIG.
+
+Lanes
+-----
+
+The lanes carry the frame stream in data blocks, packed and filled as events
+are in TRIG, together with readback, error, status and alignment blocks
+under the same rules (:doc:`link_format`). Every frame ends with a chunk
+shorter than 64 bits, so a partial block closes with fill FLUSH_TIMEOUT
+cycles after the last frame. While the periphery is in reset the lane words
+are 0.
+
+Resets of one domain
+--------------------
+
+The outcome of a reset of one domain alone in STREAM is given below.
+Crossings are named by their count C.
+
+=================  ===========================================================
+Reset              Outcome
+=================  ===========================================================
+i_rst_bx_n alone   Regions, masks and DC buses return to their reset state.
+                   Pixel inputs sampled at edges s to b + 2 are ignored,
+                   where s and b are the first and last edges at which the
+                   input is sampled low. The crossing count runs on, and
+                   frames already in the periphery leave unchanged. Every
+                   frame of a crossing from C(s) - STR_AGE_MAX (384) to
+                   C(b) + 2 carries the hist_lost flag.
+i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
+                   and every region frees its entries while the reset lasts.
+                   Pixel hits sampled at edges up to e + 3 are lost, and
+                   hits from edge e + 4 are recorded, where e is the last
+                   edge at which the input is sampled low. Frames in the
+                   periphery are lost, no command is accepted and the lanes
+                   carry 0. The crossing count continues as given above,
+                   and the first frame after the reset has a full header.
+                   No frame is flagged, because every crossing whose hits
+                   were freed sends nothing.
+=================  ===========================================================
+
+The outcome of a periphery reset holds when ``i_rst_per_n`` is sampled low
+at 8 or more consecutive edges, which lets the words already on the DC buses
+drain under the flush. A shorter periphery reset can let part of a crossing
+from before it reach a frame.
