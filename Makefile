@@ -105,7 +105,75 @@ tb-lanes: $(BUILD)/tb_lanes/sim
 
 top: $(addprefix top-,$(TOP_CASES)) tb-lanes
 
-test: unit top
+# -----------------------------------------------------------------------------
+# STREAM top-level tests: gen_stream.py writes the files of each case in
+# dv/tests/cases/stream, and tb_stream_top plays and checks them. One
+# simulator is built per case geometry, named <N_CCOL>x<N_CROW>.
+# -----------------------------------------------------------------------------
+STREAM_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/stream/*.yaml))))
+STREAM_LANES := dv/tb/tb_link_pkg.sv dv/tb/tb_event_pkg.sv dv/tb/tb_check_pkg.sv \
+                dv/tb/tb_frame_pkg.sv dv/tb/tb_stream_lanes.sv
+STREAM_FAULT := cluster_regions reset_bx
+stream_geometry = $(shell sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' \
+                    dv/tests/cases/stream/$(1).yaml)
+stream_params = -GN_CCOL=$(word 1,$(subst x, ,$(1))) -GN_CROW=$(word 2,$(subst x, ,$(1)))
+
+.PHONY: stream stream-lanes stream-load $(addprefix stream-,$(STREAM_CASES))
+
+$(BUILD)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(BUILD)/stream
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --build-jobs $(JOBS) $(call stream_params,$*) \
+	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(BUILD)/stream/obj_$* -o ../sim_$* \
+	  > $(BUILD)/stream/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream/build_$*.log; exit 1; }
+
+$(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/sim_$$(call stream_geometry,$$*)
+	@mkdir -p $(BUILD)/stream/$*
+	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$*.yaml --out $(BUILD)/stream/$* \
+	  > $(BUILD)/stream/$*/gen.log 2>&1 || { cat $(BUILD)/stream/$*/gen.log; echo "FAIL stream-$*: model"; exit 1; }
+	@$< $(RUNFLAGS) +stim=$(BUILD)/stream/$*/stim.txt +exp_frames=$(BUILD)/stream/$*/frames.txt \
+	  +exp_hits=$(BUILD)/stream/$*/hits.txt +exp_ctrl=$(BUILD)/stream/$*/ctrl.txt \
+	  +exp_errors=$(BUILD)/stream/$*/errors.txt +out=$(BUILD)/stream/$* +case=$* \
+	  > $(BUILD)/stream/$*/run.log 2>&1 || { tail -20 $(BUILD)/stream/$*/run.log; echo "FAIL stream-$*"; exit 1; }
+	@grep "^PASS stream" $(BUILD)/stream/$*/run.log || { tail -20 $(BUILD)/stream/$*/run.log; echo "FAIL stream-$*: no PASS line"; exit 1; }
+	@grep -E "^(LOAD|LAG)" $(BUILD)/stream/$*/run.log
+
+# Frame decoder self-test: the model's own lanes for every case, then copies
+# with planted faults that must fail
+$(BUILD)/stream_lanes/sim_%: $(STREAM_LANES)
+	@mkdir -p $(BUILD)/stream_lanes
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) $(call stream_params,$*) -Mdir $(BUILD)/stream_lanes/obj_$* \
+	  -o ../sim_$* $(STREAM_LANES) --top-module tb_stream_lanes \
+	  > $(BUILD)/stream_lanes/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream_lanes/build_$*.log; exit 1; }
+
+stream-lanes: $(sort $(foreach c,$(STREAM_CASES),$(BUILD)/stream_lanes/sim_$(call stream_geometry,$(c))))
+	@set -e; for c in $(STREAM_CASES); do \
+	  dir=$(BUILD)/stream_lanes/$$c; mkdir -p $$dir; \
+	  sim=$(BUILD)/stream_lanes/sim_$$(sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' dv/tests/cases/stream/$$c.yaml); \
+	  faults=; case " $(STREAM_FAULT) " in *" $$c "*) faults=--faults ;; esac; \
+	  $(PYTHON) dv/model/gen_stream.py --lanes $$faults --case dv/tests/cases/stream/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
+	    || { cat $$dir/gen.log; echo "FAIL stream-lanes $$c: model"; exit 1; }; \
+	  args="+exp_frames=$$dir/frames.txt +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt"; \
+	  $$sim $(RUNFLAGS) +lanes=$$dir/lanes.txt $$args > $$dir/run.log 2>&1 && grep "^PASS" $$dir/run.log \
+	    || { tail -5 $$dir/run.log; echo "FAIL stream-lanes $$c"; exit 1; }; \
+	  if [ -n "$$faults" ]; then \
+	    for f in bcid split order missing; do \
+	      if $$sim $(RUNFLAGS) +lanes=$$dir/lanes_$$f.txt $$args > $$dir/fault_$$f.log 2>&1; then \
+	        echo "FAIL stream-lanes $$c: planted fault $$f not found"; exit 1; fi; \
+	      grep -q "^FAIL stream-lanes" $$dir/fault_$$f.log \
+	        || { tail -5 $$dir/fault_$$f.log; echo "FAIL stream-lanes $$c: fault $$f ended without a FAIL line"; exit 1; }; \
+	      echo "[stream-lanes] $$c fault $$f found: $$(grep -m1 '^FAIL' $$dir/fault_$$f.log)"; \
+	    done; \
+	  fi; \
+	done
+	@echo "PASS stream-lanes"
+
+# Link load of the full chip at 80 MHz/cm2 on the reference model
+stream-load:
+	@$(PYTHON) dv/model/gen_stream.py --chip-load
+
+stream: stream-load stream-lanes $(addprefix stream-,$(STREAM_CASES))
+
+test: unit top stream
 	@$(PYTHON) -m unittest discover -s dv/model -q
 
 # -----------------------------------------------------------------------------

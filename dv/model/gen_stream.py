@@ -1,0 +1,867 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_stream.py : stimulus and expected files for one STREAM case
+# =============================================================================
+
+import argparse
+import os
+import sys
+from collections import defaultdict
+
+import numpy as np
+import yaml
+
+import command
+import frame as fr
+import gen
+import link
+import params
+import stimulus
+from gen import PCFG_WRITE, CaseError, preamble, stored_value
+from registers import ADDRESS, CHIP_ID_VALUE
+from stream import (DROP, LOST, MASK, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit,
+                    StreamModel)
+from trig import TrigModel, Unpredictable, pixel_hits
+
+# -----------------------------------------------------------------------------
+# Registers of the STREAM build
+# -----------------------------------------------------------------------------
+STREAM_ADDRESS = dict(ADDRESS, SORT_FRAMES=0x0150, SORT_LATE=0x0151, SORT_DROP_AGE=0x0152,
+                      EOC_OVF=0x0153, SORT_STALLS=0x0154)
+DROP_COUNTERS = ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "SORT_DROP_AGE")
+RESET_VALUE = {"STORM_THR": 2048, "STORM_HOLDOFF": 16, "RATE_THR": 128, "GUARD_WINDOW": 4096,
+               "AUTOMASK_BUDGET": 32, "STATUS_PERIOD": 0, "CTRL": 0}
+PCFG_CLR_AUTO = 2
+
+# -----------------------------------------------------------------------------
+# Rates
+# -----------------------------------------------------------------------------
+# 80 MHz/cm2 against the 3 GHz/cm2 of the stimulus module
+RATED_SCALE = 80.0 / 3000.0
+FULL_CHIP = params.Geometry(50, 48)
+CHIP_HITS_PER_CROSSING = FULL_CHIP.pixels * params.HITS_PER_PIXEL * RATED_SCALE
+LINK_PAYLOAD = params.LANES * params.LANE_W * 64 / 66
+
+# -----------------------------------------------------------------------------
+# Timing constants of the stimulus
+# -----------------------------------------------------------------------------
+PILOT_QUIET   = 700   # crossings around a case's first hit without other hits
+STATUS_SETTLE = 16    # crossings from a leading edge to the chip counters
+DRAIN_EXACT   = 700   # crossings after the last hit before the final reads
+DRAIN_LOAD    = 1600  # the same after an overload
+
+
+class StreamBuilder(gen.Builder):
+    def __init__(self, case):
+        super().__init__(case)
+        self.exact = case.get("exact", True)
+        self.bx_spans = []
+        self.per_spans = []
+        self.pilots = []
+        self.fate_windows = []
+        self.late_groups = []
+        self.gone = []
+        self.errors = []
+        self.checks = []
+        self.guard_exempt = []
+        self.results = []
+        self.epoch = 0
+
+    # -------------------------------------------------------------------------
+    # Commands
+    # -------------------------------------------------------------------------
+    def read(self, edge, name, value):
+        """Read that must return value: an int, a function of the builder and
+        the edge, or None for any value."""
+        first, last = self.frame(edge, command.read_frame(STREAM_ADDRESS[name]), ("read", name))
+        self.reads.append((last, STREAM_ADDRESS[name], value))
+        return last + gen.REG_SETTLE
+
+    def write(self, edge, name, value):
+        value = stored_value(name, value)
+        first, last = self.frame(edge, command.write_frame(ADDRESS[name], value), ("write", name, value))
+        act = last + gen.REG_SETTLE
+        self.reg_log.append((last, act, name, value))
+        self.regs[name] = value
+        return act
+
+    def reg(self, name):
+        value = self.regs.get(name)
+        return RESET_VALUE.get(name) if value is None else value
+
+    def slot_edge(self, edge):
+        """First symbol slot edge at or after edge that is free."""
+        slot = self.stream.slot_at(edge)
+        while not self.stream.free(slot):
+            slot += 1
+        return self.stream.edge(slot)
+
+    # -------------------------------------------------------------------------
+    # Pixels
+    # -------------------------------------------------------------------------
+    def pilot_pixel(self):
+        return (self.geometry.cols - 1, self.geometry.rows - 1)
+
+    def pilot(self, edge):
+        """Single hit on a pixel of its own, with no other hit of that pixel
+        nearby, which opens the traffic of a case."""
+        col, row = self.pilot_pixel()
+        self.pulse(edge, col, row, 3)
+        self.pilots.append(edge)
+        self.reserved.append(((col, row), edge - PILOT_QUIET, edge + PILOT_QUIET))
+        return edge
+
+    def burst_hits(self, first, last, hits_per_crossing, burst_mean=3.0):
+        """Poisson bursts of clusters. A burst starts with the given mean rate
+        over burst_mean crossings, so the mean flow is hits_per_crossing."""
+        cluster_rate = hits_per_crossing / stimulus.MEAN_CLUSTER
+        burst_rate = cluster_rate / burst_mean
+        pulses = []
+        starts = np.flatnonzero(self.rng.random(last - first + 1) < burst_rate) + first
+        for start in starts.tolist():
+            length = 1 + int(self.rng.poisson(burst_mean - 1))
+            for k in range(length):
+                if start + k <= last:
+                    pulses.append(start + k)
+        shapes = np.array([p for *_, p in stimulus.CLUSTER_SHAPES])
+        busy = defaultdict(list)
+        for key, lo, hi in self.pixel_quiet + self.reserved:
+            busy[key].append((lo, hi))
+        for n in pulses:
+            index = self.rng.choice(len(stimulus.CLUSTER_SHAPES), p=shapes)
+            _, width, height, _ = stimulus.CLUSTER_SHAPES[index]
+            col0 = int(self.rng.integers(0, self.geometry.cols - width + 1))
+            row0 = int(self.rng.integers(0, self.geometry.rows - height + 1))
+            for dc in range(width):
+                for dr in range(height):
+                    length = int(stimulus.draw_lengths(self.rng, 1)[0])
+                    key = (col0 + dc, row0 + dr)
+                    if any(n <= hi and n + length - 1 >= lo for lo, hi in busy.get(key, ())):
+                        continue
+                    self.pulses.append((n, key[0], key[1], length))
+
+    def flow_hits(self, first, last, hits_per_crossing):
+        """Poisson clusters at a given mean number of pixel hits per crossing."""
+        scale = hits_per_crossing / (self.geometry.pixels * params.HITS_PER_PIXEL)
+        self.random_hits(first, last, scale)
+
+    def fate(self, lo, hi, fate, pixels=None):
+        self.fate_windows.append((lo, hi, fate, None if pixels is None else set(pixels)))
+
+    # -------------------------------------------------------------------------
+    # Resets
+    # -------------------------------------------------------------------------
+    def reset_matrix(self, n, length):
+        end = n + length
+        self.resets.append((n, "bx", length))
+        self.ignored.append((n, end - 1 + params.RESET_SYNC_EDGES))
+        self.bx_spans.append(ResetSpan(n, end))
+        return end
+
+    def reset_periphery(self, n, length):
+        end = n + length
+        self.resets.append((n, "per", length))
+        self.per_spans.append(ResetSpan(n, end))
+        self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
+        for name in list(self.regs):
+            self.regs[name] = None
+        self.epoch = end
+        return end
+
+    def epochs(self):
+        """(first edge, offset) of the crossing count after every periphery
+        reset, C(n) = n + offset."""
+        spans = sorted(self.resets)
+        per = [(n, n + length - 1) for n, domain, length in spans if domain == "per"]
+        bx = [(n, n + length - 1) for n, domain, length in spans if domain == "bx"]
+        epochs = []
+        for start, last in per:
+            both = [b for n, b in bx if n <= last + 2 and b >= start - 1]
+            if not epochs:
+                if not both:
+                    raise CaseError("the first periphery reset must come with a matrix reset")
+                epochs.append((last + 3, -(max(both) + 2)))
+                continue
+            if both:
+                raise CaseError(f"matrix reset with the periphery reset at {start}")
+            before = (last + 3 + epochs[-1][1]) % fr.BX_MOD
+            after = (before - 1) % 512 + 1
+            epochs.append((last + 3, after - (last + 3)))
+        return epochs
+
+    # -------------------------------------------------------------------------
+    # Model
+    # -------------------------------------------------------------------------
+    def run_stream(self):
+        waveforms = defaultdict(list)
+        for n, col, row, length in self.pulses + self.injection_pulses():
+            waveforms[(col, row)].append((n, n + length - 1))
+        masked = defaultdict(list)
+        for key, intervals in self.masked.items():
+            masked[key].extend(intervals)
+        for key, lo in self.gone:
+            masked[key].append((lo, 1 << 40))
+
+        hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
+                for h in pixel_hits(waveforms, masked, self.ignored)]
+        tot_drop = bool(self.case.get("registers", {}).get("CTRL", 0) & 1)
+        model = StreamModel(self.geometry, hits, self.bcr_edges, self.epochs(), self.bx_spans,
+                            self.per_spans, tot_drop)
+        self.model = model
+
+        # Case rules first, then what resets can wipe
+        for hit in hits:
+            for lo, hi, fate, pixels in self.fate_windows:
+                if lo <= hit.crossing <= hi and (pixels is None or (hit.col, hit.row) in pixels):
+                    if hit.fate == SENT or fate == WIPE:
+                        hit.fate = fate
+        entries, bounds = model.arrival_bounds()
+        for key, (_, latest) in bounds.items():
+            for span in self.bx_spans:
+                if key[0] < span.start <= latest:
+                    for hit in entries[key]:
+                        hit.fate = WIPE
+            for span in self.per_spans:
+                written = latest + SORT_RELEASE + 3 * 16
+                if span.start <= key[0] <= span.end + 2:
+                    for hit in entries[key]:
+                        hit.fate = LOST
+                elif key[0] < span.start <= written:
+                    for hit in entries[key]:
+                        hit.fate = WIPE
+
+        frames, flags = model.classify(self.exact)
+        self.check_pilots(hits)
+        self.check_guard(hits)
+        return frames, flags
+
+    def check_pilots(self, hits):
+        pixel = self.pilot_pixel()
+        if not self.pilots:
+            raise CaseError("no pilot hit")
+        for edge in self.pilots:
+            same = [h for h in hits if (h.col, h.row) == pixel and abs(h.crossing - edge) <= PILOT_QUIET]
+            if len(same) != 1 or same[0].crossing != edge or same[0].fate != SENT:
+                raise CaseError(f"pilot at {edge} is not a single certain hit")
+
+    def check_guard(self, hits):
+        """Refuse a storm or a hot region that the case does not intend."""
+        def tightest(name):
+            active = [value for value in self.reg_values(name) if value]
+            return min(active) if active else 1 << 30
+
+        guard = TrigModel(self.geometry, {
+            "STORM_THR":    tightest("STORM_THR"),
+            "RATE_THR":     tightest("RATE_THR"),
+            "GUARD_WINDOW": max(self.reg_values("GUARD_WINDOW")) or 1 << 20,
+        })
+        guard.hits = [h for h in hits if not any(lo <= h.crossing <= hi for lo, hi in self.guard_exempt)]
+        try:
+            guard.check_guard()
+        except Unpredictable as error:
+            raise CaseError(str(error)) from None
+
+    def reg_values(self, name):
+        values = [RESET_VALUE[name]]
+        values += [value for _, _, reg, value in self.reg_log if reg == name and value is not None]
+        return values
+
+    # -------------------------------------------------------------------------
+    # Counter expectations
+    # -------------------------------------------------------------------------
+    def epoch_hits(self, edge, fates=(SENT, DROP, WIPE)):
+        lo = self.epoch_start(edge)
+        return [h for h in self.model.hits if lo <= h.crossing < edge and h.fate in fates]
+
+    def epoch_start(self, edge):
+        return max([span.end + 3 for span in self.per_spans if span.end <= edge], default=0)
+
+    def quiet_before(self, edge):
+        if any(edge - STATUS_SETTLE <= h.crossing <= edge for h in self.model.hits):
+            raise CaseError(f"hits near the counter read at edge {edge}")
+
+    def final_reads(self, edge, last_hit):
+        """Counters after everything has drained, and the balance lines."""
+        drain = DRAIN_EXACT if self.exact else DRAIN_LOAD
+        edge = max(edge, last_hit + drain)
+        names = ["HITS_ACCEPTED"] + list(DROP_COUNTERS) + ["EOC_OVF", "SORT_LATE",
+                                                          "STORMS", "HOT_REGIONS", "STUCK_REGIONS",
+                                                          "BUDGET_USED"]
+        for name in names:
+            edge = self.read(edge, name, self.counter_value(name))
+        self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS))
+        self.checks.append(f"LATE_COUNT {STREAM_ADDRESS['SORT_LATE']:04x}")
+        self.checks.append(f"ACCEPT {STREAM_ADDRESS['HITS_ACCEPTED']:04x} {STREAM_ADDRESS['DROP_FULL']:04x} "
+                           "{lo} {hi}")
+        self.final_edge = edge
+        return edge
+
+    def counter_value(self, name):
+        if name == "EOC_OVF":
+            return 0
+        if name in ("STORMS", "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"):
+            return self.case.get("expect", {}).get(name, 0)
+        if not self.exact:
+            return None
+        if name == "HITS_ACCEPTED":
+            return lambda b, edge: len(b.epoch_hits(edge))
+        return 0
+
+    def accept_range(self):
+        """Accepted plus full drops at the final read, (low, high), without
+        the hits of auto-masked pixels that the testbench adds as seen.
+        Counts of hits near a periphery reset may land before or after the
+        counters restart."""
+        edge = self.final_edge
+        spans = [span for span in self.per_spans if span.end <= edge]
+        begin = spans[-1].start - 2 * STATUS_SETTLE if spans else -1
+        settled = spans[-1].end + 2 if spans else -1
+        low = high = 0
+        for hit in self.model.hits:
+            if not begin <= hit.crossing < edge or hit.fate == MASK:
+                continue
+            high += 1
+            if hit.crossing > settled:
+                low += 1
+        return low, high
+
+    # -------------------------------------------------------------------------
+    # Files
+    # -------------------------------------------------------------------------
+    def write_stream_files(self, out, frames, flags, lanes=False, faults=False):
+        os.makedirs(out, exist_ok=True)
+        last = self._write_stim(out)
+
+        with open(os.path.join(out, "frames.txt"), "w") as f:
+            f.write(f"# case {self.case['name']}: {'exact frames' if self.exact else 'conservation only'}\n")
+            for item in frames:
+                for line in fr.frame_text(item):
+                    f.write(line + "\n")
+
+        model = self.model
+        with open(os.path.join(out, "hits.txt"), "w") as f:
+            f.write(f"# case {self.case['name']}\n")
+            f.write(f"MODE {'exact' if self.exact else 'conservation'}\n")
+            for first, offset in model.epochs:
+                f.write(f"EPOCH {first} {offset}\n")
+            for crossing in sorted(model.by_crossing):
+                may, must = flags[crossing]
+                bcid = model.bcid(crossing)
+                f.write(f"X {crossing} {'*' if bcid is None else bcid} {may:x} {must:x}\n")
+                for hit in model.by_crossing[crossing]:
+                    tot = "-" if model.tot_drop else hit.tot
+                    f.write(f"HIT {crossing} {hit.col} {hit.row} {tot} {hit.fate}\n")
+            minimum = sum(model.min_late_entries(group) for group in self.late_groups)
+            if minimum:
+                f.write(f"LATE_MIN {minimum}\n")
+            low, high = self.accept_range()
+            for line in self.checks:
+                f.write(line.format(lo=low, hi=high) + "\n")
+
+        readbacks = []
+        with open(os.path.join(out, "ctrl.txt"), "w") as f:
+            for edge, addr, value in sorted(self.reads, key=lambda r: r[0]):
+                if value is None:
+                    f.write(f"RDBK {addr:04x} *\n")
+                    readbacks.append((addr, 0))
+                    continue
+                data = (value(self, edge) if callable(value) else value) & 0xFFFFFFFF
+                readbacks.append((addr, data))
+                f.write(f"RDBK {addr:04x} {data:08x}\n")
+
+        with open(os.path.join(out, "errors.txt"), "w") as f:
+            for line in sorted(self.errors):
+                f.write(line + "\n")
+
+        encoded = self.encode_all(frames if self.exact else self.all_frames(flags))
+        if lanes:
+            self._write_lanes(os.path.join(out, "lanes.txt"), encoded, readbacks)
+        if faults:
+            for fault in FAULTS:
+                faulty = self.encode_all(plant_fault(fault, frames if self.exact else self.all_frames(flags)))
+                self._write_lanes(os.path.join(out, f"lanes_{fault}.txt"), faulty, readbacks)
+
+        hits = model.hits
+        span = max(1, last - (self.pilots[0] if self.pilots else 0))
+        bits = sum(len(bits) for _, bits in encoded)
+        self.results.append(("model payload bits", bits))
+        self.results.append(("model link load", f"{100.0 * bits / (span * LINK_PAYLOAD):.2f} %"))
+        with open(os.path.join(out, "summary.txt"), "w") as f:
+            fates = defaultdict(int)
+            for hit in hits:
+                fates[hit.fate] += 1
+            rows = [("case", self.case["name"]), ("mode", "exact" if self.exact else "conservation"),
+                    ("last edge", last), ("pixel hits", len(hits)),
+                    ("crossings with hits", len(model.by_crossing)), ("readbacks", len(self.reads))]
+            rows += [(f"hits {fate}", count) for fate, count in sorted(fates.items())]
+            rows += self.results
+            rows += [("note", note) for note in model.notes + self.notes]
+            for name, value in rows:
+                f.write(f"{name:<22}{value}\n")
+        return last
+
+    def all_frames(self, flags):
+        """Frames as if every hit were sent on time, for the lane file."""
+        frames = []
+        for crossing in sorted(self.model.by_crossing):
+            hits = [h for h in self.model.by_crossing[crossing] if h.fate != LOST]
+            if not hits:
+                continue
+            frames.append(fr.Frame(self.model.count(crossing), self.model.bcid(crossing), flags[crossing][1],
+                                   self.model.tot_drop,
+                                   fr.split_groups(fr.entries_of_hits([(h.col, h.row, h.tot) for h in hits])),
+                                   crossing))
+        return frames
+
+    def encode_all(self, frames):
+        """(release crossing, bits) of every frame, with the encoder reset at
+        every periphery reset."""
+        encoder = fr.FrameEncoder()
+        resets = sorted(s.start for s in self.per_spans)
+        out = []
+        for item in frames:
+            while resets and resets[0] <= item.edge + SORT_RELEASE:
+                resets.pop(0)
+                encoder.reset()
+            out.append((item.edge + SORT_RELEASE, encoder.encode(item)))
+        return out
+
+    def _write_stim(self, out):
+        last_cmd = self.stream.last_slot() + 1
+        last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
+        records = []
+        for n, domain, length in self.resets:
+            records.append((n, 0, f"R {n} {domain} {length}"))
+        for n, col, row, length in sorted(self.pulses):
+            records.append((n, 1, f"H {n} {col} {row} {length}"))
+        for edge, nibble in self.stream.nibble_stream(last_cmd):
+            records.append((edge, 2, f"C {edge} {nibble:x}"))
+        park = self.stream.edge(last_cmd + 1)
+        records.append((park, 2, f"C {park} {gen.PARK_NIBBLE:x}"))
+        last = max(r[0] for r in records)
+        last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
+        records.append((last, 3, f"E {last}"))
+        records.sort(key=lambda r: (r[0], r[1]))
+        with open(os.path.join(out, "stim.txt"), "w") as f:
+            g = self.geometry
+            f.write(f"# case {self.case['name']}, seed {self.case.get('seed', 1)}\n")
+            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}\n")
+            for record in records:
+                f.write(record[2] + "\n")
+        return last
+
+    def _write_lanes(self, path, encoded, readbacks):
+        """Lane words of this model's own link, frames offered at their
+        release crossing and readbacks at the start."""
+        lanes = link.LinkModel(align_period=1024, ctrl_cap=8)
+        for addr, data in readbacks:
+            lanes.offer_readback(addr, data)
+        pending = sorted(encoded)
+        t = 0
+        tail = 16
+        with open(path, "w") as f:
+            while pending or not lanes.idle() or tail:
+                while pending and pending[0][0] <= t:
+                    lanes.offer_event(pending.pop(0)[1])
+                if not pending and lanes.idle():
+                    tail -= 1
+                words = lanes.crossing()
+                f.write(f"W {t} " + " ".join(f"{w:08x}" for w in words) + "\n")
+                t += 1
+
+
+# -----------------------------------------------------------------------------
+# Faults planted in copies of the lane file, which the lane self-test must find
+# -----------------------------------------------------------------------------
+FAULTS = ("bcid", "split", "order", "missing")
+
+
+def plant_fault(fault, frames):
+    frames = [fr.Frame(f.crossing, f.bcid, f.flags, f.tot_drop, [list(g) for g in f.groups], f.edge)
+              for f in frames]
+    middle = len(frames) // 2
+    if fault == "bcid":
+        frames[middle].bcid = (frames[middle].bcid + 1) % params.BCID_MOD
+    elif fault == "split":
+        k = next(k for k in range(middle, len(frames) - 1) if sum(map(len, frames[k].groups)) > 1)
+        entry = frames[k].groups[-1].pop()
+        frames[k + 1].groups[-1].append(entry)
+        frames[k + 1].groups[-1].sort(key=lambda e: e.core)
+    elif fault == "order":
+        frames[middle], frames[middle + 1] = frames[middle + 1], frames[middle]
+        frames[middle].edge, frames[middle + 1].edge = frames[middle + 1].edge, frames[middle].edge
+    elif fault == "missing":
+        del frames[middle]
+    return frames
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+def start(b):
+    """Preamble, then the first pilot. Returns the first edge for traffic."""
+    edge = preamble(b)
+    b.pilot(edge + 8)
+    return edge + 40
+
+
+def periodic_bcr(b, first, last):
+    edge = b.bcr_edges[-1] + params.BCR_PERIOD
+    while edge < last:
+        if edge >= first:
+            b.bcr(edge)
+        edge += params.BCR_PERIOD
+
+
+def spread_cluster(b, n, col, row, width, height, lengths):
+    k = 0
+    for dc in range(width):
+        for dr in range(height):
+            b.pulse(n, col + dc, row + dr, lengths[k % len(lengths)])
+            k += 1
+
+
+def case_cluster_regions(b):
+    edge = start(b)
+    g = b.geometry
+
+    # Clusters across region and core borders, every pixel with its own ToT
+    lengths = [(1, 12), (3, 14), (2, 9, 15, 5), (7, 1, 20, 4), (15, 3, 8, 11, 2, 13)]
+    n = edge + 40
+    shapes = [(1, 1, 2, 2), (7, 3, 2, 2), (3, 7, 2, 3), (5, 1, 1, 4), (7, 7, 2, 2), (2, 6, 3, 2)]
+    for k in range(b.case.get("clusters", 48)):
+        col, row, width, height = shapes[k % len(shapes)]
+        col = (col + 4 * (k // len(shapes))) % (g.cols - width)
+        row = (row + 2 * (k // len(shapes))) % (g.rows - height)
+        spread_cluster(b, n, col, row, width, height, lengths[k % len(lengths)])
+        n += 3 + k % 5
+    last_hit = n + 30
+
+    # Sparse background
+    b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.02))
+    edge = b.final_reads(last_hit, last_hit)
+
+
+def case_bcr_period(b):
+    edge = start(b)
+    periods = b.case.get("periods", 3)
+    last_hit = b.bcr_edges[0] + periods * params.BCR_PERIOD + 200
+    periodic_bcr(b, edge, last_hit)
+
+    # Clusters whose ToT runs across each BCR, read out after it
+    for bcr in b.bcr_edges[1:]:
+        for k, offset in enumerate((-20, -12, -6, -3, -2, -1, 0, 1, 2, 5)):
+            col = (5 * k) % (b.geometry.cols - 2)
+            row = (3 * k + 1) % (b.geometry.rows - 2)
+            spread_cluster(b, bcr + offset, col, row, 2, 2, (15, 6, 20, 2))
+    b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.05))
+    b.final_reads(last_hit, last_hit)
+
+
+def case_rate(b):
+    edge = start(b)
+    span = b.case.get("crossings", 20000)
+    last_hit = edge + span
+    periodic_bcr(b, edge, last_hit)
+    flow = b.geometry.pixels * params.HITS_PER_PIXEL * RATED_SCALE * b.case.get("rate_factor", 1.0)
+    b.burst_hits(edge, last_hit, flow, b.case.get("burst_mean", 3.0))
+    b.results.append(("pixel hits per crossing", f"{flow:.4f}"))
+    b.final_reads(last_hit, last_hit)
+
+
+def case_output_lag(b):
+    edge = start(b)
+    g = b.geometry
+
+    # Whole-matrix crossings two apart, so every region holds three entries
+    burst = edge + 60
+    crossings = b.case.get("burst_crossings", 3)
+    for k in range(crossings):
+        for col in range(g.cols):
+            for row in range(g.rows):
+                if (col, row) == b.pilot_pixel():
+                    continue
+                b.pulse(burst + 2 * k, col, row, 1)
+    b.guard_exempt.append((burst, burst + 2 * crossings))
+
+    # Traffic after the burst keeps frames coming
+    b.random_hits(burst + 2 * crossings + 1, burst + 600, b.case.get("rate_scale", 0.1))
+    b.final_reads(burst + 600, burst + 600)
+
+
+def case_overload(b):
+    edge = start(b)
+    span = b.case.get("crossings", 2000)
+    flow = CHIP_HITS_PER_CROSSING * b.case.get("chip_factor", 2.0)
+    load_end = edge + 100 + span
+    b.flow_hits(edge + 100, load_end, flow)
+    b.fate(edge + 100 - 32, load_end + DRAIN_LOAD, DROP)
+    b.guard_exempt.append((edge + 100, load_end))
+    b.results.append(("pixel hits per crossing", f"{flow:.2f}"))
+
+    # Normal traffic once the chip has drained
+    after = load_end + DRAIN_LOAD + 8
+    b.pilot(after)
+    b.random_hits(after + 40, after + 1500, b.case.get("rate_scale", 0.05))
+    b.final_reads(after + 1500, after + 1500)
+
+
+def case_storm(b):
+    edge = start(b)
+    g = b.geometry
+    b.random_hits(edge, edge + 1000, b.case.get("rate_scale", 0.1))
+
+    # Checkerboard storm: half of the pixels fire in every crossing
+    storm = edge + 1100
+    length = b.case.get("storm_crossings", 20)
+    for col in range(g.cols):
+        for row in range(g.rows):
+            if (col, row) == b.pilot_pixel():
+                continue
+            for n in range(storm + (col + row) % 2, storm + length, 2):
+                b.pulse(n, col, row, 1)
+    holdoff = b.reg("STORM_HOLDOFF")
+    storm_end = storm + length + holdoff + 8
+    b.fate(storm - 2, storm_end, DROP)
+    b.guard_exempt.append((storm, storm + length))
+    first = sum(1 for col in range(g.cols) for row in range(g.rows)
+                if (col + row) % 2 == 0 and (col, row) != b.pilot_pixel())
+    b.errors.append(f"ERR STORM {first} *")
+
+    # Traffic after the storm over the whole matrix must still arrive
+    after = storm_end + 200
+    b.random_hits(after, after + 3000, b.case.get("rate_scale", 0.1))
+    b.final_reads(after + 3000, after + 3000)
+
+
+def case_late64(b):
+    edge = start(b)
+    g = b.geometry
+    burst = edge + 60
+
+    # Every region of the first core column takes one saturated hit in each
+    # of four crossings, so its DCs hold 4 * N_CROW * 4 entries at once
+    for k in range(4):
+        for dc in range(4):
+            for region_row in range(g.rows // 2):
+                p = (k + region_row) % 4
+                b.pulse(burst + k, 2 * dc + p % 2, 2 * region_row + p // 2, 15 + k)
+    for dc in range(4):
+        b.late_groups.append([(burst + k, dc, r) for k in range(4) for r in range(g.rows // 2)])
+
+    # Frames of later crossings from the other core column keep the order visible
+    for n in range(burst + 4, burst + 200):
+        col = 8 + (n % 8)
+        row = (3 * n) % g.rows
+        if (col, row) != b.pilot_pixel():
+            b.pulse(n, col, row, 1 + n % 4)
+    b.final_reads(burst + 200, burst + 200)
+
+
+def case_reset_bx(b):
+    edge = start(b)
+    rate = b.case.get("rate_scale", 0.2)
+    n = edge + b.case.get("traffic", 2000)
+    length = b.case.get("reset_edges", 4)
+
+    # The reset ends where a symbol slot starts, so a read can sit in the
+    # first cycle after it
+    n = b.slot_edge(n + length) - length
+    end = b.reset_matrix(n, length)
+    for k, offset in enumerate((-60, -30, -12, -4, -1, 1)):
+        spread_cluster(b, n + offset, (2 + 3 * k) % (b.geometry.cols - 2), 1 + 2 * k, 2, 2, (2, 5, 9, 3))
+    b.random_hits(edge, n + length + 4, rate)
+    b.pulse(end, 5, 5, 1)
+    b.read(end, "CHIP_ID", CHIP_ID_VALUE)
+    b.pulse(end + 4, 6, 6, 3)
+    b.random_hits(end + 5, end + 2000, rate)
+    b.final_reads(end + 2000, end + 2000)
+
+
+def case_reset_per(b):
+    edge = start(b)
+    rate = b.case.get("rate_scale", 0.2)
+    n = edge + b.case.get("traffic", 2000)
+    length = b.case.get("reset_edges", 20)
+    n = b.slot_edge(n + length) - length
+    while (n + length - gen.STREAM_START) % params.NIBBLES:
+        n += 1
+    end = b.reset_periphery(n, length)
+    for k, offset in enumerate((-300, -120, -40, -10, -2, 5, length + 3)):
+        spread_cluster(b, n + offset, 2 + 2 * k, 1 + 2 * k, 2, 2, (2, 5, 9, 3))
+    b.random_hits(edge, end + 300, rate)
+    b.pulse(end, 5, 5, 2)
+
+    # A read in the first symbol after the reset must not act, the decoder
+    # being unlocked
+    slot = b.stream.slot_at(end)
+    if not b.stream.free(slot):
+        raise CaseError("first slot after the periphery reset is a sync slot")
+    for k, symbol in enumerate(command.read_frame(STREAM_ADDRESS["CHIP_ID"])):
+        b.stream.slots[slot + k] = (symbol, ("ignored read",))
+
+    # Relock, BCR, the registers again, a register at its reset value
+    edge = b.read(b.lock_edge, "STORM_THR", RESET_VALUE["STORM_THR"])
+    edge = b.bcr(edge)
+    for name, value in b.case.get("registers", {}).items():
+        edge = b.write(edge, name, int(value))
+    b.pilot(edge + 8)
+    b.random_hits(edge + 40, edge + 2500, rate)
+    b.final_reads(edge + 2500, edge + 2500)
+
+
+def case_wrap(b):
+    edge = start(b)
+    last_hit = edge + b.case.get("crossings", 70000)
+    periodic_bcr(b, edge, last_hit)
+    b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.05))
+    b.final_reads(last_hit, last_hit)
+
+
+def case_noisy_stuck(b):
+    edge = start(b)
+    rate_thr = b.reg("RATE_THR")
+    window = b.reg("GUARD_WINDOW")
+
+    # Noisy pixel: twice RATE_THR one-crossing hits within one guard window,
+    # so one window holds RATE_THR of them wherever the strobes fall. A hit
+    # after the RATE_THR-th may or may not be masked.
+    noisy = (2, 3)
+    region = (noisy[0] // 2, noisy[1] // 2)
+    n0 = edge + 100
+    spacing = max(4, window // (4 * rate_thr))
+    times = [n0 + spacing * k for k in range(2 * rate_thr)]
+    for n in times:
+        b.pulse(n, *noisy, 1)
+    b.fate(times[rate_thr], times[-1], MASK, [noisy])
+    masked_from = times[-1] + 1
+    for k in range(4):
+        b.pulse(masked_from + 100 + 20 * k, *noisy, 2)
+    b.errors.append(f"ERR HOT {region[0]} {region[1]} 1")
+
+    # Stuck pixel: high across two guard strobes gives one saturated hit
+    stuck = (9, 12)
+    stuck_region = (stuck[0] // 2, stuck[1] // 2)
+    s0 = n0 + 10
+    b.pulse(s0, *stuck, 2 * window + 50)
+    stuck_end = s0 + 2 * window + 50
+    for k in range(3):
+        b.pulse(stuck_end + 40 + 20 * k, *stuck, 3)
+    b.gone.append((stuck, s0 + params.TOT_SAT))
+    b.errors.append(f"ERR STUCK {stuck_region[0]} {stuck_region[1]} 2")
+
+    # Both regions stay out of the background
+    quiet_end = stuck_end + 200
+    for area in (region, stuck_region):
+        for col in range(2 * area[0], 2 * area[0] + 2):
+            for row in range(2 * area[1], 2 * area[1] + 2):
+                b.reserved.append(((col, row), edge, quiet_end + 600))
+    b.guard_exempt.append((n0 - 1, quiet_end))
+    b.random_hits(edge, quiet_end, b.case.get("rate_scale", 0.05))
+
+    # Auto-mask bits of the stuck region, then cleared for the noisy one
+    p = stuck[0] % 2 + 2 * (stuck[1] % 2)
+    edge = b.pixcfg(quiet_end, gen.PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    edge = b.pixcfg(edge, PCFG_CLR_AUTO, dc=region[0], row=region[1])
+    b.masked.setdefault(noisy, []).append((masked_from, edge))
+    back = edge + 40
+    for k in range(3):
+        b.pulse(back + 30 * k, *noisy, 3)
+    b.final_reads(back + 100, back + 100)
+
+
+CASES = {
+    "cluster_regions": case_cluster_regions,
+    "bcr_period":      case_bcr_period,
+    "rate":            case_rate,
+    "output_lag":      case_output_lag,
+    "overload":        case_overload,
+    "storm":           case_storm,
+    "late64":          case_late64,
+    "reset_bx":        case_reset_bx,
+    "reset_per":       case_reset_per,
+    "wrap":            case_wrap,
+    "noisy_stuck":     case_noisy_stuck,
+}
+
+
+# =============================================================================
+# Full-chip link load
+# =============================================================================
+def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48):
+    """Payload load of the link at 80 MHz/cm2 on the reference model, with
+    frames only for crossings with hits and markers every 1,024 blocks."""
+    geometry = params.Geometry(n_ccol, n_crow)
+    rng = np.random.default_rng(seed)
+    pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1, RATED_SCALE)
+    waveforms = defaultdict(list)
+    for n, col, row, length in pulses:
+        waveforms[(col, row)].append((n, n + length - 1))
+    by_crossing = defaultdict(list)
+    for hit in pixel_hits(waveforms, {}, []):
+        by_crossing[hit.crossing].append((hit.col, hit.row, hit.tot))
+    encoder = fr.FrameEncoder()
+    bits = 0
+    hits = 0
+    for crossing in sorted(by_crossing):
+        item = fr.Frame(crossing, crossing % params.BCID_MOD, 0, False,
+                        fr.split_groups(fr.entries_of_hits(by_crossing[crossing])))
+        bits += len(encoder.encode(item))
+        hits += len(by_crossing[crossing])
+    marker_share = 1.0 / 1024
+    load = bits / (crossings * LINK_PAYLOAD * (1 - marker_share))
+    return {"crossings": crossings, "pixel hits": hits, "frames": len(by_crossing),
+            "payload bits": bits, "bits per hit": bits / max(1, hits), "load": load}
+
+
+# =============================================================================
+# Command line
+# =============================================================================
+def generate(case, out, lanes=False, faults=False):
+    builder = StreamBuilder(case)
+    CASES[case.get("kind", case["name"])](builder)
+    frames, flags = builder.run_stream()
+    last = builder.write_stream_files(out, frames, flags, lanes, faults)
+    return builder, frames, last
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the files of one STREAM case")
+    parser.add_argument("--case")
+    parser.add_argument("--out")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
+    parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
+    parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
+    args = parser.parse_args(argv)
+    if args.chip_load:
+        result = chip_load()
+        for name, value in result.items():
+            print(f"{name:<16}{value:.4f}" if isinstance(value, float) else f"{name:<16}{value}")
+        limit = 0.85
+        if result["load"] > limit:
+            print(f"FAIL chip load {100 * result['load']:.1f} % over {100 * limit:.0f} %")
+            return 1
+        print(f"PASS chip load {100 * result['load']:.1f} %")
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are needed")
+    with open(args.case) as f:
+        case = yaml.safe_load(f)
+    if args.seed is not None:
+        case["seed"] = args.seed
+    try:
+        builder, frames, last = generate(case, args.out, args.lanes, args.faults)
+    except (CaseError, Unpredictable) as error:
+        print(f"FAIL case {case.get('name')}: {error}", file=sys.stderr)
+        return 1
+    model = builder.model
+    print(f"case {case['name']}: {len(model.hits)} pixel hits in {len(model.by_crossing)} crossings, "
+          f"{len(frames)} exact frames, {len(builder.reads)} readbacks, last edge {last}, "
+          f"files in {args.out}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,234 @@
+# =============================================================================
+# test_stream.py : self-checks of the STREAM model
+# =============================================================================
+
+import glob
+import os
+import random
+import tempfile
+import unittest
+
+import yaml
+
+import event as ev
+import frame as fr
+import gen_stream
+import params
+from stream import DROP, LOST, SENT, WIPE, ResetSpan, StreamHit, StreamModel
+
+CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases", "stream")
+
+
+def single(crossing, bcid, pixels, flags=0, tot_drop=False):
+    return fr.Frame(crossing, bcid, flags, tot_drop, fr.split_groups(fr.entries_of_hits(pixels)))
+
+
+def random_frame(rng, crossing, bcid, geometry, entries):
+    pixels = {}
+    for _ in range(entries):
+        pixels[(rng.randrange(geometry.cols), rng.randrange(geometry.rows))] = rng.randrange(1, 16)
+    hits = [(c, r, t) for (c, r), t in pixels.items()]
+    entry_list = fr.entries_of_hits(hits)
+    rng.shuffle(entry_list)
+    return fr.Frame(crossing, bcid, 0, False, fr.split_groups(entry_list)), hits
+
+
+# =============================================================================
+# Frame format
+# =============================================================================
+class FrameFormat(unittest.TestCase):
+    def test_full_header_by_hand(self):
+        # One pixel at (0, 0) of core (0, 0): three child masks 0001, each "00"
+        bits = fr.FrameEncoder().encode(single(100, 7, [(0, 0, 5)]))
+        expected = ("0" + "0" + "0" + format(100, "016b") + format(7, "012b") + "000"
+                    + "1" + "000000" + "000000" + "000000" + "0101" + "0")
+        self.assertEqual(bits, expected)
+
+    def test_increment_header(self):
+        encoder = fr.FrameEncoder()
+        encoder.encode(single(100, 7, [(0, 0, 5)]))
+        bits = encoder.encode(single(101, 8, [(9, 9, 3)]))
+        # "0" start, "1" increment, EG0(0) = "1", core 1,1 pixel (1,1) of the core
+        self.assertEqual(bits[:3], "011")
+        self.assertEqual(bits[3:16], "1" + "000001" + "000001")
+        bits = encoder.encode(single(104, 11, [(9, 9, 3)]))
+        self.assertEqual(bits[:2 + len(ev.exp_golomb(2, 0))], "01" + ev.exp_golomb(2, 0))
+
+    def test_full_header_rules(self):
+        cases = [
+            ("gap over 255", single(400, 307, [(0, 0, 1)])),
+            ("BCID break", single(101, 0, [(0, 0, 1)])),
+            ("flag", single(101, 8, [(0, 0, 1)], flags=fr.LATE)),
+            ("tot_drop", single(101, 8, [(0, 0, 1)], tot_drop=True)),
+        ]
+        for name, item in cases:
+            encoder = fr.FrameEncoder()
+            encoder.encode(single(100, 7, [(0, 0, 5)]))
+            self.assertEqual(encoder.encode(item)[:2], "00", name)
+        encoder = fr.FrameEncoder()
+        self.assertEqual(encoder.encode(single(100, 7, [(0, 0, 5)]))[:2], "00")
+        self.assertEqual(encoder.encode(single(355, 262, [(0, 0, 5)]))[:2], "01")
+
+    def test_full_header_every_32nd_frame(self):
+        encoder = fr.FrameEncoder()
+        kinds = []
+        for k in range(100):
+            kinds.append(encoder.encode(single(1000 + k, k, [(1, 1, 2)]))[1])
+        fulls = [k for k, kind in enumerate(kinds) if kind == "0"]
+        self.assertEqual(fulls, [0, 32, 64, 96])
+
+    def test_crossing_wraps(self):
+        encoder = fr.FrameEncoder()
+        encoder.encode(single(65535, 4095, [(0, 0, 5)]))
+        bits = encoder.encode(single(0, 0, [(0, 0, 5)]))
+        self.assertEqual(bits[:3], "011")
+        decoded = fr.decode_stream(fr.FrameEncoder().encode(single(65535, 4095, [(0, 0, 5)])) + bits)
+        self.assertEqual(decoded[1][0], "FRAME 0 0 0")
+
+    def test_round_trip_with_fill_and_groups(self):
+        rng = random.Random(3)
+        geometry = params.Geometry(3, 4)
+        encoder = fr.FrameEncoder()
+        stream = ""
+        expected = []
+        crossing = 60000
+        bcid = 5
+        for _ in range(400):
+            step = rng.choice([1, 1, 2, 7, 255, 256, 3000])
+            crossing = (crossing + step) % fr.BX_MOD
+            bcid = (bcid + step) % params.BCID_MOD if rng.random() > 0.05 else rng.randrange(4096)
+            item, hits = random_frame(rng, crossing, bcid, geometry, rng.choice([1, 3, 20, 70]))
+            item.flags = rng.choice([0] * 8 + [1, 2, 4, 6])
+            item.tot_drop = rng.random() < 0.05
+            stream += encoder.encode(item)
+            if rng.random() < 0.3:
+                stream += "1" * (64 - len(stream) % 64)
+            shown = [(c, r, None if item.tot_drop else t) for c, r, t in hits]
+            expected.append(fr.text_lines(crossing, bcid, item.flags, shown))
+        decoded = fr.decode_stream(stream, geometry.n_ccol, geometry.n_crow)
+        self.assertEqual(decoded, expected)
+        self.assertGreater(sum(1 for item in expected if len(item) > 17), 50)
+
+    def test_group_split(self):
+        pixels = [(c, r, 1) for c in range(8) for r in range(8)]
+        entries = fr.entries_of_hits(pixels)
+        groups = fr.split_groups(entries)
+        self.assertEqual([len(g) for g in groups], [16])
+        pixels = [(c, r, 1) for c in range(16) for r in range(8)]
+        groups = fr.split_groups(fr.entries_of_hits(pixels))
+        self.assertEqual([len(g) for g in groups], [16, 16])
+
+
+# =============================================================================
+# Behaviour
+# =============================================================================
+class Behaviour(unittest.TestCase):
+    geometry = params.Geometry(2, 2)
+
+    def model(self, hits, bcr=(), epochs=((6, -5),), **kwargs):
+        return StreamModel(self.geometry, hits, list(bcr), list(epochs), **kwargs)
+
+    def test_count_and_bcid(self):
+        model = self.model([], bcr=[100, 3664])
+        self.assertEqual(model.count(6), 1)
+        self.assertEqual(model.bcid(50), 45)
+        self.assertEqual(model.bcid(100), 0)
+        self.assertEqual(model.bcid(3663), 3563)
+        self.assertEqual(model.bcid(3664), 0)
+
+    def test_periphery_reset_epoch(self):
+        builder = gen_stream.StreamBuilder({"name": "t", "geometry": {"n_ccol": 2, "n_crow": 2}})
+        builder.reset_periphery(2000, 20)
+        first, offset = builder.epochs()[1]
+        self.assertEqual(first, 2000 + 19 + 3)
+        before = (first - 5) % fr.BX_MOD
+        self.assertEqual(first + offset, (before - 1) % 512 + 1)
+        self.assertEqual((offset - (-5)) % 512, 0)
+
+        # Before the first BCR of an epoch the reference count is 0
+        model = self.model([], bcr=[100], epochs=builder.epochs())
+        self.assertEqual(model.bcid(first + 10), (first + 10 + offset) % 4096)
+
+    def test_hist_lost_range(self):
+        model = self.model([], bx_resets=[ResetSpan(1000, 1004)])
+        self.assertEqual(model.hist_lost_range(1000 - 385), (False, False))
+        self.assertEqual(model.hist_lost_range(1000 - 384), (True, False))
+        self.assertEqual(model.hist_lost_range(990), (True, True))
+        self.assertEqual(model.hist_lost_range(1005), (True, True))
+        self.assertEqual(model.hist_lost_range(1006), (False, False))
+
+    def test_crowded_region_drops(self):
+        hits = [StreamHit(100 + k, 0, 0, 15, 15) if k % 2 == 0 else StreamHit(100 + k, 1, 0, 15, 15)
+                for k in range(6)]
+        model = self.model(hits)
+        model.classify(exact=False)
+        self.assertEqual([h.fate for h in model.hits], [SENT] * 4 + [DROP] * 2)
+
+    def test_sparse_hits_are_exact(self):
+        hits = [StreamHit(100 + 50 * k, k % 16, k % 16, 3, 3) for k in range(20)]
+        frames, flags = self.model(hits, bcr=[50]).classify(exact=True)
+        self.assertEqual(len(frames), 20)
+        self.assertTrue(all(may == must == 0 for may, must in flags.values()))
+
+    def test_certain_late_entries(self):
+        # 64 saturated entries in one DC over four crossings: the last grants
+        # come too late for their slots whatever the order
+        hits = [StreamHit(100 + k, p % 2, 2 * r + p // 2, 15, 15) for k in range(4) for r in range(8)
+                for p in [(k + r) % 4]]
+        model = self.model(hits)
+        keys = list(model.entries())
+        self.assertEqual(model.min_late_entries(keys), 0)
+        hits = [StreamHit(100 + k, 2 * dc + p % 2, 2 * r + p // 2, 15, 15) for dc in range(1)
+                for k in range(4) for r in range(16) for p in [(k + r) % 4]]
+        model = StreamModel(params.Geometry(1, 4), hits, [], [(6, -5)])
+        self.assertEqual(model.min_late_entries(list(model.entries())), 3)
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+class Cases(unittest.TestCase):
+    def test_every_case_generates(self):
+        paths = sorted(glob.glob(os.path.join(CASES, "*.yaml")))
+        self.assertGreaterEqual(len(paths), 10)
+        for path in paths:
+            with open(path) as f:
+                case = yaml.safe_load(f)
+            if case["name"] in ("wrap", "overload"):
+                continue
+            with tempfile.TemporaryDirectory() as out:
+                builder, frames, _ = gen_stream.generate(case, out)
+                fates = {h.fate for h in builder.model.hits}
+                if case.get("exact", True):
+                    self.assertEqual(fates, {SENT}, case["name"])
+                    self.assertEqual(len(frames), len(builder.model.by_crossing))
+                with open(os.path.join(out, "hits.txt")) as f:
+                    self.assertIn("ACCOUNT", f.read())
+
+    def test_reset_fates(self):
+        with open(os.path.join(CASES, "reset_per.yaml")) as f:
+            case = yaml.safe_load(f)
+        with tempfile.TemporaryDirectory() as out:
+            builder, _, _ = gen_stream.generate(case, out)
+        span = builder.per_spans[0]
+        for hit in builder.model.hits:
+            if span.start <= hit.crossing <= span.end + 2:
+                self.assertEqual(hit.fate, LOST)
+            if hit.crossing > span.end + 2:
+                self.assertEqual(hit.fate, SENT)
+        with open(os.path.join(CASES, "reset_bx.yaml")) as f:
+            case = yaml.safe_load(f)
+        with tempfile.TemporaryDirectory() as out:
+            builder, _, _ = gen_stream.generate(case, out)
+        span = builder.bx_spans[0]
+        self.assertFalse([h for h in builder.model.hits if span.start <= h.crossing <= span.end + 1])
+        self.assertTrue(all(h.fate in (SENT, WIPE) for h in builder.model.hits))
+
+    def test_chip_load_within_budget(self):
+        result = gen_stream.chip_load(crossings=500)
+        self.assertGreater(result["pixel hits"], 3000)
+        self.assertLess(result["load"], 0.85)
+
+
+if __name__ == "__main__":
+    unittest.main()

@@ -1,0 +1,550 @@
+// =============================================================================
+// tb_frame_pkg.sv : STREAM frame decoder and hit conservation checker
+// =============================================================================
+
+// Classes are named for what they model, not for the file.
+/* verilator lint_off DECLFILENAME */
+
+package tb_frame_pkg;
+
+  import tb_link_pkg::*;
+  import tb_event_pkg::*;
+
+  localparam int unsigned BX_MOD = 65536;
+  localparam int unsigned BCID_MOD = 4096;
+  localparam int unsigned FLAG_LATE = 4;
+  localparam int unsigned FLAG_HIST_LOST = 2;
+  localparam int unsigned FLAG_HITS_LOST = 1;
+
+  // ===========================================================================
+  // Frame decoder over the link data stream
+  // ===========================================================================
+  class frame_parser extends event_parser;
+    // Last decoded frame
+    int     crossing;
+    int     bcid;
+    int     flags;
+    bit     tot_drop;
+    bit     increment;
+    longint frame_bits;
+    int     frames;
+    int     full_headers;
+    int     increments;
+    longint payload_bits;
+
+    // Header state of the previous frame
+    bit     have_previous;
+    int     previous_crossing;
+    int     previous_bcid;
+    bit     previous_tot_drop;
+
+    function new(int core_cols, int core_rows);
+      super.new(core_cols, core_rows);
+      frames       = 0;
+      full_headers = 0;
+      increments   = 0;
+      payload_bits = 0;
+      restart();
+    endfunction
+
+    // Periphery reset: the next frame must carry a full header
+    function void restart();
+      reset();
+      have_previous = 1'b0;
+    endfunction
+
+    // Returns 1 when a whole frame was decoded. Returns 0 when the stream ends
+    // first, and the same frame is decoded again with more data.
+    function bit decode_frame(link_rx link);
+      longint   start;
+      int       core_col;
+      int       core_row;
+      bit [3:0] mask8;
+      bit [3:0] mask4;
+      bit [3:0] mask2;
+      int       pixel_x   [$];
+      int       pixel_y   [$];
+
+      short = 1'b0;
+      hit_x.delete();
+      hit_y.delete();
+      hit_tot.delete();
+
+      // Fill up to the next block
+      forever begin
+        cursor = position;
+        if (read(link, 1) == 0) break;
+        if (short) return 1'b0;
+        position = (position / 64 + 1) * 64;
+        fill_skips++;
+      end
+      if (short) return 1'b0;
+      start = position;
+
+      // Header
+      increment = read(link, 1) != 0;
+      if (increment) begin
+        if (!have_previous) begin
+          error = $sformatf("increment header at bit %0d with no full header before it", start);
+          return 1'b0;
+        end
+        crossing = (previous_crossing + exp_golomb(link, 0) + 1) % BX_MOD;
+        bcid     = (previous_bcid + ((crossing - previous_crossing + BX_MOD) % BX_MOD)) % BCID_MOD;
+        tot_drop = previous_tot_drop;
+        flags    = 0;
+      end else begin
+        tot_drop = read(link, 1) != 0;
+        crossing = int'(read(link, 16));
+        bcid     = int'(read(link, 12));
+        flags    = int'(read(link, 3));
+      end
+      if (short) return 1'b0;
+
+      // Core records with absolute addresses
+      forever begin
+        if (short || read(link, 1) == 0) break;
+        core_col = int'(read(link, 6));
+        core_row = int'(read(link, 6));
+        if (short) return 1'b0;
+        if (core_col >= n_ccol || core_row >= n_crow) begin
+          error = $sformatf("core address %0d %0d outside the matrix in the frame of crossing %0d",
+                            core_col, core_row, crossing);
+          return 1'b0;
+        end
+        pixel_x.delete();
+        pixel_y.delete();
+        mask8 = child_mask(link);
+        for (int i = 0; i < 4; i++) begin
+          if (!mask8[i]) continue;
+          mask4 = child_mask(link);
+          for (int j = 0; j < 4; j++) begin
+            if (!mask4[j]) continue;
+            mask2 = child_mask(link);
+            for (int p = 0; p < 4; p++) begin
+              if (!mask2[p]) continue;
+              pixel_x.push_back(4 * (i % 2) + 2 * (j % 2) + (p % 2));
+              pixel_y.push_back(4 * (i / 2) + 2 * (j / 2) + (p / 2));
+            end
+          end
+        end
+        if (short) return 1'b0;
+        foreach (pixel_x[k]) begin
+          hit_x.push_back(8 * core_col + pixel_x[k]);
+          hit_y.push_back(8 * core_row + pixel_y[k]);
+          hit_tot.push_back(tot_drop ? -1 : int'(read(link, 4)));
+        end
+        if (short) return 1'b0;
+      end
+      if (short) return 1'b0;
+
+      // Commit
+      if (increment) increments++;
+      else full_headers++;
+      have_previous     = 1'b1;
+      previous_crossing = crossing;
+      previous_bcid     = bcid;
+      previous_tot_drop = tot_drop;
+      frame_bits        = cursor - start;
+      payload_bits += frame_bits;
+      last_bit = cursor - 1;
+      position = cursor;
+      frames++;
+      return 1'b1;
+    endfunction
+
+    // Text form with HIT lines sorted by column, then row
+    function void text(output string out[$]);
+      int order[$];
+      int key  [$];
+      out.delete();
+      out.push_back($sformatf("FRAME %0d %0d %0h", crossing, bcid, flags));
+      foreach (hit_x[i]) begin
+        order.push_back(i);
+        key.push_back(hit_x[i] * 65536 + hit_y[i]);
+      end
+      order.sort() with (key[item]);
+      foreach (order[k]) begin
+        int i = order[k];
+        if (hit_tot[i] < 0) out.push_back($sformatf("HIT %0d %0d -", hit_x[i], hit_y[i]));
+        else out.push_back($sformatf("HIT %0d %0d %0d", hit_x[i], hit_y[i], hit_tot[i]));
+      end
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Every stimulus hit once, in the frame of its own crossing
+  // ===========================================================================
+  class frame_checker;
+    // Stimulus from hits.txt
+    bit          exact;
+    int          hit_index       [string];
+    int          hit_edge        [$];
+    int          hit_tot         [$];
+    string       hit_fate        [$];
+    bit          hit_seen        [$];
+    string       x_bcid          [int];
+    int          x_may           [int];
+    int          x_must          [int];
+    int          epoch_first     [$];
+    int          epoch_offset    [$];
+    int          late_min;
+    string       balance         [$];
+
+    // Seen so far
+    int          frames;
+    int          late_frames;
+    int          flagged         [$];
+    int          last_normal;
+    bit          have_normal;
+    int          max_lag;
+    int          max_lag_edge;
+    int          hits_seen;
+    // Lint reports members read only through handles as unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    string       error;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function new(string path);
+      int    file;
+      int    line_number;
+      string line;
+      string tokens[$];
+      exact       = 1'b0;
+      late_min    = 0;
+      frames      = 0;
+      late_frames = 0;
+      have_normal = 1'b0;
+      max_lag     = 0;
+      hits_seen   = 0;
+      line_number = 0;
+      file        = $fopen(path, "r");
+      if (file == 0) begin
+        error = $sformatf("cannot open %s", path);
+        return;
+      end
+      forever begin
+        if ($feof(file)) break;
+        line = "";
+        if ($fgets(line, file) == 0) break;
+        line_number++;
+        split(line, tokens);
+        if (tokens.size() == 0 || tokens[0].substr(0, 0) == "#") continue;
+        if (!well_formed(tokens)) begin
+          error = $sformatf("%s line %0d: bad record '%s'", path, line_number, line);
+          break;
+        end
+        case (tokens[0])
+          "MODE": exact = tokens[1] == "exact";
+          "EPOCH": begin
+            epoch_first.push_back(tokens[1].atoi());
+            epoch_offset.push_back(tokens[2].atoi());
+          end
+          "X": begin
+            x_bcid[tokens[1].atoi()] = tokens[2];
+            x_may[tokens[1].atoi()]  = tokens[3].atohex();
+            x_must[tokens[1].atoi()] = tokens[4].atohex();
+          end
+          "HIT": begin
+            hit_index[$sformatf("%s %s %s", tokens[1], tokens[2], tokens[3])] = hit_edge.size();
+            hit_edge.push_back(tokens[1].atoi());
+            hit_tot.push_back(tokens[4] == "-" ? -1 : tokens[4].atoi());
+            hit_fate.push_back(tokens[5]);
+            hit_seen.push_back(1'b0);
+          end
+          "LATE_MIN": late_min = tokens[1].atoi();
+          default: balance.push_back(line);
+        endcase
+      end
+      $fclose(file);
+      if (error.len() == 0 && epoch_first.size() == 0) error = $sformatf("%s has no EPOCH", path);
+      if (error.len() == 0 && hit_edge.size() == 0) error = $sformatf("%s has no hit", path);
+    endfunction
+
+    // Field count of every record
+    static function bit well_formed(string tokens[$]);
+      case (tokens[0])
+        "MODE", "LATE_MIN", "LATE_COUNT": return tokens.size() == 2;
+        "EPOCH": return tokens.size() == 3;
+        "X": return tokens.size() == 5;
+        "HIT": return tokens.size() == 6;
+        "ACCOUNT": return tokens.size() >= 2;
+        "ACCEPT": return tokens.size() == 5;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    static function void split(input string line, output string tokens[$]);
+      string word = "";
+      tokens.delete();
+      for (int i = 0; i < line.len(); i++) begin
+        byte c = line[i];
+        if (c == " " || c == "\t" || c == "\n" || c == 8'd13) begin
+          if (word.len() > 0) tokens.push_back(word);
+          word = "";
+        end else begin
+          word = {word, string'(c)};
+        end
+      end
+      if (word.len() > 0) tokens.push_back(word);
+    endfunction
+
+    // Crossing count of an edge, and the edge of a count seen at edge now
+    function int epoch_of(int edge_index);
+      int found = -1;
+      foreach (epoch_first[i]) if (epoch_first[i] <= edge_index) found = i;
+      return found;
+    endfunction
+
+    function int count_of(int edge_index);
+      int e = epoch_of(edge_index);
+      return (edge_index + epoch_offset[e] + BX_MOD * 4) % BX_MOD;
+    endfunction
+
+    function int edge_of(int crossing, int now);
+      int e;
+      int back;
+      e = epoch_of(now);
+      if (e < 0) return -1;
+      back = (count_of(now) - crossing + BX_MOD) % BX_MOD;
+      return now - back;
+    endfunction
+
+    // =========================================================================
+    // One decoded frame
+    // =========================================================================
+    function bit check(frame_parser frame, int now);
+      int    edge_index;
+      int    region;
+      string key;
+      int    index;
+
+      frames++;
+      edge_index = edge_of(frame.crossing, now);
+      if (edge_index < 0 || epoch_of(edge_index) != epoch_of(now)) begin
+        error = $sformatf("frame of crossing %0d seen at edge %0d has no crossing of this reset epoch at or before it",
+                          frame.crossing, now);
+        return 1'b0;
+      end
+      if (!x_may.exists(edge_index)) begin
+        error = $sformatf("frame of crossing %0d (edge %0d) has no stimulus hit", frame.crossing,
+                          edge_index);
+        return 1'b0;
+      end
+      if (x_bcid[edge_index] != "*" && x_bcid[edge_index].atoi() != frame.bcid) begin
+        error = $sformatf("frame of crossing %0d (edge %0d) has BCID %0d, expected %s",
+                          frame.crossing, edge_index, frame.bcid, x_bcid[edge_index]);
+        return 1'b0;
+      end
+      if ((frame.flags & ~x_may[edge_index]) != 0 || (frame.flags & x_must[edge_index]) != x_must[edge_index]) begin
+        error = $sformatf("frame of crossing %0d (edge %0d) has flags %0h, allowed %0h, required %0h",
+                          frame.crossing, edge_index, frame.flags, x_may[edge_index],
+                          x_must[edge_index]);
+        return 1'b0;
+      end
+      if (frame.hit_x.size() == 0) begin
+        error = $sformatf("frame of crossing %0d (edge %0d) has no hit", frame.crossing, edge_index);
+        return 1'b0;
+      end
+
+      // Order, and the single region entry of a late frame
+      if ((frame.flags & FLAG_LATE) != 0) begin
+        late_frames++;
+        region = (frame.hit_x[0] / 2) * 4096 + frame.hit_y[0] / 2;
+        foreach (frame.hit_x[i]) begin
+          if ((frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2 != region) begin
+            error = $sformatf("late frame of crossing %0d (edge %0d) holds more than one region",
+                              frame.crossing, edge_index);
+            return 1'b0;
+          end
+        end
+      end else begin
+        if (have_normal && edge_index <= last_normal) begin
+          error = $sformatf(
+              "frame of crossing %0d (edge %0d) follows the frame of edge %0d and is not flagged late",
+              frame.crossing, edge_index, last_normal);
+          return 1'b0;
+        end
+        have_normal = 1'b1;
+        last_normal = edge_index;
+      end
+      if ((frame.flags & FLAG_HITS_LOST) != 0) flagged.push_back(edge_index);
+      if (now - edge_index > max_lag) begin
+        max_lag      = now - edge_index;
+        max_lag_edge = edge_index;
+      end
+
+      // Every hit once, with its own ToT
+      foreach (frame.hit_x[i]) begin
+        key = $sformatf("%0d %0d %0d", edge_index, frame.hit_x[i], frame.hit_y[i]);
+        if (!hit_index.exists(key)) begin
+          error = $sformatf("frame of crossing %0d (edge %0d) holds pixel %0d %0d, which has no hit then",
+                            frame.crossing, edge_index, frame.hit_x[i], frame.hit_y[i]);
+          return 1'b0;
+        end
+        index = hit_index[key];
+        if (hit_seen[index]) begin
+          error = $sformatf("pixel %0d %0d of edge %0d sent twice", frame.hit_x[i], frame.hit_y[i],
+                            edge_index);
+          return 1'b0;
+        end
+        if (hit_fate[index] == "lost") begin
+          error = $sformatf("pixel %0d %0d of edge %0d sent, but the periphery reset frees it",
+                            frame.hit_x[i], frame.hit_y[i], edge_index);
+          return 1'b0;
+        end
+        if (hit_tot[index] != frame.hit_tot[i]) begin
+          error = $sformatf("pixel %0d %0d of edge %0d has ToT %0d, expected %0d", frame.hit_x[i],
+                            frame.hit_y[i], edge_index, frame.hit_tot[i], hit_tot[index]);
+          return 1'b0;
+        end
+        hit_seen[index] = 1'b1;
+        hits_seen++;
+      end
+      return 1'b1;
+    endfunction
+
+    // =========================================================================
+    // End of the run
+    // =========================================================================
+    function bit sent_complete();
+      foreach (hit_fate[i]) if (hit_fate[i] == "sent" && !hit_seen[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function string missing();
+      foreach (hit_fate[i]) begin
+        if (hit_fate[i] == "sent" && !hit_seen[i]) begin
+          foreach (hit_index[key]) begin
+            if (hit_index[key] == i) return $sformatf("hit '%s' (edge col row) never sent", key);
+          end
+        end
+      end
+      return "";
+    endfunction
+
+    function int unseen(string fate);
+      int count = 0;
+      foreach (hit_fate[i]) if (hit_fate[i] == fate && !hit_seen[i]) count++;
+      return count;
+    endfunction
+
+    function int seen(string fate);
+      int count = 0;
+      foreach (hit_fate[i]) if (hit_fate[i] == fate && hit_seen[i]) count++;
+      return count;
+    endfunction
+
+    // values holds the last readback of every address. Without the balance
+    // (the model's own lanes) the counters and late frames are not checked.
+    function bit finish(bit [31:0] values[int], bit with_balance);
+      string tokens[$];
+      longint sum;
+      int addr;
+      if (!sent_complete()) begin
+        error = missing();
+        return 1'b0;
+      end
+      foreach (flagged[k]) begin
+        bit absent = 1'b0;
+        foreach (hit_edge[i]) if (hit_edge[i] == flagged[k] && !hit_seen[i]) absent = 1'b1;
+        if (!absent) begin
+          error = $sformatf("frame of edge %0d flags hits_lost, but every hit of it was sent",
+                            flagged[k]);
+          return 1'b0;
+        end
+      end
+      if (!with_balance) return 1'b1;
+      if (late_frames < late_min) begin
+        error = $sformatf("%0d late frames, at least %0d expected", late_frames, late_min);
+        return 1'b0;
+      end
+      foreach (balance[k]) begin
+        split(balance[k], tokens);
+        sum = 0;
+        for (int t = 1; t < tokens.size(); t++) begin
+          if (tokens[0] == "ACCEPT" && t > 2) break;
+          addr = tokens[t].atohex();
+          if (!values.exists(addr)) begin
+            error = $sformatf("%s: register %04h was not read back", tokens[0], addr);
+            return 1'b0;
+          end
+          sum += longint'(values[addr]);
+        end
+        case (tokens[0])
+          "ACCOUNT": begin
+            if (sum != longint'(unseen("drop"))) begin
+              error = $sformatf("drop counters sum to %0d, but %0d hits that may drop were not sent",
+                                sum, unseen("drop"));
+              return 1'b0;
+            end
+          end
+          "LATE_COUNT": begin
+            if (sum != longint'(late_frames)) begin
+              error = $sformatf("late counter reads %0d, %0d late frames seen", sum, late_frames);
+              return 1'b0;
+            end
+          end
+          "ACCEPT": begin
+            if (sum < longint'(tokens[3].atoi()) + longint'(seen("mask")) ||
+                sum > longint'(tokens[4].atoi()) + longint'(seen("mask"))) begin
+              error = $sformatf("accepted plus full drops read %0d, expected %0d to %0d", sum,
+                                tokens[3].atoi() + seen("mask"), tokens[4].atoi() + seen("mask"));
+              return 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+      return 1'b1;
+    endfunction
+
+    // =========================================================================
+    // Status block: accepted hits between the count of STATUS_WINDOW
+    // crossings before the block's crossing and the count at it
+    // =========================================================================
+    function bit check_status(bit [63:0] payload, int now, int window, int budget);
+      int edge_index;
+      int low;
+      int high;
+      int value;
+      edge_index = edge_of(int'(payload[55:40]), now);
+      low  = 0;
+      high = 0;
+      foreach (hit_edge[i]) begin
+        if (epoch_of(hit_edge[i]) != epoch_of(edge_index)) continue;
+        if (hit_edge[i] <= edge_index - window) low++;
+        if (hit_edge[i] <= edge_index) high++;
+      end
+      value = int'(payload[39:24]);
+      if ((value - low + BX_MOD) % BX_MOD > high - low) begin
+        error = $sformatf("status block of crossing %0d (edge %0d) counts %0d hits, expected %0d to %0d",
+                          payload[55:40], edge_index, value, low % BX_MOD, high % BX_MOD);
+        return 1'b0;
+      end
+      if (payload[23:8] != '0 || int'(payload[7:0]) != budget) begin
+        error = $sformatf("status block of crossing %0d has full drops %0d and budget %0d",
+                          payload[55:40], payload[23:8], payload[7:0]);
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Error blocks as text
+  // ===========================================================================
+  function automatic string error_line(bit [63:0] payload);
+    case (payload[55:52])
+      4'd1, 4'd2:
+      return $sformatf("ERR %s %0d %0d %0d", payload[55:52] == 4'd1 ? "HOT" : "STUCK", payload[35:28],
+                       payload[27:20], payload[19:18]);
+      4'd3: return $sformatf("ERR BUDGET %0d", payload[35:28]);
+      4'd4: return $sformatf("ERR BCID %0d %0d", payload[35:29], payload[28:22]);
+      4'd5: return $sformatf("ERR EVQ_OVF %0d", payload[35:20]);
+      4'd6: return $sformatf("ERR STORM %0d %0d", payload[35:20], payload[19:11]);
+      4'd7: return $sformatf("ERR ERRQ_OVF %0d", payload[35:20]);
+      default: return $sformatf("ERR KIND%0d %h", payload[55:52], payload[35:0]);
+    endcase
+  endfunction
+
+endpackage

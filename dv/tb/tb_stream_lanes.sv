@@ -1,0 +1,93 @@
+// =============================================================================
+// tb_stream_lanes.sv : STREAM frame decoder against model lane words
+// =============================================================================
+
+module tb_stream_lanes #(
+    parameter int unsigned N_CCOL = 2,
+    parameter int unsigned N_CROW = 2
+);
+
+  import tb_link_pkg::*;
+  import tb_event_pkg::*;
+  import tb_check_pkg::*;
+  import tb_frame_pkg::*;
+
+  link_rx       link;
+  frame_parser  parser;
+  frame_checker hit_check;
+  line_checker  frame_check;
+  line_checker  ctrl_check;
+  bit    [31:0] values[int];
+
+  task automatic fail(input string message);
+    $display("FAIL stream-lanes %s", message);
+    $fatal(1, "STREAM lane loopback failed");
+  endtask
+
+  initial begin
+    string           lanes_path;
+    string           frames_path;
+    string           hits_path;
+    string           ctrl_path;
+    string           line;
+    string           lines  [$];
+    int              file;
+    int              crossing;
+    int              fields;
+    bit [3:0][31:0]  words;
+    rdbk_t           rdbk;
+
+    if (!$value$plusargs("lanes=%s", lanes_path)) fail("no +lanes=<file>");
+    if (!$value$plusargs("exp_frames=%s", frames_path)) fail("no +exp_frames=<file>");
+    if (!$value$plusargs("exp_hits=%s", hits_path)) fail("no +exp_hits=<file>");
+    if (!$value$plusargs("exp_ctrl=%s", ctrl_path)) fail("no +exp_ctrl=<file>");
+    link        = new();
+    parser      = new(N_CCOL, N_CROW);
+    hit_check     = new(hits_path);
+    frame_check = new("frames", frames_path, "/dev/null");
+    ctrl_check  = new("ctrl", ctrl_path, "/dev/null");
+    if (hit_check.error.len() > 0) fail(hit_check.error);
+    if (frame_check.message.len() > 0) fail(frame_check.message);
+    if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
+
+    file = $fopen(lanes_path, "r");
+    if (file == 0) fail($sformatf("cannot open %s", lanes_path));
+    forever begin
+      if ($feof(file)) break;
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      if (line.len() < 2 || line.substr(0, 1) != "W ") continue;
+      fields = $sscanf(line, "W %d %h %h %h %h", crossing, words[0], words[1], words[2], words[3]);
+      if (fields != 5) fail($sformatf("bad line '%s'", line));
+      link.push_words(words, crossing);
+      if (link.error.len() > 0) fail(link.error);
+      forever begin
+        if (!parser.decode_frame(link)) break;
+        parser.text(lines);
+        foreach (lines[i]) begin
+          if (hit_check.exact && !frame_check.add(lines[i])) fail(frame_check.message);
+        end
+        if (!hit_check.check(parser, crossing)) fail($sformatf("crossing %0d: %s", crossing, hit_check.error));
+        link.release_data((parser.position / 64) * 64);
+      end
+      if (parser.error.len() > 0) fail(parser.error);
+      while (link.readbacks.size() > 0) begin
+        rdbk = link.readbacks.pop_front();
+        values[int'(rdbk.addr)] = rdbk.data;
+        if (!ctrl_check.add($sformatf("RDBK %04h %08h", rdbk.addr, rdbk.data)))
+          fail(ctrl_check.message);
+      end
+    end
+    $fclose(file);
+
+    // The model's lanes send every hit on time
+    if (!hit_check.finish(values, 1'b0)) fail(hit_check.error);
+    if (hit_check.exact && !frame_check.complete()) fail(frame_check.missing());
+    if (!ctrl_check.complete()) fail(ctrl_check.missing());
+    if (parser.frames == 0) fail("no frame decoded");
+    $display("PASS stream-lanes %s (%0d frames, %0d full headers, %0d increments, %0d hits)",
+             lanes_path, parser.frames, parser.full_headers, parser.increments, hit_check.hits_seen);
+    $finish;
+  end
+
+endmodule
