@@ -1,0 +1,716 @@
+// =============================================================================
+// tb_sort.sv : erc_sort test against a model of its document
+// =============================================================================
+
+module tb_sort;
+
+  import erc_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int N_DC      = 8;
+  localparam int ROWS      = 32;
+  localparam int PERIOD    = 10;
+  localparam int RELEASE   = 64;
+  localparam int AGE_DROP  = 480;
+  localparam int HIST_BACK = 384;
+  localparam int GROUP     = 16;
+  localparam int FLAG_AGE  = 500;
+  localparam longint WATCHDOG = 4_000_000;
+
+  typedef enum int {
+    EXP_ANY,
+    EXP_ONTIME,
+    EXP_LATE,
+    EXP_DROP
+  } expect_e;
+
+  typedef struct {
+    int      dc;
+    int      row;
+    int      hitmap;
+    int      tot;
+    longint  x;
+    longint  hs;
+    longint  next_hs;
+    int      epoch;
+    bit      taken;
+    bit      sent;
+    expect_e want;
+  } entry_t;
+
+  typedef struct {
+    int kind;
+    int ccol;
+    int crow;
+    int dc_in_core;
+    int row_in_core;
+    int hitmap;
+    int tot;
+  } hit_t;
+
+  int seed = 1;
+  int ready_pct = 100;
+  int xings = 1500;
+  int bcr_gap = 3564;
+  int start_x = 1000;
+  int rate = 3;
+  bit verbose = 1'b0;
+
+  function automatic int rnd(int n);
+    return int'($urandom % n);
+  endfunction
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic                   bx_stb;
+  logic       [BX_W-1:0]  bx_count;
+  bx_cmd_t                bcr;
+  xflags_t                xflags;
+  logic                   mat_rst;
+  logic                   cnt_clear;
+  str_item_t  [N_DC-1:0]  in_item;
+  logic       [N_DC-1:0]  in_valid;
+  logic       [N_DC-1:0]  in_ready;
+  evb_item_t              out_item;
+  logic                   out_valid;
+  logic                   out_ready;
+  sort_stat_t             stat;
+
+  always #1 clk = !clk;
+
+  erc_sort #(
+    .N_DC(N_DC)
+  ) u_dut (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_bx_stb   (bx_stb),
+    .i_bx_count (bx_count),
+    .i_bcr      (bcr),
+    .i_xflags   (xflags),
+    .i_mat_rst  (mat_rst),
+    .i_cnt_clear(cnt_clear),
+    .i_item     (in_item),
+    .i_valid    (in_valid),
+    .o_ready    (in_ready),
+    .o_item     (out_item),
+    .o_valid    (out_valid),
+    .i_ready    (out_ready),
+    .o_stat     (stat)
+  );
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+  longint      cyc = -1;
+  longint      xabs;
+  longint      xabs_log[$];
+  longint      strobe_of[longint];
+  bit          in_rst_x[longint];
+  bit          drop_of[longint];
+  longint      xflag_cycle[longint];
+  longint      bcrs[$];
+  entry_t      ents[int];
+  int          tot2id[int];
+  int          fifo[N_DC][$];
+  int          next_id = 0;
+  int          epoch = 0;
+  longint      rst_end_cycle = 0;
+  int          last_taken = -1;
+  int          errors = 0;
+  int          checks = 0;
+  int          frames_seen = 0;
+  int          late_seen = 0;
+  int          drops_seen = 0;
+  int          bcid_unknown = 0;
+  int          stall_base = 0;
+
+  // knobs driven by the phases
+  bit          gen_on = 1'b0;
+  int          gen_old_pct = 0;
+  bit          bcr_on = 1'b1;
+  longint      next_bcr_x = 0;
+  longint      bcr_pend_x = -1;
+  longint      bcr_send_x = 0;
+  bit          hold_out = 1'b0;
+  int          mat_rst_left = 0;
+  bit          rst_q = 1'b0;
+  bit          rst_accum = 1'b0;
+  bit          clear_q = 1'b0;
+  longint      xflag_pend[$];
+
+  // open frame
+  bit          in_frame = 1'b0;
+  longint      frame_start;
+  int          frame_bx;
+  int          frame_bcid;
+  bit          frame_late;
+  bit          frame_hits_lost;
+  bit          frame_hist_lost;
+  hit_t        frame_hits[$];
+  longint      last_x = -1;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d x %0d: %s", cyc, xabs, msg);
+    if (errors > 20) $fatal(1, "FAIL too many errors");
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  function automatic longint x_at(longint c);
+    if (c < 0) return xabs_log[0];
+    if (c >= xabs_log.size()) return xabs;
+    return xabs_log[c];
+  endfunction
+
+  // BCID of crossing x: crossings since the latest BCR at or before x, if a
+  // BCR has been sent since the last periphery reset.
+  function automatic int bcid_of(longint x, output bit known);
+    longint base = -1;
+    foreach (bcrs[i]) if (bcrs[i] <= x && bcrs[i] > base) base = bcrs[i];
+    known = (base >= 0);
+    return int'((x - base) % 4096);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+  function automatic int push_entry(int dc, longint x, expect_e want);
+    entry_t e;
+    int     id = next_id++;
+    e.dc      = dc;
+    e.row     = rnd(ROWS);
+    e.hitmap  = 1 + rnd(15);
+    e.tot     = id & 16'hFFFF;
+    e.x       = x;
+    e.hs      = -1;
+    e.next_hs = -1;
+    e.epoch   = epoch;
+    e.taken   = 1'b0;
+    e.sent    = 1'b0;
+    e.want  = want;
+    ents[id]  = e;
+    fifo[dc].push_back(id);
+    return id;
+  endfunction
+
+  function automatic longint random_delay();
+    int r = rnd(1000);
+    if (r < gen_old_pct * 10 / 2) return 480 + rnd(120);
+    if (r < gen_old_pct * 10) return 66 + rnd(410);
+    if (r < 150) return rnd(9);
+    return 9 + rnd(45);
+  endfunction
+
+  function automatic bit fifos_empty();
+    for (int d = 0; d < N_DC; d++) if (fifo[d].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Drive, on the falling edge
+  // ===========================================================================
+  always @(negedge clk) begin : drive
+    cyc++;
+    bx_stb <= 1'b0;
+    if (cyc % PERIOD == 0) begin
+      xabs++;
+      bx_stb <= 1'b1;
+      strobe_of[xabs] = cyc;
+    end
+    xabs_log.push_back(xabs);
+    bx_count <= BX_W'(xabs);
+
+    // traffic of one crossing
+    if (gen_on && (cyc % PERIOD == 3)) begin
+      int n;
+      n = rnd(2 * rate + 1);
+      for (int i = 0; i < n; i++) void'(push_entry(rnd(N_DC), xabs - random_delay(), EXP_ANY));
+    end
+
+    // BCR: acts at next_bcr_x, given one to four crossings later
+    bcr <= '0;
+    if (bcr_on && rst_q && (cyc % PERIOD == 5)) begin
+      if (bcr_pend_x < 0 && xabs >= next_bcr_x) begin
+        bcr_pend_x = xabs;
+        bcr_send_x = xabs + 1 + rnd(4);
+      end else if (bcr_pend_x >= 0 && xabs >= bcr_send_x) begin
+        bcr <= '{valid: 1'b1, bx: BX_W'(bcr_pend_x)};
+        bcrs.push_back(bcr_pend_x);
+        bcr_pend_x = -1;
+        next_bcr_x = xabs + 4 + rnd(bcr_gap);
+      end
+    end
+
+    // guard flags of crossing x, eight crossings later
+    xflags <= '0;
+    if (rst_q && (cyc % PERIOD == 7)) begin
+      longint fx;
+      bit     drop;
+      fx   = xabs - 8;
+      drop = (rnd(8) == 0);
+      xflags <= '{valid: 1'b1, ts: TS_W'(fx), storm: 1'(rnd(2)), drop: drop};
+      drop_of[fx] = drop;
+      xflag_cycle[fx] = cyc;
+    end
+
+    rst_n     <= rst_q;
+    mat_rst   <= (mat_rst_left > 0);
+    if (mat_rst_left > 0) mat_rst_left--;
+    cnt_clear <= clear_q;
+    clear_q = 1'b0;
+    out_ready <= !hold_out && (rnd(100) < ready_pct);
+    for (int d = 0; d < N_DC; d++) begin
+      if (fifo[d].size() != 0) begin
+        entry_t e;
+        e = ents[fifo[d][0]];
+        in_valid[d] <= 1'b1;
+        in_item[d]  <= '{bx: BX_W'(e.x), row: ROW_W'(e.row), hitmap: PIX_PER_REGION'(e.hitmap),
+                         tot: (PIX_PER_REGION * TOT_W)'(e.tot)};
+      end else begin
+        in_valid[d] <= 1'b0;
+        in_item[d]  <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Monitors, on the rising edge
+  // ===========================================================================
+  bit rst_prev = 1'b0;
+
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG) $fatal(1, "FAIL watchdog");
+
+    // matrix reset per crossing, as the document defines it
+    if (bx_stb) begin
+      in_rst_x[xabs] = rst_accum || mat_rst;
+      rst_accum = 1'b0;
+    end else if (mat_rst) begin
+      rst_accum = 1'b1;
+    end
+
+    if (!rst_n) begin
+      check(in_ready == '0 && !out_valid, "transfer offered in reset");
+      if (rst_prev) reset_model();
+    end else begin
+      if (!rst_prev) begin
+        rst_end_cycle = cyc;
+        // an access in the first cycle after reset
+        if (in_valid != '0) check(in_ready != '0, "no access in the first cycle after reset");
+      end
+      monitor_in();
+      monitor_out();
+    end
+    rst_prev = rst_n;
+  end
+
+  function automatic void reset_model();
+    epoch++;
+    tot2id.delete();
+    bcrs.delete();
+    in_frame = 1'b0;
+    frame_hits.delete();
+    last_x = -1;
+    last_taken = -1;
+    frames_seen = 0;
+    late_seen = 0;
+    drops_seen = 0;
+    stall_base = 0;
+  endfunction
+
+  function automatic void monitor_in();
+    for (int d = 0; d < N_DC; d++) begin
+      if (in_ready[d]) begin
+        int id;
+        check(in_valid[d], "ready without valid");
+        id = fifo[d].pop_front();
+        ents[id].hs    = cyc;
+        ents[id].epoch = epoch;
+        ents[id].taken = 1'b1;
+        check(!tot2id.exists(ents[id].tot), "test reuses a tag in flight");
+        tot2id[ents[id].tot] = id;
+        if (last_taken >= 0) ents[last_taken].next_hs = cyc;
+        last_taken = id;
+      end
+    end
+    if (cnt_clear) begin
+      frames_seen = 0;
+      late_seen = 0;
+      drops_seen = 0;
+      stall_base = 0;
+    end
+  endfunction
+
+  function automatic void monitor_out();
+    if (!(out_valid && out_ready)) return;
+    case (out_item.kind)
+      ITEM_START: begin
+        check(!in_frame, "start item inside a frame");
+        in_frame        = 1'b1;
+        frame_start     = cyc;
+        frame_bx        = int'(out_item.bx);
+        frame_bcid      = int'(out_item.bcid);
+        frame_late      = out_item.late;
+        frame_hits_lost = out_item.flags.hits_lost;
+        frame_hist_lost = out_item.flags.hist_lost;
+        frame_hits.delete();
+        check(out_item.label == '0 && out_item.trig_cnt == '0 && out_item.hitmap == '0,
+              "start item carries other fields");
+      end
+      ITEM_HIT: begin
+        hit_t h;
+        check(in_frame, "hit item outside a frame");
+        h.ccol        = int'(out_item.ccol);
+        h.crow        = int'(out_item.crow);
+        h.dc_in_core  = int'(out_item.dc_in_core);
+        h.row_in_core = int'(out_item.row_in_core);
+        h.hitmap      = int'(out_item.hitmap);
+        h.tot         = int'(out_item.tot);
+        frame_hits.push_back(h);
+        check(out_item.bx == '0 && !out_item.late && out_item.flags == '0,
+              "hit item carries other fields");
+      end
+      ITEM_END: begin
+        check(in_frame, "end item outside a frame");
+        check(out_item.flags == '0 && out_item.hits == '0, "end item carries other fields");
+        in_frame = 1'b0;
+        check_frame();
+      end
+      default: fail("frame item of an unknown kind");
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Frame checks
+  // ===========================================================================
+  function automatic void check_frame();
+    longint x = -1;
+    longint xs = x_at(frame_start);
+    int     n = frame_hits.size();
+    bit     known;
+    int     exp_bcid;
+    bit     must_hist = 1'b0;
+    bit     may_hist = 1'b0;
+    int     first_id = -1;
+
+    frames_seen++;
+    if (frame_late) late_seen++;
+    check(n >= 1, "frame without hits");
+    if (frame_late) check(n == 1, "late frame with more than one entry");
+
+    // groups of 16 in core order
+    for (int i = 1; i < n; i++) begin
+      if (i % GROUP != 0) begin
+        int k0 = frame_hits[i-1].ccol * 64 + frame_hits[i-1].crow;
+        int k1 = frame_hits[i].ccol * 64 + frame_hits[i].crow;
+        check(k0 <= k1, $sformatf("group not in core order at hit %0d of %0d", i, n));
+      end
+    end
+
+    foreach (frame_hits[i]) begin
+      hit_t   h = frame_hits[i];
+      int     id;
+      entry_t e;
+      longint age_lo;
+      longint age_hi;
+      if (!tot2id.exists(h.tot)) begin
+        fail($sformatf("hit %0d is unknown or sent twice", h.tot));
+        continue;
+      end
+      id = tot2id[h.tot];
+      tot2id.delete(h.tot);
+      e = ents[id];
+      ents[id].sent = 1'b1;
+      if (first_id < 0) first_id = id;
+      check(h.ccol * 4 + h.dc_in_core == e.dc && h.crow * 4 + h.row_in_core == e.row
+            && h.hitmap == e.hitmap, $sformatf("hit %0d fields", h.tot));
+      check(frame_bx == int'(e.x & 64'hFFFF), $sformatf("hit %0d in frame %0d, crossing %0d",
+            h.tot, frame_bx, e.x));
+      if (x < 0) x = e.x;
+      check(e.x == x, "frame mixes crossings");
+      age_lo = x_at(e.hs + 1) - e.x;
+      age_hi = x_at(e.next_hs < 0 ? frame_start : e.next_hs) - e.x;
+      check(age_lo < AGE_DROP, $sformatf("hit %0d sent at age %0d", h.tot, age_lo));
+      if (frame_late) check(age_hi >= RELEASE, $sformatf("late frame at age %0d", age_hi));
+      if (e.want == EXP_LATE) check(frame_late, $sformatf("entry of age %0d not late", age_lo));
+      if (e.want == EXP_ONTIME) check(!frame_late, $sformatf("entry of age %0d late", age_lo));
+      if (e.want == EXP_DROP) fail($sformatf("entry of age %0d not dropped", age_lo));
+    end
+    if (x < 0) return;
+
+    // order, release time
+    if (!frame_late) begin
+      check(x > last_x, $sformatf("frame %0d after frame %0d", x, last_x));
+      last_x = x;
+      check(xs - x >= RELEASE, $sformatf("frame %0d released at %0d", x, xs));
+    end
+
+    // BCID
+    exp_bcid = bcid_of(x, known);
+    if (known) check(frame_bcid == exp_bcid, $sformatf("frame %0d BCID %0d, expected %0d", x,
+                                                      frame_bcid, exp_bcid));
+    else bcid_unknown++;
+
+    // hits_lost
+    check(xs - x < FLAG_AGE, $sformatf("frame %0d left too late to check its flags", x));
+    check(frame_hits_lost == (drop_of.exists(x) && drop_of[x] && xflag_after_reset(x)),
+          $sformatf("frame %0d hits_lost %0d", x, frame_hits_lost));
+
+    // hist_lost
+    for (longint c = x; c <= x + HIST_BACK; c++) begin
+      if (in_rst_x.exists(c) && in_rst_x[c] && strobe_of[c] > rst_end_cycle) begin
+        if (strobe_of[c] + 3 <= frame_start) may_hist = 1'b1;
+        if (!frame_late && c <= x + RELEASE - 1) must_hist = 1'b1;
+        if (frame_late && strobe_of[c] + 2 <= ents[first_id].hs + 1) must_hist = 1'b1;
+      end
+    end
+    if (verbose) $display("frame %0d late %0d hits %0d hist %0d must %0d may %0d", x, frame_late, n,
+                          frame_hist_lost, must_hist, may_hist);
+    if (frame_hist_lost) check(may_hist, $sformatf("frame %0d hist_lost with no reset", x));
+    else check(!must_hist, $sformatf("frame %0d hist_lost missing", x));
+
+    // group throughput: one item per cycle with the output always ready
+    if (ready_pct == 100 && !hold_out && n > GROUP)
+      check(cyc - frame_start <= n + 3, $sformatf("frame of %0d hits took %0d cycles", n,
+            cyc - frame_start));
+  endfunction
+
+  function automatic bit xflag_after_reset(longint x);
+    return xflag_cycle.exists(x) && xflag_cycle[x] >= rst_end_cycle;
+  endfunction
+
+  // Every entry taken and not sent must be old enough to have been dropped.
+  function automatic void settle(string phase);
+    int lost = 0;
+    foreach (ents[id]) begin
+      if (ents[id].taken && !ents[id].sent && ents[id].epoch == epoch) begin
+        longint age_hi = x_at(ents[id].next_hs < 0 ? cyc : ents[id].next_hs) - ents[id].x;
+        if (age_hi < AGE_DROP) begin
+          lost++;
+          fail($sformatf("%s: entry %0d of crossing %0d (age %0d) never sent", phase,
+                         ents[id].tot, ents[id].x, age_hi));
+        end else begin
+          drops_seen++;
+          if (ents[id].want == EXP_ONTIME || ents[id].want == EXP_LATE)
+            fail($sformatf("%s: entry %0d dropped", phase, ents[id].tot));
+        end
+        tot2id.delete(ents[id].tot);
+      end
+      if (ents[id].taken) ents.delete(id);
+    end
+    check(!in_frame, $sformatf("%s: frame left open", phase));
+    check(int'(stat.frames) == frames_seen, $sformatf("%s: frames %0d, seen %0d", phase,
+          stat.frames, frames_seen));
+    check(int'(stat.late) == late_seen, $sformatf("%s: late %0d, seen %0d", phase, stat.late,
+          late_seen));
+    check(int'(stat.drop_age) == drops_seen, $sformatf("%s: drop_age %0d, expected %0d", phase,
+          stat.drop_age, drops_seen));
+    $display("[%0d] %s: frames %0d late %0d drops %0d stalls %0d", cyc, phase, frames_seen,
+             late_seen, drops_seen, stat.stalls);
+  endfunction
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  task automatic wait_xings(int n);
+    repeat (n * PERIOD) @(negedge clk);
+  endtask
+
+  task automatic wait_strobe();
+    do @(negedge clk); while (cyc % PERIOD != 1);
+  endtask
+
+  task automatic drain(string phase);
+    int budget = 2000;
+    gen_on = 1'b0;
+    hold_out = 1'b0;
+    while (!fifos_empty() && budget > 0) begin
+      wait_xings(1);
+      budget--;
+    end
+    check(fifos_empty(), $sformatf("%s: input not taken", phase));
+    wait_xings(RELEASE + 20);
+    settle(phase);
+  endtask
+
+  task automatic do_reset(int cycles);
+    rst_q = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_q = 1'b1;
+    bcr_pend_x = -1;
+    next_bcr_x = xabs + 2;
+  endtask
+
+  // Random traffic with BCRs, late and old entries and output backpressure
+  task automatic phase_random();
+    gen_old_pct = 4;
+    gen_on = 1'b1;
+    wait_xings(xings);
+    drain("random");
+  endtask
+
+  // One crossing with more than one group, taken at one entry per cycle
+  task automatic phase_group();
+    longint x;
+    int     ids[$];
+    int     n = 40 + rnd(10);
+    wait_strobe();
+    x = xabs - 20;
+    for (int i = 0; i < n; i++) ids.push_back(push_entry(rnd(N_DC), x, EXP_ONTIME));
+    wait_xings(8);
+    begin
+      longint first = ents[ids[0]].hs;
+      longint last = first;
+      foreach (ids[i]) begin
+        if (ents[ids[i]].hs < first) first = ents[ids[i]].hs;
+        if (ents[ids[i]].hs > last) last = ents[ids[i]].hs;
+      end
+      check(last - first <= n + 1, $sformatf("%0d group entries taken in %0d cycles", n,
+            last - first));
+    end
+    drain("group");
+  endtask
+
+  // Ages around the late and drop limits, one entry at a time, each followed
+  // by a filler so that its arrival time is known.
+  task automatic phase_limits();
+    int ages[$] = '{9, 40, 62, 66, 70, 300, 470, 478, 479, 480, 481, 520, 700, 62000};
+    foreach (ages[i]) begin
+      expect_e ex;
+      wait_strobe();
+      ex = (ages[i] >= AGE_DROP) ? EXP_DROP : (ages[i] >= RELEASE + 2) ? EXP_LATE : EXP_ONTIME;
+      void'(push_entry(0, xabs - ages[i], ex));
+      void'(push_entry(1, xabs - 20, EXP_ONTIME));
+      wait_xings(3);
+    end
+    // young entries wait until their BCID entry is final
+    for (int i = 0; i < 4; i++) begin
+      wait_strobe();
+      void'(push_entry(2, xabs - i, EXP_ONTIME));
+      wait_xings(2);
+    end
+    drain("limits");
+  endtask
+
+  // A slot that still holds an earlier crossing stalls the input
+  task automatic phase_slot();
+    longint x0;
+    int     stalls0 = int'(stat.stalls);
+    hold_out = 1'b1;
+    wait_strobe();
+    x0 = xabs - 10;
+    for (int i = 0; i < 20; i++) void'(push_entry(rnd(N_DC), x0, EXP_ONTIME));
+    for (int k = 1; k <= 3; k++) void'(push_entry(rnd(N_DC), x0 + k, EXP_ONTIME));
+    wait_xings(RELEASE + 140);
+    void'(push_entry(3, x0 + 3 + 128, EXP_ONTIME));
+    wait_xings(20);
+    check(int'(stat.stalls) > stalls0, "no stall on an occupied slot");
+    drain("slot");
+  endtask
+
+  // A full entry RAM stalls the input
+  task automatic phase_full();
+    int stalls0 = int'(stat.stalls);
+    hold_out = 1'b1;
+    wait_strobe();
+    for (int i = 0; i < 560; i++) void'(push_entry(rnd(N_DC), xabs - 12 + i / 80, EXP_ANY));
+    wait_xings(70);
+    check(int'(stat.stalls) > stalls0, "no stall on a full entry RAM");
+    drain("full");
+  endtask
+
+  // Matrix resets of a few crossings in mid-traffic
+  task automatic phase_mat_rst();
+    gen_old_pct = 6;
+    gen_on = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      wait_xings(100 + rnd(400));
+      mat_rst_left = 5 + rnd(200);
+      repeat (mat_rst_left + 1) @(negedge clk);
+    end
+    wait_xings(200);
+    drain("matrix reset");
+
+    // one crossing in reset, and late entries on both sides of its reach
+    begin
+      longint c;
+      wait_xings(HIST_BACK + 20);
+      wait_strobe();
+      repeat (4) @(negedge clk);
+      mat_rst_left = 1;
+      c = xabs + 1;
+      @(negedge clk);
+      wait_xings(3);
+      for (int k = -2; k <= 1; k++) begin
+        void'(push_entry(k + 2, c - HIST_BACK + k, EXP_LATE));
+      end
+      wait_xings(RELEASE + 10);
+      drain("reset reach");
+    end
+  endtask
+
+  // Periphery reset in mid-traffic, with entries waiting at the input
+  task automatic phase_reset();
+    gen_old_pct = 2;
+    gen_on = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      wait_xings(90 + rnd(100));
+      repeat (rnd(PERIOD)) @(negedge clk);
+      do_reset(1 + rnd(30));
+    end
+    wait_xings(300);
+    drain("reset");
+  endtask
+
+  // Counter clear
+  task automatic phase_clear();
+    @(negedge clk);
+    clear_q = 1'b1;
+    repeat (3) @(negedge clk);
+    check(stat == '0, "counters not cleared");
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("xings=%d", xings));
+    void'($value$plusargs("bcr=%d", bcr_gap));
+    void'($value$plusargs("start=%d", start_x));
+    void'($value$plusargs("rate=%d", rate));
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    xabs = start_x;
+    rst_q = 1'b0;
+    repeat (25) @(negedge clk);
+    rst_q = 1'b1;
+    next_bcr_x = xabs + 1;
+    wait_xings(20);
+
+    phase_random();
+    phase_clear();
+    ready_pct = 100;
+    phase_group();
+    phase_limits();
+    phase_slot();
+    phase_full();
+    phase_mat_rst();
+    phase_clear();
+    phase_reset();
+
+    check(bcid_unknown < frames_seen + 200, "BCID rarely known");
+    if (errors != 0 || checks == 0) $fatal(1, "FAIL tb_sort seed %0d: %0d errors", seed, errors);
+    $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID", seed, checks,
+             bcid_unknown);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,204 @@
+// =============================================================================
+// erc_sort_frame.sv : output buffer and frame items of erc_sort
+// =============================================================================
+
+module erc_sort_frame
+  import erc_pkg::*;
+  import erc_sort_pkg::*;
+#(
+  parameter int unsigned GROUP = SORT_GROUP,
+  parameter int unsigned TABLE = BCID_TABLE,
+  parameter int unsigned BACK  = STR_AGE_MAX,
+  localparam int unsigned CW   = $clog2(GROUP + 1)
+) (
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic                    i_bx_stb,
+  input  logic        [ BX_W-1:0] i_bx_count,
+  input  xflags_t                 i_xflags,
+  input  logic                    i_mat_rst,
+  // sorted groups
+  input  logic                    i_grp_valid,
+  input  sort_entry_t [GROUP-1:0] i_grp_entry,
+  input  logic        [   CW-1:0] i_grp_cnt,
+  input  sort_xing_t              i_grp_xing,
+  input  logic                    i_grp_first,
+  input  logic                    i_grp_last,
+  output logic                    o_grp_take,
+  // late entries
+  input  logic                    i_late_valid,
+  input  sort_entry_t             i_late_entry,
+  input  sort_xing_t              i_late_xing,
+  output logic                    o_late_ready,
+  // items
+  output evb_item_t               o_item,
+  output logic                    o_valid,
+  input  logic                    i_ready,
+  output logic        [     CW:0] o_held
+);
+
+  // ---------------------------------------------------------------------------
+  // Late entry register
+  // ---------------------------------------------------------------------------
+  logic        late_valid_r;
+  sort_entry_t late_entry_r;
+  sort_xing_t  late_xing_r;
+  logic        late_load;
+
+  assign o_late_ready = !late_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else if (i_late_valid && !late_valid_r) begin
+      late_valid_r <= 1'b1;
+    end else if (late_load) begin
+      late_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_late_valid && !late_valid_r) begin
+      late_entry_r <= i_late_entry;
+      late_xing_r  <= i_late_xing;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  sort_entry_t [GROUP-1:0] buf_entry_r;
+  logic        [   CW-1:0] buf_cnt_r;
+  logic                    buf_start_r;
+  logic                    buf_end_r;
+  logic                    buf_late_r;
+  sort_xing_t              buf_xing_r;
+  logic                    buf_hits_lost_r;
+  logic                    buf_hist_lost_r;
+  logic                    open_r;
+  logic                    buf_valid;
+  logic                    take;
+  logic                    last_item;
+  logic                    load_ok;
+  logic                    grp_load;
+  logic        [ BX_W-1:0] load_bx;
+  logic                    hits_lost;
+  logic                    hist_lost;
+
+  assign buf_valid = buf_start_r || (buf_cnt_r != '0) || buf_end_r;
+  assign take      = buf_valid && i_ready;
+  assign last_item = (32'(buf_start_r) + 32'(buf_cnt_r) + 32'(buf_end_r)) == 32'd1;
+  assign load_ok   = !buf_valid || (take && last_item);
+
+  // A late frame goes only between frames, never between the groups of one.
+  assign late_load = load_ok && late_valid_r && !open_r;
+  assign grp_load  = load_ok && !late_load && i_grp_valid;
+  assign load_bx   = late_load ? late_xing_r.bx : i_grp_xing.bx;
+
+  assign o_grp_take = grp_load;
+
+  erc_sort_flags #(
+    .TABLE(TABLE),
+    .BACK (BACK)
+  ) u_flags (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_bx_stb   (i_bx_stb),
+    .i_bx_count (i_bx_count),
+    .i_xflags   (i_xflags),
+    .i_mat_rst  (i_mat_rst),
+    .i_bx       (load_bx),
+    .o_hits_lost(hits_lost),
+    .o_hist_lost(hist_lost)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_cnt_r   <= '0;
+      buf_start_r <= 1'b0;
+      buf_end_r   <= 1'b0;
+      open_r      <= 1'b0;
+    end else if (late_load) begin
+      buf_cnt_r   <= CW'(1);
+      buf_start_r <= 1'b1;
+      buf_end_r   <= 1'b1;
+    end else if (grp_load) begin
+      buf_cnt_r   <= i_grp_cnt;
+      buf_start_r <= i_grp_first;
+      buf_end_r   <= i_grp_last;
+      open_r      <= !i_grp_last;
+    end else if (take) begin
+      if (buf_start_r) begin
+        buf_start_r <= 1'b0;
+      end else if (buf_cnt_r != '0) begin
+        buf_cnt_r <= buf_cnt_r - 1'b1;
+      end else begin
+        buf_end_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (late_load) begin
+      buf_entry_r[0]  <= late_entry_r;
+      buf_xing_r      <= late_xing_r;
+      buf_late_r      <= 1'b1;
+      buf_hits_lost_r <= hits_lost;
+      buf_hist_lost_r <= hist_lost;
+    end else if (grp_load) begin
+      buf_entry_r     <= i_grp_entry;
+      buf_xing_r      <= i_grp_xing;
+      buf_late_r      <= 1'b0;
+      buf_hits_lost_r <= hits_lost;
+      buf_hist_lost_r <= hist_lost;
+    end else if (take && !buf_start_r && (buf_cnt_r != '0)) begin
+      for (int i = 0; i < GROUP - 1; i++) begin
+        buf_entry_r[i] <= buf_entry_r[i+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Items
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_item = '0;
+    if (buf_start_r) begin
+      o_item.kind            = ITEM_START;
+      o_item.bx              = buf_xing_r.bx;
+      o_item.bcid            = buf_xing_r.bcid;
+      o_item.late            = buf_late_r;
+      o_item.flags.hist_lost = buf_hist_lost_r;
+      o_item.flags.hits_lost = buf_hits_lost_r;
+    end else if (buf_cnt_r != '0) begin
+      o_item.kind        = ITEM_HIT;
+      o_item.ccol        = buf_entry_r[0].dc[DC_W-1:2];
+      o_item.crow        = buf_entry_r[0].row[ROW_W-1:2];
+      o_item.dc_in_core  = buf_entry_r[0].dc[1:0];
+      o_item.row_in_core = buf_entry_r[0].row[1:0];
+      o_item.hitmap      = buf_entry_r[0].hitmap;
+      o_item.tot         = buf_entry_r[0].tot;
+    end else begin
+      o_item.kind = ITEM_END;
+    end
+  end
+
+  assign o_valid = buf_valid;
+  assign o_held  = (CW + 1)'(buf_cnt_r) + (CW + 1)'(late_valid_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_group_continues :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> (i_grp_first == !open_r));
+
+  a_group_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> i_grp_cnt != '0);
+
+  a_item_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(o_item));
+`endif
+
+endmodule
