@@ -19,7 +19,7 @@ import params
 import stimulus
 from gen import PCFG_WRITE, CaseError, preamble, stored_value
 from registers import ADDRESS, CHIP_ID_VALUE
-from stream import (DROP, LOST, MASK, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit,
+from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit,
                     StreamModel)
 from trig import TrigModel, Unpredictable, pixel_hits
 
@@ -404,7 +404,7 @@ class StreamBuilder(gen.Builder):
         """Frames as if every hit were sent on time, for the lane file."""
         frames = []
         for crossing in sorted(self.model.by_crossing):
-            hits = [h for h in self.model.by_crossing[crossing] if h.fate != LOST]
+            hits = [h for h in self.model.by_crossing[crossing] if h.fate not in (LOST, PURGE)]
             if not hits:
                 continue
             frames.append(fr.Frame(self.model.count(crossing), self.model.bcid(crossing), flags[crossing][1],
@@ -420,6 +420,9 @@ class StreamBuilder(gen.Builder):
         resets = sorted(s.start for s in self.per_spans)
         out = []
         for item in frames:
+            # A frame still in the chip at a periphery reset is lost
+            if any(item.edge < s.start <= item.edge + SORT_RELEASE + 8 for s in self.per_spans):
+                continue
             while resets and resets[0] <= item.edge + SORT_RELEASE:
                 resets.pop(0)
                 encoder.reset()
@@ -458,7 +461,7 @@ class StreamBuilder(gen.Builder):
             lanes.offer_readback(addr, data)
         pending = sorted(encoded)
         t = 0
-        tail = 16
+        tail = self.case.get("lanes_tail", 16)
         with open(path, "w") as f:
             while pending or not lanes.idle() or tail:
                 while pending and pending[0][0] <= t:
@@ -537,9 +540,15 @@ def case_cluster_regions(b):
         n += 3 + k % 5
     last_hit = n + 30
 
+    # Trigger symbols have no action and no count in STREAM
+    for k in range(4):
+        b.single(edge + 100 * (k + 1), command.trigger(0xF, k), ("trigger",))
+
     # Sparse background
     b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.02))
     edge = b.final_reads(last_hit, last_hit)
+    for name in ("TRIG_RECEIVED", "TRIG_ACCEPTED", "EVENTS"):
+        edge = b.read(edge, name, 0)
 
 
 def case_bcr_period(b):
@@ -622,7 +631,7 @@ def case_storm(b):
                 b.pulse(n, col, row, 1)
     holdoff = b.reg("STORM_HOLDOFF")
     storm_end = storm + length + holdoff + 8
-    b.fate(storm - 2, storm_end, DROP)
+    b.fate(storm, storm_end, PURGE)
     b.guard_exempt.append((storm, storm + length))
     first = sum(1 for col in range(g.cols) for row in range(g.rows)
                 if (col + row) % 2 == 0 and (col, row) != b.pilot_pixel())

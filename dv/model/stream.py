@@ -41,6 +41,7 @@ DROP = "drop"    # sent once, or absent and counted in one drop counter
 WIPE = "wipe"    # sent once, or absent and uncounted (reset or flush)
 MASK = "mask"    # sent once, or absent because its pixel was auto-masked
 LOST = "lost"    # never sent, freed by a periphery reset
+PURGE = "purge"  # never sent, counted in one drop counter (storm crossing)
 
 
 @dataclass
@@ -215,7 +216,7 @@ class StreamModel:
                 must |= fr.HIST_LOST
             if crossing in late_possible:
                 may |= fr.LATE
-            if any(h.fate == DROP for h in hits):
+            if any(h.fate in (DROP, PURGE) for h in hits):
                 may |= fr.HITS_LOST | fr.LATE
             if any(h.fate in (WIPE, MASK, LOST) for h in hits):
                 may |= fr.LATE

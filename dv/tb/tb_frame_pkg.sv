@@ -13,7 +13,6 @@ package tb_frame_pkg;
   localparam int unsigned BX_MOD = 65536;
   localparam int unsigned BCID_MOD = 4096;
   localparam int unsigned FLAG_LATE = 4;
-  localparam int unsigned FLAG_HIST_LOST = 2;
   localparam int unsigned FLAG_HITS_LOST = 1;
 
   // ===========================================================================
@@ -175,8 +174,11 @@ package tb_frame_pkg;
   // Every stimulus hit once, in the frame of its own crossing
   // ===========================================================================
   class frame_checker;
-    // Stimulus from hits.txt
+    // Stimulus from hits.txt. Lint reports members read only through
+    // handles as unused.
+    /* verilator lint_off UNUSEDSIGNAL */
     bit          exact;
+    /* verilator lint_on UNUSEDSIGNAL */
     int          hit_index       [string];
     int          hit_edge        [$];
     int          hit_tot         [$];
@@ -197,10 +199,9 @@ package tb_frame_pkg;
     int          last_normal;
     bit          have_normal;
     int          max_lag;
-    int          max_lag_edge;
     int          hits_seen;
-    // Lint reports members read only through handles as unused
     /* verilator lint_off UNUSEDSIGNAL */
+    int          max_lag_edge;
     string       error;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -392,6 +393,11 @@ package tb_frame_pkg;
                             frame.hit_x[i], frame.hit_y[i], edge_index);
           return 1'b0;
         end
+        if (hit_fate[index] == "purge") begin
+          error = $sformatf("pixel %0d %0d of storm crossing edge %0d sent", frame.hit_x[i],
+                            frame.hit_y[i], edge_index);
+          return 1'b0;
+        end
         if (hit_tot[index] != frame.hit_tot[i]) begin
           error = $sformatf("pixel %0d %0d of edge %0d has ToT %0d, expected %0d", frame.hit_x[i],
                             frame.hit_y[i], edge_index, frame.hit_tot[i], hit_tot[index]);
@@ -472,9 +478,9 @@ package tb_frame_pkg;
         end
         case (tokens[0])
           "ACCOUNT": begin
-            if (sum != longint'(unseen("drop"))) begin
+            if (sum != longint'(unseen("drop")) + longint'(unseen("purge"))) begin
               error = $sformatf("drop counters sum to %0d, but %0d hits that may drop were not sent",
-                                sum, unseen("drop"));
+                                sum, unseen("drop") + unseen("purge"));
               return 1'b0;
             end
           end
@@ -502,7 +508,9 @@ package tb_frame_pkg;
     // Status block: accepted hits between the count of STATUS_WINDOW
     // crossings before the block's crossing and the count at it
     // =========================================================================
+    /* verilator lint_off UNUSEDSIGNAL */
     function bit check_status(bit [63:0] payload, int now, int window, int budget);
+    /* verilator lint_on UNUSEDSIGNAL */
       int edge_index;
       int low;
       int high;
@@ -533,7 +541,9 @@ package tb_frame_pkg;
   // ===========================================================================
   // Error blocks as text
   // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic string error_line(bit [63:0] payload);
+  /* verilator lint_on UNUSEDSIGNAL */
     case (payload[55:52])
       4'd1, 4'd2:
       return $sformatf("ERR %s %0d %0d %0d", payload[55:52] == 4'd1 ? "HOT" : "STUCK", payload[35:28],

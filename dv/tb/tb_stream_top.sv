@@ -235,7 +235,7 @@ module tb_stream_top #(
       $fdisplay(results, "late frames           %0d", hit_check.late_frames);
       $fdisplay(results, "pixel hits sent       %0d", hit_check.hits_seen);
       $fdisplay(results, "hits not sent         %0d", hit_check.unseen("drop") + hit_check.unseen("wipe") +
-                hit_check.unseen("mask") + hit_check.unseen("lost"));
+                hit_check.unseen("mask") + hit_check.unseen("lost") + hit_check.unseen("purge"));
       $fdisplay(results, "payload bits          %0d", parser.payload_bits);
       $fdisplay(results, "crossings             %0d", span);
       $fdisplay(results, "link load             %.2f %%", 100.0 * load);
