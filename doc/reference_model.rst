@@ -326,3 +326,154 @@ Where the specification leaves a field open, the model writes ``*`` in its
 place and the testbench accepts any value there. This applies to the BCID of
 an event whose trigger arrives after a periphery reset and before the next
 BCR.
+
+STREAM model
+============
+
+The STREAM model (``stream``, ``frame`` and ``gen_stream``) predicts the
+frames of ``erc_stream_top`` from the same stimulus. It was written from the
+interface, event format and link format documents, reads no RTL, and reuses
+the pixel edge rules, the command stream, the quad-tree code and the link of
+the TRIG model by import.
+
+Frames and labels
+-----------------
+
+Every crossing with pixel hits gives one frame with the hits of that
+crossing. The crossing count follows the reset rules of the interface
+document, so with both resets last sampled low at edge 3 the count of edge n
+is n - 5, and after a periphery reset alone the count is moved by a multiple
+of 512 into 1 to 512 at its first defined edge. The BCID counts from the
+latest BCR of the same periphery-reset epoch, or from count 0 before the
+first one. The frame encoder chooses increment and full headers by the
+rules of the frame format and splits a crossing of more than 16 region
+entries into sorted groups in arrival order, which the decoder joins again.
+
+Fates and bounds
+----------------
+
+The model has no clock-level timing, so it bounds the arrival of every
+region entry at erc_sort instead. An entry is ready when the ToT of all its
+pixels has ended, and the DC bus of its double column is taken as a server
+that moves one entry per crossing. Every entry of a busy period of that
+server may wait until the period ends. The figures that the model assumes
+and that no document gives are listed below.
+
+=============  =======  ====================================================
+Name           Value    Meaning
+=============  =======  ====================================================
+READY_SLACK    16       crossings from the end of an entry's ToT until it
+                        may request the bus, covering the storm decision
+PIPE_SLACK     8        crossings from a grant to the arrival at erc_sort
+RELEASE_SLACK  8        crossings by which a slot release may trail
+                        SORT_RELEASE while the link keeps up
+=============  =======  ====================================================
+
+From these bounds each hit gets a fate (the fates are listed in
+:doc:`testbench`). A hit whose region may hold four other live entries at its
+leading edge, or whose entry may reach STR_AGE_MAX, may be dropped. A
+crossing whose entry may arrive SORT_RELEASE crossings or more after it may
+give late frames. The bound does not follow a stall of the end-of-column
+FIFOs, so every hit of an overload is given the fate drop by its case.
+
+Around a matrix reset the hits whose entries may still be in the matrix at
+its start may be wiped, and the inputs sampled from its first low edge to
+two edges after its last are ignored. The specification flags every frame
+of a crossing from STR_AGE_MAX crossings before the reset to two crossings
+after it, but frames of the older crossings have already left the chip
+when the reset starts. The model therefore allows the flag on that whole
+range and requires it only from SORT_RELEASE - RELEASE_SLACK crossings
+before the reset on. Around a periphery reset the hits sampled up to three
+edges after its last low edge are lost, and earlier hits whose frames may
+still be in the chip may be wiped.
+
+A case is exact when every hit is certain to be sent on time. The model
+then writes every expected frame, and refuses the case with the reason when
+any hit is uncertain. Other cases are checked by conservation.
+
+Cases
+-----
+
+The STREAM cases are in ``dv/tests/cases/stream`` and are listed below.
+
+================  ========  =============  ==============================================
+Case              Geometry  Mode           Stimulus
+================  ========  =============  ==============================================
+cluster_regions   2 x 2     exact          48 clusters of 2 x 2, 2 x 3, 3 x 2 and 1 x 4
+                                           across region and core borders, ToT 1 to 15
+                                           and saturated, four trigger symbols, sparse
+                                           background
+bcr_period        1 x 2     exact          BCR every 3,564 crossings for three periods,
+                                           ten clusters from 20 crossings before to 5
+                                           after each BCR, STATUS_PERIOD 500
+rate              2 x 4     exact          80 MHz/cm2 for 20,000 crossings in Poisson
+                                           bursts of three crossings of clusters
+output_lag        2 x 4     conservation   every pixel hit in three crossings two
+                                           apart, then background
+overload          2 x 4     conservation   15.4 pixel hits per crossing (twice the full
+                                           chip's rated 7.7) for 2,000 crossings, then
+                                           normal traffic after the drain
+storm             2 x 4     conservation   half of the pixels in every one of 20
+                                           crossings, STORM_THR 64, RATE_THR 16
+late64            2 x 4     conservation   a saturated hit in every region of core
+                                           column 0 in each of four crossings, later
+                                           frames from core column 1
+reset_bx          2 x 2     conservation   a 4-crossing matrix reset in traffic with
+                                           clusters up to one crossing before it
+reset_per         2 x 2     conservation   a 20-crossing periphery reset in traffic, a
+                                           read frame in the first symbol after it
+wrap              1 x 2     exact          70,000 crossings of traffic
+noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
+                                           guard window at RATE_THR 8, a pixel held
+                                           high for two windows, PIXCFG read and
+                                           auto-mask clear
+================  ========  =============  ==============================================
+
+``python3 dv/model/gen_stream.py --case <yaml> --out <dir>`` writes the
+files of a case, ``--lanes`` adds the model's own lane words and
+``--faults`` the copies with planted faults.
+
+Full-chip link load
+-------------------
+
+``python3 dv/model/gen_stream.py --chip-load`` (``make stream-load``)
+encodes the frames of the full chip (N_CCOL = 50, N_CROW = 48) at 80 MHz/cm2
+with the cluster mix above over 4,000 crossings, seed 1, and fails when the
+load of the link exceeds the specification's 85 %. The load is the frame
+bits over the data capacity of four lanes with alignment markers every
+1,024 blocks. Readback and status blocks and fill are not included. Its
+results are given below.
+
+=========================  ==========
+Figure                     Result
+=========================  ==========
+Pixel hits                 30,609
+Frames                     3,402
+Payload bits               409,088
+Bits per pixel hit         13.37
+Link load                  82.5 %
+=========================  ==========
+
+STREAM self-checks
+------------------
+
+``python3 -m unittest discover -s dv/model`` also runs the checks below.
+
+=========================================  =====================================
+Check                                      Property
+=========================================  =====================================
+FrameFormat                                a full header written by hand from
+                                           the format, increment headers, every
+                                           rule that forces a full header, one
+                                           full header in 32, the count wrap,
+                                           400 random frames with fill and
+                                           groups through encoder and decoder
+Behaviour                                  crossing count and BCID after both
+                                           resets, the hist_lost range, drops in
+                                           a crowded region, exact sparse hits,
+                                           the count of certain late entries
+Cases                                      every STREAM case generates, exact
+                                           cases have only certain hits, the
+                                           fates around both resets, the chip
+                                           load below 85 % on 500 crossings
+=========================================  =====================================

@@ -49,9 +49,44 @@ flight at a flush. Its other events match.
 STREAM cases
 ============
 
-The STREAM build is not built. Its planned cases are a cluster across regions
-of different ToT checked for each hit's frame BCID, a BCR every 3,564
-crossings with hits in flight, the 80 MHz/cm2 rate with the link load, a
-storm whose late entries must be dropped and counted or flagged late with
-their true time, and an output 70 crossings behind whose frames must keep
-their own BCIDs.
+The STREAM cases run ``erc_stream_top`` through its ports against the
+STREAM reference model. Where the outcome depends on readout timing, every
+stimulus hit must appear once in the frame of its own crossing with its
+BCID, or be counted once in a drop counter read back at the end. The make
+targets are ``stream-<case>``, ``stream-lanes`` for the frame decoder
+self-test, ``stream-load`` for the full-chip link load, and ``stream`` for
+all of them. The cases are listed below with their state.
+
+================  ==========================================================  ===========
+Case              Contents                                                    State
+================  ==========================================================  ===========
+cluster_regions   clusters across region and core borders, every pixel with   written
+                  its own ToT, each hit in its own crossing's frame
+bcr_period        BCR every 3,564 crossings with clusters whose ToT runs      written
+                  across each BCR, status blocks every 500 crossings
+rate              80 MHz/cm2 in Poisson bursts of clusters, none dropped,     written
+                  link load in the log and in results.txt
+output_lag        three whole-matrix crossings that put the output about 70   written
+                  crossings behind, every frame with its own BCID
+overload          twice the full chip's rated hit flow per crossing, every    written
+                  hit sent or counted once
+storm             20-crossing checkerboard storm over the whole matrix, no    written
+                  storm hit sent, STORM block, no auto-mask
+late64            every region of a core column full at once, entries read    written
+                  more than 64 crossings late in late frames
+reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  written
+                  first cycle after it
+reset_per         periphery reset alone in mid-traffic, a hit and a read in   written
+                  the first cycle after it, relock and the new count
+wrap              70,000 crossings, so the 16-bit crossing count wraps        written
+noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        written
+                  blocks, the auto-mask bits read back and cleared
+================  ==========================================================  ===========
+
+No STREAM case has run against the design, because ``erc_stream_top`` and
+its source list are not in this branch yet. The model, the decoder and the
+checker have been run on the model's own lane words for every case
+(``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
+wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
+left out) must each fail that run. Open points of the specification that the checks depend on are
+kept in ``dv/tests/stream_failures.md``.

@@ -169,3 +169,119 @@ and that a flipped sync header, a flipped scrambled bit and a missing marker
 are reported. With ``+lanes=<file>`` it instead decodes lane words from a file
 and compares them with ``+exp_events`` and ``+exp_ctrl``, which allows a
 check against lane words from an independent encoder.
+
+STREAM testbench
+================
+
+``tb_stream_top`` plays the same stimulus files into ``erc_stream_top`` with
+the same PLL, player, front ends and command CDR, and decodes the lanes with
+the same lane receiver. Its frame decoder (``tb_frame_pkg``) is written from
+the frame format and extends the event decoder's bit reader, Exp-Golomb and
+quad-tree code. The sources are listed in ``dv/tb/tb_stream.f`` after the
+STREAM file list, and one simulator is built for each geometry that a case
+asks for.
+
+Files
+-----
+
+The model writes the files below for every STREAM case, in addition to
+``stim.txt``.
+
+==============  ==============================================================
+File            Lines
+==============  ==============================================================
+frames.txt      expected FRAME and HIT lines of the frame format, in order,
+                written only when the case is exact
+hits.txt        ``MODE exact|conservation``, ``EPOCH <edge> <offset>`` (the
+                crossing count is edge + offset from that edge on), ``X
+                <edge> <bcid|*> <may> <must>`` for every crossing with hits
+                (flag words in hexadecimal), ``HIT <edge> <col> <row>
+                <tot|-> <fate>`` for every stimulus hit, and the balance
+                lines ``LATE_MIN``, ``ACCOUNT``, ``LATE_COUNT`` and ``ACCEPT``
+ctrl.txt        ``RDBK <addr> <data|*>`` per readback, in order
+errors.txt      ``ERR <kind> <fields>`` per expected error block
+==============  ==============================================================
+
+The fate of a hit tells the checker what it may see. The fates are listed
+below.
+
+======  ======================================================================
+Fate    Meaning
+======  ======================================================================
+sent    in the frame of its own crossing, exactly once
+drop    sent once, or absent and counted in one drop counter
+purge   never sent (storm crossing), counted in one drop counter
+wipe    sent once, or absent and not counted (freed by a reset)
+mask    sent once, or absent because its pixel was auto-masked
+lost    never sent (sampled before a periphery reset ended)
+======  ======================================================================
+
+Checks
+------
+
+Every decoded frame is checked when its last bit arrives. Its crossing is
+turned into an edge with the EPOCH offsets, the nearest edge at or before
+the arrival. The frame must belong to a crossing with stimulus hits, carry
+the expected BCID and no flag outside the allowed word, and carry every
+required flag. Each of its hits must be a stimulus hit of that crossing with
+the same ToT, not seen before and not of fate lost or purge. A frame without
+the late flag must follow the previous such frame in crossing order, and a
+late frame must hold the pixels of one region only. In exact cases the frame
+lines are also compared one by one with frames.txt, with HIT lines sorted by
+column and row.
+
+Readbacks are compared in order with ctrl.txt, where ``*`` matches any
+value. Error blocks are collected as text and compared with errors.txt as a
+set at the end, because the guard takes flagged regions in an order that
+depends on timing. In exact cases every status block is checked: its count
+of accepted hits must lie between the stimulus hits up to 24 crossings
+before the block's crossing and those up to it, with no full drops and no
+auto-mask budget used.
+
+Once the stimulus has ended, every hit of fate sent has been seen and every
+readback has arrived, the run continues for the margin. It then checks that
+every frame flagged hits_lost has an unsent hit in its crossing, that at
+least LATE_MIN late frames were seen, and the balance lines with the values
+read back:
+
+* ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and SORT_DROP_AGE together
+  equal the unsent hits of fates drop and purge.
+* ``LATE_COUNT``: SORT_LATE equals the number of late frames.
+* ``ACCEPT``: HITS_ACCEPTED plus DROP_FULL lies in the given range plus the
+  seen hits of fate mask.
+
+A run passes with ``PASS stream <case>`` and prints the link load (payload
+bits of all frames over the crossings from the first frame's crossing to the
+last frame's arrival, against 124.1 payload bits per crossing) and the
+largest lag from a frame's crossing to its last bit. Both also go to
+``results.txt`` in the case folder.
+
+Options
+-------
+
+The plusargs of ``tb_stream_top`` are listed below.
+
+======================  ========  ==================================================
+Plusarg                 Default   Meaning
+======================  ========  ==================================================
++stim=<file>            required  stimulus
++exp_frames=<file>      required  expected frames (may hold none)
++exp_hits=<file>        required  stimulus hits, crossings and balance lines
++exp_ctrl=<file>        required  expected readbacks
++exp_errors=<file>      required  expected error blocks
++out=<dir>              required  folder for got_frames.txt, got_ctrl.txt, results.txt
++case=<name>            folder    name printed in the result line
++margin=<n>             1000      crossings run after everything expected was seen
++watchdog=<n>           4000      crossings allowed after the last stimulus edge
+======================  ========  ==================================================
+
+Frame decoder self-test
+-----------------------
+
+``tb_stream_lanes`` decodes lane words written by the model's own frame
+encoder and link (``gen_stream.py --lanes``), in which every hit that is not
+lost or purged is sent on time, and runs the same frame checks and
+comparisons without the balance lines. ``make stream-lanes`` runs it for
+every case, and for cluster_regions and reset_bx also on four copies with a
+planted fault (wrong BCID, a hit moved to the next crossing, two frames
+swapped, a frame left out), each of which must fail.

@@ -15,7 +15,6 @@ from trig import Unpredictable
 STR_ENTRIES   = 4
 STR_AGE_MAX   = 384
 SORT_RELEASE  = 64
-SORT_AGE_DROP = 480
 
 # -----------------------------------------------------------------------------
 # Model assumptions
@@ -30,10 +29,6 @@ PIPE_SLACK    = 8
 # Crossings by which a slot release may trail SORT_RELEASE when the link
 # keeps up
 RELEASE_SLACK = 8
-
-# Crossings of the 16-bit count at which a frame of crossing c is written at
-# the latest when nothing is late, and its hits have certainly left the matrix
-WRITE_SLACK   = 16
 
 # Fates of a stimulus hit
 SENT = "sent"    # in the frame of its own crossing, exactly once
