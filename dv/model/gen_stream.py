@@ -682,7 +682,8 @@ def case_reset_bx(b):
     b.random_hits(edge, n + length + 4, rate)
     b.pulse(end, 5, 5, 1)
     b.read(end, "CHIP_ID", CHIP_ID_VALUE)
-    b.pulse(end + 4, 6, 6, 3)
+    b.pulse(end + 2, 6, 6, 3)
+    b.pulse(end + 4, 9, 2, 3)
     b.random_hits(end + 5, end + 2000, rate)
     b.final_reads(end + 2000, end + 2000)
 
@@ -704,9 +705,10 @@ def case_reset_per(b):
     # A read in the first symbol after the reset must not act, the decoder
     # being unlocked
     slot = b.stream.slot_at(end)
-    if not b.stream.free(slot):
-        raise CaseError("first slot after the periphery reset is a sync slot")
-    for k, symbol in enumerate(command.read_frame(STREAM_ADDRESS["CHIP_ID"])):
+    symbols = command.read_frame(STREAM_ADDRESS["CHIP_ID"])
+    if b.stream.edge(slot) != end or not all(b.stream.free(slot + k) for k in range(len(symbols))):
+        raise CaseError("the read after the periphery reset meets a sync slot")
+    for k, symbol in enumerate(symbols):
         b.stream.slots[slot + k] = (symbol, ("ignored read",))
 
     # Relock, BCR, the registers again, a register at its reset value
