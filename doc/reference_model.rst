@@ -408,8 +408,9 @@ bcr_period        1 x 2     exact          BCR every 3,564 crossings for three p
                                            after each BCR, STATUS_PERIOD 500
 rate              2 x 4     exact          80 MHz/cm2 for 20,000 crossings in Poisson
                                            bursts of three crossings of clusters
-output_lag        2 x 4     conservation   every pixel hit in three crossings two
-                                           apart, then background
+output_lag        2 x 4     conservation   every pixel hit in two crossings two apart
+                                           and every other row in a third, about 76
+                                           crossings of link time, then background
 overload          2 x 4     conservation   15.4 pixel hits per crossing (twice the full
                                            chip's rated 7.7) for 2,000 crossings, then
                                            normal traffic after the drain

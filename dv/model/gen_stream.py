@@ -582,16 +582,23 @@ def case_output_lag(b):
     edge = start(b)
     g = b.geometry
 
-    # Whole-matrix crossings two apart, so every region holds three entries
+    # Whole-matrix crossings two apart, so every region holds three entries.
+    # The last one takes every other row, which sets the backlog.
     burst = edge + 60
     crossings = b.case.get("burst_crossings", 3)
+    encoder = fr.FrameEncoder()
+    bits = 0
     for k in range(crossings):
+        hits = []
         for col in range(g.cols):
             for row in range(g.rows):
-                if (col, row) == b.pilot_pixel():
+                if (col, row) == b.pilot_pixel() or (k == crossings - 1 and row % 2):
                     continue
                 b.pulse(burst + 2 * k, col, row, 1)
+                hits.append((col, row, 1))
+        bits += len(encoder.encode(fr.Frame(k, k, 0, False, fr.split_groups(fr.entries_of_hits(hits)))))
     b.guard_exempt.append((burst, burst + 2 * crossings))
+    b.results.append(("model output backlog", f"{bits / LINK_PAYLOAD:.0f} crossings"))
 
     # Traffic after the burst keeps frames coming
     b.random_hits(burst + 2 * crossings + 1, burst + 600, b.case.get("rate_scale", 0.1))
