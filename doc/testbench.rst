@@ -278,7 +278,9 @@ Plusarg                 Default   Meaning
 Frame decoder self-test
 -----------------------
 
-``tb_stream_lanes`` decodes lane words written by the model's own frame
+``tb_stream_lanes`` first decodes two frames written by hand from the frame
+format (a full header, then an increment header, then fill). It then decodes
+lane words written by the model's own frame
 encoder and link (``gen_stream.py --lanes``), in which every hit that is not
 lost or purged is sent on time, and runs the same frame checks and
 comparisons without the balance lines. ``make stream-lanes`` runs it for

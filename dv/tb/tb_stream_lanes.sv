@@ -19,9 +19,39 @@ module tb_stream_lanes #(
   line_checker  ctrl_check;
   bit    [31:0] values[int];
 
+  // Two frames written by hand from the frame format: a full header with
+  // pixel 0,0 (ToT 5), then an increment header with pixel 9,9 (ToT 3)
+  localparam string EXAMPLE_BITS = {
+    "0", "0", "0", "0000000001100100", "000000000111", "000",
+    "1", "000000", "000000", "00", "00", "00", "0101", "0",
+    "0", "1", "1",
+    "1", "000001", "000001", "00", "00", "1010", "0011", "0"
+  };
+
   task automatic fail(input string message);
     $display("FAIL stream-lanes %s", message);
     $fatal(1, "STREAM lane loopback failed");
+  endtask
+
+  task automatic worked_example();
+    link_rx      source;
+    frame_parser example;
+    string       lines [$];
+    string       seen;
+    source  = new();
+    example = new(2, 2);
+    for (int i = 0; i < EXAMPLE_BITS.len(); i++) source.data.push_back(EXAMPLE_BITS[i] == "1");
+    for (int i = EXAMPLE_BITS.len(); i % 64 != 0; i++) source.data.push_back(1'b1);
+    seen = "";
+    for (int f = 0; f < 2; f++) begin
+      if (!example.decode_frame(source)) fail($sformatf("worked example frame %0d not decoded", f));
+      example.text(lines);
+      foreach (lines[i]) seen = {seen, lines[i], ";"};
+    end
+    if (seen != "FRAME 100 7 0;HIT 0 0 5;FRAME 101 8 0;HIT 9 9 3;")
+      fail($sformatf("worked example decodes as '%s'", seen));
+    if (example.decode_frame(source) || example.fill_skips != 1)
+      fail("fill after the worked example is not skipped");
   endtask
 
   initial begin
@@ -41,6 +71,7 @@ module tb_stream_lanes #(
     if (!$value$plusargs("exp_frames=%s", frames_path)) fail("no +exp_frames=<file>");
     if (!$value$plusargs("exp_hits=%s", hits_path)) fail("no +exp_hits=<file>");
     if (!$value$plusargs("exp_ctrl=%s", ctrl_path)) fail("no +exp_ctrl=<file>");
+    worked_example();
     link        = new();
     parser      = new(N_CCOL, N_CROW);
     hit_check     = new(hits_path);
