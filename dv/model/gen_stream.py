@@ -316,12 +316,14 @@ class StreamBuilder(gen.Builder):
         spans = [span for span in self.per_spans if span.end <= edge]
         begin = spans[-1].start - 2 * STATUS_SETTLE if spans else -1
         settled = spans[-1].end + 2 if spans else -1
+        # A matrix reset may also clear counts still on the status chain
+        unsure = [(span.start - STATUS_SETTLE, span.start) for span in self.bx_spans]
         low = high = 0
         for hit in self.model.hits:
             if not begin <= hit.crossing < edge or hit.fate == MASK:
                 continue
             high += 1
-            if hit.crossing > settled:
+            if hit.crossing > settled and not any(lo <= hit.crossing < hi for lo, hi in unsure):
                 low += 1
         return low, high
 
