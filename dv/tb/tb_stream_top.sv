@@ -274,7 +274,7 @@ module tb_stream_top #(
     hit_check = new(hits_path);
     for (int l = 0; l < 4; l++) status_lanes[l] = new(l);
     if (hit_check.error.len() > 0) fail(hit_check.error);
-    frame_check = new("frames", frames_path, {out_dir, "/expected_frames_seen.txt"});
+    frame_check = new("frames", frames_path, "/dev/null");
     ctrl_check  = new("ctrl", ctrl_path, {out_dir, "/got_ctrl.txt"});
     if (frame_check.message.len() > 0) fail(frame_check.message);
     if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
