@@ -1,11 +1,13 @@
 // =============================================================================
-// erc_enc.sv : core quad-tree and event encoder
+// erc_enc.sv : core quad-tree, event and frame encoder
 // =============================================================================
 
 module erc_enc
   import erc_pkg::*;
   import erc_enc_pkg::*;
-(
+#(
+    parameter bit STREAM = 1'b0
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
     input  evb_item_t  i_item,
@@ -28,7 +30,10 @@ module erc_enc
   logic     [      15:0][PIX_PER_REGION-1:0] bank_map_r;
   logic     [      15:0][        RTOT_W-1:0] bank_tot_r;
   logic     [CCOL_W-1:0]                     prev_ccol_r;
+  // The carry bit is read only by the TRIG order check.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [  CROW_W:0]                     prev_crow_p1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      tot_drop_r;
   logic                                      frame_open_r;
   enc_tok_t                                  tok_r;
@@ -42,12 +47,32 @@ module erc_enc
   logic                                      make_tok;
   logic     [       3:0]                     region;
 
+  // STREAM header choice
+  logic                                      have_prev_r;
+  logic     [  BX_W-1:0]                     prev_bx_r;
+  logic     [BCID_W-1:0]                     prev_bcid_r;
+  logic     [INC_CNT_W-1:0]                  inc_cnt_r;
+  logic     [  BX_W-1:0]                     bx_step;
+  logic     [BCID_W-1:0]                     bcid_step;
+  logic                                      inc_ok;
+  logic                                      start_fire;
+
   assign o_ready   = (!tok_valid_r || tok_ready) && i_rst_n;
   assign in_fire   = i_valid && o_ready;
   assign is_hit    = (i_item.kind == ITEM_HIT);
   assign same_core = bank_valid_r && (i_item.ccol == bank_ccol_r) && (i_item.crow == bank_crow_r);
   assign make_tok  = in_fire && (!is_hit || (bank_valid_r && !same_core));
   assign region    = morton(i_item.dc_in_core, i_item.row_in_core);
+
+  assign start_fire = in_fire && (i_item.kind == ITEM_START);
+  assign bx_step    = i_item.bx - prev_bx_r;
+  assign bcid_step  = i_item.bcid - prev_bcid_r;
+  assign inc_ok     = have_prev_r
+                      && (bx_step != '0) && (bx_step <= BX_W'(FRAME_DELTA_MAX))
+                      && (bcid_step == bx_step[BCID_W-1:0])
+                      && (i_tot_drop == tot_drop_r)
+                      && !i_item.late && !i_item.flags.hist_lost && !i_item.flags.hits_lost
+                      && (inc_cnt_r != INC_CNT_W'(FRAME_FULL_PERIOD - 1));
 
   // Token from the open core and the control item
   always_comb begin
@@ -68,6 +93,12 @@ module erc_enc
     tok_nxt.dropped    = i_item.dropped;
     tok_nxt.evq_lost   = i_item.evq_lost;
     tok_nxt.flags      = i_item.flags;
+    tok_nxt.ccol       = bank_ccol_r;
+    tok_nxt.crow       = bank_crow_r;
+    tok_nxt.inc        = inc_ok;
+    tok_nxt.delta      = bx_step[DELTA_W-1:0];
+    tok_nxt.bx         = i_item.bx;
+    tok_nxt.frame_flags = {i_item.late, i_item.flags.hist_lost, i_item.flags.hits_lost};
   end
 
   always_ff @(posedge i_clk) begin
@@ -115,8 +146,23 @@ module erc_enc
         tot_drop_r <= i_tot_drop;
       end
       if (in_fire && !is_hit) begin
-        frame_open_r <= (i_item.kind == ITEM_FRAME);
+        frame_open_r <= (i_item.kind == ITEM_FRAME) || (STREAM && i_item.kind == ITEM_START);
       end
+    end
+  end
+
+  // Previous frame, for the increment header
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      have_prev_r <= 1'b0;
+      prev_bx_r   <= '0;
+      prev_bcid_r <= '0;
+      inc_cnt_r   <= '0;
+    end else if (STREAM && start_fire) begin
+      have_prev_r <= 1'b1;
+      prev_bx_r   <= i_item.bx;
+      prev_bcid_r <= i_item.bcid;
+      inc_cnt_r   <= inc_ok ? inc_cnt_r + 1'b1 : '0;
     end
   end
 
@@ -168,11 +214,14 @@ module erc_enc
   assign eg_col    = exp_golomb(tok_r.col_step, 1'b0);
   assign eg_row    = exp_golomb(tok_r.row_step, 1'b1);
 
-  // Core address
+  // Core address, absolute in STREAM
   always_comb begin
     addr     = '0;
     addr_len = '0;
-    if (tok_r.core) begin
+    if (tok_r.core && STREAM) begin
+      addr     = ADDR_W'({1'b1, tok_r.ccol, tok_r.crow});
+      addr_len = 6'(STR_ADDR_LEN);
+    end else if (tok_r.core) begin
       if (tok_r.same_col) begin
         addr     = (ADDR_W'(1) << eg_row[3:0]) | ADDR_W'(eg_row[10:4]);
         addr_len = 6'(eg_row[3:0]) + 6'd1;
@@ -208,7 +257,24 @@ module erc_enc
   always_comb begin
     ctl     = '0;
     ctl_len = '0;
-    if (tok_r.ctl) begin
+    if (tok_r.ctl && STREAM) begin
+      unique case (tok_r.kind)
+        ITEM_START: begin
+          if (tok_r.inc) begin
+            {ctl, ctl_len} = (CTL_W + 6)'(inc_header(tok_r.delta));
+          end else begin
+            ctl = CTL_W'({2'b00, tok_r.tot_drop, tok_r.bx, tok_r.bcid, tok_r.frame_flags});
+            ctl_len = 6'(FULL_HDR_LEN);
+          end
+        end
+        ITEM_END: begin
+          ctl_len = 6'd1;
+        end
+        default: begin
+          ctl_len = '0;
+        end
+      endcase
+    end else if (tok_r.ctl) begin
       unique case (tok_r.kind)
         ITEM_START: begin
           ctl     = CTL_W'({1'b0, tok_r.tot_drop, tok_r.label, tok_r.bcid, tok_r.trig_cnt});
@@ -438,24 +504,6 @@ module erc_enc
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [EV_CNT_W-1:0] ev_hits_r;
-  logic                hits_check_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_hits_r <= '0;
-    end else if (in_fire && (i_item.kind == ITEM_START)) begin
-      ev_hits_r <= '0;
-    end else if (in_fire && is_hit) begin
-      ev_hits_r <= ev_hits_r + EV_CNT_W'(popcount4(i_item.hitmap));
-    end
-  end
-
-  assign hits_check_r = in_fire && (i_item.kind == ITEM_END);
-
-  a_end_hits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   hits_check_r |-> i_item.hits == ev_hits_r);
   a_hit_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire && is_hit |-> frame_open_r);
   a_no_pixel_twice :
@@ -464,10 +512,6 @@ module erc_enc
   a_hitmap_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_fire && is_hit |-> i_item.hitmap != '0);
-  a_core_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   make_tok && bank_valid_r |->
-                   {bank_ccol_r, 1'b0, bank_crow_r} >= {prev_ccol_r, prev_crow_p1_r});
   a_start_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_fire && (i_item.kind == ITEM_START) |-> !bank_valid_r && !frame_open_r);
@@ -479,6 +523,37 @@ module erc_enc
                    i_valid && !o_ready |=> i_valid && $stable(
       i_item
   ));
+
+  // A STREAM frame of more than one sort group may revisit a core, and its
+  // end item carries no hit count.
+  if (STREAM) begin : g_stream_checks
+    a_no_frame_item :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_valid |-> i_item.kind != ITEM_FRAME);
+  end else begin : g_trig_checks
+    logic [EV_CNT_W-1:0] ev_hits_r;
+    logic                hits_check_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ev_hits_r <= '0;
+      end else if (in_fire && (i_item.kind == ITEM_START)) begin
+        ev_hits_r <= '0;
+      end else if (in_fire && is_hit) begin
+        ev_hits_r <= ev_hits_r + EV_CNT_W'(popcount4(i_item.hitmap));
+      end
+    end
+
+    assign hits_check_r = in_fire && (i_item.kind == ITEM_END);
+
+    a_end_hits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     hits_check_r |-> i_item.hits == ev_hits_r);
+    a_core_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     make_tok && bank_valid_r |->
+                     {bank_ccol_r, 1'b0, bank_crow_r} >= {prev_ccol_r, prev_crow_p1_r});
+  end
 `endif
 
 endmodule

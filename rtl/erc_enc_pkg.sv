@@ -21,6 +21,12 @@ package erc_enc_pkg;
   localparam int unsigned HDR_LEN = 38;
   localparam int unsigned TRL_LEN = 42;
 
+  // STREAM frames
+  localparam int unsigned FULL_HDR_LEN = 1 + 1 + 1 + BX_W + BCID_W + 3;
+  localparam int unsigned STR_ADDR_LEN = 1 + CCOL_W + CROW_W;
+  localparam int unsigned INC_CNT_W = $clog2(FRAME_FULL_PERIOD);
+  localparam int unsigned DELTA_W = $clog2(FRAME_DELTA_MAX + 1);
+
   // ---------------------------------------------------------------------------
   // Collected core or control item
   // ---------------------------------------------------------------------------
@@ -41,6 +47,13 @@ package erc_enc_pkg;
     logic [EV_CNT_W-1:0]             dropped;
     logic [EV_CNT_W-1:0]             evq_lost;
     evt_flags_t                      flags;
+    // STREAM frame header
+    logic [CCOL_W-1:0]               ccol;
+    logic [CROW_W-1:0]               crow;
+    logic                            inc;
+    logic [DELTA_W-1:0]              delta;
+    logic [BX_W-1:0]                 bx;
+    logic [2:0]                      frame_flags;
   } enc_tok_t;
 
   // ---------------------------------------------------------------------------
@@ -86,6 +99,26 @@ package erc_enc_pkg;
       end
     end
     return {word, 4'({bits, 1'b0}) - 4'd1 - 4'(order)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Increment header of a STREAM frame
+  // ---------------------------------------------------------------------------
+  // EG0(delta - 1) is delta itself written in 2n - 1 bits, n being its bit
+  // length, so the header 0, 1, EG0 is delta with a 1 placed 2n - 1 bits up.
+  function automatic logic [FULL_HDR_LEN+5:0] inc_header(input logic [DELTA_W-1:0] delta);
+    logic [FULL_HDR_LEN-1:0] code;
+    logic [             5:0] len;
+    int unsigned             bits;
+    bits = 1;
+    for (int i = 1; i < DELTA_W; i++) begin
+      if (delta[i]) begin
+        bits = i + 1;
+      end
+    end
+    code = FULL_HDR_LEN'(delta) | (FULL_HDR_LEN'(1) << (2 * bits - 1));
+    len  = 6'(2 * bits + 1);
+    return {code, len};
   endfunction
 
   function automatic logic [3:0] morton(input logic [1:0] x, input logic [1:0] y);

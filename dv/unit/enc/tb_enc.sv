@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_enc.sv : encoder round trip through a decoder
+// tb_enc.sv : encoder round trip through a decoder, TRIG and STREAM
 // =============================================================================
 
 module tb_enc;
@@ -25,7 +25,7 @@ module tb_enc;
   end
 
   // ===========================================================================
-  // DUT
+  // DUTs, one per build, selected by +stream
   // ===========================================================================
   evb_item_t  in_item;
   logic       in_valid;
@@ -34,18 +34,44 @@ module tb_enc;
   enc_chunk_t chunk;
   logic       out_valid;
   logic       out_ready;
+  bit         stream_mode = 1'b0;
+
+  logic       trig_ready;
+  enc_chunk_t trig_chunk;
+  logic       trig_valid;
+  logic       str_ready;
+  enc_chunk_t str_chunk;
+  logic       str_valid;
 
   erc_enc u_dut (
       .i_clk     (clk),
-      .i_rst_n   (rst_n),
+      .i_rst_n   (rst_n && !stream_mode),
       .i_item    (in_item),
-      .i_valid   (in_valid),
-      .o_ready   (in_ready),
+      .i_valid   (in_valid && !stream_mode),
+      .o_ready   (trig_ready),
       .i_tot_drop(tot_drop),
-      .o_chunk   (chunk),
-      .o_valid   (out_valid),
+      .o_chunk   (trig_chunk),
+      .o_valid   (trig_valid),
       .i_ready   (out_ready)
   );
+
+  erc_enc #(
+      .STREAM(1'b1)
+  ) u_dut_stream (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n && stream_mode),
+      .i_item    (in_item),
+      .i_valid   (in_valid && stream_mode),
+      .o_ready   (str_ready),
+      .i_tot_drop(tot_drop),
+      .o_chunk   (str_chunk),
+      .o_valid   (str_valid),
+      .i_ready   (out_ready)
+  );
+
+  assign in_ready  = stream_mode ? str_ready : trig_ready;
+  assign chunk     = stream_mode ? str_chunk : trig_chunk;
+  assign out_valid = stream_mode ? str_valid : trig_valid;
 
   // ===========================================================================
   // Stimulus and expected text
@@ -229,6 +255,150 @@ module tb_enc;
   endfunction
 
   // ===========================================================================
+  // STREAM frames
+  // ===========================================================================
+  // The expected header kind follows the rules of the frame format: an
+  // increment header needs a previous frame, a step of 1 to 255 crossings, the
+  // BCID stepping with it, the same tot_drop, no flag and fewer than 31
+  // increments since the last full header.
+  string       exp_kinds      [$];
+  string       got_kinds      [$];
+  int          n_frames = 1500;
+  bit          m_have = 0;
+  int          m_bx = 0;
+  int          m_bcid = 0;
+  bit          m_td = 0;
+  int          m_incs = 0;
+  int          s_bx = 0;
+  int          s_bcid = 0;
+  bit          s_td = 0;
+  int          s_calm = 0;
+
+  // HIT lines of a frame as a set, by pixel column then row
+  function automatic void hit_lines(input int keys[$], input int tots[int], input bit td,
+                                    ref string lines[$]);
+    keys.sort();
+    foreach (keys[i]) begin
+      if (td) lines.push_back($sformatf("HIT %0d %0d -", keys[i] / 1024, keys[i] % 1024));
+      else
+        lines.push_back($sformatf("HIT %0d %0d %0d", keys[i] / 1024, keys[i] % 1024,
+                                  tots[keys[i]]));
+    end
+  endfunction
+
+  // Mode 1 is the throughput burst of single-pixel cores.
+  function automatic void add_frame(input int mode);
+    evb_item_t st = '0;
+    evb_item_t en = '0;
+    evb_item_t ent[$];
+    evb_item_t grp[$];
+    int        used[int];
+    int        keys[$];
+    int        tots[int];
+    int        n_ent;
+    int        step;
+    bit        dense = 0;
+    bit        plain;
+    int        dense_cc = rnd(64);
+    int        dense_cr = rnd(64);
+    bit        late = 0;
+    int        flags;
+    bit        inc;
+
+    // Crossing, BCID, flags and tot_drop. Calm stretches of plain steps reach
+    // the forced full header of every 32nd frame.
+    step = rnd(100);
+    if (s_calm > 0) s_calm--;
+    else if (rnd(40) == 0) s_calm = 40 + rnd(40);
+    plain = (mode == 1) || (s_calm > 0);
+    if (plain) s_bx = s_bx + 1 + rnd(3);
+    else if (step < 55) s_bx = s_bx + 1 + rnd(4);
+    else if (step < 75) s_bx = s_bx + 1 + rnd(255);
+    else if (step < 80) s_bx = s_bx + 255 + rnd(2);
+    else if (step < 90) s_bx = s_bx + 256 + rnd(5000);
+    else if (step < 95) begin
+      late = 1;
+      s_bx = (rnd(2) == 0) ? s_bx - rnd(70) : s_bx + 1 + rnd(3);
+    end else s_bx = s_bx + 1;
+    s_bx = s_bx & 32'hFFFF;
+    if (plain || rnd(12) != 0) s_bcid = (m_have ? m_bcid + ((s_bx - m_bx) & 32'hFFFF) : s_bx) % 4096;
+    else s_bcid = rnd(4096);
+    if (!plain && rnd(15) == 0) s_td = !s_td;
+    flags = int'({late, (!plain && rnd(12) == 0) ? 2'(rnd(4)) : 2'b00});
+
+    inc = m_have && (((s_bx - m_bx) & 32'hFFFF) inside {[1 : 255]})
+          && (s_bcid == (m_bcid + ((s_bx - m_bx) & 32'hFFFF)) % 4096) && (s_td == m_td)
+          && (flags == 0) && (m_incs < 31);
+    exp_kinds.push_back(inc ? "I" : "F");
+    m_incs = inc ? m_incs + 1 : 0;
+    m_have = 1;
+    m_bx   = s_bx;
+    m_bcid = s_bcid;
+    m_td   = s_td;
+
+    st.kind            = ITEM_START;
+    st.bx              = 16'(s_bx);
+    st.bcid            = 12'(s_bcid);
+    st.late            = late;
+    st.flags.hist_lost = flags[1];
+    st.flags.hits_lost = flags[0];
+    items.push_back(st);
+    item_td.push_back(s_td);
+
+    // Region entries, each region at most once in a frame
+    if (late) n_ent = 1;
+    else if (mode == 1) n_ent = 40;
+    else if (plain) n_ent = 1 + rnd(3);
+    else if (rnd(6) == 0) n_ent = 17 + rnd(40);
+    else if (rnd(8) == 0) begin
+      dense = 1;
+      n_ent = 4 + rnd(13);
+    end else n_ent = 1 + rnd(6);
+    while (ent.size() < n_ent) begin
+      evb_item_t it = '0;
+      int        cc = dense ? dense_cc : (rnd(3) == 0) ? rnd(64) : rnd(4);
+      int        cr = dense ? dense_cr : (rnd(3) == 0) ? rnd(64) : rnd(4);
+      int        dc = rnd(4);
+      int        rr = rnd(4);
+      int        key = ((cc * 64 + cr) * 4 + dc) * 4 + rr;
+      if (used.exists(key)) continue;
+      used[key]      = 1;
+      it.kind        = ITEM_HIT;
+      it.ccol        = CCOL_W'(cc);
+      it.crow        = CROW_W'(cr);
+      it.dc_in_core  = 2'(dc);
+      it.row_in_core = 2'(rr);
+      it.hitmap      = (mode == 1) ? 4'(1 << rnd(4)) : 4'(1 + rnd(15));
+      it.tot         = 16'(rnd(65536));
+      ent.push_back(it);
+      for (int p = 0; p < 4; p++) begin
+        if (it.hitmap[p]) begin
+          int k = (8 * cc + 2 * dc + p % 2) * 1024 + 8 * cr + 2 * rr + p / 2;
+          keys.push_back(k);
+          tots[k] = int'(it.tot[4*p+:4]);
+        end
+      end
+    end
+
+    // Groups of at most SORT_GROUP entries in arrival order, each sorted by core
+    while (ent.size() > 0) begin
+      grp.delete();
+      while (ent.size() > 0 && grp.size() < SORT_GROUP) grp.push_back(ent.pop_front());
+      grp.sort() with (int'(item.ccol) * 64 + int'(item.crow));
+      foreach (grp[i]) begin
+        items.push_back(grp[i]);
+        item_td.push_back(0);
+      end
+    end
+
+    en.kind = ITEM_END;
+    items.push_back(en);
+    item_td.push_back(0);
+    exp_lines.push_back($sformatf("FRAME %0d %0d %0x", s_bx, s_bcid, flags));
+    hit_lines(keys, tots, s_td, exp_lines);
+  endfunction
+
+  // ===========================================================================
   // Drivers
   // ===========================================================================
   int in_idx = 0;
@@ -337,6 +507,44 @@ module tb_enc;
     return m;
   endfunction
 
+  // An event or frame ends in its last chunk, and one that fills that chunk is
+  // closed by a 0-bit chunk.
+  function automatic void close_record(input string what);
+    if (bits.size() != 0) begin
+      $fatal(1, "FAIL %s ends %0d bits before the end of chunk %0d", what, bits.size(),
+             chunk_idx - 1);
+    end
+    if (!last_short) begin
+      if (chunk_idx >= chunks.size() || chunks[chunk_idx].nbits != 0) begin
+        $fatal(1, "FAIL %s filling chunk %0d is not closed by a 0-bit chunk", what, chunk_idx - 1);
+      end
+      chunk_idx++;
+      zero_chunks++;
+    end
+    checks++;
+  endfunction
+
+  // Quad-tree of core (c, r) to pixel coordinates in tree order
+  function automatic void get_tree(input int c, input int r, ref int px[$], ref int py[$]);
+    int top = get_mask(0);
+    for (int q = 0; q < 4; q++) begin
+      if (top[q]) begin
+        int qm = get_mask(1);
+        for (int s = 0; s < 4; s++) begin
+          if (qm[s]) begin
+            int pm = get_mask(2);
+            for (int p = 0; p < 4; p++) begin
+              if (pm[p]) begin
+                px.push_back(8 * c + 4 * (q % 2) + 2 * (s % 2) + p % 2);
+                py.push_back(8 * r + 4 * (q / 2) + 2 * (s / 2) + p / 2);
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void decode_event();
     int label, bcid, trig, frame = 0, hits = 0;
     bit td;
@@ -354,7 +562,7 @@ module tb_enc;
       got_lines.push_back($sformatf("FRAME %0d", frame));
       frame++;
       forever begin
-        int c, r, top;
+        int c, r;
         int px[$], py[$];
         if (next_bit() == 1) begin
           c = pc;
@@ -365,25 +573,9 @@ module tb_enc;
         end else begin
           break;
         end
-        pc  = c;
-        pr  = r;
-        top = get_mask(0);
-        for (int q = 0; q < 4; q++) begin
-          if (top[q]) begin
-            int qm = get_mask(1);
-            for (int s = 0; s < 4; s++) begin
-              if (qm[s]) begin
-                int pm = get_mask(2);
-                for (int p = 0; p < 4; p++) begin
-                  if (pm[p]) begin
-                    px.push_back(8 * c + 4 * (q % 2) + 2 * (s % 2) + p % 2);
-                    py.push_back(8 * r + 4 * (q / 2) + 2 * (s / 2) + p / 2);
-                  end
-                end
-              end
-            end
-          end
-        end
+        pc = c;
+        pr = r;
+        get_tree(c, r, px, py);
         foreach (px[i]) begin
           hits++;
           if (td) got_lines.push_back($sformatf("HIT %0d %0d -", px[i], py[i]));
@@ -397,18 +589,51 @@ module tb_enc;
       evq_lost = get_bits(16);
     end
     got_lines.push_back($sformatf("END %0d %0d %0d %03x", hits, dropped, evq_lost, flags));
-    if (bits.size() != 0) begin
-      $fatal(1, "FAIL event ends %0d bits before the end of chunk %0d", bits.size(), chunk_idx - 1);
+    close_record("event");
+  endfunction
+
+  int d_bx = -1;
+  int d_bcid = 0;
+  bit d_td = 0;
+
+  function automatic void decode_frame();
+    int fbx, fbcid, flags;
+    int keys[$];
+    int tots[int];
+    bits.delete();
+    last_short = 0;
+    if (next_bit() != 0) $fatal(1, "FAIL frame at chunk %0d does not start with 0", chunk_idx - 1);
+    if (next_bit() == 1) begin
+      int delta = get_eg(0) + 1;
+      if (d_bx < 0) $fatal(1, "FAIL increment header in the first frame");
+      fbx   = (d_bx + delta) % 65536;
+      fbcid = (d_bcid + delta) % 4096;
+      flags = 0;
+      got_kinds.push_back("I");
+    end else begin
+      d_td  = bit'(get_bits(1));
+      fbx   = get_bits(16);
+      fbcid = get_bits(12);
+      flags = get_bits(3);
+      got_kinds.push_back("F");
     end
-    // An event that fills its last chunk is closed by a 0-bit chunk
-    if (!last_short) begin
-      if (chunk_idx >= chunks.size() || chunks[chunk_idx].nbits != 0) begin
-        $fatal(1, "FAIL event filling chunk %0d is not closed by a 0-bit chunk", chunk_idx - 1);
+    d_bx   = fbx;
+    d_bcid = fbcid;
+    while (next_bit() == 1) begin
+      int c = get_bits(6);
+      int r = get_bits(6);
+      int px[$], py[$];
+      get_tree(c, r, px, py);
+      foreach (px[i]) begin
+        int k = px[i] * 1024 + py[i];
+        if (tots.exists(k)) $fatal(1, "FAIL pixel %0d %0d twice in frame %0d", px[i], py[i], fbx);
+        keys.push_back(k);
+        tots[k] = d_td ? 0 : get_bits(4);
       end
-      chunk_idx++;
-      zero_chunks++;
     end
-    checks++;
+    got_lines.push_back($sformatf("FRAME %0d %0d %0x", fbx, fbcid, flags));
+    hit_lines(keys, tots, d_td, got_lines);
+    close_record("frame");
   endfunction
 
   // ===========================================================================
@@ -420,6 +645,8 @@ module tb_enc;
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("stall=%d", stall));
     void'($value$plusargs("events=%d", n_events));
+    void'($value$plusargs("frames=%d", n_frames));
+    stream_mode = $test$plusargs("stream");
     rng = 32'h9E37_79B9 ^ (32'(seed) * 32'd2654435761);
     if (rng == 0) rng = 1;
     in_valid  = 1'b0;
@@ -427,11 +654,19 @@ module tb_enc;
     out_ready = 1'b0;
     tot_drop  = 1'b0;
 
-    // Throughput burst of single-region cores first, then random events
-    tp_start  = 2;
-    add_event(1);
-    tp_end = items.size() - 3;
-    for (int e = 0; e < n_events; e++) add_event(0);
+    // Throughput burst of single-region cores first, then random events or
+    // frames. STREAM starts near the wrap of the crossing count.
+    tp_start = 2;
+    if (stream_mode) begin
+      s_bx = 65536 - 3000 + rnd(2000);
+      add_frame(1);
+      tp_end = items.size() - 3;
+      for (int f = 0; f < n_frames; f++) add_frame(0);
+    end else begin
+      add_event(1);
+      tp_end = items.size() - 3;
+      for (int e = 0; e < n_events; e++) add_event(0);
+    end
     n_items = items.size();
 
     repeat (5) @(posedge clk);
@@ -449,7 +684,21 @@ module tb_enc;
     $display("throughput: %0d items in %0d cycles", tp_end - tp_start + 1, tp_last - tp_first + 1);
 
     // Decode and compare
-    while (chunk_idx < chunks.size()) decode_event();
+    if (stream_mode) begin
+      while (chunk_idx < chunks.size()) decode_frame();
+      if (got_kinds.size() != exp_kinds.size()) begin
+        $fatal(1, "FAIL decoded %0d frame headers, expected %0d", got_kinds.size(),
+               exp_kinds.size());
+      end
+      foreach (exp_kinds[i]) begin
+        if (got_kinds[i] != exp_kinds[i]) begin
+          $fatal(1, "FAIL frame %0d: expected header %s got %s", i, exp_kinds[i], got_kinds[i]);
+        end
+        checks++;
+      end
+    end else begin
+      while (chunk_idx < chunks.size()) decode_event();
+    end
     if (got_lines.size() != exp_lines.size()) begin
       $fatal(1, "FAIL decoded %0d lines, expected %0d", got_lines.size(), exp_lines.size());
     end
@@ -465,8 +714,16 @@ module tb_enc;
       end
     end
     if (checks == 0) $fatal(1, "FAIL no checks");
-    $display("PASS tb_enc seed %0d: %0d events, %0d chunks (%0d of 0 bits), %0d checks", seed,
-             n_events + 1, chunks.size(), zero_chunks, checks);
+    if (stream_mode) begin
+      int n_inc = 0;
+      foreach (exp_kinds[i]) n_inc += (exp_kinds[i] == "I");
+      if (n_inc == 0 || n_inc == exp_kinds.size()) $fatal(1, "FAIL header kinds not both used");
+      $display("PASS tb_enc STREAM seed %0d: %0d frames (%0d increment headers), %0d chunks (%0d of 0 bits), %0d checks",
+               seed, exp_kinds.size(), n_inc, chunks.size(), zero_chunks, checks);
+    end else begin
+      $display("PASS tb_enc seed %0d: %0d events, %0d chunks (%0d of 0 bits), %0d checks", seed,
+               n_events + 1, chunks.size(), zero_chunks, checks);
+    end
     $finish;
   end
 
