@@ -428,6 +428,9 @@ noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel wit
                                            guard window at RATE_THR 8, a pixel held
                                            high for two windows, PIXCFG read and
                                            auto-mask clear
+tot_drop          1 x 2     exact          CTRL.tot_drop written three times, each
+                                           400 crossings after the last hit so that
+                                           the next frame has a full header
 ================  ========  =============  ==============================================
 
 ``python3 dv/model/gen_stream.py --case <yaml> --out <dir>`` writes the

@@ -81,6 +81,8 @@ reset_per         periphery reset alone in mid-traffic, a hit and a read in   wr
 wrap              70,000 crossings, so the 16-bit crossing count wraps        written
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        written
                   blocks, the auto-mask bits read back and cleared
+tot_drop          CTRL.tot_drop set, cleared and set from the next full       written
+                  header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
 No STREAM case has run against the design, because ``erc_stream_top`` and

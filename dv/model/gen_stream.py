@@ -47,6 +47,7 @@ LINK_PAYLOAD = params.LANES * params.LANE_W * 64 / 66
 # -----------------------------------------------------------------------------
 PILOT_QUIET   = 700   # crossings around a case's first hit without other hits
 STATUS_SETTLE = 16    # crossings from a leading edge to the chip counters
+TOT_DROP_QUIET = 400  # hit-free crossings before a CTRL.tot_drop change
 DRAIN_EXACT   = 700   # crossings after the last hit before the final reads
 DRAIN_LOAD    = 1600  # the same after an overload
 
@@ -66,6 +67,7 @@ class StreamBuilder(gen.Builder):
         self.guard_exempt = []
         self.results = []
         self.epoch = 0
+        self.tot_drop = []
 
     # -------------------------------------------------------------------------
     # Commands
@@ -84,6 +86,16 @@ class StreamBuilder(gen.Builder):
         self.reg_log.append((last, act, name, value))
         self.regs[name] = value
         return act
+
+    def set_tot_drop(self, edge, value):
+        """Write CTRL.tot_drop. The change applies from the next full header,
+        so the first hits after it must come more than FRAME_DELTA_MAX
+        crossings after the last frame before it. Returns the first edge
+        for hits."""
+        act = self.write(edge, "CTRL", int(value))
+        first = act + fr.FRAME_DELTA_MAX + 8
+        self.tot_drop.append((first, bool(value)))
+        return first
 
     def reg(self, name):
         value = self.regs.get(name)
@@ -204,7 +216,10 @@ class StreamBuilder(gen.Builder):
 
         hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
                 for h in pixel_hits(waveforms, masked, self.ignored)]
-        tot_drop = bool(self.case.get("registers", {}).get("CTRL", 0) & 1)
+        tot_drop = [(0, bool(self.case.get("registers", {}).get("CTRL", 0) & 1))] + self.tot_drop
+        for first, _ in self.tot_drop:
+            if any(first - TOT_DROP_QUIET <= h.crossing < first for h in hits):
+                raise CaseError(f"hits within {TOT_DROP_QUIET} crossings before the tot_drop change at {first}")
         model = StreamModel(self.geometry, hits, self.bcr_edges, self.epochs(), self.bx_spans,
                             self.per_spans, tot_drop)
         self.model = model
@@ -351,7 +366,7 @@ class StreamBuilder(gen.Builder):
                 bcid = model.bcid(crossing)
                 f.write(f"X {crossing} {'*' if bcid is None else bcid} {may:x} {must:x}\n")
                 for hit in model.by_crossing[crossing]:
-                    tot = "-" if model.tot_drop else hit.tot
+                    tot = "-" if model.tot_drop_at(crossing) else hit.tot
                     f.write(f"HIT {crossing} {hit.col} {hit.row} {tot} {hit.fate}\n")
             minimum = sum(model.min_late_entries(group) for group in self.late_groups)
             if minimum:
@@ -410,7 +425,7 @@ class StreamBuilder(gen.Builder):
             if not hits:
                 continue
             frames.append(fr.Frame(self.model.count(crossing), self.model.bcid(crossing), flags[crossing][1],
-                                   self.model.tot_drop,
+                                   self.model.tot_drop_at(crossing),
                                    fr.split_groups(fr.entries_of_hits([(h.col, h.row, h.tot) for h in hits])),
                                    crossing))
         return frames
@@ -791,6 +806,22 @@ def case_noisy_stuck(b):
     b.final_reads(back + 100, back + 100)
 
 
+def case_tot_drop(b):
+    edge = start(b)
+    rate = b.case.get("rate_scale", 0.1)
+    for value in (1, 0, 1):
+        last_hit = edge + 1500
+        b.random_hits(edge, last_hit, rate)
+        edge = b.set_tot_drop(last_hit + TOT_DROP_QUIET, value)
+    b.random_hits(edge, edge + 1500, rate)
+    edge = b.read(edge + 1500, "CTRL", 1)
+    for name, value in (("LATENCY", 100), ("WINDOW", 8)):
+        edge = b.write(edge, name, value)
+        edge = b.read(edge, name, value)
+    b.random_hits(edge, edge + 600, rate)
+    b.final_reads(edge + 600, edge + 600)
+
+
 CASES = {
     "cluster_regions": case_cluster_regions,
     "bcr_period":      case_bcr_period,
@@ -803,6 +834,7 @@ CASES = {
     "reset_per":       case_reset_per,
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
+    "tot_drop":        case_tot_drop,
 }
 
 

@@ -64,14 +64,14 @@ class StreamModel:
     reset epoch on.
     """
 
-    def __init__(self, geometry, hits, bcr_edges, epochs, bx_resets=(), per_resets=(), tot_drop=False):
+    def __init__(self, geometry, hits, bcr_edges, epochs, bx_resets=(), per_resets=(), tot_drop=()):
         self.geometry = geometry
         self.epochs = sorted(epochs)
         self.hits = sorted(hits, key=lambda h: (h.crossing, h.col, h.row))
         self.bcr_edges = sorted(bcr_edges)
         self.bx_resets = list(bx_resets)
         self.per_resets = list(per_resets)
-        self.tot_drop = tot_drop
+        self.tot_drop = sorted(tot_drop)
         self.notes = []
         self.by_crossing = defaultdict(list)
         for hit in self.hits:
@@ -98,6 +98,16 @@ class StreamModel:
         if not starts:
             return self.count(crossing) % params.BCID_MOD
         return (self.count(crossing) - self.count(max(starts))) % params.BCID_MOD
+
+    def tot_drop_at(self, crossing):
+        """CTRL.tot_drop of a frame. tot_drop lists (first crossing, value)
+        for every change, each after a quiet stretch that forces a full
+        header."""
+        value = False
+        for first, new in self.tot_drop:
+            if first <= crossing:
+                value = new
+        return value
 
     def hist_lost_range(self, crossing):
         """(may, must) for the hist_lost flag of a frame of this crossing.
@@ -221,7 +231,8 @@ class StreamModel:
                     raise Unpredictable(
                         f"crossing {crossing} is not certain (flags may {may:x} must {must:x}, "
                         f"fates {sorted({h.fate for h in hits})})")
-                frames.append(fr.Frame(self.count(crossing), self.bcid(crossing), must, self.tot_drop,
+                frames.append(fr.Frame(self.count(crossing), self.bcid(crossing), must,
+                                       self.tot_drop_at(crossing),
                                        fr.split_groups(fr.entries_of_hits(
                                            [(h.col, h.row, h.tot) for h in hits])), crossing))
         return frames, flags

@@ -9,7 +9,7 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 No STREAM case has run against the design. `erc_stream_top` and
 `rtl/erc_stream.f` are not in this branch, so `make stream-<case>` stops
 at the build of the testbench. The model, the frame decoder and the checker
-pass `make stream-lanes` on the model's own lane words for all eleven cases,
+pass `make stream-lanes` on the model's own lane words for all twelve cases,
 and the four planted faults fail as they must.
 
 ## Open points of the specification
