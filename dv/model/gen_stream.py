@@ -17,7 +17,7 @@ import gen
 import link
 import params
 import stimulus
-from gen import PCFG_WRITE, CaseError, preamble, stored_value
+from gen import CaseError, preamble, stored_value
 from registers import ADDRESS, CHIP_ID_VALUE
 from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit,
                     StreamModel)
@@ -66,7 +66,6 @@ class StreamBuilder(gen.Builder):
         self.checks = []
         self.guard_exempt = []
         self.results = []
-        self.epoch = 0
         self.tot_drop = []
 
     # -------------------------------------------------------------------------
@@ -177,7 +176,6 @@ class StreamBuilder(gen.Builder):
         self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
         for name in list(self.regs):
             self.regs[name] = None
-        self.epoch = end
         return end
 
     def epochs(self):
@@ -290,10 +288,6 @@ class StreamBuilder(gen.Builder):
 
     def epoch_start(self, edge):
         return max([span.end + 3 for span in self.per_spans if span.end <= edge], default=0)
-
-    def quiet_before(self, edge):
-        if any(edge - STATUS_SETTLE <= h.crossing <= edge for h in self.model.hits):
-            raise CaseError(f"hits near the counter read at edge {edge}")
 
     def final_reads(self, edge, last_hit):
         """Counters after everything has drained, and the balance lines."""
