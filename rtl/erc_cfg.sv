@@ -15,6 +15,8 @@ module erc_cfg
     input  trig_stat_t             i_trig_stat,
     input  guard_stat_t            i_guard_stat,
     input  evb_stat_t              i_evb_stat,
+    // The TRIG build has no sorter and leaves this port open.
+    input  sort_stat_t             i_sort_stat = '0,
     input  pcfg_rsp_t   [N_DC-1:0] i_pcfg_rsp,
     output cfg_t                   o_cfg,
     output logic                   o_cnt_clear,
@@ -328,6 +330,12 @@ module erc_cfg
       REG_EVENTS:    read_value = i_evb_stat.events;
       REG_TRUNCATED: read_value = 32'(i_evb_stat.truncated);
       REG_TIMEOUTS:  read_value = 32'(i_evb_stat.timeouts);
+
+      REG_SORT_FRAMES:   read_value = i_sort_stat.frames;
+      REG_SORT_LATE:     read_value = i_sort_stat.late;
+      REG_SORT_DROP_AGE: read_value = i_sort_stat.drop_age;
+      REG_EOC_OVF:       read_value = 32'(i_sort_stat.eoc_ovf);
+      REG_SORT_STALLS:   read_value = 32'(i_sort_stat.stalls);
 
       REG_SEU_CORR:  read_value = 32'(seu_corr_r);
       REG_RDBK_DROP: read_value = 32'(rdbk_drop_r);

@@ -1,0 +1,42 @@
+// =============================================================================
+// erc_stream.f : source list of the STREAM build
+// =============================================================================
+rtl/erc_pkg.sv
+rtl/erc_cmd_pkg.sv
+rtl/erc_enc_pkg.sv
+rtl/erc_sort_pkg.sv
+rtl/erc_rst_sync.sv
+rtl/erc_cg_reg.sv
+rtl/erc_ram_1r1w.sv
+rtl/erc_tbase.sv
+rtl/erc_bx_io.sv
+rtl/erc_region.sv
+rtl/erc_pool.sv
+rtl/erc_core.sv
+rtl/erc_core_bus.sv
+rtl/erc_matrix.sv
+rtl/erc_eoc.sv
+rtl/erc_sort_bcid.sv
+rtl/erc_sort_free.sv
+rtl/erc_sort_cal.sv
+rtl/erc_sort_group.sv
+rtl/erc_sort_flags.sv
+rtl/erc_sort_frame.sv
+rtl/erc_sort.sv
+rtl/erc_evb_skid.sv
+rtl/erc_enc_pack.sv
+rtl/erc_enc.sv
+rtl/erc_cmd_sym.sv
+rtl/erc_cmd_align.sv
+rtl/erc_cmd_frame.sv
+rtl/erc_cmd.sv
+rtl/erc_cfg.sv
+rtl/erc_guard_sum.sv
+rtl/erc_guard_flag.sv
+rtl/erc_guard_err.sv
+rtl/erc_guard.sv
+rtl/erc_guard_dec.sv
+rtl/erc_link_pack.sv
+rtl/erc_link_lane.sv
+rtl/erc_link.sv
+rtl/erc_stream_top.sv

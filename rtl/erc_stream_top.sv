@@ -1,0 +1,300 @@
+// =============================================================================
+// erc_stream_top.sv : Electrum-ROC top level, STREAM build
+// =============================================================================
+
+module erc_stream_top
+  import erc_pkg::*;
+#(
+  parameter int unsigned N_CCOL   = 2,
+  parameter int unsigned N_CROW   = 2,
+  localparam int unsigned N_ROWS  = 8 * N_CROW,
+  localparam int unsigned N_COLS  = 8 * N_CCOL
+) (
+  input  logic                             i_clk_per,
+  input  logic                             i_clk_bx,
+  input  logic                             i_rst_per_n,
+  input  logic                             i_rst_bx_n,
+  input  logic [N_ROWS-1:0][N_COLS-1:0]    i_disc,
+  output logic [N_ROWS-1:0][N_COLS-1:0]    o_inj,
+  output logic                             o_cal,
+  input  logic [3:0]                       i_cmd,
+  output logic [LANES-1:0][LANE_W-1:0]     o_lane
+);
+
+  localparam int unsigned N_DC = 4 * N_CCOL;
+
+  // ---------------------------------------------------------------------------
+  // Resets and time base
+  // ---------------------------------------------------------------------------
+  logic            rst_bx_n;
+  logic            rst_per_n;
+  logic            rst_per_bx_n;
+  logic [TS_W-1:0] ts;
+  logic            bx_stb;
+  logic [BX_W-1:0] bx_count;
+  logic            mat_rst;
+
+  erc_rst_sync u_rst_bx (
+    .i_clk   (i_clk_bx),
+    .i_rst_n (i_rst_bx_n),
+    .o_rst_n (rst_bx_n)
+  );
+
+  erc_rst_sync u_rst_per (
+    .i_clk   (i_clk_per),
+    .i_rst_n (i_rst_per_n),
+    .o_rst_n (rst_per_n)
+  );
+
+  erc_rst_sync u_rst_per_bx (
+    .i_clk   (i_clk_bx),
+    .i_rst_n (i_rst_per_n),
+    .o_rst_n (rst_per_bx_n)
+  );
+
+  erc_tbase u_tbase (
+    .i_clk_bx       (i_clk_bx),
+    .i_clk_per      (i_clk_per),
+    .i_rst_bx_n     (rst_bx_n),
+    .i_rst_per_n    (rst_per_n),
+    .i_rst_per_bx_n (rst_per_bx_n),
+    .o_ts           (ts),
+    .o_bx_stb       (bx_stb),
+    .o_bx_count     (bx_count),
+    .o_mat_rst      (mat_rst)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port registers in clk_bx
+  // ---------------------------------------------------------------------------
+  logic [3:0]                   nibble;
+  logic                         cal;
+  logic [LANES-1:0][LANE_W-1:0] lane;
+
+  erc_bx_io u_bx_io (
+    .i_clk_bx       (i_clk_bx),
+    .i_rst_per_bx_n (rst_per_bx_n),
+    .i_cmd          (i_cmd),
+    .o_nibble       (nibble),
+    .i_cal          (cal),
+    .o_cal          (o_cal),
+    .i_lane         (lane),
+    .o_lane         (o_lane)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Command decoder and configuration
+  // ---------------------------------------------------------------------------
+  // Triggers and ECR have no action in STREAM.
+  /* verilator lint_off UNUSEDSIGNAL */
+  trig_cmd_t   trig_cmd;
+  bx_cmd_t     ecr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bx_cmd_t     bcr;
+  bx_cmd_t     sync;
+  reg_req_t    reg_req;
+  cmd_stat_t   cmd_stat;
+  guard_stat_t guard_stat;
+  sort_stat_t  sort_stat;
+  cfg_t        cfg;
+  logic        cnt_clear;
+  pcfg_req_t   pcfg;
+  pcfg_rsp_t   [N_DC-1:0] pcfg_rsp;
+  rdbk_t       rdbk;
+  logic        rdbk_valid;
+  logic        rdbk_ready;
+
+  erc_cmd u_cmd (
+    .i_clk       (i_clk_per),
+    .i_rst_n     (rst_per_n),
+    .i_bx_stb    (bx_stb),
+    .i_bx_count  (bx_count),
+    .i_nibble    (nibble),
+    .i_cnt_clear (cnt_clear),
+    .o_trig      (trig_cmd),
+    .o_bcr       (bcr),
+    .o_ecr       (ecr),
+    .o_sync      (sync),
+    .o_reg       (reg_req),
+    .o_cal       (cal),
+    .o_stat      (cmd_stat)
+  );
+
+  erc_cfg #(
+    .N_DC (N_DC)
+  ) u_cfg (
+    .i_clk        (i_clk_per),
+    .i_rst_n      (rst_per_n),
+    .i_bx_stb     (bx_stb),
+    .i_reg        (reg_req),
+    .i_cmd_stat   (cmd_stat),
+    .i_trig_stat  ('0),
+    .i_guard_stat (guard_stat),
+    .i_evb_stat   ('0),
+    .i_sort_stat  (sort_stat),
+    .i_pcfg_rsp   (pcfg_rsp),
+    .o_cfg        (cfg),
+    .o_cnt_clear  (cnt_clear),
+    .o_pcfg       (pcfg),
+    .o_rdbk       (rdbk),
+    .o_rdbk_valid (rdbk_valid),
+    .i_rdbk_ready (rdbk_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Matrix
+  // ---------------------------------------------------------------------------
+  bcast_t                bcast;
+  bc_trig_t              bc_dec;
+  bc_guard_t             bc_guard;
+  logic      [N_DC-1:0]  eoc_room;
+  dc_foot_t  [N_DC-1:0]  foot;
+  dc_status_t [N_DC-1:0] dc_status;
+
+  assign bcast.trig  = bc_dec;
+  assign bcast.guard = bc_guard;
+
+  erc_matrix #(
+    .N_CCOL (N_CCOL),
+    .N_CROW (N_CROW),
+    .STREAM (1'b1)
+  ) u_matrix (
+    .i_clk      (i_clk_bx),
+    .i_rst_n    (rst_bx_n),
+    .i_disc     (i_disc),
+    .o_inj      (o_inj),
+    .i_ts       (ts),
+    .i_bcast    (bcast),
+    .i_pcfg     (pcfg),
+    .i_eoc_room (eoc_room),
+    .o_foot     (foot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // End-of-column FIFOs
+  // ---------------------------------------------------------------------------
+  str_item_t [N_DC-1:0] eoc_item;
+  logic      [N_DC-1:0] eoc_valid;
+  logic      [N_DC-1:0] eoc_ready;
+
+  for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
+    assign pcfg_rsp[dc]  = foot[dc].cfg_rsp;
+    assign dc_status[dc] = foot[dc].status;
+
+    erc_eoc #(
+      .STREAM (1'b1)
+    ) u_eoc (
+      .i_clk       (i_clk_per),
+      .i_rst_n     (rst_per_n),
+      .i_bx_stb    (bx_stb),
+      .i_bx_count  (bx_count),
+      .i_foot      (foot[dc]),
+      .i_cnt_clear (cnt_clear),
+      .o_room      (eoc_room[dc]),
+      .o_item      (eoc_item[dc]),
+      .o_valid     (eoc_valid[dc]),
+      .i_ready     (eoc_ready[dc])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Guard and its decisions
+  // ---------------------------------------------------------------------------
+  xflags_t   xflags;
+  ctrl_blk_t ctrl;
+  logic      ctrl_valid;
+  logic      ctrl_ready;
+
+  erc_guard #(
+    .N_DC (N_DC)
+  ) u_guard (
+    .i_clk          (i_clk_per),
+    .i_rst_n        (rst_per_n),
+    .i_bx_stb       (bx_stb),
+    .i_bx_count     (bx_count),
+    .i_status       (dc_status),
+    .i_cfg          (cfg),
+    .i_sync         (sync),
+    .i_bcr          (bcr),
+    .i_evq_ovf_err  (1'b0),
+    .i_cnt_clear    (cnt_clear),
+    .o_bc           (bc_guard),
+    .o_xflags       (xflags),
+    .o_ctrl         (ctrl),
+    .o_ctrl_valid   (ctrl_valid),
+    .i_ctrl_ready   (ctrl_ready),
+    .o_stat         (guard_stat)
+  );
+
+  erc_guard_dec u_dec (
+    .i_clk    (i_clk_per),
+    .i_rst_n  (rst_per_n),
+    .i_bx_stb (bx_stb),
+    .i_xflags (xflags),
+    .o_bc     (bc_dec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sorter, encoder and link
+  // ---------------------------------------------------------------------------
+  evb_item_t  sort_item;
+  logic       sort_valid;
+  logic       sort_ready;
+  enc_chunk_t chunk;
+  logic       chunk_valid;
+  logic       chunk_ready;
+
+  erc_sort #(
+    .N_DC (N_DC)
+  ) u_sort (
+    .i_clk       (i_clk_per),
+    .i_rst_n     (rst_per_n),
+    .i_bx_stb    (bx_stb),
+    .i_bx_count  (bx_count),
+    .i_bcr       (bcr),
+    .i_xflags    (xflags),
+    .i_mat_rst   (mat_rst),
+    .i_cnt_clear (cnt_clear),
+    .i_item      (eoc_item),
+    .i_valid     (eoc_valid),
+    .o_ready     (eoc_ready),
+    .o_item      (sort_item),
+    .o_valid     (sort_valid),
+    .i_ready     (sort_ready),
+    .o_stat      (sort_stat)
+  );
+
+  erc_enc #(
+    .STREAM (1'b1)
+  ) u_enc (
+    .i_clk      (i_clk_per),
+    .i_rst_n    (rst_per_n),
+    .i_item     (sort_item),
+    .i_valid    (sort_valid),
+    .o_ready    (sort_ready),
+    .i_tot_drop (cfg.tot_drop),
+    .o_chunk    (chunk),
+    .o_valid    (chunk_valid),
+    .i_ready    (chunk_ready)
+  );
+
+  erc_link u_link (
+    .i_clk           (i_clk_per),
+    .i_rst_n         (rst_per_n),
+    .i_bx_stb        (bx_stb),
+    .i_chunk         (chunk),
+    .i_chunk_valid   (chunk_valid),
+    .o_chunk_ready   (chunk_ready),
+    .i_rdbk          (rdbk),
+    .i_rdbk_valid    (rdbk_valid),
+    .o_rdbk_ready    (rdbk_ready),
+    .i_ctrl          (ctrl),
+    .i_ctrl_valid    (ctrl_valid),
+    .o_ctrl_ready    (ctrl_ready),
+    .i_flush_timeout (cfg.flush_timeout),
+    .i_ctrl_cap      (cfg.ctrl_cap),
+    .i_align_period  (cfg.align_period),
+    .o_lane          (lane)
+  );
+
+endmodule
