@@ -11,6 +11,7 @@ PYTHON       ?= python3
 JOBS         ?= $(shell nproc)
 
 TRIG_F       := rtl/erc_trig.f
+STREAM_F     := rtl/erc_stream.f
 VFLAGS       := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
 RUNFLAGS     := +verilator+rand+reset+2
 LINT_WAIVERS := syn/lint_waivers.vlt
@@ -33,6 +34,8 @@ ci: lint test elab formal mutants
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TRIG_F) --top-module erc_top
 	$(SLANG) -q --top erc_top -f $(TRIG_F)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(STREAM_F) --top-module erc_stream_top
+	$(SLANG) -q --top erc_stream_top -f $(STREAM_F)
 	@echo "PASS lint"
 
 # -----------------------------------------------------------------------------
@@ -177,20 +180,31 @@ test: unit top stream
 	@$(PYTHON) -m unittest discover -s dv/model -q
 
 # -----------------------------------------------------------------------------
-# Elaboration: the whole TRIG build through Yosys with read_slang
+# Elaboration: each build whole through Yosys with read_slang
 # -----------------------------------------------------------------------------
-ELAB_PARAMS := -G N_CCOL=1 -G N_CROW=2 -G TAG_BITS=6
+ELAB_PARAMS      := -G N_CCOL=1 -G N_CROW=2
+ELAB_TOP_trig    := erc_top
+ELAB_F_trig      := $(TRIG_F)
+ELAB_EXTRA_trig  := -G TAG_BITS=6
+ELAB_TOP_stream  := erc_stream_top
+ELAB_F_stream    := $(STREAM_F)
+ELAB_EXTRA_stream :=
 
-elab:
+.PHONY: elab-trig elab-stream
+
+elab-trig elab-stream: elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/elab.log -p "read_slang --ignore-assertions --top erc_top $(ELAB_PARAMS) -f $(TRIG_F); \
-	  hierarchy -check -top erc_top; proc; flatten; opt_clean; \
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang --ignore-assertions --top $(ELAB_TOP_$*) \
+	  $(ELAB_PARAMS) $(ELAB_EXTRA_$*) -f $(ELAB_F_$*); \
+	  hierarchy -check -top $(ELAB_TOP_$*); proc; flatten; opt_clean; \
 	  check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr t:\$$dlatchsr; \
-	  stat" > /dev/null
-	@grep -q "Found and reported 0 problems" $(BUILD)/elab/elab.log \
-	  || { grep -i -B2 -A6 "warning\|problem" $(BUILD)/elab/elab.log | head -60; echo "FAIL elab"; exit 1; }
-	@echo "PASS elab"
+	  stat" > /dev/null || { tail -30 $(BUILD)/elab/$*.log; echo "FAIL elab-$*"; exit 1; }
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/$*.log \
+	  || { grep -i -B2 -A6 "warning\|problem" $(BUILD)/elab/$*.log | head -60; echo "FAIL elab-$*"; exit 1; }
+	@echo "PASS elab-$*"
+
+elab: elab-trig elab-stream
 
 # -----------------------------------------------------------------------------
 # Formal: one .sby file per proof in dv/formal
