@@ -257,23 +257,11 @@ IDLE           none
 Registers
 ---------
 
-STREAM has the register map of :doc:`registers`, with the differences
-listed below. Registers that are not listed act as in TRIG.
-
-=================================  ===============================================================
-Register                           In STREAM
-=================================  ===============================================================
-CTRL                               tot_drop applies to every frame from the next full header
-LATENCY, WINDOW, SPACING,          stored and read back, no effect
-HIT_LIMIT, COL_LIMIT, EVB_TIMEOUT
-TRIG_RECEIVED to TRIG_EVQ_OVF      read 0
-EVENTS, TRUNCATED, TIMEOUTS        read 0
-DROP_ALIAS                         pixel hits freed in the regions at the age limit
-DROP_PURGE                         pixel hits of storm crossings, freed in the regions
-SORT_FRAMES to SORT_STALLS         counters of erc_sort (:doc:`registers`)
-=================================  ===============================================================
-
-In the TRIG build the SORT registers read 0.
+STREAM has the register map of :doc:`registers`. The registers of the
+trigger and the event builder read 0 or have no effect, DROP_ALIAS counts
+the pixel hits freed at the region age limit, DROP_PURGE those of storm
+crossings, and the sorter counters SORT_FRAMES to SORT_STALLS are added. The
+registers document lists the differences in its STREAM section.
 
 Storms and noisy pixels
 -----------------------
@@ -306,10 +294,14 @@ Reset              Outcome
 i_rst_bx_n alone   Regions, masks and DC buses return to their reset state.
                    Pixel inputs sampled at edges s to b + 2 are ignored,
                    where s and b are the first and last edges at which the
-                   input is sampled low. The crossing count runs on, and
-                   frames already in the periphery leave unchanged. Every
-                   frame of a crossing from C(s) - STR_AGE_MAX (384) to
-                   C(b) + 2 carries the hist_lost flag.
+                   input is sampled low. The crossing count runs on.
+                   A frame of a crossing from C(s) - STR_AGE_MAX (384) to
+                   C(b) + 2 carries the hist_lost flag unless erc_sort
+                   released it before the reset started. A crossing is
+                   released SORT_RELEASE (64) crossings after it, so every
+                   frame of such a crossing from C(s) - 56 on carries the
+                   flag, and an earlier one carries it only when it was
+                   held back (a late frame or a backlog at erc_sort).
 i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
                    and every region frees its entries while the reset lasts.
                    Pixel hits sampled at edges up to e + 3 are lost, and

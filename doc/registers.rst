@@ -70,11 +70,17 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0132   TIMEOUTS             16     R       0            events ended by timeout
 0x0140   SEU_CORR             16     R       0            cycles with a corrected register copy
 0x0141   RDBK_DROP            16     R       0            reads dropped at a full readback queue
+0x0150   SORT_FRAMES          32     R       0            STREAM frames sent, late frames included
+0x0151   SORT_LATE            32     R       0            STREAM late frames
+0x0152   SORT_DROP_AGE        32     R       0            region entries too old at erc_sort
+0x0153   EOC_OVF              16     R       0            words lost at a full end-of-column FIFO
+0x0154   SORT_STALLS          16     R       0            region entries held at erc_sort input
 =======  ===================  =====  ======  ===========  =============================================
 
 The counters from 0x0100 to 0x0132 belong to the units named in their
 registers and are read as those units report them. SEU_CORR and RDBK_DROP
-belong to erc_cfg. EVENTS, TRUNCATED and TIMEOUTS wrap at their width, and
+belong to erc_cfg, and the counters from 0x0150 to 0x0154 to the STREAM
+sorter (section 7). EVENTS, TRUNCATED and TIMEOUTS wrap at their width, and
 every other counter saturates at its maximum (0xFFFF for SEU_CORR and
 RDBK_DROP). CNT_CLEAR clears every counter.
 
@@ -224,3 +230,45 @@ The periphery reset returns every global register to its reset value,
 empties the readback queue, clears SEU_CORR, RDBK_DROP and PIXCFG_RDATA and
 removes any pending pixel request. ``o_rdbk_valid`` and ``o_pcfg.valid``
 are low in reset. A request in the first cycle after the reset is accepted.
+
+STREAM build
+============
+
+The STREAM build has the same register map. Its sorter fills the counters
+from 0x0150 to 0x0154, which read 0 in the TRIG build, and the registers of
+the trigger and the event builder keep no meaning. The differences are listed
+below.
+
+=================================  ===============================================================
+Register                           In STREAM
+=================================  ===============================================================
+CTRL                               tot_drop acts on each frame from the next full header, and a
+                                   change forces a full header
+LATENCY, WINDOW, SPACING,          stored and read back, no effect
+HIT_LIMIT, COL_LIMIT, EVB_TIMEOUT
+TRIG_RECEIVED to TRIG_EVQ_OVF      read 0
+EVENTS, TRUNCATED, TIMEOUTS        read 0
+DROP_ALIAS                         pixel hits freed in the regions at the age limit STR_AGE_MAX
+                                   (384 crossings)
+DROP_PURGE                         pixel hits of storm crossings, freed in the regions
+=================================  ===============================================================
+
+The sorter counters are defined as follows. Each saturates at its width and
+is cleared by CNT_CLEAR.
+
+==============  ===================================================================
+Register        Increment
+==============  ===================================================================
+SORT_FRAMES     one per frame sent to the encoder, late frames included
+SORT_LATE       one per late frame, which holds one region entry
+SORT_DROP_AGE   one per region entry that reaches erc_sort SORT_AGE_DROP (480) or
+                more crossings after its crossing and is dropped
+EOC_OVF         one per word lost at a full end-of-column FIFO, which the credit
+                count of the DC foot rules out
+SORT_STALLS     one per region entry that waits at the sorter input because its
+                calendar slot still holds an earlier crossing or the calendar is full
+==============  ===================================================================
+
+SORT_DROP_AGE counts region entries, not pixel hits, so the hits not sent
+are DROP_FULL, DROP_ALIAS, DROP_PURGE and DROP_FLUSH plus the pixel hits of
+the entries in SORT_DROP_AGE.

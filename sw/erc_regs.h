@@ -53,8 +53,8 @@
 
 #define ERC_REG_HITS_ACCEPTED    0x0120u
 #define ERC_REG_DROP_FULL        0x0121u
-#define ERC_REG_DROP_ALIAS       0x0122u
-#define ERC_REG_DROP_PURGE       0x0123u
+#define ERC_REG_DROP_ALIAS       0x0122u /* STREAM: region age drops */
+#define ERC_REG_DROP_PURGE       0x0123u /* STREAM: storm drops */
 #define ERC_REG_DROP_FLUSH       0x0124u
 #define ERC_REG_STORMS           0x0125u
 #define ERC_REG_HOT_REGIONS      0x0126u
@@ -70,6 +70,13 @@
 #define ERC_REG_SEU_CORR         0x0140u
 #define ERC_REG_RDBK_DROP        0x0141u
 
+/* STREAM build only, 0 in TRIG */
+#define ERC_REG_SORT_FRAMES      0x0150u
+#define ERC_REG_SORT_LATE        0x0151u
+#define ERC_REG_SORT_DROP_AGE    0x0152u
+#define ERC_REG_EOC_OVF          0x0153u
+#define ERC_REG_SORT_STALLS      0x0154u
+
 /* -----------------------------------------------------------------------------
  * Values and limits
  * ----------------------------------------------------------------------------- */
@@ -79,6 +86,12 @@
 #define ERC_LATENCY_MAX          511u
 #define ERC_WINDOW_MAX           8u
 #define ERC_CMD_STATUS_LOCKED    0x00000001u
+
+/* STREAM frames and region age limits, in crossings */
+#define ERC_FRAME_FULL_PERIOD    32u
+#define ERC_FRAME_DELTA_MAX      255u
+#define ERC_STR_AGE_MAX          384u
+#define ERC_SORT_AGE_DROP        480u
 
 #define ERC_RESET_LATENCY        500u
 #define ERC_RESET_WINDOW         1u
