@@ -219,7 +219,9 @@ lost    never sent (sampled before a periphery reset ended)
 Checks
 ------
 
-Every decoded frame is checked when its last bit arrives. Its crossing is
+The decoder rejects an increment header before the first full header of a
+periphery-reset epoch, after 31 increment headers in a row, or with a delta
+over 255. Every decoded frame is checked when its last bit arrives. Its crossing is
 turned into an edge with the EPOCH offsets, the nearest edge at or before
 the arrival. The frame must belong to a crossing with stimulus hits, carry
 the expected BCID and no flag outside the allowed word, and carry every
@@ -279,7 +281,8 @@ Frame decoder self-test
 -----------------------
 
 ``tb_stream_lanes`` first decodes two frames written by hand from the frame
-format (a full header, then an increment header, then fill). It then decodes
+format (a full header, then an increment header, then fill), and checks that
+a 32nd increment header in a row is reported. It then decodes
 lane words written by the model's own frame
 encoder and link (``gen_stream.py --lanes``), in which every hit that is not
 lost or purged is sent on time, and runs the same frame checks and

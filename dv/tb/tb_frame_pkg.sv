@@ -11,6 +11,8 @@ package tb_frame_pkg;
   import tb_event_pkg::*;
 
   localparam int unsigned BX_MOD = 65536;
+  localparam int unsigned FRAME_DELTA_MAX = 255;
+  localparam int unsigned FRAME_FULL_PERIOD = 32;
   localparam int unsigned BCID_MOD = 4096;
   localparam int unsigned FLAG_LATE = 4;
   localparam int unsigned FLAG_HITS_LOST = 1;
@@ -33,6 +35,7 @@ package tb_frame_pkg;
 
     // Header state of the previous frame
     bit     have_previous;
+    int     since_full;
     int     previous_crossing;
     int     previous_bcid;
     bit     previous_tot_drop;
@@ -50,6 +53,7 @@ package tb_frame_pkg;
     function void restart();
       reset();
       have_previous = 1'b0;
+      since_full    = 0;
     endfunction
 
     // Returns 1 when a whole frame was decoded. Returns 0 when the stream ends
@@ -83,11 +87,21 @@ package tb_frame_pkg;
       // Header
       increment = read(link, 1) != 0;
       if (increment) begin
+        int delta;
         if (!have_previous) begin
           error = $sformatf("increment header at bit %0d with no full header before it", start);
           return 1'b0;
         end
-        crossing = (previous_crossing + exp_golomb(link, 0) + 1) % BX_MOD;
+        if (since_full >= FRAME_FULL_PERIOD - 1) begin
+          error = $sformatf("increment header at bit %0d after %0d increments", start, since_full);
+          return 1'b0;
+        end
+        delta = exp_golomb(link, 0) + 1;
+        if (!short && delta > FRAME_DELTA_MAX) begin
+          error = $sformatf("increment header at bit %0d with delta %0d", start, delta);
+          return 1'b0;
+        end
+        crossing = (previous_crossing + delta) % BX_MOD;
         bcid     = (previous_bcid + ((crossing - previous_crossing + BX_MOD) % BX_MOD)) % BCID_MOD;
         tot_drop = previous_tot_drop;
         flags    = 0;
@@ -137,8 +151,13 @@ package tb_frame_pkg;
       if (short) return 1'b0;
 
       // Commit
-      if (increment) increments++;
-      else full_headers++;
+      if (increment) begin
+        increments++;
+        since_full++;
+      end else begin
+        full_headers++;
+        since_full = 0;
+      end
       have_previous     = 1'b1;
       previous_crossing = crossing;
       previous_bcid     = bcid;

@@ -52,6 +52,20 @@ module tb_stream_lanes #(
       fail($sformatf("worked example decodes as '%s'", seen));
     if (example.decode_frame(source) || example.fill_skips != 1)
       fail("fill after the worked example is not skipped");
+
+    // A 32nd increment header in a row breaks the full-header period
+    source  = new();
+    example = new(2, 2);
+    for (int f = 0; f <= 32; f++) begin
+      string bits = {f == 0 ? {"00", "0", "0000000001100100", "000000000111", "000"} : "011",
+                     "1", "000000", "000000", "000000", "0101", "0"};
+      for (int i = 0; i < bits.len(); i++) source.data.push_back(bits[i] == "1");
+    end
+    for (int f = 0; f < 32; f++) begin
+      if (!example.decode_frame(source)) fail($sformatf("increment frame %0d not decoded", f));
+    end
+    if (example.decode_frame(source) || example.error.len() == 0)
+      fail("a 32nd increment header in a row is not reported");
   endtask
 
   initial begin
