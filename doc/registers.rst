@@ -73,7 +73,7 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0150   SORT_FRAMES          32     R       0            STREAM frames sent, late frames included
 0x0151   SORT_LATE            32     R       0            STREAM late frames
 0x0152   SORT_DROP_AGE        32     R       0            region entries too old at erc_sort
-0x0153   EOC_OVF              16     R       0            words lost at a full end-of-column FIFO
+0x0153   EOC_OVF              16     R       0            crossings with a word lost at a full FIFO
 0x0154   SORT_STALLS          16     R       0            region entries held at erc_sort input
 =======  ===================  =====  ======  ===========  =============================================
 
@@ -263,8 +263,8 @@ SORT_FRAMES     one per frame sent to the encoder, late frames included
 SORT_LATE       one per late frame, which holds one region entry
 SORT_DROP_AGE   one per region entry that reaches erc_sort SORT_AGE_DROP (480) or
                 more crossings after its crossing and is dropped
-EOC_OVF         one per word lost at a full end-of-column FIFO, which the credit
-                count of the DC foot rules out
+EOC_OVF         one per crossing in which a word was lost at a full end-of-column
+                FIFO of any column, which the credit count of the DC foot rules out
 SORT_STALLS     one per region entry that waits at the sorter input because its
                 calendar slot still holds an earlier crossing or the calendar is full
 ==============  ===================================================================

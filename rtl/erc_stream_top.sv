@@ -95,7 +95,11 @@ module erc_stream_top
   reg_req_t    reg_req;
   cmd_stat_t   cmd_stat;
   guard_stat_t guard_stat;
+  // The sorter keeps no overflow count of its own.
+  /* verilator lint_off UNUSEDSIGNAL */
   sort_stat_t  sort_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sort_stat_t  sort_cfg_stat;
   cfg_t        cfg;
   logic        cnt_clear;
   pcfg_req_t   pcfg;
@@ -131,7 +135,7 @@ module erc_stream_top
     .i_trig_stat  ('0),
     .i_guard_stat (guard_stat),
     .i_evb_stat   ('0),
-    .i_sort_stat  (sort_stat),
+    .i_sort_stat  (sort_cfg_stat),
     .i_pcfg_rsp   (pcfg_rsp),
     .o_cfg        (cfg),
     .o_cnt_clear  (cnt_clear),
@@ -144,12 +148,12 @@ module erc_stream_top
   // ---------------------------------------------------------------------------
   // Matrix
   // ---------------------------------------------------------------------------
-  bcast_t                bcast;
-  bc_trig_t              bc_dec;
-  bc_guard_t             bc_guard;
-  logic      [N_DC-1:0]  eoc_room;
-  dc_foot_t  [N_DC-1:0]  foot;
-  dc_status_t [N_DC-1:0] dc_status;
+  bcast_t                                bcast;
+  bc_trig_t                              bc_dec;
+  bc_guard_t                             bc_guard;
+  logic       [N_DC-1:0][EOC_FREE_W-1:0] eoc_free;
+  dc_foot_t   [N_DC-1:0]                 foot;
+  dc_status_t [N_DC-1:0]                 dc_status;
 
   assign bcast.trig  = bc_dec;
   assign bcast.guard = bc_guard;
@@ -166,7 +170,7 @@ module erc_stream_top
     .i_ts       (ts),
     .i_bcast    (bcast),
     .i_pcfg     (pcfg),
-    .i_eoc_room (eoc_room),
+    .i_eoc_free (eoc_free),
     .o_foot     (foot)
   );
 
@@ -176,8 +180,15 @@ module erc_stream_top
   str_item_t [N_DC-1:0] eoc_item;
   logic      [N_DC-1:0] eoc_valid;
   logic      [N_DC-1:0] eoc_ready;
+  logic      [N_DC-1:0] eoc_ovf;
 
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
+    // The TRIG outputs of the buffer are tied off inside in STREAM.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic      [SEQ_W-1:0] done_seq;
+    eoc_item_t             trig_item;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     assign pcfg_rsp[dc]  = foot[dc].cfg_rsp;
     assign dc_status[dc] = foot[dc].status;
 
@@ -189,12 +200,36 @@ module erc_stream_top
       .i_bx_stb    (bx_stb),
       .i_bx_count  (bx_count),
       .i_foot      (foot[dc]),
+      .i_sweep     ('0),
+      .i_col_limit (cfg.col_limit),
       .i_cnt_clear (cnt_clear),
-      .o_room      (eoc_room[dc]),
-      .o_item      (eoc_item[dc]),
+      .o_free      (eoc_free[dc]),
+      .o_done_seq  (done_seq),
+      .o_item      (trig_item),
+      .o_str_item  (eoc_item[dc]),
       .o_valid     (eoc_valid[dc]),
-      .i_ready     (eoc_ready[dc])
+      .i_ready     (eoc_ready[dc]),
+      .o_ovf       (eoc_ovf[dc])
     );
+  end
+
+  // Overflow count, one per crossing with a word lost in any column. The
+  // foot credit rules the loss out, so no adder over the columns is spent.
+  logic        eoc_ovf_any_r;
+  logic [15:0] eoc_ovf_cnt_r;
+
+  always_ff @(posedge i_clk_per) begin
+    if (!rst_per_n) begin
+      eoc_ovf_any_r <= 1'b0;
+      eoc_ovf_cnt_r <= '0;
+    end else begin
+      eoc_ovf_any_r <= |eoc_ovf;
+      if (cnt_clear) begin
+        eoc_ovf_cnt_r <= 16'(eoc_ovf_any_r);
+      end else if (eoc_ovf_any_r && eoc_ovf_cnt_r != '1) begin
+        eoc_ovf_cnt_r <= eoc_ovf_cnt_r + 16'd1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -263,6 +298,11 @@ module erc_stream_top
     .i_ready     (sort_ready),
     .o_stat      (sort_stat)
   );
+
+  always_comb begin
+    sort_cfg_stat         = sort_stat;
+    sort_cfg_stat.eoc_ovf = eoc_ovf_cnt_r;
+  end
 
   erc_enc #(
     .STREAM (1'b1)
