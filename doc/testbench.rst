@@ -197,7 +197,8 @@ hits.txt        ``MODE exact|conservation``, ``EPOCH <edge> <offset>`` (the
                 <edge> <bcid|*> <may> <must>`` for every crossing with hits
                 (flag words in hexadecimal), ``HIT <edge> <col> <row>
                 <tot|-> <fate>`` for every stimulus hit, and the balance
-                lines ``LATE_MIN``, ``ACCOUNT``, ``LATE_COUNT`` and ``ACCEPT``
+                lines ``LATE_MIN``, ``ACCOUNT``, ``LATE_COUNT``,
+                ``FRAME_COUNT`` and ``ACCEPT``
 ctrl.txt        ``RDBK <addr> <data|*>`` per readback, in order
 errors.txt      ``ERR <kind> <fields>`` per expected error block
 ==============  ==============================================================
@@ -246,9 +247,15 @@ every frame flagged hits_lost has an unsent hit in its crossing, that at
 least LATE_MIN late frames were seen, and the balance lines with the values
 read back:
 
-* ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and SORT_DROP_AGE together
-  equal the unsent hits of fates drop and purge.
-* ``LATE_COUNT``: SORT_LATE equals the number of late frames.
+* ``ACCOUNT``: the unsent hits of fates drop and purge, less DROP_FULL,
+  DROP_ALIAS, DROP_PURGE and DROP_FLUSH, lie between one and four times
+  SORT_DROP_AGE, which counts region entries and is not above the region
+  entries among the unsent hits. With SORT_DROP_AGE at 0 the pixel-hit
+  counters equal the unsent hits.
+* ``LATE_COUNT``: SORT_LATE equals the number of late frames since the last
+  periphery reset.
+* ``FRAME_COUNT``: SORT_FRAMES equals the number of frames since the last
+  periphery reset.
 * ``ACCEPT``: HITS_ACCEPTED plus DROP_FULL lies in the given range plus the
   seen hits of fate mask.
 

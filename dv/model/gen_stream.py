@@ -28,7 +28,9 @@ from trig import TrigModel, Unpredictable, pixel_hits
 # -----------------------------------------------------------------------------
 STREAM_ADDRESS = dict(ADDRESS, SORT_FRAMES=0x0150, SORT_LATE=0x0151, SORT_DROP_AGE=0x0152,
                       EOC_OVF=0x0153, SORT_STALLS=0x0154)
-DROP_COUNTERS = ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "SORT_DROP_AGE")
+# Pixel-hit drop counters, and the sorter's count of dropped region entries
+DROP_COUNTERS = ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH")
+ENTRY_COUNTER = "SORT_DROP_AGE"
 RESET_VALUE = {"STORM_THR": 2048, "STORM_HOLDOFF": 16, "RATE_THR": 128, "GUARD_WINDOW": 4096,
                "AUTOMASK_BUDGET": 32, "STATUS_PERIOD": 0, "CTRL": 0}
 PCFG_CLR_AUTO = 2
@@ -293,13 +295,15 @@ class StreamBuilder(gen.Builder):
         """Counters after everything has drained, and the balance lines."""
         drain = DRAIN_EXACT if self.exact else DRAIN_LOAD
         edge = max(edge, last_hit + drain)
-        names = ["HITS_ACCEPTED"] + list(DROP_COUNTERS) + ["EOC_OVF", "SORT_LATE",
-                                                          "STORMS", "HOT_REGIONS", "STUCK_REGIONS",
-                                                          "BUDGET_USED"]
+        names = ["HITS_ACCEPTED"] + list(DROP_COUNTERS) + [ENTRY_COUNTER, "EOC_OVF", "SORT_LATE",
+                                                          "SORT_FRAMES", "SORT_STALLS", "STORMS",
+                                                          "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"]
         for name in names:
             edge = self.read(edge, name, self.counter_value(name))
-        self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS))
+        self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS)
+                           + f" ENTRIES {STREAM_ADDRESS[ENTRY_COUNTER]:04x}")
         self.checks.append(f"LATE_COUNT {STREAM_ADDRESS['SORT_LATE']:04x}")
+        self.checks.append(f"FRAME_COUNT {STREAM_ADDRESS['SORT_FRAMES']:04x}")
         self.checks.append(f"ACCEPT {STREAM_ADDRESS['HITS_ACCEPTED']:04x} {STREAM_ADDRESS['DROP_FULL']:04x} "
                            "{lo} {hi}")
         self.final_edge = edge
@@ -314,6 +318,8 @@ class StreamBuilder(gen.Builder):
             return None
         if name == "HITS_ACCEPTED":
             return lambda b, edge: len(b.epoch_hits(edge))
+        if name == "SORT_FRAMES":
+            return lambda b, edge: len({h.crossing for h in b.epoch_hits(edge)})
         return 0
 
     def accept_range(self):

@@ -214,6 +214,8 @@ package tb_frame_pkg;
     // Seen so far
     int          frames;
     int          late_frames;
+    int          epoch_frames;
+    int          epoch_late;
     int          flagged         [$];
     int          last_normal;
     bit          have_normal;
@@ -233,6 +235,7 @@ package tb_frame_pkg;
       late_min    = 0;
       frames      = 0;
       late_frames = 0;
+      restart();
       have_normal = 1'b0;
       max_lag     = 0;
       hits_seen   = 0;
@@ -283,11 +286,11 @@ package tb_frame_pkg;
     // Field count of every record
     static function bit well_formed(string tokens[$]);
       case (tokens[0])
-        "MODE", "LATE_MIN", "LATE_COUNT": return tokens.size() == 2;
+        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT": return tokens.size() == 2;
         "EPOCH": return tokens.size() == 3;
         "X": return tokens.size() == 5;
         "HIT": return tokens.size() == 6;
-        "ACCOUNT": return tokens.size() >= 2;
+        "ACCOUNT": return tokens.size() >= 2 && tokens[tokens.size()-2] == "ENTRIES";
         "ACCEPT": return tokens.size() == 5;
         default: return 1'b0;
       endcase
@@ -306,6 +309,12 @@ package tb_frame_pkg;
         end
       end
       if (word.len() > 0) tokens.push_back(word);
+    endfunction
+
+    // Periphery reset: the sorter counters start again
+    function void restart();
+      epoch_frames = 0;
+      epoch_late   = 0;
     endfunction
 
     // Crossing count of an edge, and the edge of a count seen at edge now
@@ -339,6 +348,7 @@ package tb_frame_pkg;
       int    index;
 
       frames++;
+      epoch_frames++;
       edge_index = edge_of(frame.crossing, now);
       if (edge_index < 0 || epoch_of(edge_index) != epoch_of(now)) begin
         error = $sformatf("frame of crossing %0d seen at edge %0d has no crossing of this reset epoch at or before it",
@@ -369,6 +379,7 @@ package tb_frame_pkg;
       // Order, and the single region entry of a late frame
       if ((frame.flags & FLAG_LATE) != 0) begin
         late_frames++;
+        epoch_late++;
         region = (frame.hit_x[0] / 2) * 4096 + frame.hit_y[0] / 2;
         foreach (frame.hit_x[i]) begin
           if ((frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2 != region) begin
@@ -453,6 +464,19 @@ package tb_frame_pkg;
       return count;
     endfunction
 
+    // Region entries (crossing and region) among the hits not sent that may drop
+    function int unsent_entries();
+      bit found[string];
+      foreach (hit_index[key]) begin
+        int    i = hit_index[key];
+        string tokens[$];
+        if ((hit_fate[i] != "drop" && hit_fate[i] != "purge") || hit_seen[i]) continue;
+        split(key, tokens);
+        found[$sformatf("%0d %0d %0d", hit_edge[i], tokens[1].atoi() / 2, tokens[2].atoi() / 2)] = 1'b1;
+      end
+      return found.size();
+    endfunction
+
     function int seen(string fate);
       int count = 0;
       foreach (hit_fate[i]) if (hit_fate[i] == fate && hit_seen[i]) count++;
@@ -484,28 +508,46 @@ package tb_frame_pkg;
         return 1'b0;
       end
       foreach (balance[k]) begin
+        longint entries;
+        longint unsent;
         split(balance[k], tokens);
-        sum = 0;
+        sum     = 0;
+        entries = -1;
         for (int t = 1; t < tokens.size(); t++) begin
           if (tokens[0] == "ACCEPT" && t > 2) break;
+          if (tokens[t] == "ENTRIES") continue;
           addr = tokens[t].atohex();
           if (!values.exists(addr)) begin
             error = $sformatf("%s: register %04h was not read back", tokens[0], addr);
             return 1'b0;
           end
-          sum += longint'(values[addr]);
+          if (tokens[t-1] == "ENTRIES") entries = longint'(values[addr]);
+          else sum += longint'(values[addr]);
         end
         case (tokens[0])
+          // Pixel-hit counters plus the hits of the dropped entries, 1 to 4 each
           "ACCOUNT": begin
-            if (sum != longint'(unseen("drop")) + longint'(unseen("purge"))) begin
-              error = $sformatf("drop counters sum to %0d, but %0d hits that may drop were not sent",
-                                sum, unseen("drop") + unseen("purge"));
+            unsent = longint'(unseen("drop")) + longint'(unseen("purge"));
+            if (entries < 0) entries = 0;
+            if (unsent - sum < entries || unsent - sum > 4 * entries ||
+                entries > longint'(unsent_entries())) begin
+              error = $sformatf(
+                  "drop counters count %0d pixel hits and %0d entries, but %0d hits in %0d entries that may drop were not sent",
+                  sum, entries, unsent, unsent_entries());
               return 1'b0;
             end
           end
           "LATE_COUNT": begin
-            if (sum != longint'(late_frames)) begin
-              error = $sformatf("late counter reads %0d, %0d late frames seen", sum, late_frames);
+            if (sum != longint'(epoch_late)) begin
+              error = $sformatf("late counter reads %0d, %0d late frames seen since the last periphery reset",
+                                sum, epoch_late);
+              return 1'b0;
+            end
+          end
+          "FRAME_COUNT": begin
+            if (sum != longint'(epoch_frames)) begin
+              error = $sformatf("frame counter reads %0d, %0d frames seen since the last periphery reset",
+                                sum, epoch_frames);
               return 1'b0;
             end
           end

@@ -308,6 +308,7 @@ module tb_stream_top #(
       if (reset_now) begin
         link.reset();
         parser.restart();
+        hit_check.restart();
         for (int l = 0; l < 4; l++) status_lanes[l].reset();
       end else begin
         link.push_words(lane, sample_edge);

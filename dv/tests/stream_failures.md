@@ -15,22 +15,20 @@ and the four planted faults fail as they must.
 ## Open points of the specification
 
 1. hist_lost before a matrix reset.
-   Stimulus: reset_bx, a 4-crossing matrix reset after 2,000 crossings of
-   traffic. Expected by the interface document: every frame of a crossing
-   from C(s) - 384 to C(b) + 2 carries hist_lost. The same row says that
-   frames already in the periphery leave unchanged, and a crossing's frame
-   leaves about SORT_RELEASE (64) crossings after it, so frames of crossings
-   from C(s) - 384 to about C(s) - 64 have left before the reset starts and
-   cannot carry the flag. The testbench allows the flag on the whole range
-   and requires it only from C(s) - 56 on. The rule should say which frames
-   carry the flag.
+   The interface document first required the flag on every frame of a
+   crossing from C(s) - 384 to C(b) + 2, although frames of the older
+   crossings leave before the reset starts. It now requires the flag from
+   C(s) - 56 on and allows it back to C(s) - 384, which is what the
+   testbench checks.
 
 2. SORT counters.
-   The registers document does not yet define SORT_FRAMES to SORT_STALLS.
-   The testbench assumes that SORT_LATE counts late frames (one region entry
-   each) and that SORT_DROP_AGE counts pixel hits, so that DROP_FULL,
-   DROP_ALIAS, DROP_PURGE and SORT_DROP_AGE together equal the hits not sent.
-   SORT_FRAMES and SORT_STALLS are not read.
+   SORT_DROP_AGE counts region entries, not pixel hits. The testbench
+   therefore checks that the pixel hits not sent, less DROP_FULL,
+   DROP_ALIAS, DROP_PURGE and DROP_FLUSH, lie between one and four times
+   SORT_DROP_AGE, and that SORT_DROP_AGE is not above the number of region
+   entries among those hits. SORT_LATE and SORT_FRAMES are compared with the
+   late frames and all frames decoded since the last periphery reset.
+   SORT_STALLS must read 0 in exact cases and is not checked otherwise.
 
 3. Storm crossings and DROP_FULL.
    A storm crossing sends no frame and its hits are counted in DROP_PURGE.
