@@ -7,8 +7,11 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 ## State
 
 No STREAM case has run against the design. `erc_stream_top` and
-`rtl/erc_stream.f` are not in this branch, so `make stream-<case>` stops
-at the build of the testbench. The model, the frame decoder and the checker
+`rtl/erc_stream.f` are in this branch, but the build of the testbench
+(`make stream-<case>`) stops in Verilator because the STREAM matrix and
+end-of-column buffer are not merged yet: `EOC_FREE_W` is not defined, and
+erc_matrix and erc_eoc have no parameter `STREAM` and no ports `i_eoc_free`,
+`i_bx_count`, `o_free`, `o_str_item` and `o_ovf`. The model, the frame decoder and the checker
 pass `make stream-lanes` on the model's own lane words for all twelve cases,
 and the four planted faults fail as they must.
 
