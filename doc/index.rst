@@ -15,6 +15,7 @@ Electrum-ROC
    readout
    trigger
    event_builder
+   sort
    guard
    reference_model
    testbench

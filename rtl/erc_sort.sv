@@ -314,7 +314,7 @@ module erc_sort
   logic            start_in_order;
   logic            balanced;
 
-  assign held = 32'(in_valid_r) + 32'(cal_used) + 32'(u_group.cnt_r) + 32'(frame_held);
+  assign held = 32'(in_valid_r) + 32'(cal_used) + 32'(grp_cnt) + 32'(frame_held);
   assign balanced = (taken_r - sent_r - dropped_r) == held;
 
   assign order_step = item.bx - order_bx_r;
@@ -362,20 +362,6 @@ module erc_sort
     a_input_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid[d] && !o_ready[d] |=> i_valid[d] && $stable(i_item[d]));
-  end
-`endif
-
-`ifdef FORMAL
-  always_comb begin
-    if (i_rst_n) begin
-      assert (balanced);
-      if (item_take && (item.kind == ITEM_START) && !item.late) begin
-        assert (start_in_order);
-      end
-    end
-    if (!i_rst_n) begin
-      assert ((o_ready == '0) && !o_valid);
-    end
   end
 `endif
 

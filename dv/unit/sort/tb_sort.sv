@@ -171,12 +171,17 @@ module tb_sort;
     return xabs_log[c];
   endfunction
 
-  // BCID of crossing x: crossings since the latest BCR at or before x, if a
-  // BCR has been sent since the last periphery reset.
+  // BCID of crossing x: crossings since the latest BCR at or before x, or
+  // since count 0 before the first BCR after a periphery reset. Crossings
+  // from before the end of that reset have no defined BCID.
   function automatic int bcid_of(longint x, output bit known);
     longint base = -1;
     foreach (bcrs[i]) if (bcrs[i] <= x && bcrs[i] > base) base = bcrs[i];
     known = (base >= 0);
+    if (!known && strobe_of.exists(x) && strobe_of[x] > rst_end_cycle) begin
+      known = 1'b1;
+      base  = x - (x & 64'hFFFF);
+    end
     return int'((x - base) % 4096);
   endfunction
 
@@ -458,7 +463,10 @@ module tb_sort;
     exp_bcid = bcid_of(x, known);
     if (known) check(frame_bcid == exp_bcid, $sformatf("frame %0d BCID %0d, expected %0d", x,
                                                       frame_bcid, exp_bcid));
-    else bcid_unknown++;
+    else begin
+      bcid_unknown++;
+      if (verbose) $display("unknown BCID frame %0d late %0d bcrs %0d", x, frame_late, bcrs.size());
+    end
 
     // hits_lost
     check(xs - x < FLAG_AGE, $sformatf("frame %0d left too late to check its flags", x));

@@ -1,0 +1,338 @@
+==============================
+Electrum-ROC Time-Order Sorter
+==============================
+
+.. sectnum::
+
+Design
+======
+
+erc_sort is the STREAM unit between the end-of-column FIFOs and erc_enc. It
+takes one region entry per clk_per cycle, labels it with the BCID of its own
+crossing, holds it in a calendar of crossing slots until the slot is
+released, sorts each released slot by core and gives it to erc_enc as one
+frame. Entries that arrive after their slot was released leave in late
+frames of their own, and entries too old to be labelled are dropped and
+counted. The unit is split into the modules below.
+
+================  ===========================================================
+Module            Contents
+================  ===========================================================
+erc_sort          round-robin input, arrival stage, classification, counters
+erc_sort_bcid     BCID table and the queue of pending BCRs
+erc_sort_cal      calendar slots, linked lists, release pointer, list walk
+erc_sort_free     free list of calendar entries
+erc_sort_group    16-entry insertion sorter
+erc_sort_frame    output buffer, late entry register, frame items
+erc_sort_flags    per-crossing hits_lost and hist_lost flags
+erc_sort_pkg      entry and crossing types, BCR lag, sort key
+================  ===========================================================
+
+The ports of erc_sort are listed below. Every port is in clk_per.
+
+============  ===  ======================  ======================================================
+Port          Dir  Type                    Meaning
+============  ===  ======================  ======================================================
+i_clk         in   logic                   clk_per
+i_rst_n       in   logic                   periphery reset, synchronous, active low
+i_bx_stb      in   logic                   crossing strobe
+i_bx_count    in   logic [BX_W-1:0]        crossing count
+i_bcr         in   bx_cmd_t                BCR with the crossing at which it acts
+i_xflags      in   xflags_t                matrix drop flag of one crossing, from erc_guard
+i_mat_rst     in   logic                   matrix reset as seen in clk_per (erc_tbase o_mat_rst)
+i_cnt_clear   in   logic                   clear the counters (pulse)
+i_item        in   str_item_t [N_DC-1:0]   head entry of each end-of-column FIFO
+i_valid       in   logic [N_DC-1:0]        entry valid
+o_ready       out  logic [N_DC-1:0]        entry taken when valid and ready, at most one per cycle
+o_item        out  evb_item_t              frame item to erc_enc
+o_valid       out  logic                   item valid
+i_ready       in   logic                   item taken when valid and ready
+o_stat        out  sort_stat_t             counters
+============  ===  ======================  ======================================================
+
+The parameters are listed below. Every default comes from ``erc_pkg`` or
+``erc_sort_pkg``, and smaller values are used only by the proof.
+
+==========  ==============  ====================================================
+Parameter   Default         Meaning
+==========  ==============  ====================================================
+N_DC        8               end-of-column FIFOs; FIFO d is DC d
+SLOTS       128             calendar slots (SORT_SLOTS), a power of two
+ENTRIES     512             calendar entries (SORT_ENTRIES), a power of two
+RELEASE     64              crossings from a crossing to its release (SORT_RELEASE)
+AGE_DROP    480             age on arrival at which an entry is dropped (SORT_AGE_DROP)
+GROUP       16              insertion sorter size (SORT_GROUP)
+TABLE       512             BCID table and flag entries (BCID_TABLE), a power of two
+BCR_LAG     8               crossings from a crossing to the write of its BCID (SORT_BCR_LAG)
+HIST_BACK   384             crossings before a matrix reset that are flagged (STR_AGE_MAX)
+==========  ==============  ====================================================
+
+No ready output is high and o_valid is low while i_rst_n is low. The reset
+empties every stage, the calendar, the free list, the BCR queue and both flag
+arrays. The BCID table RAM is not cleared. Its entries are rewritten before
+they are read, and the BCID is not defined until the first BCR after the
+reset in any case.
+
+Arrival
+=======
+
+A round-robin arbiter grants the lowest valid FIFO above the one granted
+last, wrapping to the lowest valid FIFO. The granted entry is taken into the
+arrival stage whenever that stage is empty or hands its entry on in the same
+cycle, so the input takes one entry per cycle. The FIFO index is the DC
+index, so the entry's core column is ``dc / 4`` and its DC in the core is
+``dc % 4``. Its core row is ``row / 4`` and its row in the core is
+``row % 4``.
+
+In the cycle an entry is taken, its crossing addresses the BCID table, and
+the table is read again in every cycle the entry waits, so the table output
+always belongs to the entry in the arrival stage. The age of the entry is
+the crossing count less its crossing, modulo 2\ :sup:`16`. The entry is then
+handled by the first row of the table below that applies.
+
+======================================  ================================================
+Condition in the arrival stage          Action
+======================================  ================================================
+age >= AGE_DROP                         dropped and counted in ``drop_age``
+age <= BCR_LAG                          waits, its BCID table entry is not final
+crossing before the release pointer     sent to the late entry register, counted in
+                                        ``late``; waits while the register is full
+slot holds another unreleased crossing  waits, counted once in ``stalls``
+no free calendar entry                  waits, counted once in ``stalls``
+otherwise                               inserted into its slot with its BCID
+======================================  ================================================
+
+A waiting entry holds the arrival stage, so the whole input stalls. An entry
+counted in ``stalls`` is counted once however long it waits and for either
+reason. An entry that waits on its slot may become late or too old while it
+waits, and is then handled as such.
+
+BCID table
+==========
+
+The BCID of crossing C is (C - b) mod 4096, where b is the crossing of the
+latest BCR at or before C. Every BCR goes into a 4-entry queue when it
+arrives. At every strobe with count N the table entry of crossing W = N -
+BCR_LAG is written. The queue head is applied first if its crossing is at
+or before W, and the BCID is W less the crossing of the last BCR applied.
+The write lands three cycles after the strobe. Until the first BCR after a
+reset the BCID is W mod 4096, which the interface leaves undefined.
+
+The entry of crossing C is therefore final once every BCR with a crossing at
+or before C has arrived by the strobe of C + BCR_LAG. erc_cmd gives a BCR at
+most four crossings after its crossing, so BCR_LAG of 8 leaves room for one
+register stage between the decoder and erc_sort. An assertion checks that no
+BCR arrives more than BCR_LAG crossings late and that the queue never
+overflows. BCRs are at least four crossings apart, so at most three are
+pending at once.
+
+An entry is read at an age of at least BCR_LAG + 1, which is after the
+write of its crossing when strobes are at least four cycles apart, and at
+an age below AGE_DROP. The table holds TABLE crossings, so the entry read
+was written for the entry's own crossing.
+
+Calendar
+========
+
+Slot s holds the entries of one crossing C with C mod SLOTS = s. The slot
+state is listed below, with the storage of each array at the default
+sizes.
+
+==============  ================================  ===============  ==============
+Array           Contents                          Size (bits)      Storage
+==============  ================================  ===============  ==============
+occ             slot holds an unreleased list     128              flops
+epoch           crossing of the slot, upper bits  128 x 9          flops
+tail            last entry of the slot's list     128 x 9          flops
+head            first entry and BCID of the slot  128 x 21         erc_ram_1r1w
+next            next entry of each entry          512 x 9          erc_ram_1r1w
+payload         DC, row, hit map and ToT          512 x 36         erc_ram_1r1w
+free list       free entries                      512 x 9          erc_ram_1r1w
+BCID table      BCID per crossing                 512 x 12         erc_ram_1r1w
+==============  ================================  ===============  ==============
+
+Occupancy, crossing and tail are read and written by every insert in one
+cycle, so they are flops. Every other array is behind the RAM wrapper, and
+those over 4,096 bits become macros in synthesis.
+
+An insert takes an entry from the free list and writes its payload. The
+first entry of a slot writes head and BCID and sets occ and epoch. A later
+entry writes its index into the next field of the tail. Either way the new
+entry becomes the tail. The free list is a FIFO of returned entries in a RAM
+with a two-entry head queue. Entries are handed out from a counter until
+each has been used once, so the list needs no fill after reset. One insert
+and one return can happen in every cycle.
+
+The release pointer R is the next crossing to release, and it starts at the
+crossing count less RELEASE - 1 after reset. R moves on when the crossing
+count has reached R + RELEASE. If slot R mod SLOTS holds crossing R, the
+slot is released: occ is cleared, its tail and crossing are kept, and its
+head is read. A slot that holds no entry or another crossing is passed in
+one cycle. A release waits while the released slot before it has not
+started its walk, and in any cycle in which the arrival stage inserts into
+the slot at R, so no entry joins a slot while it is read.
+
+The walk reads payload and next of one entry per cycle. The next field read
+from the RAM addresses the following read in the same cycle, and the walk
+stops at the tail it kept, so the next field of the tail is never read. The
+next released slot starts in the cycle after the last entry of the previous
+one is taken. An entry goes back to the free list when the sorter takes it.
+The crossing and BCID of the slot go with every entry, together with the
+first and last marks.
+
+An entry of crossing C waits at the arrival stage while its slot holds an
+earlier unreleased crossing, so a slot never holds two crossings. Slots hold
+later crossings only when the release pointer has fallen SLOTS crossings
+behind the count, which happens only when erc_enc holds the output back.
+
+Sorter and frames
+=================
+
+The insertion sorter holds up to GROUP entries of one slot in order of core
+column, then core row. A new entry is placed after every held entry with the
+same key, so entries of one core keep their order. A group is complete with
+GROUP entries or with the last entry of its slot, so a slot of more than
+GROUP entries gives several groups, each sorted, in one frame. The output
+buffer holds a second group, and a complete group moves to it in the cycle
+the buffer gives its last item. The sorter takes the first entry of the next
+group in that cycle, so a long slot passes at one entry per cycle.
+
+The output buffer gives the items below, one per cycle while i_ready is
+high. Fields that are not listed are 0.
+
+==========  ====================================================================
+Item        Fields
+==========  ====================================================================
+ITEM_START  bx (16-bit crossing), bcid, late, flags.hist_lost, flags.hits_lost
+ITEM_HIT    ccol, crow, dc_in_core, row_in_core, hitmap, tot
+ITEM_END    none
+==========  ====================================================================
+
+The first group of a slot starts with ITEM_START and the last ends with
+ITEM_END, so a frame has n + 2 items for n entries. A late entry waits in a
+one-entry register and is loaded as a frame of one entry with ``late`` set,
+its own crossing and its own BCID. It is loaded only between frames, never
+between the groups of one, and it goes before a waiting group.
+
+Slots are released in the order of the crossing count and pass the walk,
+the sorter and the output buffer in that order, so frames that are not late
+leave in strictly increasing crossing count, modulo 2\ :sup:`16`. A BCR
+changes only the BCID labels. Crossings without entries send nothing.
+
+Frame flags
+===========
+
+The flags of a frame are read from two 512-entry flag arrays, indexed by the
+low bits of the crossing, when its first group or its late entry is loaded
+into the output buffer.
+
+``hits_lost`` of crossing C is the ``drop`` bit of the last ``i_xflags`` with
+``ts`` equal to C mod 512. erc_guard gives the flags of each crossing about
+ten crossings after it, well before its release.
+
+``hist_lost`` marks every crossing from HIST_BACK crossings before a matrix
+reset up to the crossing in which it ended. A crossing N is in reset when
+i_mat_rst is high in its strobe cycle or in any cycle since the previous
+strobe. For each such N the flags of crossings N - HIST_BACK to N are set in
+the cycle after its strobe, and at each other strobe the flag of the new
+crossing is cleared. A frame is flagged when the mark of a crossing within
+HIST_BACK crossings after it was made before the frame was loaded. Frames
+already sent are not flagged afterwards.
+
+A frame that is loaded 512 or more crossings after its crossing would read
+the flags of a later crossing. This needs erc_enc to hold the output back
+for hundreds of crossings, and it is not checked in the design.
+
+Counters
+========
+
+The counters are listed below. They saturate, ``i_cnt_clear`` clears them,
+and a count that arrives in the cycle of the clear is kept.
+
+========  ======  ===================  ==================================================
+Counter   Width   Register             Increment
+========  ======  ===================  ==================================================
+frames    32      SORT_FRAMES          ITEM_END taken by erc_enc
+late      32      SORT_LATE            late entry sent to the late entry register
+drop_age  32      SORT_DROP_AGE        entry dropped for age
+stalls    16      SORT_STALLS          entry held by an occupied slot or a full calendar
+eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
+========  ======  ===================  ==================================================
+
+Timing
+======
+
+Every stage does one 16-bit add or compare, except two paths that were
+chosen for throughput. The classification of the arrival stage (age, late
+and slot compare) feeds the arbiter grant and o_ready in the same cycle, and
+the next field read from the RAM feeds the walk's read address. The input
+arbiter is a single priority encoder over N_DC requests. The hist_lost mark
+compares the distance of all 512 flags to the marked crossing in one cycle.
+Synthesis has not been run on erc_sort, so these paths have no timing
+figures yet.
+
+Verification
+============
+
+The unit test and the proof are listed below. Unit tests run with assertions
+on and random initial state, and each run ends with a PASS line.
+
+=============  ===============================================================
+Test or proof  Contents
+=============  ===============================================================
+tb_sort        N_DC of 8 at the default sizes against a model of this
+               document (make unit-sort). Random traffic with young, late
+               and old entries, BCRs every 4 to BCR gap crossings, random
+               matrix drop flags and output backpressure. Then one crossing
+               of 40 to 49 entries taken and sent at one entry per cycle,
+               ages around the late and drop limits, a slot stall, a full
+               calendar, matrix resets, one crossing in matrix reset with
+               late entries on both sides of its reach, three periphery
+               resets in mid-traffic and two counter clears.
+sort_order     Bounded proof (make formal-sort_order, abc bmc3) of the 15
+               cycles from reset, with N_DC of 2, four slots and entries,
+               groups of two, BCR_LAG of 0, release after three crossings
+               and age drop after six. It passes.
+sort_reach     Cover run of the same harness and bound (make
+               formal-sort_reach). Two frames in order, a late frame after
+               an ordered one, an age drop, a stall on an occupied slot, a
+               stall on a full calendar and a frame of two groups are each
+               reached within 12 cycles.
+=============  ===============================================================
+
+The model takes the arrival time of every entry from the input handshakes.
+An entry is handled between the cycle after it is taken and the cycle the
+next entry is taken, so the model knows its age at handling within that
+window. Every entry must leave once in a frame of its own crossing or be
+dropped, and the drop, late and frame counters must match at the end of each
+phase. Frames that are not late must leave in increasing crossing order and
+not before their release. BCID, hits_lost and hist_lost are compared with
+the model, and each group of 16 must be in core order. Ages of 40, 62, 66,
+70, 300, 470, 478 to 481, 520, 700 and 62,000 crossings and entries of ages
+0 to 3 are sent alone, so their outcome is exact. The results of the seeds
+are listed below.
+
+========  ==========================================  ========
+Seed      Settings                                    Result
+========  ==========================================  ========
+1         random phase of 1,500 crossings             pass
+2         output ready 60 % in the random phase       pass
+3         count starts at 64,000, BCR gap 40          pass
+4         3,000 crossings, BCR gap 300, ready 85 %    pass
+========  ==========================================  ========
+
+The RTL carries concurrent assertions of the same properties as the proof:
+frames that are not late leave in crossing order, and the entries taken less
+those sent and dropped equal the entries held inside. The proof writes them
+as immediate assertions over its own auxiliary state, together with the
+frame structure (start, one or more hits, end, one hit in a late frame) and
+no transfer in reset. Its environment holds every input entry until taken,
+keeps ages from 0 to 7 crossings, starts the count six crossings before its
+wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
+counter clears and BCRs are held off, because they only set labels and
+counters. The entry count is checked step by step from the empty design
+after reset, which equals comparing the totals.
+
+The proof is bounded. A k-induction of the entry count failed on
+unreachable states of the free list and the lists, and no invariant of the
+list lengths has been written.

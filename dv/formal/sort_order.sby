@@ -1,0 +1,29 @@
+# =============================================================================
+# sort_order.sby : proof task sort_order
+# =============================================================================
+# erc_sort, two columns, four slots and entries, 15 cycles from reset: frames
+# in crossing order except late ones, every entry sent once or counted once
+# as an age drop
+[options]
+mode bmc
+depth 15
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D FORMAL --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
+prep -top sort_order
+
+[files]
+../../rtl/erc_pkg.sv
+../../rtl/erc_sort_pkg.sv
+../../rtl/erc_ram_1r1w.sv
+../../rtl/erc_sort_bcid.sv
+../../rtl/erc_sort_free.sv
+../../rtl/erc_sort_cal.sv
+../../rtl/erc_sort_group.sv
+../../rtl/erc_sort_flags.sv
+../../rtl/erc_sort_frame.sv
+../../rtl/erc_sort.sv
+sort_order.sv
