@@ -606,9 +606,8 @@ package tb_frame_pkg;
   function automatic string error_line(bit [63:0] payload);
   /* verilator lint_on UNUSEDSIGNAL */
     case (payload[55:52])
-      4'd1, 4'd2:
-      return $sformatf("ERR %s %0d %0d %0d", payload[55:52] == 4'd1 ? "HOT" : "STUCK", payload[35:28],
-                       payload[27:20], payload[19:18]);
+      4'd1: return $sformatf("ERR HOT %0d %0d %0d", payload[35:28], payload[27:20], payload[19:18]);
+      4'd2: return $sformatf("ERR STUCK %0d %0d %0d", payload[35:28], payload[27:20], payload[19:18]);
       4'd3: return $sformatf("ERR BUDGET %0d", payload[35:28]);
       4'd4: return $sformatf("ERR BCID %0d %0d", payload[35:29], payload[28:22]);
       4'd5: return $sformatf("ERR EVQ_OVF %0d", payload[35:20]);

@@ -117,6 +117,11 @@ module tb_stream_top #(
   int                  last_frame_now;
 
   task automatic fail(input string message);
+    if (link != null && parser != null) begin
+      $display("[tb_stream_top] at the failure: data blocks %0d, frames %0d, readbacks %0d, error blocks %0d",
+               link.data_blocks, parser.frames, ctrl_check == null ? 0 : ctrl_check.got_count,
+               link.error_blocks);
+    end
     $display("FAIL stream %s %s", case_name, message);
     if (frame_check != null) frame_check.close();
     if (ctrl_check != null) ctrl_check.close();
