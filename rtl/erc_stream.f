@@ -10,11 +10,15 @@ rtl/erc_cg_reg.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_tbase.sv
 rtl/erc_bx_io.sv
+rtl/erc_entry.sv
 rtl/erc_region.sv
 rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
 rtl/erc_matrix.sv
+rtl/erc_eoc_buf.sv
+rtl/erc_eoc_trig.sv
+rtl/erc_eoc_fifo.sv
 rtl/erc_eoc.sv
 rtl/erc_sort_bcid.sv
 rtl/erc_sort_free.sv
