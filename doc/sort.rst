@@ -212,7 +212,9 @@ The first group of a slot starts with ITEM_START and the last ends with
 ITEM_END, so a frame has n + 2 items for n entries. A late entry waits in a
 one-entry register and is loaded as a frame of one entry with ``late`` set,
 its own crossing and its own BCID. It is loaded only between frames, never
-between the groups of one, and it goes before a waiting group.
+between the groups of one. It goes before a waiting group, except directly
+after another late frame, so late entries cannot hold back the released
+slots.
 
 Slots are released in the order of the crossing count and pass the walk,
 the sorter and the output buffer in that order, so frames that are not late

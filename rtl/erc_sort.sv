@@ -65,11 +65,11 @@ module erc_sort
   // ---------------------------------------------------------------------------
   // Arrival stage
   // ---------------------------------------------------------------------------
-  logic        in_valid_r;
-  str_item_t   in_item_r;
-  logic [DC_W-1:0] in_dc_r;
-  logic        in_stalled_r;
-  logic        in_done;
+  logic              in_valid_r;
+  str_item_t         in_item_r;
+  logic [  DC_W-1:0] in_dc_r;
+  logic              in_stalled_r;
+  logic              in_done;
   logic [BCID_W-1:0] in_bcid;
 
   assign load = i_rst_n && grant_any && (!in_valid_r || in_done);

@@ -76,6 +76,7 @@ module erc_sort_frame
   logic                    buf_hits_lost_r;
   logic                    buf_hist_lost_r;
   logic                    open_r;
+  logic                    after_late_r;
   logic                    buf_valid;
   logic                    take;
   logic                    last_item;
@@ -91,7 +92,9 @@ module erc_sort_frame
   assign load_ok   = !buf_valid || (take && last_item);
 
   // A late frame goes only between frames, never between the groups of one.
-  assign late_load = load_ok && late_valid_r && !open_r;
+  // After a late frame a waiting group goes first, so a stream of late
+  // entries cannot hold back the released slots.
+  assign late_load = load_ok && late_valid_r && !open_r && !(after_late_r && i_grp_valid);
   assign grp_load  = load_ok && !late_load && i_grp_valid;
   assign load_bx   = late_load ? late_xing_r.bx : i_grp_xing.bx;
 
@@ -114,19 +117,22 @@ module erc_sort_frame
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_cnt_r   <= '0;
-      buf_start_r <= 1'b0;
-      buf_end_r   <= 1'b0;
-      open_r      <= 1'b0;
+      buf_cnt_r    <= '0;
+      buf_start_r  <= 1'b0;
+      buf_end_r    <= 1'b0;
+      open_r       <= 1'b0;
+      after_late_r <= 1'b0;
     end else if (late_load) begin
-      buf_cnt_r   <= CW'(1);
-      buf_start_r <= 1'b1;
-      buf_end_r   <= 1'b1;
+      buf_cnt_r    <= CW'(1);
+      buf_start_r  <= 1'b1;
+      buf_end_r    <= 1'b1;
+      after_late_r <= 1'b1;
     end else if (grp_load) begin
-      buf_cnt_r   <= i_grp_cnt;
-      buf_start_r <= i_grp_first;
-      buf_end_r   <= i_grp_last;
-      open_r      <= !i_grp_last;
+      buf_cnt_r    <= i_grp_cnt;
+      buf_start_r  <= i_grp_first;
+      buf_end_r    <= i_grp_last;
+      open_r       <= !i_grp_last;
+      after_late_r <= 1'b0;
     end else if (take) begin
       if (buf_start_r) begin
         buf_start_r <= 1'b0;
