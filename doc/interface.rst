@@ -304,15 +304,20 @@ i_rst_bx_n alone   Regions, masks and DC buses return to their reset state.
                    held back (a late frame or a backlog at erc_sort).
 i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
                    and every region frees its entries while the reset lasts.
-                   Pixel hits sampled at edges up to e + 3 are lost, and
-                   hits from edge e + 4 are recorded, where e is the last
-                   edge at which the input is sampled low. Frames in the
-                   periphery are lost, no command is accepted and the lanes
-                   carry 0. The crossing count continues as given above,
-                   and the first frame after the reset has a full header.
-                   No frame is flagged, because every crossing whose hits
-                   were freed sends nothing.
+                   Pixel hits sampled at edges up to e + 2 are not sent,
+                   where e is the last edge at which the input is sampled
+                   low, and hits from edge e + 3 are recorded. Frames in
+                   the periphery are lost, no command is accepted and the
+                   lanes carry 0. The crossing count continues as given
+                   above. The first frame after the reset has a full
+                   header, and the frame of crossing C(e + 3) carries the
+                   hist_lost flag, as after a matrix reset that ends there.
 =================  ===========================================================
+
+The counters restart with the periphery reset, and they count part of the
+hits that the reset freed. A hit sampled at an edge from e - 3 to e + 2 is
+counted in HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in
+DROP_FLUSH alone, and a hit sampled earlier in neither.
 
 The outcome of a periphery reset holds when ``i_rst_per_n`` is sampled low
 at 8 or more consecutive edges, which lets the words already on the DC buses
