@@ -6,14 +6,27 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 
 ## State
 
-No STREAM case has run against the design. `erc_stream_top` and
-`rtl/erc_stream.f` are in this branch, but the build of the testbench
-(`make stream-<case>`) stops in Verilator because the STREAM matrix and
-end-of-column buffer are not merged yet: `EOC_FREE_W` is not defined, and
-erc_matrix and erc_eoc have no parameter `STREAM` and no ports `i_eoc_free`,
-`i_bx_count`, `o_free`, `o_str_item` and `o_ovf`. The model, the frame decoder and the checker
-pass `make stream-lanes` on the model's own lane words for all twelve cases,
-and the four planted faults fail as they must.
+All twelve cases were run with `make -k BUILD=build_sver JOBS=2 stream` on
+the branch after the merge of the STREAM matrix (commit eefa3a9 and the
+working tree of that time). Every case fails at the first hit that reaches
+an end-of-column FIFO, on a design assertion, so no frame has been compared
+yet. The model, the frame decoder and the checker pass `make stream-lanes`
+on the model's own lane words for all twelve cases, and the four planted
+faults fail as they must.
+
+## Failures
+
+1. End-of-column FIFO age assertion on the first hit.
+   Stimulus: cluster_regions (2 x 2 cores). Preamble (lock, BCR, register
+   writes), then one hit at pixel 15,15 sampled at edge 419, ToT 3.
+   Expected: a frame `FRAME 414 143 0` with `HIT 15 15 3`.
+   Seen: `erc_eoc_fifo.sv:134` assertion `a_age_in_range` fails in
+   `u_dut.g_eoc[7].u_eoc.g_stream.u_fifo` at 10,745,000 ps (edge 429), and
+   the run stops there. The same assertion stops every other case about ten
+   crossings after its first hit: bcr_period (1 x 2, DC 3, first hit at
+   edge 459), late64, noisy_stuck, output_lag, overload, rate, reset_bx,
+   reset_per, storm (edge 495, DC 7), tot_drop and wrap (DC 3). The logs
+   are in `build_sver/stream/<case>/run.log`.
 
 ## Open points of the specification
 
