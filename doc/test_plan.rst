@@ -85,10 +85,11 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       wr
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
-No STREAM case has run against the design, because ``erc_stream_top`` and
-its source list are not in this branch yet. The model, the decoder and the
-checker have been run on the model's own lane words for every case
-(``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
-wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
-left out) must each fail that run. Open points of the specification that the checks depend on are
-kept in ``dv/tests/stream_failures.md``.
+Every STREAM case has been run against the merged design, and every one
+stops at an assertion of the end-of-column FIFO about ten crossings after
+its first hit, so no frame of the design has been compared yet. The model,
+the decoder and the checker have been run on the model's own lane words for
+every case (``stream-lanes``). For cluster_regions and reset_bx four planted
+faults (a wrong BCID, a hit moved to the next crossing, two frames swapped
+and a frame left out) must each fail that run. The failures and the open
+points of the specification are kept in ``dv/tests/stream_failures.md``.
