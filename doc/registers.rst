@@ -108,7 +108,8 @@ others           0 to the field maximum       above the maximum stores the maxim
 ===============  ===========================  ==========================================
 
 A write to a register of access R, to CHIP_ID or to an unlisted address is
-ignored.
+ignored. A write of 0 to AUTOMASK_BUDGET turns auto-masking off and sends no
+BUDGET error block.
 
 Triplication
 ------------

@@ -315,8 +315,9 @@ module erc_guard
   logic automask_en_r;
   logic budget_spent;
 
+  // A budget of 0 is the off setting, not an exhaustion, so it sends no block.
   assign automask_en  = stat_r.budget_used < i_cfg.automask_budget;
-  assign budget_spent = automask_en_r && !automask_en;
+  assign budget_spent = automask_en_r && !automask_en && (i_cfg.automask_budget != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
