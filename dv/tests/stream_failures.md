@@ -27,6 +27,10 @@ faults fail as they must.
    edge 459), late64, noisy_stuck, output_lag, overload, rate, reset_bx,
    reset_per, storm (edge 495, DC 7), tot_drop and wrap (DC 3). The logs
    are in `build_sver/stream/<case>/run.log`.
+   With the design's assertions compiled out (a local diagnostic build with
+   `+define+SYNTHESIS`, not a result), the first frame decoded in
+   cluster_regions is `FRAME 0 0 6`: crossing 0, BCID 0, late and hist_lost
+   flagged and no core record, at edge 436.
 
 ## Open points of the specification
 
