@@ -235,6 +235,11 @@ mutant-equiv:
 	  || { tail -30 ../../$(BUILD)/mutants/M23_equiv.log; echo "FAIL mutant-equiv"; exit 1; }
 	@grep -q "DONE (PASS" $(BUILD)/mutants/M23_equiv.log || { echo "FAIL mutant-equiv: no PASS"; exit 1; }
 	@echo "PASS mutant-equiv M23"
+	cd dv/mutants && sby -f --prefix ../../$(BUILD)/mutants/M40_M42_equiv M40_M42_equiv.sby \
+	  > ../../$(BUILD)/mutants/M40_M42_equiv.log 2>&1 \
+	  || { tail -30 ../../$(BUILD)/mutants/M40_M42_equiv.log; echo "FAIL mutant-equiv"; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/mutants/M40_M42_equiv.log || { echo "FAIL mutant-equiv: no PASS"; exit 1; }
+	@echo "PASS mutant-equiv M40 M42"
 
 mutants: mutant-equiv
 	@mkdir -p $(BUILD)

@@ -6,8 +6,10 @@
 # already in the table are never drawn again.
 set -euo pipefail
 
-count=${1:?usage: mutants_draw.sh COUNT SEED >> dv/mutants/table.tsv}
+count=${1:?usage: mutants_draw.sh COUNT SEED [LIST] >> dv/mutants/table.tsv}
 seed=${2:?seed}
+# Source list to draw from, rtl/erc_trig.f unless given
+list=${3:-rtl/erc_trig.f}
 table=dv/mutants/table.tsv
 half=$(( count / 2 ))
 
@@ -16,7 +18,7 @@ random_source() { yes "erc-mutants-$seed-${1:-}" 2>/dev/null | head -c 65536; }
 # Candidate lines: logic of the unit files, outside banners, declarations,
 # port lists and the assertion section at the end of each module.
 candidates() {
-  for file in $(grep -v -e "^//" -e erc_pkg -e erc_top -e erc_ram_1r1w -e erc_cg_reg -e erc_rst_sync rtl/erc_trig.f); do
+  for file in $(grep -v -e "^//" -e _pkg -e erc_top -e erc_stream_top -e erc_ram_1r1w -e erc_cg_reg -e erc_rst_sync "$list"); do
     awk -v file="$file" '
       /Assertions/ { stop = 1 }
       /^`ifdef/ { skip = 1 } /^`else/ { skip = 0 } /^`endif/ { skip = 0 }
@@ -75,6 +77,7 @@ test_of() {
     erc_cfg*)                              echo unit-cfg ;;
     erc_link*)                             echo unit-link ;;
     erc_guard*)                            echo unit-guard ;;
+    erc_sort*)                             echo unit-sort ;;
     *)                                     echo top-nominal ;;
   esac
 }

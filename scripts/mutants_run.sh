@@ -31,7 +31,12 @@ run_one() {
     line=$matches
   fi
   awk -v n="$line" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/$file"
-  if ! (cd "$dir" && slang -q --top erc_top -f rtl/erc_trig.f) > "$dir/slang.log" 2>&1; then
+  # Files of the TRIG build are checked in it, STREAM-only files in STREAM.
+  local top=erc_top list=rtl/erc_trig.f
+  if ! grep -qx -F -- "$file" rtl/erc_trig.f && grep -qx -F -- "$file" rtl/erc_stream.f; then
+    top=erc_stream_top list=rtl/erc_stream.f
+  fi
+  if ! (cd "$dir" && slang -q --top "$top" -f "$list") > "$dir/slang.log" 2>&1; then
     printf '%s\tBUILD-ERROR\t%s\n' "$id" "$test" >> "$summary"; return
   fi
   local target=${test#unit-}
