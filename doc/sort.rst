@@ -237,7 +237,8 @@ reset up to the crossing in which it ended. A crossing N is in reset when
 i_mat_rst is high in its strobe cycle or in any cycle since the previous
 strobe. For each such N the flags of crossings N - HIST_BACK to N are set in
 the cycle after its strobe, and at each other strobe the flag of the new
-crossing is cleared. A frame is flagged when the mark of a crossing within
+crossing is cleared. erc_tbase holds o_mat_rst high through a periphery
+reset, so the first crossing after that reset counts as in reset too. A frame is flagged when the mark of a crossing within
 HIST_BACK crossings after it was made before the frame was loaded. Frames
 already sent are not flagged afterwards.
 
@@ -338,3 +339,9 @@ after reset, which equals comparing the totals.
 The proof is bounded. A k-induction of the entry count failed on
 unreachable states of the free list and the lists, and no invariant of the
 list lengths has been written.
+
+Twelve mutants of the erc_sort files (M32 to M43) were drawn against
+unit-sort. Ten fail the test. M40 and M42 change the reset values of the
+mark crossing and the mark reset bit of erc_sort_flags, which are read only
+after a strobe has loaded them, and dv/mutants/M40_M42_equiv.sby proves both
+equivalent by k-induction.
