@@ -29,8 +29,10 @@ faults fail as they must.
    are in `build_sver/stream/<case>/run.log`.
    With the design's assertions compiled out (a local diagnostic build with
    `+define+SYNTHESIS`, not a result), the first frame decoded in
-   cluster_regions is `FRAME 0 0 6`: crossing 0, BCID 0, late and hist_lost
-   flagged and no core record, at edge 436.
+   cluster_regions is `FRAME 0 0 6` with `HIT 15 15 3`, at edge 436: the
+   right hit, but crossing 0, BCID 0 and the late and hist_lost flags set.
+   Its first data block is
+   `0000000000000000000000000000000110100000100000110101010101000110`.
 
 ## Open points of the specification
 
