@@ -173,9 +173,12 @@ module tb_stream_top #(
     forever begin
       if (!parser.decode_frame(link)) break;
       parser.text(lines);
+      foreach (lines[i]) $fdisplay(got_frames_file, "%s", lines[i]);
       foreach (lines[i]) begin
-        $fdisplay(got_frames_file, "%s", lines[i]);
-        if (hit_check.exact && !frame_check.add(lines[i])) fail(frame_check.message);
+        if (hit_check.exact && !frame_check.add(lines[i])) begin
+          foreach (lines[k]) $display("[tb_stream_top] crossing %0d decoded: %s", crossing, lines[k]);
+          fail(frame_check.message);
+        end
       end
       if (!hit_check.check(parser, crossing)) fail($sformatf("crossing %0d: %s", crossing, hit_check.error));
       if (first_frame_edge < 0) first_frame_edge = hit_check.edge_of(parser.crossing, crossing);
