@@ -215,8 +215,8 @@ The cases that follow from these rules are listed below.
 Reset                                      Crossing count afterwards
 =========================================  =====================================================
 Both resets, last sampled low at edge R    C(n) = n - R - 2, so C(R + 3) = 1
-Periphery last low at e, matrix at b < e,  C(n) = n - b - 2
-and e - b below 512
+Both resets, periphery last low at e and   C(n) = n - b - 2
+matrix at b < e, e - b below 512
 Matrix reset alone                         unchanged
 Periphery reset alone, last low at e       C(n) = C'(n) - 512 k from edge e + 3, where C' is the
                                            count without the reset and k is chosen so that
