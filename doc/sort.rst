@@ -63,7 +63,7 @@ RELEASE     64              crossings from a crossing to its release (SORT_RELEA
 AGE_DROP    480             age on arrival at which an entry is dropped (SORT_AGE_DROP)
 GROUP       16              insertion sorter size (SORT_GROUP)
 TABLE       512             BCID table and flag entries (BCID_TABLE), a power of two
-BCR_LAG     8               crossings from a crossing to the write of its BCID (SORT_BCR_LAG)
+BCR_LAG     4               crossings from a crossing to the write of its BCID (SORT_BCR_LAG)
 HIST_BACK   384             crossings before a matrix reset that are flagged (STR_AGE_MAX)
 ==========  ==============  ====================================================
 
@@ -119,12 +119,20 @@ The write lands three cycles after the strobe. Until the first BCR after a
 reset the BCID is W mod 4096, which the interface leaves undefined.
 
 The entry of crossing C is therefore final once every BCR with a crossing at
-or before C has arrived by the strobe of C + BCR_LAG. erc_cmd gives a BCR at
-most four crossings after its crossing, so BCR_LAG of 8 leaves room for one
-register stage between the decoder and erc_sort. An assertion checks that no
-BCR arrives more than BCR_LAG crossings late and that the queue never
-overflows. BCRs are at least four crossings apart, so at most three are
-pending at once.
+or before C has arrived by the strobe of C + BCR_LAG. erc_cmd gives a BCR in
+the third cycle after the strobe of its crossing plus three, so BCR_LAG of 4
+leaves a crossing for register stages between the decoder and erc_sort. An
+assertion checks that no BCR arrives more than BCR_LAG crossings late and
+that the queue never overflows. BCRs are at least four crossings apart, so
+at most two are pending at once.
+
+An entry younger than BCR_LAG + 1 crossings holds the whole input until its
+entry is final. In the STREAM matrix an entry requests the bus only after
+the storm decision of its crossing, about eight crossings after its hit, so
+few entries arrive that young. The unit test sends 11 % of its entries
+younger. In its periphery reset phase at 0.5 entries per cycle with the
+output always ready, BCR_LAG of 8 let the input fall so far behind that
+all 1,805 frames were late, and BCR_LAG of 4 gave 17 late frames of 350.
 
 An entry is read at an age of at least BCR_LAG + 1, which is after the
 write of its crossing when strobes are at least four cycles apart, and at
@@ -285,7 +293,8 @@ Test or proof  Contents
 =============  ===============================================================
 tb_sort        N_DC of 8 at the default sizes against a model of this
                document (make unit-sort). Random traffic with young, late
-               and old entries, BCRs every 4 to BCR gap crossings, random
+               and old entries, BCRs every 4 to BCR gap crossings given 1
+               to 3 crossings late, random
                matrix drop flags and output backpressure. Then one crossing
                of 40 to 49 entries taken and sent at one entry per cycle,
                ages around the late and drop limits, a slot stall, a full
@@ -310,7 +319,9 @@ window. Every entry must leave once in a frame of its own crossing or be
 dropped, and the drop, late and frame counters must match at the end of each
 phase. Frames that are not late must leave in increasing crossing order and
 not before their release. BCID, hits_lost and hist_lost are compared with
-the model, and each group of 16 must be in core order. Ages of 40, 62, 66,
+the model, and each group of 16 must be in core order. The flags of a frame
+that starts 500 or more crossings after its crossing are not defined, so
+they are not compared, and the PASS line gives the number of such frames. Ages of 40, 62, 66,
 70, 300, 470, 478 to 481, 520, 700 and 62,000 crossings and entries of ages
 0 to 3 are sent alone, so their outcome is exact. The results of the seeds
 are listed below.
@@ -322,6 +333,8 @@ Seed      Settings                                    Result
 2         output ready 60 % in the random phase       pass
 3         count starts at 64,000, BCR gap 40          pass
 4         3,000 crossings, BCR gap 300, ready 85 %    pass
+11        0.5 entries per cycle, ready 57 %, which    pass
+          overloads the output in the random phase
 ========  ==========================================  ========
 
 The RTL carries concurrent assertions of the same properties as the proof:

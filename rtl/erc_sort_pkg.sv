@@ -7,9 +7,10 @@ package erc_sort_pkg;
   import erc_pkg::*;
 
   // Crossings between a BCR's own crossing and the write of that crossing's
-  // BCID table entry. erc_cmd gives a BCR at most four crossings after its
-  // crossing, so eight leave room for one register stage in the top level.
-  localparam int unsigned SORT_BCR_LAG = 8;
+  // BCID table entry. erc_cmd gives a BCR three cycles after the strobe three
+  // crossings after its crossing, so four leave a crossing for registers in
+  // the top level. A larger value holds young entries at the input longer.
+  localparam int unsigned SORT_BCR_LAG = 4;
 
   // Crossings before a matrix reset whose frames are flagged
   localparam int unsigned SORT_HIST_BACK = STR_AGE_MAX;

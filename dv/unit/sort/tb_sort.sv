@@ -56,6 +56,7 @@ module tb_sort;
   int bcr_gap = 3564;
   int start_x = 1000;
   int rate = 3;
+  int young_pml = 110;
   bit verbose = 1'b0;
 
   function automatic int rnd(int n);
@@ -127,6 +128,7 @@ module tb_sort;
   int          late_seen = 0;
   int          drops_seen = 0;
   int          bcid_unknown = 0;
+  int          flags_undefined = 0;
   int          stall_base = 0;
 
   // knobs driven by the phases
@@ -211,7 +213,7 @@ module tb_sort;
     int r = rnd(1000);
     if (r < gen_old_pct * 10 / 2) return 480 + rnd(120);
     if (r < gen_old_pct * 10) return 66 + rnd(410);
-    if (r < 150) return rnd(9);
+    if (r < gen_old_pct * 10 + young_pml) return rnd(9);
     return 9 + rnd(45);
   endfunction
 
@@ -246,7 +248,7 @@ module tb_sort;
     if (bcr_on && rst_q && (cyc % PERIOD == 5)) begin
       if (bcr_pend_x < 0 && xabs >= next_bcr_x) begin
         bcr_pend_x = xabs;
-        bcr_send_x = xabs + 1 + rnd(4);
+        bcr_send_x = xabs + 1 + rnd(3);
       end else if (bcr_pend_x >= 0 && xabs >= bcr_send_x) begin
         bcr <= '{valid: 1'b1, bx: BX_W'(bcr_pend_x)};
         bcrs.push_back(bcr_pend_x);
@@ -459,6 +461,11 @@ module tb_sort;
       check(xs - x >= RELEASE, $sformatf("frame %0d released at %0d", x, xs));
     end
 
+    // group throughput: one item per cycle with the output always ready
+    if (ready_pct == 100 && !hold_out && n > GROUP)
+      check(cyc - frame_start <= n + 3, $sformatf("frame of %0d hits took %0d cycles", n,
+            cyc - frame_start));
+
     // BCID
     exp_bcid = bcid_of(x, known);
     if (known) check(frame_bcid == exp_bcid, $sformatf("frame %0d BCID %0d, expected %0d", x,
@@ -468,8 +475,14 @@ module tb_sort;
       if (verbose) $display("unknown BCID frame %0d late %0d bcrs %0d", x, frame_late, bcrs.size());
     end
 
+    // The flags of a crossing are kept for 512 crossings only, so those of a
+    // frame held back longer are not defined.
+    if (xs - x >= FLAG_AGE) begin
+      flags_undefined++;
+      return;
+    end
+
     // hits_lost
-    check(xs - x < FLAG_AGE, $sformatf("frame %0d left too late to check its flags", x));
     check(frame_hits_lost == (drop_of.exists(x) && drop_of[x] && xflag_after_reset(x)),
           $sformatf("frame %0d hits_lost %0d", x, frame_hits_lost));
 
@@ -486,14 +499,20 @@ module tb_sort;
     if (frame_hist_lost) check(may_hist, $sformatf("frame %0d hist_lost with no reset", x));
     else check(!must_hist, $sformatf("frame %0d hist_lost missing", x));
 
-    // group throughput: one item per cycle with the output always ready
-    if (ready_pct == 100 && !hold_out && n > GROUP)
-      check(cyc - frame_start <= n + 3, $sformatf("frame of %0d hits took %0d cycles", n,
-            cyc - frame_start));
   endfunction
 
   function automatic bit xflag_after_reset(longint x);
     return xflag_cycle.exists(x) && xflag_cycle[x] >= rst_end_cycle;
+  endfunction
+
+  // Entries taken and not yet sent that are too young to have been dropped
+  function automatic int owed();
+    int n = 0;
+    foreach (ents[id]) begin
+      if (ents[id].taken && !ents[id].sent && ents[id].epoch == epoch
+          && x_at(ents[id].next_hs < 0 ? cyc : ents[id].next_hs) - ents[id].x < AGE_DROP) n++;
+    end
+    return n;
   endfunction
 
   // Every entry taken and not sent must be old enough to have been dropped.
@@ -547,6 +566,12 @@ module tb_sort;
     end
     check(fifos_empty(), $sformatf("%s: input not taken", phase));
     wait_xings(RELEASE + 20);
+    // A backlog behind a slow output can take hundreds of crossings to leave.
+    budget = 300;
+    while (owed() != 0 && budget > 0) begin
+      wait_xings(10);
+      budget--;
+    end
     settle(phase);
   endtask
 
@@ -694,6 +719,7 @@ module tb_sort;
     void'($value$plusargs("bcr=%d", bcr_gap));
     void'($value$plusargs("start=%d", start_x));
     void'($value$plusargs("rate=%d", rate));
+    void'($value$plusargs("young=%d", young_pml));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     xabs = start_x;
@@ -716,8 +742,8 @@ module tb_sort;
 
     check(bcid_unknown < frames_seen + 200, "BCID rarely known");
     if (errors != 0 || checks == 0) $fatal(1, "FAIL tb_sort seed %0d: %0d errors", seed, errors);
-    $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID", seed, checks,
-             bcid_unknown);
+    $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID, %0d frames %0d or more crossings late without defined flags",
+             seed, checks, bcid_unknown, flags_undefined, FLAG_AGE);
     $finish;
   end
 
