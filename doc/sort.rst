@@ -56,7 +56,7 @@ The parameters are listed below. Every default comes from ``erc_pkg`` or
 ==========  ==============  ====================================================
 Parameter   Default         Meaning
 ==========  ==============  ====================================================
-N_DC        8               end-of-column FIFOs; FIFO d is DC d
+N_DC        8               end-of-column FIFOs (FIFO d is DC d)
 SLOTS       128             calendar slots (SORT_SLOTS), a power of two
 ENTRIES     512             calendar entries (SORT_ENTRIES), a power of two
 RELEASE     64              crossings from a crossing to its release (SORT_RELEASE)
@@ -69,9 +69,8 @@ HIST_BACK   384             crossings before a matrix reset that are flagged (ST
 
 No ready output is high and o_valid is low while i_rst_n is low. The reset
 empties every stage, the calendar, the free list, the BCR queue and both flag
-arrays. The BCID table RAM is not cleared. Its entries are rewritten before
-they are read, and the BCID is not defined until the first BCR after the
-reset in any case.
+arrays. The BCID table RAM is not cleared, because the entry of every
+crossing after the reset is written before it is read.
 
 Arrival
 =======
@@ -95,8 +94,8 @@ Condition in the arrival stage          Action
 ======================================  ================================================
 age >= AGE_DROP                         dropped and counted in ``drop_age``
 age <= BCR_LAG                          waits, its BCID table entry is not final
-crossing before the release pointer     sent to the late entry register, counted in
-                                        ``late``; waits while the register is full
+crossing before the release pointer     sent to the late entry register and counted in
+                                        ``late``, or waits while the register is full
 slot holds another unreleased crossing  waits, counted once in ``stalls``
 no free calendar entry                  waits, counted once in ``stalls``
 otherwise                               inserted into its slot with its BCID
@@ -116,7 +115,7 @@ arrives. At every strobe with count N the table entry of crossing W = N -
 BCR_LAG is written. The queue head is applied first if its crossing is at
 or before W, and the BCID is W less the crossing of the last BCR applied.
 The write lands three cycles after the strobe. Until the first BCR after a
-reset the BCID is W mod 4096, which the interface leaves undefined.
+reset the BCID is W mod 4096, as the interface requires.
 
 The entry of crossing C is therefore final once every BCR with a crossing at
 or before C has arrived by the strobe of C + BCR_LAG. erc_cmd gives a BCR in
@@ -128,9 +127,10 @@ at most two are pending at once.
 
 An entry younger than BCR_LAG + 1 crossings holds the whole input until its
 entry is final. In the STREAM matrix an entry requests the bus only after
-the storm decision of its crossing, about eight crossings after its hit, so
-few entries arrive that young. The unit test sends 11 % of its entries
-younger. In its periphery reset phase at 0.5 entries per cycle with the
+the storm decision of its crossing has arrived, more than STATUS_LAT (6)
+crossings after its hit, so few entries should arrive that young. This has
+not been measured on the STREAM top level. The unit test sends 11 % of its
+entries at ages of 0 to 8 crossings. In its periphery reset phase at 0.5 entries per cycle with the
 output always ready, BCR_LAG of 8 let the input fall so far behind that
 all 1,805 frames were late, and BCR_LAG of 4 gave 17 late frames of 350.
 
@@ -246,13 +246,14 @@ i_mat_rst is high in its strobe cycle or in any cycle since the previous
 strobe. For each such N the flags of crossings N - HIST_BACK to N are set in
 the cycle after its strobe, and at each other strobe the flag of the new
 crossing is cleared. erc_tbase holds o_mat_rst high through a periphery
-reset, so the first crossing after that reset counts as in reset too. A frame is flagged when the mark of a crossing within
-HIST_BACK crossings after it was made before the frame was loaded. Frames
-already sent are not flagged afterwards.
+reset, so the first crossing after that reset counts as in reset too. A
+frame is flagged when the mark of a crossing within HIST_BACK crossings
+after it was made before the frame was loaded. Frames already sent are not
+flagged afterwards.
 
 A frame that is loaded 512 or more crossings after its crossing would read
 the flags of a later crossing. This needs erc_enc to hold the output back
-for hundreds of crossings, and it is not checked in the design.
+for hundreds of crossings, and the design does not detect it.
 
 Counters
 ========
