@@ -1,0 +1,138 @@
+// =============================================================================
+// tb_stream_lanes.sv : STREAM frame decoder against model lane words
+// =============================================================================
+
+module tb_stream_lanes #(
+    parameter int unsigned N_CCOL = 2,
+    parameter int unsigned N_CROW = 2
+);
+
+  import tb_link_pkg::*;
+  import tb_event_pkg::*;
+  import tb_check_pkg::*;
+  import tb_frame_pkg::*;
+
+  link_rx       link;
+  frame_parser  parser;
+  frame_checker hit_check;
+  line_checker  frame_check;
+  line_checker  ctrl_check;
+  bit    [31:0] values[int];
+
+  // Two frames written by hand from the frame format: a full header with
+  // pixel 0,0 (ToT 5), then an increment header with pixel 9,9 (ToT 3)
+  localparam string EXAMPLE_BITS = {
+    "0", "0", "0", "0000000001100100", "000000000111", "000",
+    "1", "000000", "000000", "00", "00", "00", "0101", "0",
+    "0", "1", "1",
+    "1", "000001", "000001", "00", "00", "1010", "0011", "0"
+  };
+
+  task automatic fail(input string message);
+    $display("FAIL stream-lanes %s", message);
+    $fatal(1, "STREAM lane loopback failed");
+  endtask
+
+  task automatic worked_example();
+    link_rx      source;
+    frame_parser example;
+    string       lines [$];
+    string       seen;
+    source  = new();
+    example = new(2, 2);
+    for (int i = 0; i < EXAMPLE_BITS.len(); i++) source.data.push_back(EXAMPLE_BITS[i] == "1");
+    for (int i = EXAMPLE_BITS.len(); i % 64 != 0; i++) source.data.push_back(1'b1);
+    seen = "";
+    for (int f = 0; f < 2; f++) begin
+      if (!example.decode_frame(source)) fail($sformatf("worked example frame %0d not decoded", f));
+      example.text(lines);
+      foreach (lines[i]) seen = {seen, lines[i], ";"};
+    end
+    if (seen != "FRAME 100 7 0;HIT 0 0 5;FRAME 101 8 0;HIT 9 9 3;")
+      fail($sformatf("worked example decodes as '%s'", seen));
+    if (example.decode_frame(source) || example.fill_skips != 1)
+      fail("fill after the worked example is not skipped");
+
+    // A 32nd increment header in a row breaks the full-header period
+    source  = new();
+    example = new(2, 2);
+    for (int f = 0; f <= 32; f++) begin
+      string bits = {f == 0 ? {"00", "0", "0000000001100100", "000000000111", "000"} : "011",
+                     "1", "000000", "000000", "000000", "0101", "0"};
+      for (int i = 0; i < bits.len(); i++) source.data.push_back(bits[i] == "1");
+    end
+    for (int f = 0; f < 32; f++) begin
+      if (!example.decode_frame(source)) fail($sformatf("increment frame %0d not decoded", f));
+    end
+    if (example.decode_frame(source) || example.error.len() == 0)
+      fail("a 32nd increment header in a row is not reported");
+  endtask
+
+  initial begin
+    string           lanes_path;
+    string           frames_path;
+    string           hits_path;
+    string           ctrl_path;
+    string           line;
+    string           lines  [$];
+    int              file;
+    int              crossing;
+    int              fields;
+    bit [3:0][31:0]  words;
+    rdbk_t           rdbk;
+
+    if (!$value$plusargs("lanes=%s", lanes_path)) fail("no +lanes=<file>");
+    if (!$value$plusargs("exp_frames=%s", frames_path)) fail("no +exp_frames=<file>");
+    if (!$value$plusargs("exp_hits=%s", hits_path)) fail("no +exp_hits=<file>");
+    if (!$value$plusargs("exp_ctrl=%s", ctrl_path)) fail("no +exp_ctrl=<file>");
+    worked_example();
+    link        = new();
+    parser      = new(N_CCOL, N_CROW);
+    hit_check     = new(hits_path);
+    frame_check = new("frames", frames_path, "/dev/null");
+    ctrl_check  = new("ctrl", ctrl_path, "/dev/null");
+    if (hit_check.error.len() > 0) fail(hit_check.error);
+    if (frame_check.message.len() > 0) fail(frame_check.message);
+    if (ctrl_check.message.len() > 0) fail(ctrl_check.message);
+
+    file = $fopen(lanes_path, "r");
+    if (file == 0) fail($sformatf("cannot open %s", lanes_path));
+    forever begin
+      if ($feof(file)) break;
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      if (line.len() < 2 || line.substr(0, 1) != "W ") continue;
+      fields = $sscanf(line, "W %d %h %h %h %h", crossing, words[0], words[1], words[2], words[3]);
+      if (fields != 5) fail($sformatf("bad line '%s'", line));
+      link.push_words(words, crossing);
+      if (link.error.len() > 0) fail(link.error);
+      forever begin
+        if (!parser.decode_frame(link)) break;
+        parser.text(lines);
+        foreach (lines[i]) begin
+          if (hit_check.exact && !frame_check.add(lines[i])) fail(frame_check.message);
+        end
+        if (!hit_check.check(parser, crossing)) fail($sformatf("crossing %0d: %s", crossing, hit_check.error));
+        link.release_data((parser.position / 64) * 64);
+      end
+      if (parser.error.len() > 0) fail(parser.error);
+      while (link.readbacks.size() > 0) begin
+        rdbk = link.readbacks.pop_front();
+        values[int'(rdbk.addr)] = rdbk.data;
+        if (!ctrl_check.add($sformatf("RDBK %04h %08h", rdbk.addr, rdbk.data)))
+          fail(ctrl_check.message);
+      end
+    end
+    $fclose(file);
+
+    // The model's lanes send every hit on time
+    if (!hit_check.finish(values, 1'b0)) fail(hit_check.error);
+    if (hit_check.exact && !frame_check.complete()) fail(frame_check.missing());
+    if (!ctrl_check.complete()) fail(ctrl_check.missing());
+    if (parser.frames == 0) fail("no frame decoded");
+    $display("PASS stream-lanes %s (%0d frames, %0d full headers, %0d increments, %0d hits)",
+             lanes_path, parser.frames, parser.full_headers, parser.increments, hit_check.hits_seen);
+    $finish;
+  end
+
+endmodule
