@@ -7,6 +7,7 @@ rtl/erc_enc_pkg.sv
 rtl/erc_sort_pkg.sv
 rtl/erc_rst_sync.sv
 rtl/erc_cg_reg.sv
+rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_tbase.sv
 rtl/erc_bx_io.sv
