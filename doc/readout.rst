@@ -189,11 +189,10 @@ Configuration path
 
 ``pcfg_r`` is fanned out to every core, and each core decodes its own
 addresses from its position ports ``i_ccol`` and ``i_crow``, so every core
-of a matrix is the same module. A read is answered by the addressed region
-in the cycle after ``pcfg_r`` holds it, and the foot registers the answer one
-cycle later. ``cfg_rsp`` is therefore valid for one clk_bx cycle three edges
-after the edge register takes the request. If more than one core row of a DC
-answers, the lowest one is passed.
+of a matrix is the same module. When the edge register takes a read at edge
+k, the addressed core registers the answer at edge k + 1 and the foot at edge
+k + 2, so ``cfg_rsp`` is valid for the clk_bx cycle after edge k + 2. If more
+than one core row of a DC answers, the lowest one is passed.
 
 End-of-column buffer
 ====================
