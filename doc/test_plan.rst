@@ -191,7 +191,9 @@ The figures are defined as follows.
   and slips, against two sync intervals (256 crossings).
 
 ``make slice-short`` runs the same generator, testbench and checks over
-2,000 crossings.
+2,000 crossings. It is not part of ``make test``, because the slice model
+alone did not finish its Verilator front end within an hour of processor
+time, which is more than the whole CI budget allows.
 
 Coverage
 --------
@@ -241,3 +243,57 @@ cg_resets          matrix and periphery,       a reset of one domain alone, begu
 Full load means at least 90 % of the 3 GHz/cm2 rate over the last 512
 crossings. The crossing of an event is found from its BCID and the BCRs of
 the played command stream.
+
+Measured results
+----------------
+
+The figures measured so far are listed below, with the make target and the
+tree they were measured on.
+
+=============================  =======================================  =====================
+Figure                         Result                                   Measured by
+=============================  =======================================  =====================
+Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``targets.py model``
+                               pixel hits (target 14)
+Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
+                               134 after a slip) over three runs of     3 seeds
+                               100,000 symbols, limit 256 crossings
+Line coverage                  98.5 % (1,023 of 1,039)                  ``make coverage``
+Branch coverage                97.6 % (860 of 881)                      ``make coverage``
+Cover point bins               18 of 35 hit                             ``make coverage``
+Inefficiency, bits per hit     not measured                             ``make targets``
+and latency on the RTL slice
+=============================  =======================================  =====================
+
+The coverage figures come from the working tree while commits 52658f5 to
+c6e470d landed, so the units were not all built from one commit. Every unit
+and top-level run passed. No exclusion was needed. The lines
+missed are 116 to 121 of erc_cmd_align, 121 to 124 of erc_trig_bcid, 229
+and 230 of erc_enc, 244 and 245 of erc_evb, 362 of erc_trig and 126 of
+erc_trig_sweep. The branches missed are in erc_cfg (3), erc_cmd (2),
+erc_core (1), erc_enc (2), erc_evb (1), erc_guard (1), erc_pool (3),
+erc_region (4), erc_trig (3) and erc_trig_sweep (1). The report lists them
+by line.
+
+The cover point bins missed are listed below with the reason.
+
+=====================================  ==============================================
+Bins                                   Reason
+=====================================  ==============================================
+cmd_bit_flips, cmd_slip                no top-level case plays command bit errors or
+                                       a slip yet (cmd_errors is planned)
+noisy_pixel, stuck_pixel, hot, stuck,  not reached in this run, which predates the
+budget                                 hot and stuck pixel case
+col_ovf, trunc                         the limit cases were added after this run
+timeout, evq_ovf, evq_full (flag and   no case reaches the event builder timeout or
+block), errq_ovf, bcid                 fills the event queue or the error queue, and
+                                       no BCID error is provoked
+periphery reset                        the periphery reset case lets every event
+                                       leave before the reset, so no trigger is in
+                                       flight across it
+=====================================  ==============================================
+
+The slice targets are not measured. The Verilator build of the 48-column
+slice, started twice on this machine, was still in its front end after 58
+minutes of processor time, so no slice run was made. The run of 50,000
+crossings therefore has no figures yet, and the three targets stay open.
