@@ -234,7 +234,8 @@ done_seq           Sequence number of the last sweep the DC finished. It is
                    updated after the last word of the sweep has left the foot.
 status             Counts of one crossing with that crossing's timestamp,
                    STATUS_LAT crossings after the leading-edge sample.
-cfg_rsp            Pixel configuration readback.
+cfg_rsp            Pixel configuration readback, joined over the DCs
+                   into the root register ``o_pcfg_rsp``.
 =================  ===========================================================
 
 ``i_eoc_free[d]`` is the free count of the end-of-column buffer. The foot of

@@ -190,8 +190,11 @@ Configuration path
 ``pcfg_r`` is fanned out to every core, and each core decodes its own
 addresses from its position ports ``i_ccol`` and ``i_crow``, so every core
 of a matrix is the same module. When the edge register takes a read at edge
-k, the addressed core registers the answer at edge k + 1 and the foot at edge
-k + 2, so ``cfg_rsp`` is valid for the clk_bx cycle after edge k + 2. If more
+k, the addressed core registers the answer at edge k + 1, the foot at edge
+k + 2 and the matrix root at edge k + 3. A read addresses one DC, so the root
+joins the feet with an OR and asserts that at most one of them answers, and
+``o_pcfg_rsp`` is valid for the clk_bx cycle after edge k + 3. erc_cfg samples
+that one register, so the readback crosses into clk_per flop to flop. If more
 than one core row of a DC answers, the lowest one is passed.
 
 End-of-column buffer

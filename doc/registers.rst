@@ -173,8 +173,9 @@ first, which the command rate never allows.
 Readback
 --------
 
-A DC foot answers a read request with ``pcfg_rsp_t``. The response of the
-crossing is latched in PIXCFG_RDATA, whose fields are listed below.
+The matrix answers a read request with ``pcfg_rsp_t`` from its root
+register. The response of the crossing is latched in PIXCFG_RDATA, whose
+fields are listed below.
 
 =======  =========  ==============================================================
 Bits     Field      Meaning
@@ -189,8 +190,8 @@ Bits     Field      Meaning
 =======  =========  ==============================================================
 
 A PIXCFG write with op read clears valid, and the response sets it from
-the third clk_per cycle after the strobe at which it is sampled. Software reads
-PIXCFG_RDATA at least two crossings after the read request. A read of PIXCFG
+the second clk_per cycle after the strobe at which it is sampled. Software
+reads PIXCFG_RDATA at least four crossings after the read request. A read of PIXCFG
 returns the last word written to it.
 
 Readback queue

@@ -4,9 +4,7 @@
 
 module erc_cfg
   import erc_pkg::*;
-#(
-    parameter int unsigned N_DC = 8
-) (
+(
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_bx_stb,
@@ -17,7 +15,7 @@ module erc_cfg
     input  evb_stat_t              i_evb_stat,
     // The TRIG build has no sorter and leaves this port open.
     input  sort_stat_t             i_sort_stat = '0,
-    input  pcfg_rsp_t   [N_DC-1:0] i_pcfg_rsp,
+    input  pcfg_rsp_t             i_pcfg_rsp,
     output cfg_t                   o_cfg,
     output logic                   o_cnt_clear,
     output pcfg_req_t              o_pcfg,
@@ -202,45 +200,17 @@ module erc_cfg
   // ---------------------------------------------------------------------------
   // Pixel configuration readback
   // ---------------------------------------------------------------------------
-  localparam int unsigned GROUP = 16;
-  localparam int unsigned GROUPS = (N_DC + GROUP - 1) / GROUP;
-
-  pcfg_rsp_t [GROUPS-1:0] rsp_group_r;
-  logic                   rsp_group_valid_r;
-  pcfg_rsp_t              rsp_group_any;
+  // The matrix root register holds the one response of a read, so the
+  // crossing into clk_per is flop to flop.
   pcfg_rsp_t              rsp_r;
   logic      [      31:0] rdata_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_group_r       <= '0;
-      rsp_group_valid_r <= 1'b0;
-    end else begin
-      rsp_group_valid_r <= i_bx_stb;
-      if (i_bx_stb) begin
-        for (int g = 0; g < GROUPS; g++) begin
-          rsp_group_r[g] <= '0;
-          for (int d = g * GROUP; d < (g + 1) * GROUP && d < N_DC; d++) begin
-            if (i_pcfg_rsp[d].valid) rsp_group_r[g] <= i_pcfg_rsp[d];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rsp_group_any = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      rsp_group_any = rsp_group_any | rsp_group_r[g];
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_r   <= '0;
       rdata_r <= '0;
     end else begin
-      rsp_r <= rsp_group_valid_r ? rsp_group_any : '0;
+      rsp_r <= i_bx_stb ? i_pcfg_rsp : '0;
       if (rsp_r.valid) begin
         rdata_r <= {
           1'b1, 17'd0, rsp_r.stuck, rsp_r.hot, rsp_r.automask, rsp_r.cfg.mask, rsp_r.cfg.inj
@@ -415,20 +385,9 @@ module erc_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_bx_stb && o_pcfg.valid && !pcfg_pending_r |=> !o_pcfg.valid);
 
-  a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bx_stb |-> $onehot0(
-      rsp_valids(i_pcfg_rsp)
-  ));
-
   a_latency_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cfg.latency >= TS_W'(LATENCY_MIN) && o_cfg.window >= WIN_W'(1) && o_cfg.window <= WIN_W'(WIN_MAX)
     && o_cfg.ctrl_cap != '0);
-
-  function automatic logic [N_DC-1:0] rsp_valids(input pcfg_rsp_t [N_DC-1:0] rsp);
-    logic [N_DC-1:0] valids;
-    for (int d = 0; d < N_DC; d++) valids[d] = rsp[d].valid;
-    return valids;
-  endfunction
 
 endmodule

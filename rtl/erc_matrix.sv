@@ -20,7 +20,8 @@ module erc_matrix
   input  bcast_t                                 i_bcast,
   input  pcfg_req_t                              i_pcfg,
   input  logic      [  N_DC-1:0][EOC_FREE_W-1:0] i_eoc_free,
-  output dc_foot_t  [  N_DC-1:0]                 o_foot
+  output dc_foot_t  [  N_DC-1:0]                 o_foot,
+  output pcfg_rsp_t                              o_pcfg_rsp
 );
 
   localparam int unsigned SEGMENTS = 3;
@@ -409,5 +410,42 @@ module erc_matrix
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> !bus_chain[dc][0].valid);
 `endif
   end
+
+  // ---------------------------------------------------------------------------
+  // Readback at the matrix root
+  // ---------------------------------------------------------------------------
+  // A read addresses one DC, so at most one foot holds a response. The
+  // response is joined in clk_bx and registered here, so the periphery
+  // samples one flop.
+  pcfg_rsp_t pcfg_rsp_any;
+  pcfg_rsp_t pcfg_rsp_r;
+
+  always_comb begin
+    pcfg_rsp_any = '0;
+    for (int dc = 0; dc < N_DC; dc++) begin
+      pcfg_rsp_any = pcfg_rsp_any | o_foot[dc].cfg_rsp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pcfg_rsp_r <= '0;
+    end else begin
+      pcfg_rsp_r <= pcfg_rsp_any;
+    end
+  end
+
+  assign o_pcfg_rsp = pcfg_rsp_r;
+
+`ifndef SYNTHESIS
+  logic [N_DC-1:0] foot_rsp_valid;
+
+  for (genvar dc = 0; dc < N_DC; dc++) begin : g_rsp_valid
+    assign foot_rsp_valid[dc] = o_foot[dc].cfg_rsp.valid;
+  end
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(foot_rsp_valid));
+`endif
 
 endmodule

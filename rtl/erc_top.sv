@@ -98,7 +98,7 @@ module erc_top
   cfg_t        cfg;
   logic        cnt_clear;
   pcfg_req_t   pcfg;
-  pcfg_rsp_t   [N_DC-1:0] pcfg_rsp;
+  pcfg_rsp_t   pcfg_rsp;
   rdbk_t       rdbk;
   logic        rdbk_valid;
   logic        rdbk_ready;
@@ -119,9 +119,7 @@ module erc_top
     .o_stat      (cmd_stat)
   );
 
-  erc_cfg #(
-    .N_DC (N_DC)
-  ) u_cfg (
+  erc_cfg u_cfg (
     .i_clk        (i_clk_per),
     .i_rst_n      (rst_per_n),
     .i_bx_stb     (bx_stb),
@@ -165,7 +163,8 @@ module erc_top
     .i_bcast    (bcast),
     .i_pcfg     (pcfg),
     .i_eoc_free (eoc_free),
-    .o_foot     (foot)
+    .o_foot     (foot),
+    .o_pcfg_rsp (pcfg_rsp)
   );
 
   // ---------------------------------------------------------------------------
@@ -183,7 +182,6 @@ module erc_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
-    assign pcfg_rsp[dc]  = foot[dc].cfg_rsp;
     assign dc_status[dc] = foot[dc].status;
 
     erc_eoc #(

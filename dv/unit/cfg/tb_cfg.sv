@@ -63,7 +63,7 @@ module tb_cfg;
   trig_stat_t             trig_stat;
   guard_stat_t            guard_stat;
   evb_stat_t              evb_stat;
-  pcfg_rsp_t   [N_DC-1:0] pcfg_rsp;
+  pcfg_rsp_t   pcfg_rsp;
   cfg_t                   cfg;
   logic                   cnt_clear;
   pcfg_req_t              pcfg;
@@ -74,9 +74,7 @@ module tb_cfg;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  erc_cfg #(
-      .N_DC(N_DC)
-  ) dut (
+  erc_cfg dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_bx_stb    (bx_stb),
@@ -127,8 +125,6 @@ module tb_cfg;
   pcfg_req_t        m_next;
   pcfg_req_t        m_pcfg;
 
-  pcfg_rsp_t        m_rsp_group;
-  bit               m_rsp_group_valid;
   pcfg_rsp_t        m_rsp_stage;
 
   rdbk_t            m_queue           [ $];
@@ -225,8 +221,6 @@ module tb_cfg;
     m_pending         = 0;
     m_next            = '0;
     m_pcfg            = '0;
-    m_rsp_group       = '0;
-    m_rsp_group_valid = 0;
     m_rsp_stage       = '0;
     m_read3           = 0;
     m_queue.delete();
@@ -312,12 +306,7 @@ module tb_cfg;
                      stage2.data[27:26] == PCFG_READ) begin
           m_rdata[31] = 1'b0;
         end
-        m_rsp_stage = m_rsp_group_valid ? m_rsp_group : '0;
-        m_rsp_group_valid = bx_stb;
-        if (bx_stb) begin
-          m_rsp_group = '0;
-          for (int d = 0; d < N_DC; d++) if (pcfg_rsp[d].valid) m_rsp_group = pcfg_rsp[d];
-        end
+        m_rsp_stage = bx_stb ? pcfg_rsp : '0;
 
         // pixel configuration request
         if (bx_stb) m_pcfg = m_pending ? m_next : '0;
@@ -456,7 +445,7 @@ module tb_cfg;
     if (op == PCFG_READ) begin
       dc = $urandom_range(0, N_DC - 1);
       @(negedge clk);
-      pcfg_rsp[dc] = '{
+      pcfg_rsp = '{
           valid: 1'b1,
           cfg: '{mask: 4'($urandom), inj: 4'($urandom)},
           automask: 4'($urandom),
@@ -465,7 +454,7 @@ module tb_cfg;
       };
       wait_strobe();
       @(negedge clk);
-      pcfg_rsp[dc] = '0;
+      pcfg_rsp = '0;
       n_rsp++;
       idle(3);
       issue(1'b0, REG_PIXCFG_RDATA, '0);
