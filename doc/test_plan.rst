@@ -74,7 +74,7 @@ storm             20-crossing checkerboard storm over the whole matrix, no    wr
                   storm hit sent, STORM block, no auto-mask
 late64            every region of a core column full at once, entries read    written
                   more than 64 crossings late in late frames
-reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  written
+reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  fails
                   first cycle after it
 reset_per         periphery reset alone in mid-traffic, a hit and a read in   written
                   the first cycle after it, relock and the new count
@@ -85,11 +85,11 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       wr
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
-Every STREAM case has been run against the merged design, and every one
-stops at an assertion of the end-of-column FIFO about ten crossings after
-its first hit, so no frame of the design has been compared yet. The model,
-the decoder and the checker have been run on the model's own lane words for
-every case (``stream-lanes``). For cluster_regions and reset_bx four planted
-faults (a wrong BCID, a hit moved to the next crossing, two frames swapped
-and a frame left out) must each fail that run. The failures and the open
-points of the specification are kept in ``dv/tests/stream_failures.md``.
+Every STREAM case has been run against the design. All pass except
+reset_bx, which stops at the region's decision-lag assertion in the first
+crossings after the matrix reset. The model, the decoder and the checker
+have also been run on the model's own lane words for every case
+(``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
+wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
+left out) must each fail that run. The failures and the open points of the
+specification are kept in ``dv/tests/stream_failures.md``.

@@ -247,11 +247,12 @@ every frame flagged hits_lost has an unsent hit in its crossing, that at
 least LATE_MIN late frames were seen, and the balance lines with the values
 read back:
 
-* ``ACCOUNT``: the unsent hits of fates drop and purge, less DROP_FULL,
-  DROP_ALIAS, DROP_PURGE and DROP_FLUSH, lie between one and four times
-  SORT_DROP_AGE, which counts region entries and is not above the region
-  entries among the unsent hits. With SORT_DROP_AGE at 0 the pixel-hit
-  counters equal the unsent hits.
+* ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and DROP_FLUSH, plus one
+  to four pixel hits for each region entry in SORT_DROP_AGE, cover every
+  unsent hit of fates drop and purge, and at most those plus the unsent hits
+  of fates wipe and lost, which a reset may leave counted as flushed.
+  SORT_DROP_AGE must not exceed the region entries among the unsent hits of
+  fates drop and purge.
 * ``LATE_COUNT``: SORT_LATE equals the number of late frames since the last
   periphery reset.
 * ``FRAME_COUNT``: SORT_FRAMES equals the number of frames since the last

@@ -525,15 +525,19 @@ package tb_frame_pkg;
           else sum += longint'(values[addr]);
         end
         case (tokens[0])
-          // Pixel-hit counters plus the hits of the dropped entries, 1 to 4 each
+          // Pixel-hit counters plus the hits of the dropped entries, 1 to 4
+          // each. Hits freed by a reset may be counted as flushed when the
+          // counters restart in time.
           "ACCOUNT": begin
+            longint spare;
             unsent = longint'(unseen("drop")) + longint'(unseen("purge"));
+            spare  = longint'(unseen("lost")) + longint'(unseen("wipe"));
             if (entries < 0) entries = 0;
-            if (unsent - sum < entries || unsent - sum > 4 * entries ||
+            if (sum + entries > unsent + spare || sum + 4 * entries < unsent ||
                 entries > longint'(unsent_entries())) begin
               error = $sformatf(
-                  "drop counters count %0d pixel hits and %0d entries, but %0d hits in %0d entries that may drop were not sent",
-                  sum, entries, unsent, unsent_entries());
+                  "drop counters count %0d pixel hits and %0d entries, but %0d hits in %0d entries that may drop and %0d freed by a reset were not sent",
+                  sum, entries, unsent, unsent_entries(), spare);
               return 1'b0;
             end
           end

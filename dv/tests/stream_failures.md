@@ -6,33 +6,37 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 
 ## State
 
-All twelve cases were run with `make -k BUILD=build_sver JOBS=2 stream` on
-the branch after the merge of the STREAM matrix (commit eefa3a9 and the
-working tree of that time). Every case fails at the first hit that reaches
-an end-of-column FIFO, on a design assertion, so no frame has been compared
-yet. The model, the frame decoder and the checker pass `make stream-lanes`
-on the model's own lane words for all twelve cases, and the four planted
-faults fail as they must.
+The twelve cases were run with `make -k BUILD=build_sver JOBS=2 stream` on
+commit 6c51758. Eleven pass: cluster_regions, bcr_period, rate, output_lag,
+overload, storm, late64, reset_per, wrap, noisy_stuck and tot_drop.
+reset_bx fails on a design assertion (failure 2 below). reset_per first
+failed on the testbench's drop balance, which did not allow a hit freed by
+the periphery reset to be counted in DROP_FLUSH once the counters restart.
+That was a testbench fault: the balance now allows it, and reset_per passes. The model, the frame decoder and the
+checker pass `make stream-lanes` on the model's own lane words for all
+twelve cases, and the four planted faults fail as they must.
 
 ## Failures
 
-1. End-of-column FIFO age assertion on the first hit.
-   Stimulus: cluster_regions (2 x 2 cores). Preamble (lock, BCR, register
-   writes), then one hit at pixel 15,15 sampled at edge 419, ToT 3.
-   Expected: a frame `FRAME 414 143 0` with `HIT 15 15 3`.
-   Seen: `erc_eoc_fifo.sv:134` assertion `a_age_in_range` fails in
-   `u_dut.g_eoc[7].u_eoc.g_stream.u_fifo` at 10,745,000 ps (edge 429), and
-   the run stops there. The same assertion stops every other case about ten
-   crossings after its first hit: bcr_period (1 x 2, DC 3, first hit at
-   edge 459), late64, noisy_stuck, output_lag, overload, rate, reset_bx,
-   reset_per, storm (edge 495, DC 7), tot_drop and wrap (DC 3). The logs
-   are in `build_sver/stream/<case>/run.log`.
-   With the design's assertions compiled out (a local diagnostic build with
-   `+define+SYNTHESIS`, not a result), the first frame decoded in
-   cluster_regions is `FRAME 0 0 6` with `HIT 15 15 3`, at edge 436: the
-   right hit, but crossing 0, BCID 0 and the late and hist_lost flags set.
-   Its first data block is
-   `0000000000000000000000000000000110100000100000110101010101000110`.
+1. End-of-column FIFO age assertion on the first hit. Fixed.
+   Stimulus: cluster_regions (2 x 2 cores), one hit at pixel 15,15 sampled
+   at edge 419, ToT 3. Expected: `FRAME 414 143 0` with `HIT 15 15 3`.
+   Seen on the merge before commit 177123e: `erc_eoc_fifo.sv` assertion
+   `a_age_in_range` failed about ten crossings after the first hit of every
+   case. With the assertions compiled out the first frame was `FRAME 0 0 6`
+   with the right hit. Every case passes this point on commit 6c51758.
+
+2. Region decision-lag assertion after a matrix reset.
+   Stimulus: reset_bx (2 x 2 cores), Poisson traffic and clusters up to one
+   crossing before a matrix reset held low at edges 2452 to 2455, a hit at
+   pixel 5,5 at edge 2456 (ignored), a read of CHIP_ID whose first nibble is
+   at edge 2456, and hits at edges 2458 and 2460.
+   Expected: the read returns 0xE7C00001, the hits of edges 2458 and 2460
+   are sent, and frames of the crossings of edges 2396 to 2457 carry
+   hist_lost (those from edge 2068 may), as the interface document states.
+   Seen: `erc_region.sv:545` assertion `a_decision_lag` fails in
+   `u_matrix.g_ccol[0].g_crow[0].u_core.g_region[0].u_region` at
+   61,460,000 ps (edge 2458), and the run stops.
 
 ## Open points of the specification
 
