@@ -275,11 +275,14 @@ module erc_matrix
     assign done = bcast_r.trig.sw_abort || bcast_r.trig.flush_all
                   || (bcast_r.trig.sw_en && !req_chain[dc][N_CROW]);
 
-    // Foot register
+    // Foot register. The status timestamp runs on through a matrix reset,
+    // because the timestamp is loaded from the crossing count then, and a
+    // status word with timestamp 0 would name a wrong crossing to the guard.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        foot_r          <= '0;
-        foot_r.done_seq <= bcast_r.trig.sw_seq;
+        foot_r           <= '0;
+        foot_r.done_seq  <= bcast_r.trig.sw_seq;
+        foot_r.status.ts <= ts_delay_r[TS_DELAY-1];
       end else begin
         foot_r.word              <= bus_chain[dc][0];
         foot_r.done_seq          <= done ? bcast_r.trig.sw_seq : foot_r.done_seq;
