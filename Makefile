@@ -240,29 +240,45 @@ mutants: mutant-equiv
 # -----------------------------------------------------------------------------
 # Synthesis on ASAP7 with the hierarchy kept, one full core column by default
 # -----------------------------------------------------------------------------
-SYNTH_CCOL ?= 1
-SYNTH_CROW ?= 48
-SYNTH_DIR  := $(CURDIR)/$(BUILD)/synth_$(SYNTH_CCOL)x$(SYNTH_CROW)
-ORFS       := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+SYNTH_CCOL  ?= 1
+SYNTH_CROW  ?= 48
+SYNTH_UNITS := erc_core erc_core_bus erc_eoc
+SYNTH_SIZE  := $(SYNTH_CCOL)x$(SYNTH_CROW)
+SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth_$(SYNTH_SIZE)
+SYNTH_UNIT  := $(CURDIR)/$(BUILD)/synth_unit
+ORFS        := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) ERC_ROOT=$(CURDIR) \
-  ERC_N_CCOL=$(SYNTH_CCOL) ERC_N_CROW=$(SYNTH_CROW) ERC_SIZE=$(SYNTH_CCOL)x$(SYNTH_CROW)
+  ERC_UNITS="$(SYNTH_UNITS)" ERC_N_CCOL=$(SYNTH_CCOL) ERC_N_CROW=$(SYNTH_CROW) ERC_SIZE=$(SYNTH_SIZE)
+ORFS_UNIT   := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk ERC_ROOT=$(CURDIR)
 
+# The matrix units without position are synthesized once each, side by side
+# with the top that holds them as black boxes. Only netlists are made, because
+# the flow's database step cannot link the black boxes. The cells per unit
+# come before timing, which needs the whole netlist in memory.
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	TMPDIR=/tmp $(ORFS) synth > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
-	@netlist=$$(ls $(SYNTH_DIR)/results/asap7/*/base/1_2_yosys.v 2>/dev/null | head -1); \
-	[ -n "$$netlist" ] || { echo "FAIL synth: no netlist"; exit 1; }; \
+	@pids=""; for unit in $(SYNTH_UNITS); do mkdir -p $(SYNTH_UNIT)/$$unit; \
+	  (TMPDIR=/tmp $(ORFS_UNIT) WORK_HOME=$(SYNTH_UNIT)/$$unit ERC_UNIT=$$unit \
+	    $(SYNTH_UNIT)/$$unit/results/asap7/$$unit/base/1_2_yosys.v > $(SYNTH_UNIT)/$$unit/synth.log 2>&1) & \
+	  pids="$$pids $$!"; done; \
+	TMPDIR=/tmp $(ORFS) $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v \
+	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; echo "FAIL synth: top"; exit 1; }; \
+	for pid in $$pids; do wait $$pid || { echo "FAIL synth: a unit, see $(SYNTH_UNIT)"; exit 1; }; done
+	@$(PYTHON) syn/cells.py $(SYNTH_DIR)/reports/asap7/erc_top_$(SYNTH_SIZE)/base/synth_stat.txt \
+	  $(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
+	  > $(SYNTH_DIR)/cells.txt || { echo "FAIL synth: cell report"; exit 1; }; cat $(SYNTH_DIR)/cells.txt
+	@netlists="$(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v) \
+	  $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v"; \
 	for corner in WC BC; do \
 	  libs=$$($(ORFS) print-$${corner}_LIB_FILES | sed 's/^[^:]*: *//'); \
-	  ERC_LIBS="$$libs" ERC_NETLIST=$$netlist ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
+	  ERC_LIBS="$$libs" ERC_NETLIST="$$netlists" ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
 	    sta -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
-	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; exit 1; }; \
+	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; echo "FAIL synth: timing at $$corner"; exit 1; }; \
 	  grep "^==" $(SYNTH_DIR)/timing_$$corner.txt; \
 	  [ $$(grep -c "^== crossing" $(SYNTH_DIR)/timing_$$corner.txt) -eq 2 ] \
 	    || { echo "FAIL synth: no crossing report at $$corner"; exit 1; }; \
 	done
-	@$(PYTHON) syn/cells.py $$(ls $(SYNTH_DIR)/reports/asap7/*/base/synth_stat.txt | head -1) \
-	  > $(SYNTH_DIR)/cells.txt || { echo "FAIL synth: cell report"; exit 1; }; cat $(SYNTH_DIR)/cells.txt
 
 clean:
 	rm -rf $(BUILD)

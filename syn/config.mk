@@ -1,27 +1,27 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings, ASAP7
+# config.mk : OpenROAD flow settings of the TRIG top, ASAP7
 # =============================================================================
 
-export PLATFORM            = asap7
+include $(ERC_ROOT)/syn/common.mk
+
 export DESIGN_NAME         = erc_top
 export DESIGN_NICKNAME     = erc_top_$(ERC_SIZE)
-
-export VERILOG_FILES       = $(shell grep -v '^//' $(ERC_ROOT)/rtl/erc_trig.f | sed 's|^|$(ERC_ROOT)/|')
 export SDC_FILE            = $(ERC_ROOT)/syn/constraints.sdc
 export VERILOG_TOP_PARAMS  = N_CCOL $(ERC_N_CCOL) N_CROW $(ERC_N_CROW) TAG_BITS 6
 
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_HIERARCHICAL  = 1
-export SYNTH_ARGS          = -noabc
-export ADDER_MAP_FILE      =
-export CORNER              = WC
-export CORNERS             = WC BC
-export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
+# The front end elaborates every instance as a module of its own. With
+# ERC_UNITS set, those position-free units are synthesized once each from
+# unit.mk and left as black boxes here, and every module of the top is kept,
+# because the size rule that flattens small modules has no cost for a black
+# box.
+ifneq ($(ERC_UNITS),)
+export SYNTH_BLACKBOXES        = $(ERC_UNITS)
+export SYNTH_CANONICALIZE_TCL  = $(ERC_ROOT)/syn/blackbox.tcl
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
 
-export CORE_UTILIZATION    = 50
-export PLACE_DENSITY       = 0.60
-
-# The event queue (128 x 65 bits) and the decision history are built from
-# flops, because ASAP7 has no RAM macro of their shape in the flow.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# RAM macros behind erc_ram_1r1w: the event queue and the BCID table
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
