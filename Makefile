@@ -243,6 +243,8 @@ mutants: mutant-equiv
 SYNTH_CCOL  ?= 1
 SYNTH_CROW  ?= 48
 SYNTH_UNITS := erc_core erc_core_bus erc_eoc
+# Timing holds the whole netlist, about 2.3 kB per cell
+SYNTH_STA_MAX_CELLS ?= 4000000
 SYNTH_SIZE  := $(SYNTH_CCOL)x$(SYNTH_CROW)
 SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth_$(SYNTH_SIZE)
 SYNTH_UNIT  := $(CURDIR)/$(BUILD)/synth_unit
@@ -268,6 +270,9 @@ synth:
 	@$(PYTHON) syn/cells.py $(SYNTH_DIR)/reports/asap7/erc_top_$(SYNTH_SIZE)/base/synth_stat.txt \
 	  $(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
 	  > $(SYNTH_DIR)/cells.txt || { echo "FAIL synth: cell report"; exit 1; }; cat $(SYNTH_DIR)/cells.txt
+	@cells=$$(sed -n 's/^== cells erc_top \([0-9,]*\),.*/\1/p' $(SYNTH_DIR)/cells.txt | tr -d ,); \
+	[ -n "$$cells" ] && [ $$cells -le $(SYNTH_STA_MAX_CELLS) ] \
+	  || { echo "FAIL synth: $$cells cells, above SYNTH_STA_MAX_CELLS ($(SYNTH_STA_MAX_CELLS)) for timing"; exit 1; }
 	@netlists="$(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v) \
 	  $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v"; \
 	for corner in WC BC; do \
