@@ -27,24 +27,27 @@ R2     high      Drain sweeps after a storm lag by more than     Sweeps address 
                  entry and a new one with the same timestamp.    as a counted guard that a legal trigger table   assertion that no two triggered entries of a
                                                                  never reaches.                                  region share a key.
 R3     high      The window is written from 4 to 1 while a tag   The window is stored with each tag. Latency     unit-trig (window and latency written in
-                 is mid-window, or the latency changes, so       and window writes and the end of either reset   mid-traffic, flags and decisions checked). A
-                 crossings leak or are decided twice.            flush waiting entries and set a history-lost    top-level case with such writes is not yet
-                                                                 point.                                          written.
-R4     high      The STREAM bus word had no timestamp, so one    The STREAM bus word carries the entry's 9-bit   Not yet written, because the STREAM build is not
-                 cluster split across frames.                    timestamp.                                      built. The case is in the test plan.
+                 is mid-window, or the latency changes, so       and window writes and the end of either reset   mid-traffic, flags and decisions checked),
+                 crossings leak or are decided twice.            flush waiting entries and set a history-lost    top-latency_change (both written with triggers in
+                                                                 point.                                          flight) and top-reset_per.
+R4     high      The STREAM bus word had no timestamp, so one    The STREAM bus word carries the entry's 9-bit   stream-cluster_regions (clusters across regions
+                 cluster split across frames.                    timestamp.                                      and cores, every pixel with its own ToT, each hit
+                                                                                                                 in its own crossing's frame), unit-dcol_stream.
 R5     high      A BCR moves the release pointer and             Every index uses the free-running crossing      unit-trig (BCR every 3,564 crossings with
-                 mislabels BCIDs near the BCR.                   count, and BCID is derived per crossing from    triggers in flight), top-nominal (BCR every
-                                                                 the BCR history.                                3,564 crossings, every BCID compared). STREAM is
-                                                                                                                 not built.
+                 mislabels BCIDs near the BCR.                   count, and BCID is derived per crossing from    triggers in flight), top-nominal (BCR every 3,564
+                                                                 the BCR history.                                crossings, every BCID compared), top-bcr_burst,
+                                                                                                                 stream-bcr_period (BCR every 3,564 crossings with
+                                                                                                                 hits in flight, every frame's crossing and BCID
+                                                                                                                 compared).
 R6     high      A matrix reset wipes a hit whose trigger        erc_trig records where the matrix reset ended   unit-trig (matrix reset), top-reset_bx (triggers
                  arrives later, and the event leaves empty       and flags every event whose window reaches      before, across and after the reset, an access
                  without a flag.                                 back before it.                                 in the first cycle after it).
 R7     high      Erlang loss of an 8-entry region alone is       A 4-entry spill pool per core.                  unit-region full test (8 entries busy, then the
                  1.2e-3 to 2.2e-3, over the 0.1 % budget.                                                        pool, then counted drops). The inefficiency
                                                                                                                  target run on the slice is not yet done.
-R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for crossings with hits, BCID       Not yet written, because the STREAM build is not
-                 link carries.                                   increments, absolute core addresses, a budget   built.
-                                                                 of 85 % of the link on the reference model.
+R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for crossings with hits, BCID       stream-rate (80 MHz/cm2 in Poisson bursts, none
+                 link carries.                                   increments, absolute core addresses, a budget   dropped, link load logged) and stream-load
+                                                                 of 85 % of the link on the reference model.     (full-chip link load on the reference model).
 R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth on one core column of two core rows:
                  slice too large to lay out.                     layout by slice or unit.                        the region is 2,898 cells, over its budget
                                                                                                                  (listed in the README). make pnr is not yet run.
@@ -54,11 +57,12 @@ R11    medium    A burst wipes two syncs, and lock needed two    Lock on two syn
                  syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, worst relock 127 crossings after
                                                                                                                  a loss and 134 after a slip, limit 256.
 R12    medium    A timeout purge took reads owed to the next     A purge takes one read only from entries not    unit-region purge test, unit-evb timeout with
-                 overlapping tag.                                yet served in the aborted sweep.                overlapping windows. No top-level timeout case
-                                                                                                                 is written yet.
+                 overlapping tag.                                yet served in the aborted sweep.                overlapping windows, top-timeout (purges over
+                                                                                                                 overlapping windows, every unflagged event
+                                                                                                                 whole).
 R13    medium    A storm pushes every region past the rate       Storm crossings are left out of the rate        unit-region guard test (storm decisions do not
-                 threshold and masks the whole matrix.           counter, which counts at expiry with the        count). The top-level storm case is not yet
-                                                                 storm bit of the decision.                      written.
+                 threshold and masks the whole matrix.           counter, which counts at expiry with the        count), top-storm (no auto-mask), stream-storm
+                                                                 storm bit of the decision.                      (no storm hit sent, no auto-mask).
 =====  ========  ==============================================  ==============================================  =================================================
 
 Second review
@@ -80,13 +84,13 @@ S2     high      Window 3, triggers at 10 and 11. The second     A sweep-start p
                  sweep of crossing 11 has the same toggle as     An entry requests while its bit is clear.       spacing 1), top-timeout (shared hits kept by the
                  the first and the shared hit is lost.                                                           next tag after a purge), unit-region random tests
                                                                                                                  with n up to 8.
-S3     high      STREAM after a storm sends entries older than   Rule in the specification: STREAM regions free  Not yet written, because the STREAM build is not
-                 512 crossings with wrong timestamps.            and count entries at a fixed age below 512,     built. The case is in the test plan.
-                                                                 and the timestamp is extended to 16 bits at
-                                                                 the column foot.
-S4     high      STREAM output 64 crossings late takes the       Rule in the specification: each entry looks up  Not yet written, because the STREAM build is not
-                 BCID of a later crossing from the 128-entry     its BCID on arrival in a 512-entry table, and   built. The case is in the test plan.
-                 table.                                          an entry whose slot holds an earlier crossing
+S3     high      STREAM after a storm sends entries older than   Rule in the specification: STREAM regions free  stream-storm and stream-overload (every hit sent
+                 512 crossings with wrong timestamps.            and count entries at a fixed age below 512,     with its own crossing or counted once),
+                                                                 and the timestamp is extended to 16 bits at     unit-region STREAM runs (age drop at 384),
+                                                                 the column foot.                                unit-dcol_stream.
+S4     high      STREAM output 64 crossings late takes the       Rule in the specification: each entry looks up  stream-output_lag (output about 70 crossings
+                 BCID of a later crossing from the 128-entry     its BCID on arrival in a 512-entry table, and   behind, every frame with its own BCID),
+                 table.                                          an entry whose slot holds an earlier crossing   stream-late64 (late frames flagged), unit-sort.
                                                                  stalls.
 S5     high      A matrix reset alone clears the lane word       Lane word, command nibble, calibration and      top-lanes_reset_bx (matrix resets while events
                  registers and destroys events on the lanes.     strobe flops take the periphery reset           are read out and on the lanes, every event
@@ -101,24 +105,35 @@ S6     high      After a storm, normal events lose hits at full  The guard recor
                                                                                                                  flags).
 =====  ========  ==============================================  ==============================================  =================================================
 
-Review of the matrix edge
-=========================
+Review of the STREAM path and the matrix edge
+=============================================
 
-The findings of the review of the clk_bx registers at the matrix edge are
-listed below.
+The STREAM path and the clk_bx registers at the matrix edge were reviewed
+after the TRIG build was complete. The findings are listed below.
 
 =====  ========  ==============================================  ==============================================  =================================================
 ID     Severity  Failing case                                    Fix                                             Test or run
 =====  ========  ==============================================  ==============================================  =================================================
+E1     high      A burst at twice the STREAM rate fills every    The foot extends the timestamp to 16 bits when  stream-overload (twice the rated flow, no frame
+                 end-of-column FIFO. A word reaches erc_sort     it takes the word, and erc_sort drops and       with a wrong BCID, every hit sent or counted
+                 640 crossings after its hit and takes a BCID    counts as an age drop every entry 480 or more   once), unit-sort (age drop at 480 crossings).
+                 512 crossings wrong.                            crossings old on arrival.
 E2     high      With the room registered in clk_bx, a buffer    The foot grants from a credit count, the        unit-eoc fill runs (output stalled, foot modelled
                  holding 15 words shows room at two successive   buffer's free count taken at the edge less      by the credit rule, buffer at 16 items, free
                  edges, two words are granted, and the second    the word on the foot and the word sent at the   count checked each strobe) and STREAM runs (FIFO
                  arrives as the 17th.                            edge before. The buffer asserts that it never   full under the credit), unit-dcol fill phase,
                                                                  overflows.                                      formal-dcol_eoc_credit (fails with a credit that
                                                                                                                  forgets one word).
+E3     high      A matrix reset that realigned the crossing      A matrix reset never moves the count, and the   stream-reset_bx (matrix reset alone in
+                 count would let new hits join calendar slots    matrix timestamp is loaded from it. STREAM      mid-traffic, the frames of the covered crossings
+                 of old crossings, and STREAM had no flag for    flags hist_lost on the frames of the            flagged, a hit and a read in the first cycle
+                 the hits the reset discarded.                   crossings the reset covered.                    after it).
 E4     high      With the broadcast registered at the edge, the  A DC reports done with the sw_seq of the        unit-dcol overlap phase (tags of window 8 at
                  feet still show no request from the previous    registered broadcast under which its regions    spacing 1, each sweep started in the crossing in
                  sweep when the next sweep starts, every DC      requested, and the sweep sequencer waits for    which the last is seen done), top-overlap
                  reads as done, and the sweep ends after one     the number of the sweep in progress.            (windows 2 to 8, spacing 1). A foot that takes
                  entry.                                                                                          the unregistered sw_seq fails unit-dcol.
+E5     medium    A BCR between frames with BCID 3563 and 0       Order, the model and the proof use the 16-bit   formal-sort_order (bounded at 15 cycles),
+                 breaks an order by BCID at every BCR.           crossing count, and the BCID is a label.        stream-bcr_period, stream-wrap (70,000
+                                                                                                                 crossings, so the count wraps).
 =====  ========  ==============================================  ==============================================  =================================================
