@@ -60,28 +60,28 @@ all of them. The cases are listed below with their state.
 ================  ==========================================================  ===========
 Case              Contents                                                    State
 ================  ==========================================================  ===========
-cluster_regions   clusters across region and core borders, every pixel with   written
+cluster_regions   clusters across region and core borders, every pixel with   passes
                   its own ToT, each hit in its own crossing's frame
-bcr_period        BCR every 3,564 crossings with clusters whose ToT runs      written
+bcr_period        BCR every 3,564 crossings with clusters whose ToT runs      passes
                   across each BCR, status blocks every 500 crossings
-rate              80 MHz/cm2 in Poisson bursts of clusters, none dropped,     written
+rate              80 MHz/cm2 in Poisson bursts of clusters, none dropped,     passes
                   link load in the log and in results.txt
-output_lag        three whole-matrix crossings that put the output about 70   written
+output_lag        three whole-matrix crossings that put the output about 70   passes
                   crossings behind, every frame with its own BCID
-overload          twice the full chip's rated hit flow per crossing, every    written
+overload          twice the full chip's rated hit flow per crossing, every    passes
                   hit sent or counted once
-storm             20-crossing checkerboard storm over the whole matrix, no    written
+storm             20-crossing checkerboard storm over the whole matrix, no    passes
                   storm hit sent, STORM block, no auto-mask
-late64            every region of a core column full at once, entries read    written
+late64            every region of a core column full at once, entries read    passes
                   more than 64 crossings late in late frames
 reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  fails
                   first cycle after it
-reset_per         periphery reset alone in mid-traffic, a hit and a read in   written
+reset_per         periphery reset alone in mid-traffic, a hit and a read in   passes
                   the first cycle after it, relock and the new count
-wrap              70,000 crossings, so the 16-bit crossing count wraps        written
-noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        written
+wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
+noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
-tot_drop          CTRL.tot_drop set, cleared and set from the next full       written
+tot_drop          CTRL.tot_drop set, cleared and set from the next full       passes
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 

@@ -6,8 +6,8 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 
 ## State
 
-The twelve cases were run with `make -k BUILD=build_sver JOBS=2 stream` on
-commit 6c51758. Eleven pass: cluster_regions, bcr_period, rate, output_lag,
+The twelve cases were last run with `make -k BUILD=build_sver JOBS=2 stream`
+on commit 222818a, and each took under 13 s of simulation. Eleven pass: cluster_regions, bcr_period, rate, output_lag,
 overload, storm, late64, reset_per, wrap, noisy_stuck and tot_drop.
 reset_bx fails on a design assertion (failure 2 below). reset_per first
 failed on the testbench's drop balance, which did not allow a hit freed by
@@ -24,7 +24,7 @@ twelve cases, and the four planted faults fail as they must.
    Seen on the merge before commit 177123e: `erc_eoc_fifo.sv` assertion
    `a_age_in_range` failed about ten crossings after the first hit of every
    case. With the assertions compiled out the first frame was `FRAME 0 0 6`
-   with the right hit. Every case passes this point on commit 6c51758.
+   with the right hit. Every case passes this point from commit 177123e on.
 
 2. Region decision-lag assertion after a matrix reset.
    Stimulus: reset_bx (2 x 2 cores), Poisson traffic and clusters up to one
