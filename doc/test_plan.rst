@@ -66,8 +66,8 @@ bcr_period        BCR every 3,564 crossings with clusters whose ToT runs      pa
                   across each BCR, status blocks every 500 crossings
 rate              80 MHz/cm2 in Poisson bursts of clusters, none dropped,     passes
                   link load in the log and in results.txt
-output_lag        three whole-matrix crossings that put the output about 70   passes
-                  crossings behind, every frame with its own BCID
+output_lag        two and a half whole-matrix crossings that put the output   passes
+                  about 70 crossings behind, every frame with its own BCID
 overload          twice the full chip's rated hit flow per crossing, every    passes
                   hit sent or counted once
 storm             20-crossing checkerboard storm over the whole matrix, no    passes
