@@ -144,7 +144,7 @@ When ``budget_used`` reaches AUTOMASK_BUDGET, ``automask_en`` falls and one
 BUDGET error block is queued. Regions flagged after that are still cleared,
 counted and reported. Raising the budget or clearing the counters turns
 auto-masking on again, and the next exhaustion queues another BUDGET block.
-An AUTOMASK_BUDGET of 0 keeps auto-masking off.
+An AUTOMASK_BUDGET of 0 keeps auto-masking off and sends no BUDGET block.
 
 BCID check
 ==========
