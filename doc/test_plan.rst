@@ -258,42 +258,41 @@ Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``target
 Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
                                134 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  98.5 % (1,023 of 1,039)                  ``make coverage``
-Branch coverage                97.6 % (860 of 881)                      ``make coverage``
-Cover point bins               18 of 35 hit                             ``make coverage``
+Line coverage                  97.8 % (997 of 1,019)                    ``make coverage``
+Branch coverage                96.8 % (872 of 901)                      ``make coverage``
+Cover point bins               28 of 35 hit                             ``make coverage``
 Inefficiency, bits per hit     not measured                             ``make targets``
 and latency on the RTL slice
 =============================  =======================================  =====================
 
-The coverage figures come from the working tree while commits 52658f5 to
-c6e470d landed, so the units were not all built from one commit. Every unit
-and top-level run passed. No exclusion was needed. The lines
-missed are 116 to 121 of erc_cmd_align, 121 to 124 of erc_trig_bcid, 229
-and 230 of erc_enc, 244 and 245 of erc_evb, 362 of erc_trig and 126 of
-erc_trig_sweep. The branches missed are in erc_cfg (3), erc_cmd (2),
-erc_core (1), erc_enc (2), erc_evb (1), erc_guard (1), erc_pool (3),
-erc_region (4), erc_trig (3) and erc_trig_sweep (1). The report lists them
-by line.
+The coverage figures come from commit 8a9d7c0. All 22 top-level cases and
+eight of the ten unit testbenches passed. The unit testbenches of the region
+and of the double column did not build at that commit (the region testbench
+still sets the core's CCOL and CROW and reads ``u_pool``, and the double
+column file list lacks ``erc_entry.sv``), so their own runs are missing from
+the figures and the coverage target fails on that count. No exclusion was
+needed. The lines missed are 116 to 121 of erc_cmd_align, 121 to 124 of
+erc_trig_bcid, 229 and 230 of erc_enc, 244 and 245 of erc_evb, 350 and 351
+of erc_matrix, 490 to 499 of erc_region, 363 of erc_trig and 126 of
+erc_trig_sweep, and the report lists the 29 branches missed by line.
 
 The cover point bins missed are listed below with the reason.
 
 =====================================  ==============================================
 Bins                                   Reason
 =====================================  ==============================================
-cmd_bit_flips, cmd_slip                no top-level case plays command bit errors or
-                                       a slip yet (cmd_errors is planned)
-noisy_pixel, stuck_pixel, hot, stuck,  not reached in this run, which predates the
-budget                                 hot and stuck pixel case
-col_ovf, trunc                         the limit cases were added after this run
-timeout, evq_ovf, evq_full (flag and   no case reaches the event builder timeout or
-block), errq_ovf, bcid                 fills the event queue or the error queue, and
-                                       no BCID error is provoked
-periphery reset                        the periphery reset case lets every event
-                                       leave before the reset, so no trigger is in
-                                       flight across it
+cmd_bit_flips, cmd_slip                the bins then looked only at the errors of the
+                                       testbench CDR, and cmd_errors writes its
+                                       errors into the stimulus. They now also watch
+                                       the played stream, which is not yet measured
+evq_full, evq_ovf (flag and block)     no case fills the event queue
+budget                                 no case uses up the auto-mask budget
+errq_ovf                               no case fills the error block queue
 =====================================  ==============================================
 
 The slice targets are not measured. The Verilator build of the 48-column
-slice, started twice on this machine, was still in its front end after 58
-minutes of processor time, so no slice run was made. The run of 50,000
-crossings therefore has no figures yet, and the three targets stay open.
+slice at commit 6a83abb, in which every core is its own module because its
+position is a parameter, was still in its front end after 69 minutes of
+processor time and was stopped. A build at commit 8a9d7c0, where the core no
+longer carries its position, was started late in the session, so the run of
+50,000 crossings has no figures yet, and the three targets stay open.
