@@ -68,20 +68,24 @@ Every figure below was measured on this tree by the make target named.
 | `make formal` | 12 SymbiYosys tasks pass: 11 unbounded proofs and one bounded check (end-of-column buffer, depth 28) |
 | `make mutants` | 30 drawn mutants: 26 killed, 1 proved equivalent by k-induction, 2 waived as equivalent, 1 open (listed below) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice at 3 GHz/cm2, window 1, 50,000 crossings, on the reference model (target 14) |
-| `make synth` | ASAP7, one core column of two core rows, hierarchy kept, before placement with ideal clocks, see the table below |
+| `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
 
-The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=2), are
+The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
 given below.
 
 | Item | Figure |
 |---|---|
-| Worst setup slack, clk_per at 400 MHz, slow corner | +988 ps (worst path 1.50 ns, the event builder's timeout counter) |
-| Worst setup slack, clk_bx at 40 MHz, slow corner | +846 ps on the one-clk_per-period broadcast paths |
-| Worst hold slack, slow and fast corners | +67 ps and +31 ps |
-| Region | 2,898 cells (budget about 900) |
-| Spill pool | 7,212 to 7,486 cells per core |
-| Event queue, 128 x 65 bits in flops | 44,690 cells |
-| Total area | 39,647 um2 |
+| Worst setup slack, clk_per at 400 MHz, slow corner | -3,507 ps on the matrix timestamp crossing (known issues), +1,295 ps on paths within clk_per (the encoder's packer) |
+| Worst setup slack, clk_bx at 40 MHz, slow corner | +2,342 ps (a clk_per to clk_bx crossing) |
+| Worst hold slack, slow corner | +47 ps (clk_per, decision history macro write enable), +67 ps (clk_bx) |
+| Worst hold slack, fast corner | -2.3 ps (clk_per, decision history macro write enable straight from a flop, left to hold repair in layout), +31 ps (clk_bx) |
+| clk_per to clk_bx paths | 261, each from one flop to one flop: 74 with no cell between, 187 with only the capture flop's reset gate |
+| clk_bx to clk_per paths | 506, from the DC feet, the command nibble register, the matrix timestamp, the strobe toggle and the matrix reset synchronizer, each into one flop through its enable and reset gates, except the configuration readback (known issues) |
+| Region | 2,907 to 3,015 cells (budget about 900) |
+| Spill pool | 5,877 cells per core |
+| Core | 55,534 cells |
+| Trigger table | 42,332 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files |
+| Column of 48 cores with the periphery | 2,882,622 cells, 370,837 um2 |
 
 ## Known issues
 
@@ -94,11 +98,19 @@ given below.
   `make top-nominal` gives 0.6 us at the 99.9th percentile, and
   `make top-spacing_capacity`, which piles triggers past the tags in flight
   on purpose, gives 33.4 us.
-- The region is 2,898 cells and the spill pool about 7,300 cells per core on ASAP7,
-  about three times the area budget. The full-matrix `make synth` and
-  `make pnr` are not run.
-- The event queue is built from flops (44,690 cells), because the flow has no
-  RAM macro of its shape.
+- The region is 2,907 to 3,015 cells and the spill pool 5,877 cells per core
+  on ASAP7, about three times the area budget. `make pnr` is not run.
+- `make synth` of the full matrix (SYNTH_CCOL=50) does not fit this machine.
+  The front end takes 1.0 GB at one core column and 6.0 GB at six, and the
+  full-width run was stopped at 9.4 GB in the front end. The six-column run
+  was stopped in synthesis to free memory for timing, so one core column is
+  the largest size synthesized and timed.
+- Before placement the matrix timestamp register (`o_ts` of erc_tbase) drives
+  every region of the column unbuffered, so its crossing into clk_per fails
+  setup by 3.5 ns at the slow corner (0.2 ns at the fast corner), and the
+  matrix reset crossing into clk_per (`o_mat_rst`) fails by 97 ps. Each needs
+  its own periphery copy of the register. The crossing into the configuration
+  readback (`rsp_group_any` of erc_cfg) passes through seven cells.
 - Coverage (`make coverage`) is not yet set up.
 - Top-level cases still owed: storm, sweep lag past 512 crossings, event
   builder timeout, a matrix reset with an event on the lanes, command errors.
