@@ -284,7 +284,8 @@ Bins                                   Reason
 cmd_bit_flips, cmd_slip                the bins then looked only at the errors of the
                                        testbench CDR, and cmd_errors writes its
                                        errors into the stimulus. They now also watch
-                                       the played stream, which is not yet measured
+                                       the played stream, and cmd_errors alone hits
+                                       them (16 and 2) while nominal does not
 evq_full, evq_ovf (flag and block)     no case fills the event queue
 budget                                 no case uses up the auto-mask budget
 errq_ovf                               no case fills the error block queue

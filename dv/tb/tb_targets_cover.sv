@@ -154,6 +154,7 @@ module tb_targets_cover #(
   latency_meter  pending = new();
   int            bcr_edges[$];
   bit            in_frame;
+  bit            invalid_pending;
   bit      [7:0] frame_bytes[$];
   int            mask_edge[$];
   bit     [27:0] mask_word[$];
@@ -212,13 +213,26 @@ module tb_targets_cover #(
     bit [5:0] trig_id;
     bit       rst_now[2];
     int       leading;
+    int       phase_before;
 
-    // Command symbols
+    // Command symbols, and errors written into the played stream
+    phase_before = finder.phase;
     if (finder.push(edge_index, nibble, pattern, trig_id)) begin
       last_trigger_crossing = edge_index;
       for (int k = 0; k < 4; k++) if (pattern[k]) pending.trigger(int'({trig_id, 2'(k)}), edge_index);
     end
-    if (finder.phase >= 0 && edge_index % 4 == finder.phase) take_symbol(edge_index, finder.window);
+    if (finder.phase >= 0 && edge_index % 4 == finder.phase) begin
+      take_symbol(edge_index, finder.window);
+
+      // The held last nibble forms no codeword, so an invalid symbol counts
+      // only once the stream goes on
+      if (!is_codeword(finder.window)) invalid_pending = 1'b1;
+      else if (invalid_pending) begin
+        hit_bad(B_CMD_FLIPS);
+        invalid_pending = 1'b0;
+      end
+    end
+    if (phase_before >= 0 && finder.phase != phase_before) hit_bad(B_CMD_SLIP);
 
     // Leading edges over the last LOAD_SPAN crossings
     leading = $countones(disc & ~disc_before);
@@ -405,6 +419,7 @@ module tb_targets_cover #(
 
   initial begin
     in_frame              = 1'b0;
+    invalid_pending       = 1'b0;
     disc_before           = '0;
     edges_in_span         = 0;
     last_edges_crossing   = -1000000;
