@@ -45,6 +45,19 @@ module erc_tbase
 
   assign o_ts = ts_r;
 
+  // The periphery samples its own copy of the timestamp, because ts_r drives
+  // every region and its net is far too slow for one clk_per period. Keep
+  // stops synthesis from merging the two registers.
+  (* keep *) logic [TS_W-1:0] ts_copy_r;
+
+  always_ff @(posedge i_clk_bx) begin
+    if (!i_rst_bx_n) begin
+      ts_copy_r <= ts_seed_r;
+    end else begin
+      ts_copy_r <= ts_copy_r + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // clk_per side
   // ---------------------------------------------------------------------------
@@ -69,7 +82,7 @@ module erc_tbase
     end else begin
       toggle_d1_r <= toggle_r;
       toggle_d2_r <= toggle_d1_r;
-      ts_per_r    <= ts_r;
+      ts_per_r    <= ts_copy_r;
       mat_rst_r   <= ~i_rst_bx_n;
     end
   end
@@ -113,6 +126,9 @@ module erc_tbase
   // One strobe per crossing: never two in consecutive cycles.
   a_stb_spacing: assert property (@(posedge i_clk_per) disable iff (!i_rst_per_n)
     stb_r |=> !stb_r);
+
+  // The copy never differs from the timestamp it stands for.
+  a_ts_copy: assert property (@(posedge i_clk_bx) disable iff (!i_rst_bx_n) ts_copy_r == ts_r);
 
   // Low bits track the matrix timestamp outside reset.
   a_count_aligned: assert property (@(posedge i_clk_per) disable iff (!i_rst_per_n)

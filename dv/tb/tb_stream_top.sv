@@ -138,7 +138,7 @@ module tb_stream_top #(
       if ($feof(file)) break;
       line = "";
       if ($fgets(line, file) == 0) break;
-      line = line_checker::trim(line);
+      line = tb_check_pkg::trim(line);
       if (line.len() == 0 || line.substr(0, 0) == "#") continue;
       errors_expected.push_back(line);
     end
