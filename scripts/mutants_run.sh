@@ -14,6 +14,7 @@ equivalent=dv/mutants/equivalent.tsv
 mkdir -p "$build"
 summary="$build/summary.tsv"
 : > "$summary"
+started=$(date +%s)
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -44,17 +45,18 @@ run_one() {
     if [[ ! -d "$dir/dv/unit/$target" ]]; then
       printf '%s\tNO-TEST\t%s\n' "$id" "$test" >> "$summary"; return
     fi
-    if ! make -s -C "$dir" BUILD=build "build/unit/$target/sim" > "$dir/build.log" 2>&1; then
+    if ! make -s -C "$dir" BUILD=build JOBS=1 "build/unit/$target/sim" > "$dir/build.log" 2>&1; then
       printf '%s\tBUILD-ERROR\t%s\n' "$id" "$test" >> "$summary"; return
     fi
   fi
-  if make -s -C "$dir" BUILD=build "$test" > "$dir/run.log" 2>&1; then
+  if make -s -C "$dir" BUILD=build JOBS=1 "$test" > "$dir/run.log" 2>&1; then
     printf '%s\tSURVIVED\t%s\n' "$id" "$test" >> "$summary"
   else
     printf '%s\tKILLED\t%s\n' "$id" "$test" >> "$summary"
   fi
 }
 
+# Each copy builds on one core, so MUTANT_JOBS sets the load.
 export -f run_one
 export build summary
 
@@ -86,5 +88,5 @@ while IFS=$'\t' read -r id status test; do
     *) failed=$((failed + 1)) ;;
   esac
 done < "$summary"
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $open open, $failed failing"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $open open, $failed failing, $(( $(date +%s) - started )) s"
 [[ $waived -le 2 && $failed -eq 0 ]]

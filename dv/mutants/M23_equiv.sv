@@ -87,6 +87,8 @@ module M23_equiv
   assign same_state = `SAME(bank_ccol_r) && `SAME(bank_crow_r) && `SAME(bank_map_r)
                    && `SAME(bank_tot_r) && `SAME(bank_valid_r) && `SAME(frame_open_r)
                    && `SAME(prev_ccol_r) && `SAME(prev_crow_p1_r)
+                   && `SAME(have_prev_r) && `SAME(prev_bx_r) && `SAME(prev_bcid_r)
+                   && `SAME(inc_cnt_r)
                    && `SAME(tok_r) && `SAME(tok_valid_r)
                    && `SAME(s1_valid_r) && `SAME(s1_end_r) && `SAME(s1_addr_r)
                    && `SAME(s1_addr_len_r) && `SAME(s1_top_r) && `SAME(s1_top_len_r)
@@ -138,6 +140,9 @@ module M23_equiv
     if (!init_r) begin
       assert (!reloaded_r || `SAME(tot_drop_r));
       assert (reloaded_r || expect_start_r);
+
+      // The TRIG build never loads the STREAM frame history, which reads tot_drop_r
+      assert (!u_orig.have_prev_r);
     end
   end
 
