@@ -170,6 +170,7 @@ module tb_region;
   int        hot_regions;
   int        hold_at;
   int        hold_len;
+  int        key_span;
   int        reset_every;
   int        burst_at;
   bit        stream;
@@ -337,7 +338,7 @@ module tb_region;
     bc.trig.dec_storm = storm_at.exists(x) || urand_pm(p_storm / 4);
     if (n > 0) begin
       key = key_next;
-      key_next = (key_next + 1) % KEYS;
+      key_next = (key_next + 1) % key_span;
       bc.trig.dec_keep = 1'b1;
       bc.trig.dec_nm1 = NREAD_W'(n - 1);
       bc.trig.dec_key = TS_W'(key);
@@ -345,7 +346,7 @@ module tb_region;
         if (tags[i].first == x) tags[i].key0 = key;
         if (tags[i].first + tags[i].width - 1 == x) begin
           for (int k = 0; k < tags[i].width; k++) begin
-            sweeps.push_back('{tag_first: tags[i].first, key: (tags[i].key0 + k) % KEYS,
+            sweeps.push_back('{tag_first: tags[i].first, key: (tags[i].key0 + k) % key_span,
                              issued: int'(cycle)});
           end
         end
@@ -755,6 +756,7 @@ module tb_region;
     hot_regions    = 0;
     hold_at        = 0;
     hold_len       = 0;
+    key_span       = KEYS;
     reset_every    = 0;
     burst_at       = 0;
     stream         = test.substr(0, 5) == "stream";
@@ -786,6 +788,16 @@ module tb_region;
         hold_len = 800;
         p_trig   = 150;
         window   = 1 + $urandom % 4;
+      end
+      // Keys repeat after a few dozen keeps while sweeps are held, so kept
+      // crossings meet triggered entries of the same key.
+      "alias": begin
+        latency  = 30;
+        hold_at  = 300;
+        hold_len = 400;
+        p_trig   = 300;
+        window   = 1 + $urandom % 4;
+        key_span = 16 + $urandom % 16;
       end
       "purge": begin
         window       = 4 + $urandom % 5;
@@ -924,7 +936,7 @@ module tb_region;
     smodel      = new();
     checks      = 0;
     cycle       = 0;
-    key_next    = $urandom % KEYS;
+    key_next    = $urandom % key_span;
     last_tag    = -100;
     hold_left   = 0;
     burst_left  = 0;
@@ -994,7 +1006,11 @@ module tb_region;
     end
 
     // A legal trigger table never makes an alias
-    require("no alias drop", model.cov.aliased == 0 ? 1 : 0);
+    if (test == "alias") begin
+      require("alias drops", model.cov.aliased);
+    end else begin
+      require("no alias drop", model.cov.aliased == 0 ? 1 : 0);
+    end
     require("kept crossings", model.cov.keeps);
     require("grants", model.cov.grants);
     require("expiry of a hit", model.cov.expire_hit);
