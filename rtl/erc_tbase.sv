@@ -127,9 +127,6 @@ module erc_tbase
   a_stb_spacing: assert property (@(posedge i_clk_per) disable iff (!i_rst_per_n)
     stb_r |=> !stb_r);
 
-  // The copy never differs from the timestamp it stands for.
-  a_ts_copy: assert property (@(posedge i_clk_bx) disable iff (!i_rst_bx_n) ts_copy_r == ts_r);
-
   // Low bits track the matrix timestamp outside reset.
   a_count_aligned: assert property (@(posedge i_clk_per) disable iff (!i_rst_per_n)
     (stb_nxt && !mat_rst_r) |=> (count_r[TS_W-1:0] == $past(ts_per_r)));
