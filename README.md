@@ -88,7 +88,7 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 12 unit testbenches (97 seeded runs), 22 TRIG top-level cases and 12 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
-| `make mutants` | MUTANTS_LINE |
+| `make mutants` | 43 live rows (31 TRIG and shared, 12 of erc_sort): 40 killed, 3 proved equivalent by k-induction (M23, M40, M42, run by `make mutant-equiv`), none waived or open. 8 rows left the table by its rule, with their reasons in `dv/mutants/removed.tsv` |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
@@ -173,4 +173,8 @@ register at the matrix root) and have not been re-run since.
   flops at full size.
 - The Yosys check of `make elab` does not find an undriven top-level output.
   The Verilator lint of `make lint` does.
-MUTANTS_KNOWN
+- Mutant M08 left the table because its line moved into `rtl/erc_eoc_trig.sv`
+  with a renamed signal. The same fault on the moved line, applied to a copy
+  by hand and not by the mutant script, is killed by the fill run of
+  `unit-eoc` (seed 5). The M23 equivalence proof covers the TRIG build of
+  erc_enc only.
