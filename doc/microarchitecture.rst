@@ -12,31 +12,37 @@ the timing rules that every unit relies on. Types and widths are those of
 Units and clock domains
 =======================
 
-The units of the TRIG build and their clock domains are listed below.
+The units of both builds and their clock domains are listed below.
 
 ================  =========  ==========================================================
 Module            Domain     Contents
 ================  =========  ==========================================================
-erc_top           both       wiring only
+erc_top           both       wiring only, TRIG build
+erc_stream_top    both       wiring only, STREAM build
 erc_tbase         both       crossing strobe, matrix timestamp, crossing count
 erc_bx_io         clk_bx     command nibble register, lane word registers, calibration
 erc_matrix        clk_bx     edge registers, cores, DC buses, status chains, feet
 erc_core          clk_bx     16 regions and the spill pool of one 8x8 core
-erc_region        clk_bx     one 2x2 region
+erc_region        clk_bx     one 2x2 region, TRIG or STREAM
+erc_entry         clk_bx     one buffer entry of a region or the spill pool
 erc_pool          clk_bx     4-entry spill pool of one core
 erc_core_bus      clk_bx     one DC slice of one core: arbiter and token chain element
 erc_eoc           clk_per    end-of-column buffer of one DC, TRIG or STREAM
-erc_trig          clk_per    trigger table, event queue, decisions, sweep sequencer
-erc_evb           clk_per    merge tree and event builder
+erc_trig          clk_per    trigger table, event queue, decisions, sweep sequencer, TRIG
+erc_sort          clk_per    BCID table, calendar, insertion sorter, frames, STREAM
+erc_evb           clk_per    merge tree and event builder, TRIG
 erc_enc           clk_per    core and event encoder
 erc_cmd           clk_per    command decoder
 erc_cfg           clk_per    triplicated registers, pixel configuration, readback queue
 erc_guard         clk_per    status sums, storm detector, flagged regions, error blocks
+erc_guard_dec     clk_per    storm decisions and flush to the matrix broadcast, STREAM
 erc_link          clk_per    packer, control blocks, scramblers, gearboxes
 ================  =========  ==========================================================
 
 Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
-synchronizer, clock gate and RAM.
+synchronizer, clock gate and RAM. ``erc_ram_1r1w`` maps arrays over 4,096
+bits onto the ASAP7 ``fakeregfile_128x64`` register file, whose behavioural
+model is ``erc_ram_fakeregfile_128x64``.
 
 Timing rules
 ============
@@ -316,24 +322,6 @@ rdbk_t              erc_cfg         erc_link        register readback
 
 A counter that is cleared in the cycle of an increment starts from that
 increment, so no count is lost.
-
-STREAM build
-============
-
-The STREAM build is not built yet. The rules below bind its design.
-
-* The STREAM bus word carries the entry's 9-bit timestamp, so every hit keeps
-  its own crossing through the column.
-* A STREAM region frees an entry that reaches a fixed age safely below 512
-  crossings and counts its hits as dropped, so a timestamp never aliases.
-  The timestamp is extended to the 16-bit crossing count at the column foot,
-  before any further queueing.
-* Each entry takes the BCID of its crossing from a 512-entry table when it
-  arrives at erc_sort and carries it with its slot or late entry. An entry
-  whose calendar slot still holds an earlier crossing stalls.
-* Frames are sent only for crossings with hits, with BCID increments and a
-  periodic full value, and cores carry absolute addresses. The link load must
-  stay at or below 85 % on the reference model.
 
 STREAM build
 ============
