@@ -28,7 +28,7 @@ erc_entry         clk_bx     one buffer entry of a region or the spill pool
 erc_pool          clk_bx     4-entry spill pool of one core
 erc_core_bus      clk_bx     one DC slice of one core: arbiter and token chain element
 erc_eoc           clk_per    end-of-column buffer of one DC, TRIG or STREAM
-erc_trig          clk_per    trigger table, event queue, decisions, sweep sequencer, TRIG
+erc_trig          clk_per    trigger table, event queue, decisions, sweeps, TRIG
 erc_sort          clk_per    BCID table, calendar, insertion sorter, frames, STREAM
 erc_evb           clk_per    merge tree and event builder, TRIG
 erc_enc           clk_per    core and event encoder
