@@ -108,6 +108,39 @@ package tb_event_pkg;
     // =========================================================================
     // Returns 1 when a whole event was decoded into lines. Returns 0 when the
     // stream ends first, and the same event is decoded again with more data.
+    // Quad tree of one core, depth first, then its ToT in tree order. The
+    // hits go to hit_x, hit_y and hit_tot, and the count is returned.
+    function int read_core(link_rx link, int core_col, int core_row, bit tot_drop);
+      bit [3:0] mask8;
+      bit [3:0] mask4;
+      bit [3:0] mask2;
+      int       pixel_x [$];
+      int       pixel_y [$];
+
+      mask8 = child_mask(link);
+      for (int i = 0; i < 4; i++) begin
+        if (!mask8[i]) continue;
+        mask4 = child_mask(link);
+        for (int j = 0; j < 4; j++) begin
+          if (!mask4[j]) continue;
+          mask2 = child_mask(link);
+          for (int p = 0; p < 4; p++) begin
+            if (!mask2[p]) continue;
+            pixel_x.push_back(4 * (i % 2) + 2 * (j % 2) + (p % 2));
+            pixel_y.push_back(4 * (i / 2) + 2 * (j / 2) + (p / 2));
+          end
+        end
+      end
+      if (short) return 0;
+
+      foreach (pixel_x[k]) begin
+        hit_x.push_back(8 * core_col + pixel_x[k]);
+        hit_y.push_back(8 * core_row + pixel_y[k]);
+        hit_tot.push_back(tot_drop ? -1 : int'(read(link, 4)));
+      end
+      return pixel_x.size();
+    endfunction
+
     function bit decode(link_rx link);
       bit       tot_drop;
       int       bcid;
@@ -116,11 +149,6 @@ package tb_event_pkg;
       int       core_col;
       int       core_row;
       int       hits;
-      bit [3:0] mask8;
-      bit [3:0] mask4;
-      bit [3:0] mask2;
-      int       pixel_x  [$];
-      int       pixel_y  [$];
       bit [8:0] flags;
       int       dropped;
       int       evq_lost;
@@ -178,32 +206,7 @@ package tb_event_pkg;
             return 1'b0;
           end
 
-          // Quad tree, depth first
-          pixel_x.delete();
-          pixel_y.delete();
-          mask8 = child_mask(link);
-          for (int i = 0; i < 4; i++) begin
-            if (!mask8[i]) continue;
-            mask4 = child_mask(link);
-            for (int j = 0; j < 4; j++) begin
-              if (!mask4[j]) continue;
-              mask2 = child_mask(link);
-              for (int p = 0; p < 4; p++) begin
-                if (!mask2[p]) continue;
-                pixel_x.push_back(4 * (i % 2) + 2 * (j % 2) + (p % 2));
-                pixel_y.push_back(4 * (i / 2) + 2 * (j / 2) + (p / 2));
-              end
-            end
-          end
-          if (short) return 1'b0;
-
-          // ToT in tree order
-          foreach (pixel_x[k]) begin
-            hit_x.push_back(8 * core_col + pixel_x[k]);
-            hit_y.push_back(8 * core_row + pixel_y[k]);
-            hit_tot.push_back(tot_drop ? -1 : int'(read(link, 4)));
-            hits++;
-          end
+          hits += read_core(link, core_col, core_row, tot_drop);
           if (short) return 1'b0;
         end
       end

@@ -62,11 +62,6 @@ package tb_frame_pkg;
       longint   start;
       int       core_col;
       int       core_row;
-      bit [3:0] mask8;
-      bit [3:0] mask4;
-      bit [3:0] mask2;
-      int       pixel_x   [$];
-      int       pixel_y   [$];
 
       short = 1'b0;
       hit_x.delete();
@@ -124,28 +119,7 @@ package tb_frame_pkg;
                             core_col, core_row, crossing);
           return 1'b0;
         end
-        pixel_x.delete();
-        pixel_y.delete();
-        mask8 = child_mask(link);
-        for (int i = 0; i < 4; i++) begin
-          if (!mask8[i]) continue;
-          mask4 = child_mask(link);
-          for (int j = 0; j < 4; j++) begin
-            if (!mask4[j]) continue;
-            mask2 = child_mask(link);
-            for (int p = 0; p < 4; p++) begin
-              if (!mask2[p]) continue;
-              pixel_x.push_back(4 * (i % 2) + 2 * (j % 2) + (p % 2));
-              pixel_y.push_back(4 * (i / 2) + 2 * (j / 2) + (p / 2));
-            end
-          end
-        end
-        if (short) return 1'b0;
-        foreach (pixel_x[k]) begin
-          hit_x.push_back(8 * core_col + pixel_x[k]);
-          hit_y.push_back(8 * core_row + pixel_y[k]);
-          hit_tot.push_back(tot_drop ? -1 : int'(read(link, 4)));
-        end
+        void'(read_core(link, core_col, core_row, tot_drop));
         if (short) return 1'b0;
       end
       if (short) return 1'b0;
