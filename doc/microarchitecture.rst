@@ -19,6 +19,7 @@ Module            Domain     Contents
 ================  =========  ==========================================================
 erc_top           both       wiring only, TRIG build
 erc_stream_top    both       wiring only, STREAM build
+erc_periph        both       wiring only, units shared by both builds
 erc_tbase         both       crossing strobe, matrix timestamp, crossing count
 erc_bx_io         clk_bx     command nibble register, lane word registers, calibration
 erc_matrix        clk_bx     edge registers, cores, DC buses, status chains, feet
@@ -38,6 +39,12 @@ erc_guard         clk_per    status sums, storm detector, flagged regions, error
 erc_guard_dec     clk_per    storm decisions and flush to the matrix broadcast, STREAM
 erc_link          clk_per    packer, control blocks, scramblers, gearboxes
 ================  =========  ==========================================================
+
+Each top holds erc_matrix, erc_periph and the units of its own build.
+erc_periph contains the reset synchronizers, erc_tbase, erc_bx_io, erc_cmd,
+erc_cfg, erc_guard, erc_enc and erc_link. The TRIG top adds the end-of-column
+buffers, erc_trig and erc_evb, and the STREAM top adds the end-of-column
+FIFOs, erc_guard_dec and erc_sort.
 
 Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
 synchronizer, clock gate and RAM. ``erc_ram_1r1w`` maps arrays over 4,096
@@ -119,6 +126,10 @@ realign its low bits with the matrix timestamp. The periphery reset is also sync
 that copy, not the matrix reset, resets the strobe toggle flop, the command
 nibble register, the calibration register and the lane word registers, so
 a matrix reset alone leaves the command input and the lanes running.
+
+The periphery's view of the matrix reset (``mat_rst``) is sampled in clk_per
+from the last flop of the matrix reset synchronizer, ahead of the gate that
+drives every matrix flop, so the crossing runs from one flop to one flop.
 
 Broadcast to the matrix
 =======================

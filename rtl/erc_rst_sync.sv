@@ -7,7 +7,8 @@ module erc_rst_sync #(
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
-  output logic o_rst_n
+  output logic o_rst_n,
+  output logic o_rst_flop_n
 );
 
   logic [STAGES-1:0] sync_r;
@@ -25,5 +26,10 @@ module erc_rst_sync #(
   // The input also gates the output, so reset reaches the domain at once,
   // also before the first clock edge.
   assign o_rst_n = sync_r[STAGES-1] & i_rst_n;
+
+  // The last stage alone, for a branch that must be timed from one flop.
+  // It also asserts at once through the asynchronous clear, but stays
+  // unknown until the first clock edge when the input is low from the start.
+  assign o_rst_flop_n = sync_r[STAGES-1];
 
 endmodule

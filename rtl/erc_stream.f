@@ -44,4 +44,5 @@ rtl/erc_guard_dec.sv
 rtl/erc_link_pack.sv
 rtl/erc_link_lane.sv
 rtl/erc_link.sv
+rtl/erc_periph.sv
 rtl/erc_stream_top.sv

@@ -24,123 +24,69 @@ module erc_stream_top
   localparam int unsigned N_DC = 4 * N_CCOL;
 
   // ---------------------------------------------------------------------------
-  // Resets and time base
+  // Shared periphery
   // ---------------------------------------------------------------------------
-  logic            rst_bx_n;
-  logic            rst_per_n;
-  logic            rst_per_bx_n;
-  logic [TS_W-1:0] ts;
-  logic            bx_stb;
-  logic [BX_W-1:0] bx_count;
-  logic            mat_rst;
-
-  erc_rst_sync u_rst_bx (
-    .i_clk   (i_clk_bx),
-    .i_rst_n (i_rst_bx_n),
-    .o_rst_n (rst_bx_n)
-  );
-
-  erc_rst_sync u_rst_per (
-    .i_clk   (i_clk_per),
-    .i_rst_n (i_rst_per_n),
-    .o_rst_n (rst_per_n)
-  );
-
-  erc_rst_sync u_rst_per_bx (
-    .i_clk   (i_clk_bx),
-    .i_rst_n (i_rst_per_n),
-    .o_rst_n (rst_per_bx_n)
-  );
-
-  erc_tbase u_tbase (
-    .i_clk_bx       (i_clk_bx),
-    .i_clk_per      (i_clk_per),
-    .i_rst_bx_n     (rst_bx_n),
-    .i_rst_per_n    (rst_per_n),
-    .i_rst_per_bx_n (rst_per_bx_n),
-    .o_ts           (ts),
-    .o_bx_stb       (bx_stb),
-    .o_bx_count     (bx_count),
-    .o_mat_rst      (mat_rst)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Port registers in clk_bx
-  // ---------------------------------------------------------------------------
-  logic [3:0]                   nibble;
-  logic                         cal;
-  logic [LANES-1:0][LANE_W-1:0] lane;
-
-  erc_bx_io u_bx_io (
-    .i_clk_bx       (i_clk_bx),
-    .i_rst_per_bx_n (rst_per_bx_n),
-    .i_cmd          (i_cmd),
-    .o_nibble       (nibble),
-    .i_cal          (cal),
-    .o_cal          (o_cal),
-    .i_lane         (lane),
-    .o_lane         (o_lane)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Command decoder and configuration
-  // ---------------------------------------------------------------------------
+  logic                   rst_bx_n;
+  logic                   rst_per_n;
+  logic [TS_W-1:0]        ts;
+  logic                   bx_stb;
+  logic [BX_W-1:0]        bx_count;
+  logic                   mat_rst;
   // Triggers and ECR have no action in STREAM.
   /* verilator lint_off UNUSEDSIGNAL */
-  trig_cmd_t   trig_cmd;
-  bx_cmd_t     ecr;
+  trig_cmd_t              trig_cmd;
+  bx_cmd_t                ecr;
   /* verilator lint_on UNUSEDSIGNAL */
-  bx_cmd_t     bcr;
-  bx_cmd_t     sync;
-  reg_req_t    reg_req;
-  cmd_stat_t   cmd_stat;
-  guard_stat_t guard_stat;
-  // The sorter keeps no overflow count of its own.
+  bx_cmd_t                bcr;
+  // The end-of-column FIFOs read only the column limit.
   /* verilator lint_off UNUSEDSIGNAL */
-  sort_stat_t  sort_stat;
+  cfg_t                   cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  sort_stat_t  sort_cfg_stat;
-  cfg_t        cfg;
-  logic        cnt_clear;
-  pcfg_req_t   pcfg;
-  pcfg_rsp_t   pcfg_rsp;
-  rdbk_t       rdbk;
-  logic        rdbk_valid;
-  logic        rdbk_ready;
+  logic                   cnt_clear;
+  pcfg_req_t              pcfg;
+  pcfg_rsp_t              pcfg_rsp;
+  sort_stat_t             sort_cfg_stat;
+  dc_status_t [N_DC-1:0]  dc_status;
+  bc_guard_t              bc_guard;
+  xflags_t                xflags;
+  evb_item_t              sort_item;
+  logic                   sort_valid;
+  logic                   sort_ready;
 
-  erc_cmd u_cmd (
-    .i_clk       (i_clk_per),
-    .i_rst_n     (rst_per_n),
-    .i_bx_stb    (bx_stb),
-    .i_bx_count  (bx_count),
-    .i_nibble    (nibble),
-    .i_cnt_clear (cnt_clear),
-    .o_trig      (trig_cmd),
-    .o_bcr       (bcr),
-    .o_ecr       (ecr),
-    .o_sync      (sync),
-    .o_reg       (reg_req),
-    .o_cal       (cal),
-    .o_stat      (cmd_stat)
-  );
-
-  erc_cfg u_cfg (
-    .i_clk        (i_clk_per),
-    .i_rst_n      (rst_per_n),
-    .i_bx_stb     (bx_stb),
-    .i_reg        (reg_req),
-    .i_cmd_stat   (cmd_stat),
-    .i_trig_stat  ('0),
-    .i_guard_stat (guard_stat),
-    .i_evb_stat   ('0),
-    .i_sort_stat  (sort_cfg_stat),
-    .i_pcfg_rsp   (pcfg_rsp),
-    .o_cfg        (cfg),
-    .o_cnt_clear  (cnt_clear),
-    .o_pcfg       (pcfg),
-    .o_rdbk       (rdbk),
-    .o_rdbk_valid (rdbk_valid),
-    .i_rdbk_ready (rdbk_ready)
+  erc_periph #(
+    .N_DC   (N_DC),
+    .STREAM (1'b1)
+  ) u_periph (
+    .i_clk_per     (i_clk_per),
+    .i_clk_bx      (i_clk_bx),
+    .i_rst_per_n   (i_rst_per_n),
+    .i_rst_bx_n    (i_rst_bx_n),
+    .i_cmd         (i_cmd),
+    .o_cal         (o_cal),
+    .o_lane        (o_lane),
+    .o_rst_bx_n    (rst_bx_n),
+    .o_rst_per_n   (rst_per_n),
+    .o_ts          (ts),
+    .o_bx_stb      (bx_stb),
+    .o_bx_count    (bx_count),
+    .o_mat_rst     (mat_rst),
+    .o_trig        (trig_cmd),
+    .o_bcr         (bcr),
+    .o_ecr         (ecr),
+    .o_cfg         (cfg),
+    .o_cnt_clear   (cnt_clear),
+    .o_pcfg        (pcfg),
+    .i_pcfg_rsp    (pcfg_rsp),
+    .i_trig_stat   ('0),
+    .i_evb_stat    ('0),
+    .i_sort_stat   (sort_cfg_stat),
+    .i_status      (dc_status),
+    .i_evq_ovf_err (1'b0),
+    .o_bc          (bc_guard),
+    .o_xflags      (xflags),
+    .i_item        (sort_item),
+    .i_valid       (sort_valid),
+    .o_ready       (sort_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -148,10 +94,8 @@ module erc_stream_top
   // ---------------------------------------------------------------------------
   bcast_t                                bcast;
   bc_trig_t                              bc_dec;
-  bc_guard_t                             bc_guard;
   logic       [N_DC-1:0][EOC_FREE_W-1:0] eoc_free;
   dc_foot_t   [N_DC-1:0]                 foot;
-  dc_status_t [N_DC-1:0]                 dc_status;
 
   assign bcast.trig  = bc_dec;
   assign bcast.guard = bc_guard;
@@ -231,34 +175,8 @@ module erc_stream_top
   end
 
   // ---------------------------------------------------------------------------
-  // Guard and its decisions
+  // Storm decisions
   // ---------------------------------------------------------------------------
-  xflags_t   xflags;
-  ctrl_blk_t ctrl;
-  logic      ctrl_valid;
-  logic      ctrl_ready;
-
-  erc_guard #(
-    .N_DC (N_DC)
-  ) u_guard (
-    .i_clk          (i_clk_per),
-    .i_rst_n        (rst_per_n),
-    .i_bx_stb       (bx_stb),
-    .i_bx_count     (bx_count),
-    .i_status       (dc_status),
-    .i_cfg          (cfg),
-    .i_sync         (sync),
-    .i_bcr          (bcr),
-    .i_evq_ovf_err  (1'b0),
-    .i_cnt_clear    (cnt_clear),
-    .o_bc           (bc_guard),
-    .o_xflags       (xflags),
-    .o_ctrl         (ctrl),
-    .o_ctrl_valid   (ctrl_valid),
-    .i_ctrl_ready   (ctrl_ready),
-    .o_stat         (guard_stat)
-  );
-
   erc_guard_dec u_dec (
     .i_clk    (i_clk_per),
     .i_rst_n  (rst_per_n),
@@ -268,14 +186,12 @@ module erc_stream_top
   );
 
   // ---------------------------------------------------------------------------
-  // Sorter, encoder and link
+  // Sorter
   // ---------------------------------------------------------------------------
-  evb_item_t  sort_item;
-  logic       sort_valid;
-  logic       sort_ready;
-  enc_chunk_t chunk;
-  logic       chunk_valid;
-  logic       chunk_ready;
+  // The sorter keeps no overflow count of its own.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sort_stat_t sort_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   erc_sort #(
     .N_DC (N_DC)
@@ -301,38 +217,5 @@ module erc_stream_top
     sort_cfg_stat         = sort_stat;
     sort_cfg_stat.eoc_ovf = eoc_ovf_cnt_r;
   end
-
-  erc_enc #(
-    .STREAM (1'b1)
-  ) u_enc (
-    .i_clk      (i_clk_per),
-    .i_rst_n    (rst_per_n),
-    .i_item     (sort_item),
-    .i_valid    (sort_valid),
-    .o_ready    (sort_ready),
-    .i_tot_drop (cfg.tot_drop),
-    .o_chunk    (chunk),
-    .o_valid    (chunk_valid),
-    .i_ready    (chunk_ready)
-  );
-
-  erc_link u_link (
-    .i_clk           (i_clk_per),
-    .i_rst_n         (rst_per_n),
-    .i_bx_stb        (bx_stb),
-    .i_chunk         (chunk),
-    .i_chunk_valid   (chunk_valid),
-    .o_chunk_ready   (chunk_ready),
-    .i_rdbk          (rdbk),
-    .i_rdbk_valid    (rdbk_valid),
-    .o_rdbk_ready    (rdbk_ready),
-    .i_ctrl          (ctrl),
-    .i_ctrl_valid    (ctrl_valid),
-    .o_ctrl_ready    (ctrl_ready),
-    .i_flush_timeout (cfg.flush_timeout),
-    .i_ctrl_cap      (cfg.ctrl_cap),
-    .i_align_period  (cfg.align_period),
-    .o_lane          (lane)
-  );
 
 endmodule

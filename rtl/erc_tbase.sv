@@ -8,6 +8,7 @@ module erc_tbase
   input  logic             i_clk_bx,
   input  logic             i_clk_per,
   input  logic             i_rst_bx_n,
+  input  logic             i_rst_bx_flop_n,
   input  logic             i_rst_per_n,
   input  logic             i_rst_per_bx_n,
   output logic [TS_W-1:0]  o_ts,
@@ -66,7 +67,8 @@ module erc_tbase
   logic            toggle_d1_r;
   logic            toggle_d2_r;
   logic [TS_W-1:0] ts_per_r;
-  logic            mat_rst_r;
+  logic            mat_run_r;
+  logic            mat_rst;
   logic            stb_r;
   logic            stb_nxt;
   logic [BX_W-1:0] count_r;
@@ -78,14 +80,19 @@ module erc_tbase
       toggle_d1_r <= 1'b0;
       toggle_d2_r <= 1'b0;
       ts_per_r    <= '0;
-      mat_rst_r   <= 1'b1;
+      mat_run_r   <= 1'b0;
     end else begin
       toggle_d1_r <= toggle_r;
       toggle_d2_r <= toggle_d1_r;
       ts_per_r    <= ts_copy_r;
-      mat_rst_r   <= ~i_rst_bx_n;
+      mat_run_r   <= i_rst_bx_flop_n;
     end
   end
+
+  // The matrix reset is sampled straight from its synchronizer flop, ahead
+  // of the gate and the net that reach every matrix flop, which are far too
+  // slow for one clk_per period.
+  assign mat_rst = ~mat_run_r;
 
   assign stb_nxt = toggle_d1_r ^ toggle_d2_r;
 
@@ -95,7 +102,7 @@ module erc_tbase
 
   always_comb begin
     count_nxt = count_r;
-    if (mat_rst_r) begin
+    if (mat_rst) begin
       count_nxt = count_r + 1'b1;
     end else begin
       count_nxt = {count_r[BX_W-1:TS_W] + (BX_W - TS_W)'(count_wrap), ts_per_r};
@@ -118,7 +125,7 @@ module erc_tbase
 
   assign o_bx_stb   = stb_r;
   assign o_bx_count = count_r;
-  assign o_mat_rst  = mat_rst_r;
+  assign o_mat_rst  = mat_rst;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -129,6 +136,6 @@ module erc_tbase
 
   // Low bits track the matrix timestamp outside reset.
   a_count_aligned: assert property (@(posedge i_clk_per) disable iff (!i_rst_per_n)
-    (stb_nxt && !mat_rst_r) |=> (count_r[TS_W-1:0] == $past(ts_per_r)));
+    (stb_nxt && !mat_rst) |=> (count_r[TS_W-1:0] == $past(ts_per_r)));
 
 endmodule

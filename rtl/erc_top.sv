@@ -25,127 +25,74 @@ module erc_top
   localparam int unsigned N_DC = 4 * N_CCOL;
 
   // ---------------------------------------------------------------------------
-  // Resets and time base
+  // Shared periphery
   // ---------------------------------------------------------------------------
-  logic            rst_bx_n;
-  logic            rst_per_n;
-  logic            rst_per_bx_n;
-  logic [TS_W-1:0] ts;
-  logic            bx_stb;
-  logic [BX_W-1:0] bx_count;
-  logic            mat_rst;
+  logic                   rst_bx_n;
+  logic                   rst_per_n;
+  logic [TS_W-1:0]        ts;
+  logic                   bx_stb;
+  logic [BX_W-1:0]        bx_count;
+  logic                   mat_rst;
+  trig_cmd_t              trig_cmd;
+  bx_cmd_t                bcr;
+  bx_cmd_t                ecr;
+  cfg_t                   cfg;
+  logic                   cnt_clear;
+  pcfg_req_t              pcfg;
+  pcfg_rsp_t              pcfg_rsp;
+  trig_stat_t             trig_stat;
+  evb_stat_t              evb_stat;
+  dc_status_t [N_DC-1:0]  dc_status;
+  logic                   evq_ovf_err;
+  bc_guard_t              bc_guard;
+  xflags_t                xflags;
+  evb_item_t              evb_item;
+  logic                   evb_valid;
+  logic                        evb_ready;
 
-  erc_rst_sync u_rst_bx (
-    .i_clk   (i_clk_bx),
-    .i_rst_n (i_rst_bx_n),
-    .o_rst_n (rst_bx_n)
-  );
-
-  erc_rst_sync u_rst_per (
-    .i_clk   (i_clk_per),
-    .i_rst_n (i_rst_per_n),
-    .o_rst_n (rst_per_n)
-  );
-
-  erc_rst_sync u_rst_per_bx (
-    .i_clk   (i_clk_bx),
-    .i_rst_n (i_rst_per_n),
-    .o_rst_n (rst_per_bx_n)
-  );
-
-  erc_tbase u_tbase (
-    .i_clk_bx       (i_clk_bx),
-    .i_clk_per      (i_clk_per),
-    .i_rst_bx_n     (rst_bx_n),
-    .i_rst_per_n    (rst_per_n),
-    .i_rst_per_bx_n (rst_per_bx_n),
-    .o_ts           (ts),
-    .o_bx_stb       (bx_stb),
-    .o_bx_count     (bx_count),
-    .o_mat_rst      (mat_rst)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Port registers in clk_bx
-  // ---------------------------------------------------------------------------
-  logic [3:0]                   nibble;
-  logic                         cal;
-  logic [LANES-1:0][LANE_W-1:0] lane;
-
-  erc_bx_io u_bx_io (
-    .i_clk_bx       (i_clk_bx),
-    .i_rst_per_bx_n (rst_per_bx_n),
-    .i_cmd          (i_cmd),
-    .o_nibble       (nibble),
-    .i_cal          (cal),
-    .o_cal          (o_cal),
-    .i_lane         (lane),
-    .o_lane         (o_lane)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Command decoder and configuration
-  // ---------------------------------------------------------------------------
-  trig_cmd_t   trig_cmd;
-  bx_cmd_t     bcr;
-  bx_cmd_t     ecr;
-  bx_cmd_t     sync;
-  reg_req_t    reg_req;
-  cmd_stat_t   cmd_stat;
-  trig_stat_t  trig_stat;
-  guard_stat_t guard_stat;
-  evb_stat_t   evb_stat;
-  cfg_t        cfg;
-  logic        cnt_clear;
-  pcfg_req_t   pcfg;
-  pcfg_rsp_t   pcfg_rsp;
-  rdbk_t       rdbk;
-  logic        rdbk_valid;
-  logic        rdbk_ready;
-
-  erc_cmd u_cmd (
-    .i_clk       (i_clk_per),
-    .i_rst_n     (rst_per_n),
-    .i_bx_stb    (bx_stb),
-    .i_bx_count  (bx_count),
-    .i_nibble    (nibble),
-    .i_cnt_clear (cnt_clear),
-    .o_trig      (trig_cmd),
-    .o_bcr       (bcr),
-    .o_ecr       (ecr),
-    .o_sync      (sync),
-    .o_reg       (reg_req),
-    .o_cal       (cal),
-    .o_stat      (cmd_stat)
-  );
-
-  erc_cfg u_cfg (
-    .i_clk        (i_clk_per),
-    .i_rst_n      (rst_per_n),
-    .i_bx_stb     (bx_stb),
-    .i_reg        (reg_req),
-    .i_cmd_stat   (cmd_stat),
-    .i_trig_stat  (trig_stat),
-    .i_guard_stat (guard_stat),
-    .i_evb_stat   (evb_stat),
-    .i_pcfg_rsp   (pcfg_rsp),
-    .o_cfg        (cfg),
-    .o_cnt_clear  (cnt_clear),
-    .o_pcfg       (pcfg),
-    .o_rdbk       (rdbk),
-    .o_rdbk_valid (rdbk_valid),
-    .i_rdbk_ready (rdbk_ready)
+  erc_periph #(
+    .N_DC   (N_DC),
+    .STREAM (1'b0)
+  ) u_periph (
+    .i_clk_per     (i_clk_per),
+    .i_clk_bx      (i_clk_bx),
+    .i_rst_per_n   (i_rst_per_n),
+    .i_rst_bx_n    (i_rst_bx_n),
+    .i_cmd         (i_cmd),
+    .o_cal         (o_cal),
+    .o_lane        (o_lane),
+    .o_rst_bx_n    (rst_bx_n),
+    .o_rst_per_n   (rst_per_n),
+    .o_ts          (ts),
+    .o_bx_stb      (bx_stb),
+    .o_bx_count    (bx_count),
+    .o_mat_rst     (mat_rst),
+    .o_trig        (trig_cmd),
+    .o_bcr         (bcr),
+    .o_ecr         (ecr),
+    .o_cfg         (cfg),
+    .o_cnt_clear   (cnt_clear),
+    .o_pcfg        (pcfg),
+    .i_pcfg_rsp    (pcfg_rsp),
+    .i_trig_stat   (trig_stat),
+    .i_evb_stat    (evb_stat),
+    .i_sort_stat   ('0),
+    .i_status      (dc_status),
+    .i_evq_ovf_err (evq_ovf_err),
+    .o_bc          (bc_guard),
+    .o_xflags      (xflags),
+    .i_item        (evb_item),
+    .i_valid       (evb_valid),
+    .o_ready       (evb_ready)
   );
 
   // ---------------------------------------------------------------------------
   // Matrix
   // ---------------------------------------------------------------------------
-  bcast_t                bcast;
-  bc_trig_t              bc_trig;
-  bc_guard_t             bc_guard;
-  logic      [N_DC-1:0][EOC_FREE_W-1:0] eoc_free;
-  dc_foot_t  [N_DC-1:0]  foot;
-  dc_status_t [N_DC-1:0] dc_status;
+  bcast_t                                bcast;
+  bc_trig_t                              bc_trig;
+  logic       [N_DC-1:0][EOC_FREE_W-1:0] eoc_free;
+  dc_foot_t   [N_DC-1:0]                 foot;
 
   assign bcast.trig  = bc_trig;
   assign bcast.guard = bc_guard;
@@ -206,9 +153,8 @@ module erc_top
   end
 
   // ---------------------------------------------------------------------------
-  // Trigger table and guard
+  // Trigger table and event builder
   // ---------------------------------------------------------------------------
-  xflags_t          xflags;
   evq_entry_t       evq;
   logic             evq_valid;
   logic             evq_pop;
@@ -217,10 +163,6 @@ module erc_top
   logic             tag_free;
   logic             abort;
   logic [SEQ_W-1:0] abort_seq;
-  logic             evq_ovf_err;
-  ctrl_blk_t        ctrl;
-  logic             ctrl_valid;
-  logic             ctrl_ready;
 
   erc_trig #(
     .N_DC     (N_DC),
@@ -252,37 +194,6 @@ module erc_top
     .o_stat         (trig_stat)
   );
 
-  erc_guard #(
-    .N_DC (N_DC)
-  ) u_guard (
-    .i_clk          (i_clk_per),
-    .i_rst_n        (rst_per_n),
-    .i_bx_stb       (bx_stb),
-    .i_bx_count     (bx_count),
-    .i_status       (dc_status),
-    .i_cfg          (cfg),
-    .i_sync         (sync),
-    .i_bcr          (bcr),
-    .i_evq_ovf_err  (evq_ovf_err),
-    .i_cnt_clear    (cnt_clear),
-    .o_bc           (bc_guard),
-    .o_xflags       (xflags),
-    .o_ctrl         (ctrl),
-    .o_ctrl_valid   (ctrl_valid),
-    .i_ctrl_ready   (ctrl_ready),
-    .o_stat         (guard_stat)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Event builder, encoder and link
-  // ---------------------------------------------------------------------------
-  evb_item_t  evb_item;
-  logic       evb_valid;
-  logic       evb_ready;
-  enc_chunk_t chunk;
-  logic       chunk_valid;
-  logic       chunk_ready;
-
   erc_evb #(
     .N_DC (N_DC)
   ) u_evb (
@@ -307,37 +218,6 @@ module erc_top
     .o_valid       (evb_valid),
     .i_ready       (evb_ready),
     .o_stat        (evb_stat)
-  );
-
-  erc_enc u_enc (
-    .i_clk      (i_clk_per),
-    .i_rst_n    (rst_per_n),
-    .i_item     (evb_item),
-    .i_valid    (evb_valid),
-    .o_ready    (evb_ready),
-    .i_tot_drop (cfg.tot_drop),
-    .o_chunk    (chunk),
-    .o_valid    (chunk_valid),
-    .i_ready    (chunk_ready)
-  );
-
-  erc_link u_link (
-    .i_clk           (i_clk_per),
-    .i_rst_n         (rst_per_n),
-    .i_bx_stb        (bx_stb),
-    .i_chunk         (chunk),
-    .i_chunk_valid   (chunk_valid),
-    .o_chunk_ready   (chunk_ready),
-    .i_rdbk          (rdbk),
-    .i_rdbk_valid    (rdbk_valid),
-    .o_rdbk_ready    (rdbk_ready),
-    .i_ctrl          (ctrl),
-    .i_ctrl_valid    (ctrl_valid),
-    .o_ctrl_ready    (ctrl_ready),
-    .i_flush_timeout (cfg.flush_timeout),
-    .i_ctrl_cap      (cfg.ctrl_cap),
-    .i_align_period  (cfg.align_period),
-    .o_lane          (lane)
   );
 
 endmodule

@@ -44,4 +44,5 @@ rtl/erc_guard.sv
 rtl/erc_link_pack.sv
 rtl/erc_link_lane.sv
 rtl/erc_link.sv
+rtl/erc_periph.sv
 rtl/erc_top.sv
