@@ -32,6 +32,8 @@ o_ecr             out  bx_cmd_t         ECR symbol, pulse
 o_sync            out  bx_cmd_t         exact sync symbol while locked, pulse
 o_reg             out  reg_req_t        register write or read with good CRC, pulse
 o_cal             out  logic            calibration level, one crossing long
+o_anchor          out  logic            good sync at the lock alignment, pulse
+o_slip            out  cmd_slip_t       move or loss of the lock with its report, pulse
 o_stat            out  cmd_stat_t       lock state and error counters
 ================  ===  ===============  ==========================================================
 
@@ -157,8 +159,66 @@ A loss and a move each count one lock loss and discard a register frame in
 progress. Symbols decoded before the move at the old alignment have already
 acted. Between a nibble slip and the move, misaligned windows are decoded at
 the old alignment, and one that happens to be a codeword acts as that
-symbol. This is a limit of any sync-based framing and lasts at most one
-sync interval.
+symbol. No framing based on sync symbols can tell these windows from good
+symbols before the next sync, so every move and loss is reported with the
+interval in which such windows may have acted, as given in the next
+section.
+
+Slip reports
+------------
+
+A good sync is a sync-like window at the sync slot while locked, the
+confirming sync of a new lock, and the sync at the new alignment of a move.
+Each ends the interval of the previous one, and the symbols that act after
+it belong to the interval that it opens. The decoder keeps the crossing
+count of the last good sync (the count of its first nibble) and the kinds of
+command that acted since then. A good sync of the first two kinds raises
+``o_anchor``, in the cycle in which the pulses of its window would be high.
+
+A move or a loss raises ``o_slip.valid`` in the third clk_per cycle after
+S\ :sub:`3` of the window at which it is declared, which is the same cycle
+in which a command pulse of that window would be high. The fields of
+``cmd_slip_t`` are listed below.
+
+==========  =====  ==================================================================
+Field       Bits   Contents
+==========  =====  ==================================================================
+valid       1      pulse, a move or a loss is declared
+loss        1      1 for a loss, 0 for a move
+first       16     crossing count of the first nibble of the last good sync
+span        9      crossings from ``first`` to the first nibble of the declaring
+                   window, modulo 2^16 and saturating at 511
+trig        1      a TRIGGER acted after the last good sync
+cal         1      a CAL acted after the last good sync
+bcr         1      a BCR acted after the last good sync
+ecr         1      an ECR acted after the last good sync
+reg         1      a register frame passed its CRC and raised ``o_reg`` after the
+                   last good sync
+==========  =====  ==================================================================
+
+The windows that declare are given by the lock table. A move to a - 1 or to
+a + 1 is declared at the nibble that follows the slot, so its span is 129
+when it follows the good sync at the previous slot. A loss is declared at the
+nibble after the second missed slot, with a span of 257. A move confirmed by
+a hunter after a missed slot falls between the two. The sync of a move
+becomes the last good sync in the cycle of ``o_slip``, and the kinds are
+cleared. Its crossing count is that of the declaring window, or two less
+for a move to a - 1, whose sync ended two nibbles before the declaring
+window. The report of a second slip therefore covers only the symbols
+after the first move. Two declarations are more than 120 crossings apart,
+so two reports never meet. After a loss no symbol acts until the next lock, whose
+confirming sync raises ``o_anchor``.
+
+erc_trig marks the events of the triggers of the interval that have not yet
+left (:doc:`trigger`), and erc_guard sends the report as a CMD_SLIP error
+block (:doc:`link_format`). Most events leave erc_evb within a few tens of
+crossings of their trigger symbol, while a move or a loss is declared 129
+to 257 crossings after the last good sync, so the
+events of the earlier triggers of the interval are already sent without the
+flag. For those, and for the empty events of rejected triggers, the error
+block alone carries the report. In the STREAM build, which has no
+triggers, the error block is the only report, and the frames are not
+flagged.
 
 Relock figure
 -------------
@@ -291,7 +351,7 @@ Reset
 =====
 
 ``i_rst_n`` is the periphery reset. In reset every output is low, every
-counter is zero, the decoder is unlocked and every hunter is without an
-anchor. The first nibble after reset is nibble 0 of the decoder's count.
+counter is zero, the decoder is unlocked, every hunter is without an
+anchor and the kinds of the slip report are clear. The first nibble after reset is nibble 0 of the decoder's count.
 Lock needs two syncs after reset, so no command acts in the first sync
 interval.

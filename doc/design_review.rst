@@ -137,3 +137,21 @@ E5     medium    A BCR between frames with BCID 3563 and 0       Order, the mode
                  breaks an order by BCID at every BCR.           crossing count, and the BCID is a label.        stream-bcr_period, stream-wrap (70,000
                                                                                                                  crossings, so the count wraps).
 =====  ========  ==============================================  ==============================================  =================================================
+
+Review of command error handling
+================================
+
+The handling of command bit errors was reviewed against the rule that every
+error ends in a flagged outcome. The finding is listed below.
+
+=====  ========  ==============================================  ==============================================  =================================================
+ID     Severity  Failing case                                    Fix                                             Test or run
+=====  ========  ==============================================  ==============================================  =================================================
+C1     high      A nibble is lost in the command input, and      The decoder reports every move and loss with    unit-cmd (slip reports after lost and repeated
+                 before the lock moves at the next sync slot a   the crossing of the last good sync and the      nibbles and losses, single and double flips
+                 misaligned window decodes as a trigger. The     kinds of command that acted since. erc_trig     never change an action), unit-trig (tags since
+                 trigger takes a tag and its event leaves with   flags cmd_slip on the events of the tags        the last good sync flagged and older ones not, at
+                 no flag.                                        accepted since that sync that have not yet      64 and 4 tags). The top-level case cmd_slip is
+                                                                 left, and the guard sends a CMD_SLIP error      written by verification from the specification.
+                                                                 block.
+=====  ========  ==============================================  ==============================================  =================================================

@@ -97,13 +97,14 @@ follows.
 #. After the W-th marker it gives the end item.
 
 The flags of the items are listed below. A start item carries only the flags
-known at the start, and the end item carries all of them. The hist_lost flag
-is read again for the end item, because a flush can happen while the event is
-read out.
+known at the start, and the end item carries all of them. The hist_lost and
+cmd_slip flags are read again for the end item, because a flush or a command
+slip can happen while the event is read out.
 
 ============  ===========  ==================================================
 Flag          Start item   Set when
 ============  ===========  ==================================================
+cmd_slip      yes          set in i_tag_flags at the start or at the end
 rej_spacing   yes          the entry was rejected for spacing
 rej_capacity  yes          the entry was rejected for capacity
 hist_lost     yes          set in i_tag_flags at the start or at the end

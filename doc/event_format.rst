@@ -151,7 +151,7 @@ evq_lost and every flag are zero. Its layouts are given below.
 Field      Bits   Contents
 =========  =====  ========================================================
 extended   1      0 for a clean event, and the trailer ends here
-flags      9      evt_flags_t, rej_spacing first and timeout last
+flags      10     evt_flags_t, cmd_slip first and timeout last
 dropped    16     pixel hits counted and not sent (markers and truncation)
 evq_lost   16     triggers lost to a full event queue before this one
 =========  =====  ========================================================
@@ -179,8 +179,8 @@ Decoded text form
 
 A decoded event is written as lines of text, which the reference model and
 the testbenches compare. Numbers are decimal, except the flags, which are
-three hexadecimal digits of evt_flags_t (bit 8 is rej_spacing and bit 0 is
-timeout) in lower case. The lines are given below.
+three hexadecimal digits of evt_flags_t (bit 9 is cmd_slip, bit 8 is
+rej_spacing and bit 0 is timeout) in lower case. The lines are given below.
 
 ==================================================  ==============================
 Line                                                Written
@@ -237,7 +237,7 @@ Bits per pixel hit, no ToT  8.2                8.2
 
 The event overhead for window 1 is 43 bits (38 header, 1 frame start, 2 end
 of frame, 1 stop, 1 trailer). Each further frame of a wider window adds
-3 bits, and an extended trailer adds 41 bits.
+3 bits, and an extended trailer adds 42 bits.
 
 STREAM frames
 =============

@@ -29,6 +29,7 @@ i_cfg           in   cfg_t                   global registers
 i_sync          in   bx_cmd_t                sync symbol with the count of its first nibble
 i_bcr           in   bx_cmd_t                BCR symbol with the count of its first nibble
 i_evq_ovf_err   in   logic                   a trigger found the event queue full (pulse)
+i_cmd_slip      in   cmd_slip_t              move or loss of the command lock with its report
 i_cnt_clear     in   logic                   clear every counter (pulse)
 o_bc            out  bc_guard_t              guard broadcast to the matrix
 o_xflags        out  xflags_t                storm and drop flags of one crossing
@@ -167,9 +168,10 @@ source in the list below enters an 8-entry queue.
 2. HOT or STUCK
 3. BUDGET
 4. BCID
-5. status
-6. EVQ_OVF
-7. ERRQ_OVF, while blocks have been lost and the queue has room
+5. CMD_SLIP
+6. status
+7. EVQ_OVF
+8. ERRQ_OVF, while blocks have been lost and the queue has room
 
 If the queue is full, the chosen block is dropped, ``errq_ovf`` is
 incremented and the loss is added to the count of the next ERRQ_OVF block.
@@ -177,15 +179,23 @@ Event queue overflow pulses are merged, so one EVQ_OVF block reports every
 pulse since the previous one. A status block is queued every STATUS_PERIOD
 crossings and none is sent when STATUS_PERIOD is 0. A source is served in
 the cycle it is chosen, whether its block is queued or dropped. The two
-merging sources come last, so the other five wait at most four cycles even
+merging sources come last, so the other six wait at most five cycles even
 when overflow pulses arrive in every cycle. Each of them fires at most once
 per crossing, so a pending block is never overwritten.
+
+Every ``i_cmd_slip.valid`` pulse makes a CMD_SLIP block pending with the
+fields of the report. Slips are declared more than 120 crossings apart
+(:doc:`command`), so a second slip always finds the first one's block
+queued or counted as lost. A CMD_SLIP block that meets a full queue is
+lost like any other, counted in ``errq_ovf`` and in the next ERRQ_OVF block,
+and the events of its interval still carry their cmd_slip flags.
 
 Reset
 =====
 
 During reset ``o_ctrl_valid``, ``o_xflags.valid`` and every field of
-``o_bc`` are low, and the sync, BCR and event queue inputs are ignored. The
+``o_bc`` are low, and the sync, BCR, slip and event queue inputs are
+ignored. The
 queue, the counters, the storm state, the holds and the recorded BCID phase
 are cleared. Blocks waiting in the queue are lost. After reset the first
 crossing is sampled at the next ``bx_stb``, and the BCID check waits for the

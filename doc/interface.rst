@@ -105,6 +105,20 @@ given in :doc:`command`. Pulses of two commands that fall in adjacent
 crossings join into one longer pulse. A front end injects a pulse into each
 pixel whose o_inj is high.
 
+Command slips
+-------------
+
+The command decoder moves its lock after a nibble slip of the command input
+and loses it after a burst of errors over two syncs. Symbols decoded between
+the last good sync and that move or loss may have been misaligned windows
+(:doc:`command`). Every move and loss therefore sends a CMD_SLIP error block
+with the crossing count of the last good sync, the crossings from it to the
+declaration and the kinds of command that acted in between
+(:doc:`link_format`). In the TRIG build, every event of a trigger accepted
+in that interval whose end item has not yet been built carries the cmd_slip
+flag. Events of the interval that have already left, and the empty events
+of rejected triggers, are reported by the error block alone.
+
 Lanes
 -----
 

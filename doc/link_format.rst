@@ -211,8 +211,10 @@ Bits         Field
 51:36        crossing count when the block entered the queue
 ===========  ==========================================================
 
-The remaining bits depend on the error kind, as listed below. Counts
-saturate at their field width.
+The kinds are numbered as in ``err_kind_e``: HOT 1, STUCK 2, BUDGET 3,
+BCID 4, EVQ_OVF 5, STORM 6, ERRQ_OVF 7 and CMD_SLIP 8. The remaining bits
+depend on the error kind, as listed below. Counts saturate at their field
+width.
 
 ===========  ===========  ===========================================
 Kind         Bits         Field
@@ -228,9 +230,20 @@ STORM        35:20        accepted plus dropped pixel hits of the first
                           storm crossing
              19:11        matrix timestamp of that crossing
 ERRQ_OVF     35:20        error blocks lost since the previous ERRQ_OVF
+CMD_SLIP     35:20        crossing count of the last good sync
+             19:11        crossings from it to the declaring window
+             10           1 for a loss of the lock, 0 for a move
+             9            a TRIGGER acted in the interval
+             8            a CAL acted in the interval
+             7            a BCR acted in the interval
+             6            an ECR acted in the interval
+             5            a register frame acted in the interval
 ===========  ===========  ===========================================
 
-A region whose flag kind is BOTH is reported with kind HOT.
+A region whose flag kind is BOTH is reported with kind HOT. The CMD_SLIP
+fields are the ``first``, ``span``, ``loss``, ``trig``, ``cal``, ``bcr``,
+``ecr`` and ``reg`` fields of the decoder's slip report (:doc:`command`),
+in that order.
 
 Reset
 =====

@@ -40,6 +40,8 @@ i_tag_free         in   logic                          oldest tag in flight is f
 i_abort            in   logic                          abort request, pulse
 i_abort_seq        in   [SEQ_W-1:0]                    sweep the abort is meant for
 i_cnt_clear        in   logic                          clear every counter
+i_cmd_anchor       in   logic                          good sync of the command decoder, pulse
+i_cmd_slip         in   logic                          move or loss of the command lock, pulse
 o_bc               out  bc_trig_t                      broadcast, changes only at the end of a bx_stb cycle
 o_sweep            out  sweep_desc_t                   sweep descriptor, ``start`` is a pulse
 o_evq              out  evq_entry_t                    event queue head
@@ -279,8 +281,30 @@ Tags and flags
 ==============
 
 ``i_tag_free`` frees the oldest tag in flight and is ignored when none is.
-``o_tag_flags`` gives ``{hist_lost, hits_lost, storm}`` of ``i_flag_tag``
-one cycle later. The flags are cleared when a tag is allocated.
+``o_tag_flags`` gives ``{cmd_slip, hist_lost, hits_lost, storm}`` of
+``i_flag_tag`` one cycle later. The flags are cleared when a tag is
+allocated, except as given below for cmd_slip.
+
+Command slips
+-------------
+
+The cmd_slip flag marks the tags whose trigger symbol may have been a
+misaligned window (:doc:`command`). The unit keeps the set of tags
+accepted since the last ``i_cmd_anchor`` or ``i_cmd_slip`` pulse, or since
+reset. A pulse of ``i_cmd_slip`` in cycle N sets cmd_slip on every tag of
+that set and empties the set, and ``o_tag_flags`` shows the flag from cycle
+N + 2 for ``i_flag_tag`` of cycle N + 1. A pulse of ``i_cmd_anchor`` empties
+the set. A tag accepted in cycle N, or later from a symbol that was still
+being taken in cycle N, gets cmd_slip at its allocation and does not join
+the set. A tag of a set that has already been freed is not affected, and
+its next allocation clears the flag as usual.
+
+Neither pulse comes in the cycle of ``i_trig.valid``. ``i_cmd_anchor``
+never comes while a symbol is being taken, because the decoder gives the
+outputs of successive symbols at its alignment 40 cycles apart and a symbol
+is taken in at most 14 cycles. A slip can be declared one crossing after
+a trigger symbol, so ``i_cmd_slip`` can come while a symbol is taken. Rejected
+triggers take no tag, so their empty events are never marked.
 
 Counters
 ========

@@ -52,8 +52,8 @@ erc_sort.
   512-entry BCID table, an age drop at 480 crossings, a 128-slot calendar of
   linked lists in 1R1W RAM with its own free list, release 64 crossings after
   the crossing, a 16-entry insertion sorter and flagged late frames.
-- Command decoder with its own distance-4 code, sync lock with hysteresis and
-  CRC-protected register frames.
+- Command decoder with its own distance-4 code, sync lock with hysteresis,
+  CRC-protected register frames and a report of every slip of the lock.
 - Triplicated global registers, per-column pixel configuration and readback.
 - Four 64b/66b lanes with the x^58 + x^39 + 1 scrambler and a 66-to-32
   gearbox.
@@ -167,8 +167,14 @@ register at the matrix root) and have not been re-run since.
   end-of-column buffer, sorter and the STREAM encoder decoder were written
   with their RTL, so they are not independent. The top-level models and
   testbenches are.
-- Between a nibble slip and the move of the lock, at most one sync interval,
-  a misaligned window that happens to be a codeword acts as a command.
+- A misaligned window that decodes as a command between a nibble slip and
+  the move of the lock is reported by a CMD_SLIP error block, but only events
+  that have not left by the move carry the cmd_slip flag. An event leaves
+  within a few tens of crossings of its trigger, and the move comes 129 to
+  257 crossings after the last good sync, so most events of the interval,
+  the empty events of rejected triggers and every STREAM frame rely on the
+  error block alone. A slip and a slip back within one sync interval leave
+  the lock in place and are not reported.
 - The guard samples about 62 bits of status per DC into flops, about 12,400
   flops at full size.
 - The Yosys check of `make elab` does not find an undriven top-level output.
