@@ -178,23 +178,24 @@ command that acted since then. A good sync of the first two kinds raises
 A move or a loss raises ``o_slip.valid`` in the third clk_per cycle after
 S\ :sub:`3` of the window at which it is declared, which is the same cycle
 in which a command pulse of that window would be high. The fields of
-``cmd_slip_t`` are listed below.
+``cmd_slip_t`` are listed below in the order of the packed type. The
+``acted`` field is a ``cmd_acted_t`` whose bits tell which kinds of command
+acted after the last good sync.
 
-==========  =====  ==================================================================
-Field       Bits   Contents
-==========  =====  ==================================================================
-valid       1      pulse, a move or a loss is declared
-loss        1      1 for a loss, 0 for a move
-first       16     crossing count of the first nibble of the last good sync
-span        9      crossings from ``first`` to the first nibble of the declaring
-                   window, modulo 2^16 and saturating at 511
-trig        1      a TRIGGER acted after the last good sync
-cal         1      a CAL acted after the last good sync
-bcr         1      a BCR acted after the last good sync
-ecr         1      an ECR acted after the last good sync
-reg         1      a register frame passed its CRC and raised ``o_reg`` after the
-                   last good sync
-==========  =====  ==================================================================
+=====================  =====  ===========================================================
+Field                  Bits   Contents
+=====================  =====  ===========================================================
+valid                  1      pulse, a move or a loss is declared
+loss                   1      1 for a loss, 0 for a move
+first                  16     crossing count of the first nibble of the last good sync
+span                   9      crossings from ``first`` to the first nibble of the
+                              declaring window, modulo 2^16 and saturating at 511
+acted.trig             1      a TRIGGER acted
+acted.cal              1      a CAL acted
+acted.bcr              1      a BCR acted
+acted.ecr              1      an ECR acted
+acted.reg_frame        1      a register frame passed its CRC and raised ``o_reg``
+=====================  =====  ===========================================================
 
 The windows that declare are given by the lock table. A move to a - 1 or to
 a + 1 is declared at the nibble that follows the slot, so its span is 129

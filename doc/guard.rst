@@ -225,7 +225,7 @@ Seeds     Settings                            Result
 ========  ==================================  ========
 
 The proof dv/formal/guard_errq.sby (k-induction, depth 16) shows for the
-error queue that every storm, flag, budget, BCID and status event is
+error queue that every storm, flag, budget, BCID, slip and status event is
 pending, queued or counted as lost, that no pending block is overwritten
 when each of these sources fires at most once in ten cycles and overflow
 pulses arrive in any cycle, that the ERRQ_OVF blocks and the pending lost

@@ -241,9 +241,8 @@ CMD_SLIP     35:20        crossing count of the last good sync
 ===========  ===========  ===========================================
 
 A region whose flag kind is BOTH is reported with kind HOT. The CMD_SLIP
-fields are the ``first``, ``span``, ``loss``, ``trig``, ``cal``, ``bcr``,
-``ecr`` and ``reg`` fields of the decoder's slip report (:doc:`command`),
-in that order.
+fields are the ``first``, ``span``, ``loss`` and ``acted`` fields of the
+decoder's slip report (:doc:`command`).
 
 Reset
 =====

@@ -18,6 +18,8 @@ module erc_cmd
     output bx_cmd_t              o_sync,
     output reg_req_t             o_reg,
     output logic                 o_cal,
+    output logic                 o_anchor,
+    output cmd_slip_t            o_slip,
     output cmd_stat_t            o_stat
 );
 
@@ -101,6 +103,9 @@ module erc_cmd
   logic       locked;
   logic [1:0] lock_phase;
   logic       lock_event;
+  logic       lock_loss;
+  logic       lock_back;
+  logic       anchor;
   logic       at_lock;
   logic       act;
   logic       drop;
@@ -114,7 +119,10 @@ module erc_cmd
       .i_sync_like(s2_sync_like_r),
       .o_locked   (locked),
       .o_phase    (lock_phase),
-      .o_event    (lock_event)
+      .o_event    (lock_event),
+      .o_loss     (lock_loss),
+      .o_back     (lock_back),
+      .o_anchor   (anchor)
   );
 
   assign at_lock     = s2_valid_r && (s2_phase_r == lock_phase);
@@ -172,6 +180,58 @@ module erc_cmd
   assign o_bcr  = bcr_r;
   assign o_ecr  = ecr_r;
   assign o_sync = sync_r;
+
+  // ---------------------------------------------------------------------------
+  // Slip report
+  // ---------------------------------------------------------------------------
+  localparam logic [BX_W-1:0] SPAN_MAX = BX_W'((1 << SLIP_SPAN_W) - 1);
+
+  logic       [BX_W-1:0] anchor_bx_r;
+  cmd_acted_t            acted_r;
+  cmd_acted_t            acted_now;
+  logic       [BX_W-1:0] span_full;
+  logic                  anchor_r;
+  cmd_slip_t             slip_r;
+
+  assign acted_now.trig      = act && (s2_kind_r == SYM_TRIG);
+  assign acted_now.cal       = act && (s2_kind_r == SYM_CAL);
+  assign acted_now.bcr       = act && (s2_kind_r == SYM_BCR);
+  assign acted_now.ecr       = act && (s2_kind_r == SYM_ECR);
+  assign acted_now.reg_frame = o_reg.valid;
+
+  assign span_full           = s2_bx_r - anchor_bx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      anchor_bx_r <= '0;
+      acted_r     <= '0;
+      anchor_r    <= 1'b0;
+      slip_r      <= '0;
+    end else begin
+      anchor_r     <= anchor;
+      slip_r.valid <= lock_event;
+      slip_r.loss  <= lock_loss;
+      slip_r.first <= anchor_bx_r;
+      slip_r.span  <= (span_full > SPAN_MAX) ? SLIP_SPAN_W'(SPAN_MAX) : span_full[SLIP_SPAN_W-1:0];
+      slip_r.acted <= acted_r | acted_now;
+
+      if (anchor || lock_event) begin
+        acted_r <= '0;
+      end else begin
+        acted_r <= acted_r | acted_now;
+      end
+
+      // The sync of a move to a - 1 ended two nibbles before this window.
+      if (anchor) begin
+        anchor_bx_r <= s2_bx_r;
+      end else if (lock_event && !lock_loss) begin
+        anchor_bx_r <= lock_back ? s2_bx_r - BX_W'(2) : s2_bx_r;
+      end
+    end
+  end
+
+  assign o_anchor = anchor_r;
+  assign o_slip   = slip_r;
 
   // ---------------------------------------------------------------------------
   // Calibration schedule
@@ -273,6 +333,16 @@ module erc_cmd
 
   a_act_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act |-> locked);
+
+  a_slip_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_event |-> locked && !anchor);
+
+  // Every slip is reported in the cycle of the command pulses of its window.
+  a_slip_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.valid |-> $past(s2_valid_r));
+
+  a_slip_no_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.valid |-> !(o_trig.valid || o_bcr.valid || o_ecr.valid || o_sync.valid));
 
   a_cal_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_bx_stb) |-> $stable(o_cal));

@@ -12,7 +12,10 @@ module erc_cmd_align
     input  logic       i_sync_like,
     output logic       o_locked,
     output logic [1:0] o_phase,
-    output logic       o_event
+    output logic       o_event,
+    output logic       o_loss,
+    output logic       o_back,
+    output logic       o_anchor
 );
 
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SYNC_PERIOD - 1);
@@ -43,6 +46,7 @@ module erc_cmd_align
   logic                          judge_r;
   logic                          judge_nxt;
   logic                          event_nxt;
+  logic                          back_nxt;
 
   logic                          confirm;
   logic                          at_lock;
@@ -87,6 +91,7 @@ module erc_cmd_align
     slot_seen_nxt  = slot_seen_r;
     judge_nxt      = judge_r;
     event_nxt      = 1'b0;
+    back_nxt       = 1'b0;
 
     if (i_step) begin
       // slot bookkeeping at the lock alignment
@@ -107,6 +112,7 @@ module erc_cmd_align
         miss_nxt       = 1'b0;
         judge_nxt      = 1'b0;
         event_nxt      = 1'b1;
+        back_nxt       = 1'b1;
       end else if (judge_r && i_sync_like) begin
         lock_phase_nxt = i_phase;
         slot_nxt       = '0;
@@ -170,6 +176,11 @@ module erc_cmd_align
   assign o_locked = locked_r;
   assign o_phase  = lock_phase_r;
   assign o_event  = event_nxt;
+  assign o_loss   = event_nxt && !locked_nxt;
+  assign o_back   = back_nxt;
+
+  // Good syncs that keep or start a lock; a move is its own anchor
+  assign o_anchor = i_step && i_sync_like && ((locked_r && at_slot) || (!locked_r && confirm));
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -188,6 +199,18 @@ module erc_cmd_align
     !locked_r && locked_nxt |=> slot_r == '0 && lock_phase_r == $past(
       i_phase
   ));
+
+  // A good sync at the slot is always followed by a judgement that keeps
+  // the lock.
+  a_anchor_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_anchor && locked_r) |=> judge_r && slot_seen_r);
+
+  a_anchor_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_anchor |-> !event_nxt);
+
+  a_back_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_back || o_loss) |-> event_nxt);
 
   // Hunter age never passes the no-anchor value.
   for (genvar p = 0; p < 4; p++) begin : g_age

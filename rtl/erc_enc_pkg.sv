@@ -19,7 +19,7 @@ package erc_enc_pkg;
   localparam int unsigned CTL_W = 48;
   localparam int unsigned REC_W = 512;
   localparam int unsigned HDR_LEN = 38;
-  localparam int unsigned TRL_LEN = 42;
+  localparam int unsigned TRL_LEN = 1 + $bits(evt_flags_t) + 2 * EV_CNT_W;
 
   // STREAM frames
   localparam int unsigned FULL_HDR_LEN = 1 + 1 + 1 + BX_W + BCID_W + 3;

@@ -179,6 +179,7 @@ module erc_evb
 
       S_START: begin
         if (out_room) begin
+          flags_nxt.cmd_slip     = i_tag_flags.cmd_slip;
           flags_nxt.hist_lost    = i_tag_flags.hist_lost;
           flags_nxt.hits_lost    = i_tag_flags.hits_lost;
           flags_nxt.storm        = i_tag_flags.storm;
@@ -228,8 +229,10 @@ module erc_evb
               out.item.kind  = ITEM_FRAME;
               out.item.frame = frame_nxt[WIN_W-2:0];
             end else begin
-              // A flush while the event is read out still flags it
+              // A flush or a command slip while the event is read out still
+              // flags it
               flags_nxt.hist_lost = flags_r.hist_lost || i_tag_flags.hist_lost;
+              flags_nxt.cmd_slip  = flags_r.cmd_slip || i_tag_flags.cmd_slip;
               out.item.kind    = ITEM_END;
               out.item.hits    = hits_r;
               out.item.dropped = dropped_nxt;

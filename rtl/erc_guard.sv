@@ -21,6 +21,7 @@ module erc_guard
     input bx_cmd_t               i_sync,
     input bx_cmd_t               i_bcr,
     input logic                  i_evq_ovf_err,
+    input cmd_slip_t             i_cmd_slip,
     input logic                  i_cnt_clear,
 
     output bc_guard_t   o_bc,
@@ -393,6 +394,7 @@ module erc_guard
       .i_bcid_expected(phase_r),
       .i_bcid_seen    (sync_phase),
       .i_evq_ovf      (i_evq_ovf_err),
+      .i_slip         (i_cmd_slip),
       .i_status       (status_due),
       .i_status_data  ({stat_r.hits_accepted[15:0], stat_r.drop_full[15:0], stat_r.budget_used}),
       .o_drop         (errq_drop),

@@ -26,6 +26,7 @@ module erc_guard_err
     input logic       [      6:0] i_bcid_expected,
     input logic       [      6:0] i_bcid_seen,
     input logic                   i_evq_ovf,
+    input cmd_slip_t              i_slip,
     input logic                   i_status,
     input logic       [     39:0] i_status_data,
 
@@ -37,15 +38,16 @@ module erc_guard_err
 
   localparam int unsigned SPEC_W = 36;
 
-  typedef enum logic [2:0] {
-    SRC_NONE   = 3'd0,
-    SRC_OVF    = 3'd1,
-    SRC_STORM  = 3'd2,
-    SRC_FLAG   = 3'd3,
-    SRC_BUDGET = 3'd4,
-    SRC_BCID   = 3'd5,
-    SRC_EVQ    = 3'd6,
-    SRC_STATUS = 3'd7
+  typedef enum logic [3:0] {
+    SRC_NONE   = 4'd0,
+    SRC_OVF    = 4'd1,
+    SRC_STORM  = 4'd2,
+    SRC_FLAG   = 4'd3,
+    SRC_BUDGET = 4'd4,
+    SRC_BCID   = 4'd5,
+    SRC_EVQ    = 4'd6,
+    SRC_STATUS = 4'd7,
+    SRC_SLIP   = 4'd8
   } src_e;
 
   // ---------------------------------------------------------------------------
@@ -60,6 +62,8 @@ module erc_guard_err
   logic      [SPEC_W-1:0] budget_spec_r;
   logic                   bcid_pend_r;
   logic      [SPEC_W-1:0] bcid_spec_r;
+  logic                   slip_pend_r;
+  logic      [SPEC_W-1:0] slip_spec_r;
   logic      [      15:0] evq_cnt_r;
   logic                   status_pend_r;
   logic      [      15:0] lost_r;
@@ -73,7 +77,7 @@ module erc_guard_err
   ctrl_blk_t              push_blk;
 
   // A source is served, queued or dropped, in the cycle it is chosen. The two
-  // merging sources go last, so the others wait at most four cycles even
+  // merging sources go last, so the others wait at most five cycles even
   // when overflow pulses come every cycle.
   always_comb begin
     if (storm_pend_r) begin
@@ -84,6 +88,8 @@ module erc_guard_err
       src = SRC_BUDGET;
     end else if (bcid_pend_r) begin
       src = SRC_BCID;
+    end else if (slip_pend_r) begin
+      src = SRC_SLIP;
     end else if (status_pend_r) begin
       src = SRC_STATUS;
     end else if (evq_cnt_r != '0) begin
@@ -106,6 +112,7 @@ module erc_guard_err
       SRC_FLAG:   push_blk.payload = {flag_err_r, i_bx_count, flag_spec_r};
       SRC_BUDGET: push_blk.payload = {ERR_BUDGET, i_bx_count, budget_spec_r};
       SRC_BCID:   push_blk.payload = {ERR_BCID, i_bx_count, bcid_spec_r};
+      SRC_SLIP:   push_blk.payload = {ERR_CMD_SLIP, i_bx_count, slip_spec_r};
       SRC_EVQ:    push_blk.payload = {ERR_EVQ_OVF, i_bx_count, evq_cnt_r, 20'd0};
       default: begin
         push_blk.btype   = BLK_STAT;
@@ -121,6 +128,7 @@ module erc_guard_err
   logic taken_flag;
   logic taken_budget;
   logic taken_bcid;
+  logic taken_slip;
   logic taken_evq;
   logic taken_status;
 
@@ -129,6 +137,7 @@ module erc_guard_err
   assign taken_flag   = (src == SRC_FLAG);
   assign taken_budget = (src == SRC_BUDGET);
   assign taken_bcid   = (src == SRC_BCID);
+  assign taken_slip   = (src == SRC_SLIP);
   assign taken_evq    = (src == SRC_EVQ);
   assign taken_status = (src == SRC_STATUS);
 
@@ -138,6 +147,7 @@ module erc_guard_err
       flag_pend_r   <= 1'b0;
       budget_pend_r <= 1'b0;
       bcid_pend_r   <= 1'b0;
+      slip_pend_r   <= 1'b0;
       evq_cnt_r     <= '0;
       status_pend_r <= 1'b0;
       lost_r        <= '0;
@@ -146,6 +156,7 @@ module erc_guard_err
       flag_pend_r   <= i_flag || (flag_pend_r && !taken_flag);
       budget_pend_r <= i_budget || (budget_pend_r && !taken_budget);
       bcid_pend_r   <= i_bcid || (bcid_pend_r && !taken_bcid);
+      slip_pend_r   <= i_slip.valid || (slip_pend_r && !taken_slip);
       status_pend_r <= i_status || (status_pend_r && !taken_status);
 
       if (taken_evq) begin
@@ -175,6 +186,9 @@ module erc_guard_err
     end
     if (i_bcid) begin
       bcid_spec_r <= {i_bcid_expected, i_bcid_seen, 22'd0};
+    end
+    if (i_slip.valid) begin
+      slip_spec_r <= {i_slip.first, i_slip.span, i_slip.loss, i_slip.acted, 5'd0};
     end
   end
 
@@ -246,6 +260,10 @@ module erc_guard_err
 
   a_bcid_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bcid |-> !bcid_pend_r || taken_bcid);
+
+  a_slip_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slip.valid |-> !slip_pend_r || taken_slip);
 
   a_status_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -256,6 +256,7 @@ package erc_pkg;
   // Event flags and event builder to encoder items
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic cmd_slip;
     logic rej_spacing;
     logic rej_capacity;
     logic hist_lost;
@@ -316,6 +317,7 @@ package erc_pkg;
   } evq_entry_t;
 
   typedef struct packed {
+    logic  cmd_slip;
     logic  hist_lost;
     logic  hits_lost;
     logic  storm;
@@ -356,7 +358,8 @@ package erc_pkg;
     ERR_BCID       = 4'd4,
     ERR_EVQ_OVF    = 4'd5,
     ERR_STORM      = 4'd6,
-    ERR_ERRQ_OVF   = 4'd7
+    ERR_ERRQ_OVF   = 4'd7,
+    ERR_CMD_SLIP   = 4'd8
   } err_kind_e;
 
   typedef struct packed {
@@ -385,6 +388,26 @@ package erc_pkg;
     logic [15:0]       addr;
     logic [31:0]       data;
   } reg_req_t;
+
+  // Move or loss of the command lock, with the interval since the last good
+  // sync and the kinds of command that acted in it
+  localparam int unsigned SLIP_SPAN_W = 9;
+
+  typedef struct packed {
+    logic                    trig;
+    logic                    cal;
+    logic                    bcr;
+    logic                    ecr;
+    logic                    reg_frame;
+  } cmd_acted_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    loss;
+    logic [BX_W-1:0]         first;
+    logic [SLIP_SPAN_W-1:0]  span;
+    cmd_acted_t              acted;
+  } cmd_slip_t;
 
   // ---------------------------------------------------------------------------
   // Global configuration, majority outputs of erc_cfg

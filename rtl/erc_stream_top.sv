@@ -108,6 +108,12 @@ module erc_stream_top
   logic        rdbk_valid;
   logic        rdbk_ready;
 
+  // A slip is reported by its error block alone, as no event is marked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        cmd_anchor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cmd_slip_t   cmd_slip;
+
   erc_cmd u_cmd (
     .i_clk       (i_clk_per),
     .i_rst_n     (rst_per_n),
@@ -121,6 +127,8 @@ module erc_stream_top
     .o_sync      (sync),
     .o_reg       (reg_req),
     .o_cal       (cal),
+    .o_anchor    (cmd_anchor),
+    .o_slip      (cmd_slip),
     .o_stat      (cmd_stat)
   );
 
@@ -250,6 +258,7 @@ module erc_stream_top
     .i_sync         (sync),
     .i_bcr          (bcr),
     .i_evq_ovf_err  (1'b0),
+    .i_cmd_slip     (cmd_slip),
     .i_cnt_clear    (cnt_clear),
     .o_bc           (bc_guard),
     .o_xflags       (xflags),

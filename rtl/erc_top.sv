@@ -103,6 +103,10 @@ module erc_top
   logic        rdbk_valid;
   logic        rdbk_ready;
 
+  // command slip report
+  logic        cmd_anchor;
+  cmd_slip_t   cmd_slip;
+
   erc_cmd u_cmd (
     .i_clk       (i_clk_per),
     .i_rst_n     (rst_per_n),
@@ -116,6 +120,8 @@ module erc_top
     .o_sync      (sync),
     .o_reg       (reg_req),
     .o_cal       (cal),
+    .o_anchor    (cmd_anchor),
+    .o_slip      (cmd_slip),
     .o_stat      (cmd_stat)
   );
 
@@ -243,6 +249,8 @@ module erc_top
     .i_abort        (abort),
     .i_abort_seq    (abort_seq),
     .i_cnt_clear    (cnt_clear),
+    .i_cmd_anchor   (cmd_anchor),
+    .i_cmd_slip     (cmd_slip.valid),
     .o_bc           (bc_trig),
     .o_sweep        (sweep),
     .o_evq          (evq),
@@ -264,6 +272,7 @@ module erc_top
     .i_sync         (sync),
     .i_bcr          (bcr),
     .i_evq_ovf_err  (evq_ovf_err),
+    .i_cmd_slip     (cmd_slip),
     .i_cnt_clear    (cnt_clear),
     .o_bc           (bc_guard),
     .o_xflags       (xflags),

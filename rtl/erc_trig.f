@@ -25,6 +25,7 @@ rtl/erc_trig_evq.sv
 rtl/erc_trig_dec.sv
 rtl/erc_trig_sweep.sv
 rtl/erc_trig_bcid.sv
+rtl/erc_trig_slip.sv
 rtl/erc_trig.sv
 rtl/erc_evb_skid.sv
 rtl/erc_merge_node.sv

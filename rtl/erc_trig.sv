@@ -32,6 +32,8 @@ module erc_trig
   input  logic                               i_abort,
   input  logic        [SEQ_W-1:0]            i_abort_seq,
   input  logic                               i_cnt_clear,
+  input  logic                               i_cmd_anchor,
+  input  logic                               i_cmd_slip,
   output bc_trig_t                           o_bc,
   output sweep_desc_t                        o_sweep,
   output evq_entry_t                         o_evq,
@@ -545,10 +547,28 @@ module erc_trig
     end
   end
 
+  logic tag_slip;
+
+  erc_trig_slip #(
+    .TAG_BITS(TAG_BITS)
+  ) u_slip (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_anchor   (i_cmd_anchor),
+    .i_slip     (i_cmd_slip),
+    .i_sym_start((tstate_r == T_IDLE) && i_trig.valid),
+    .i_sym_busy (tstate_r != T_IDLE),
+    .i_accept   (accept),
+    .i_tag      (alloc_ptr_r[TAG_BITS-1:0]),
+    .i_flag_tag (i_flag_tag[TAG_BITS-1:0]),
+    .o_flag     (tag_slip)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_tag_flags <= '0;
     end else begin
+      o_tag_flags.cmd_slip  <= tag_slip;
       o_tag_flags.hist_lost <= tag_hist_r[i_flag_tag[TAG_BITS-1:0]];
       o_tag_flags.hits_lost <= tag_hits_r[i_flag_tag[TAG_BITS-1:0]];
       o_tag_flags.storm     <= tag_storm_r[i_flag_tag[TAG_BITS-1:0]];

@@ -21,12 +21,13 @@ module guard_errq
     input logic       [      6:0] i_bcid_expected,
     input logic       [      6:0] i_bcid_seen,
     input logic                   i_evq_ovf,
+    input cmd_slip_t              i_slip,
     input logic                   i_status,
     input logic       [     39:0] i_status_data,
     input logic                   i_ctrl_ready
 );
 
-  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCES = 6;
   localparam int unsigned SPACING = 10;
 
   logic      drop;
@@ -50,6 +51,7 @@ module guard_errq
       .i_bcid_expected(i_bcid_expected),
       .i_bcid_seen    (i_bcid_seen),
       .i_evq_ovf      (i_evq_ovf),
+      .i_slip         (i_slip),
       .i_status       (i_status),
       .i_status_data  (i_status_data),
       .o_drop         (drop),
@@ -61,13 +63,13 @@ module guard_errq
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Storm, flag, budget, BCID and status fire at most once per crossing. The
-  // event queue overflow pulse is free.
+  // Storm, flag, budget, BCID, slip and status fire at most once per
+  // crossing. The event queue overflow pulse is free.
   logic                    init_r = 1'b1;
   logic [SOURCES-1:0]      fire;
   logic [SOURCES-1:0][3:0] gap_r;
 
-  assign fire = {i_status, i_bcid, i_budget, i_flag, i_storm};
+  assign fire = {i_status, i_slip.valid, i_bcid, i_budget, i_flag, i_storm};
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -107,10 +109,16 @@ module guard_errq
   logic                    saturated_r;
 
   assign taken = {
-    u_err.taken_status, u_err.taken_bcid, u_err.taken_budget, u_err.taken_flag, u_err.taken_storm
+    u_err.taken_status,
+    u_err.taken_slip,
+    u_err.taken_bcid,
+    u_err.taken_budget,
+    u_err.taken_flag,
+    u_err.taken_storm
   };
   assign pending = {
     u_err.status_pend_r,
+    u_err.slip_pend_r,
     u_err.bcid_pend_r,
     u_err.budget_pend_r,
     u_err.flag_pend_r,
@@ -130,7 +138,7 @@ module guard_errq
         served_r[s] <= served_r[s] + 8'(taken[s]);
       end
       drops_r <= drops_r + 8'(drop);
-      if (u_err.push && u_err.src == 3'd1) begin
+      if (u_err.push && u_err.src == 4'd1) begin
         reported_r <= reported_r + u_err.lost_r[7:0];
       end
       if (u_err.lost_r == '1) begin

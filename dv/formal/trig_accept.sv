@@ -21,7 +21,9 @@ module trig_accept
   input logic                  i_tag_free,
   input logic                  i_abort,
   input logic      [SEQ_W-1:0] i_abort_seq,
-  input logic                  i_cnt_clear
+  input logic                  i_cnt_clear,
+  input logic                  i_cmd_anchor,
+  input logic                  i_cmd_slip
 );
 
   localparam int unsigned SYMBOL_GAP = 16;
@@ -55,6 +57,8 @@ module trig_accept
     .i_abort      (i_abort),
     .i_abort_seq  (i_abort_seq),
     .i_cnt_clear  (i_cnt_clear),
+    .i_cmd_anchor (i_cmd_anchor),
+    .i_cmd_slip   (i_cmd_slip),
     .o_bc         (bc),
     .o_sweep      (sweep),
     .o_evq        (evq),

@@ -30,7 +30,7 @@ KEEP_SLACK = 8
 
 LATENCY_RESET = 500
 
-FLAG_NAMES = ("rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
+FLAG_NAMES = ("cmd_slip", "rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
               "storm", "evq_ovf", "col_ovf", "trunc", "timeout")
 
 

@@ -38,7 +38,9 @@ module tb_targets_cover #(
     F_HITS_LOST,
     F_HIST_LOST,
     F_REJ_CAPACITY,
-    F_REJ_SPACING
+    F_REJ_SPACING,
+    F_CMD_SLIP,
+    F_COUNT
   } flag_e;
 
   typedef enum int {
@@ -82,6 +84,7 @@ module tb_targets_cover #(
       bins hist_lost = {F_HIST_LOST};
       bins rej_capacity = {F_REJ_CAPACITY};
       bins rej_spacing = {F_REJ_SPACING};
+      bins cmd_slip = {F_CMD_SLIP};
     }
   endgroup
 
@@ -94,6 +97,7 @@ module tb_targets_cover #(
       bins evq_ovf = {5};
       bins storm = {6};
       bins errq_ovf = {7};
+      bins cmd_slip = {8};
     }
   endgroup
 
@@ -334,7 +338,7 @@ module tb_targets_cover #(
     /* verilator lint_off UNUSEDSIGNAL */
     int       counts;
     /* verilator lint_on UNUSEDSIGNAL */
-    bit [8:0] flags;
+    bit [F_COUNT-1:0] flags;
     string    text;
 
     void'($sscanf(parser.lines[0], "EVENT %d %d", label, bcid));
@@ -342,7 +346,7 @@ module tb_targets_cover #(
     void'($sscanf(text, "END %d %d %d %h", counts, counts, evq_lost, flags));
 
     // Flags and the bad inputs they stand for
-    for (int f = 0; f < 9; f++) begin
+    for (int f = 0; f < F_COUNT; f++) begin
       if (flags[f]) begin
         flag = flag_e'(f);
         flags_cg.sample();

@@ -52,6 +52,12 @@ module tb_cmd;
     bit          inc_loss;
     bit          inc_drop;
     bit          locked;
+    bit          anchor;
+    bit          slip;
+    bit          slip_loss;
+    logic [15:0] slip_first;
+    logic [8:0]  slip_span;
+    logic [4:0]  slip_acted;
   } record_t;
 
   // ---------------------------------------------------------------------------
@@ -69,6 +75,8 @@ module tb_cmd;
   bx_cmd_t              sync;
   reg_req_t             reg_req;
   logic                 cal;
+  logic                 anchor;
+  cmd_slip_t            slip;
   cmd_stat_t            stat;
 
   initial clk = 1'b0;
@@ -87,6 +95,8 @@ module tb_cmd;
       .o_sync     (sync),
       .o_reg      (reg_req),
       .o_cal      (cal),
+      .o_anchor   (anchor),
+      .o_slip     (slip),
       .o_stat     (stat)
   );
 
@@ -229,6 +239,8 @@ module tb_cmd;
   logic [ 7:0] m_frame        [8];
   logic [15:0] m_crc;
   logic [15:0] m_cal_pending;
+  logic [15:0] m_anchor_bx;
+  logic [ 4:0] m_acted;
 
   task automatic model_reset();
     m_window       = '0;
@@ -243,6 +255,8 @@ module tb_cmd;
     m_sync_hist    = '{0, 0};
     m_open         = 0;
     m_cal_pending  = '0;
+    m_anchor_bx    = '0;
+    m_acted        = '0;
     for (int a = 0; a < 4; a++) begin
       m_symbols[a]      = 0;
       m_anchor_valid[a] = 0;
@@ -268,8 +282,11 @@ module tb_cmd;
     kind_t       kind;
     logic  [9:0] payload;
     int          distance;
+    bit          back;
+    logic [15:0] span;
 
     rec      = '{default: 0};
+    back     = 0;
     m_window = {m_window[11:0], nib};
     align    = m_count % 4;
     m_count++;
@@ -307,6 +324,7 @@ module tb_cmd;
         m_miss = 0;
       end else if (m_early) begin
         model_move((m_phase + 3) % 4, rec);
+        back = 1;
       end else if (sync_like) begin
         model_move(align, rec);
       end else if (m_miss) begin
@@ -323,6 +341,24 @@ module tb_cmd;
       m_phase        = align;
       m_lock_symbols = 0;
       m_miss         = 0;
+      rec.anchor     = 1;
+    end
+
+    // slip report: the interval since the last good sync
+    if (was_locked && at_lock && slot && sync_like && !rec.inc_loss) rec.anchor = 1;
+    if (rec.inc_loss) begin
+      span           = rec.bx - m_anchor_bx;
+      rec.slip       = 1;
+      rec.slip_loss  = !m_locked;
+      rec.slip_first = m_anchor_bx;
+      rec.slip_span  = (span > 16'd511) ? 9'd511 : span[8:0];
+      rec.slip_acted = m_acted;
+      m_acted        = '0;
+      if (m_locked) m_anchor_bx = back ? rec.bx - 16'd2 : rec.bx;
+    end
+    if (rec.anchor) begin
+      m_anchor_bx = rec.bx;
+      m_acted     = '0;
     end
 
     if (was_locked && at_lock && slot && !rec.inc_loss) begin
@@ -353,11 +389,21 @@ module tb_cmd;
           rec.trig    = 1;
           rec.pattern = payload[9:6];
           rec.id      = payload[5:0];
+          m_acted[4]  = 1'b1;
         end
-        K_BCR:   rec.bcr = 1;
-        K_ECR:   rec.ecr = 1;
-        K_SYNC:  rec.sync = 1;
-        K_CAL:   m_cal_pending[payload[3:0]] = 1'b1;
+        K_BCR: begin
+          rec.bcr    = 1;
+          m_acted[2] = 1'b1;
+        end
+        K_ECR: begin
+          rec.ecr    = 1;
+          m_acted[1] = 1'b1;
+        end
+        K_SYNC: rec.sync = 1;
+        K_CAL: begin
+          m_cal_pending[payload[3:0]] = 1'b1;
+          m_acted[3]                  = 1'b1;
+        end
         K_WRITE, K_READ: begin
           if (m_open) rec.inc_malformed = 1;
           m_open  = 1;
@@ -375,6 +421,7 @@ module tb_cmd;
             if (m_bytes == (m_write ? 8 : 4)) begin
               m_open = 0;
               if (m_crc == 0) begin
+                m_acted[0]    = 1'b1;
                 rec.reg_valid = 1;
                 rec.reg_write = m_write;
                 rec.reg_addr  = {m_frame[0], m_frame[1]};
@@ -726,6 +773,9 @@ module tb_cmd;
   int      n_reg;
   int      n_cal;
   int      n_cmd;
+  int      slip_reports;
+  int      slip_losses;
+  int      slip_triggers;
   longint  clear_at;
   longint  clear_check_at;
   bit      clear_with_invalid;
@@ -747,7 +797,18 @@ module tb_cmd;
     expect_eq("o_ecr.valid", ecr.valid, valid && rec.ecr);
     expect_eq("o_sync.valid", sync.valid, valid && rec.sync);
     expect_eq("o_reg.valid", reg_req.valid, valid && rec.reg_valid);
+    expect_eq("o_anchor", anchor, valid && rec.anchor);
+    expect_eq("o_slip.valid", slip.valid, valid && rec.slip);
     if (!valid) return;
+    if (rec.slip) begin
+      expect_eq("o_slip.loss", slip.loss, rec.slip_loss);
+      expect_eq("o_slip.first", slip.first, rec.slip_first);
+      expect_eq("o_slip.span", slip.span, rec.slip_span);
+      expect_eq("o_slip.acted", slip.acted, rec.slip_acted);
+      slip_reports++;
+      slip_losses += rec.slip_loss;
+      if (rec.slip_acted[4]) slip_triggers++;
+    end
     if (rec.trig) begin
       expect_eq("o_trig.pattern", trig.pattern, rec.pattern);
       expect_eq("o_trig.id", trig.id, rec.id);
@@ -808,6 +869,8 @@ module tb_cmd;
           expect_eq("o_reg.valid in reset", reg_req.valid, 0);
           expect_eq("o_sync.valid in reset", sync.valid, 0);
           expect_eq("o_cal in reset", cal, 0);
+          expect_eq("o_anchor in reset", anchor, 0);
+          expect_eq("o_slip.valid in reset", slip.valid, 0);
           expect_eq("o_stat.locked in reset", stat.locked, 0);
           expect_eq("o_stat.invalid_sym in reset", stat.invalid_sym, 0);
         end
@@ -1109,6 +1172,11 @@ module tb_cmd;
     $display("relock: worst %0d crossings after a loss, %0d after a slip (limit %0d)",
              worst_loss_relock, worst_slip_relock, RELOCK_LIMIT);
     $display("misaligned lock outside slips: %0d crossings", misaligned_crossings);
+    $display("slip reports: %0d, %0d of them losses, %0d with a trigger in the interval",
+             slip_reports, slip_losses, slip_triggers);
+    if (slip_reports == slip_losses || slip_losses == 0 || slip_triggers == 0) begin
+      fail("slip reports miss a move, a loss or a trigger in the interval");
+    end
     if (clear_checks != 1) fail("clear with increment was not exercised");
     if (checks == 0) fail("no checks");
     $display("PASS tb_cmd seed %0d: %0d checks, %0d commands", seed, checks, n_cmd);

@@ -244,10 +244,10 @@ module tb_enc;
     en.kind = ITEM_END;
     en.hits = 16'(hits);
     if (rej || rnd(3) == 0) begin
-      en.flags    = 9'(rnd(512));
+      en.flags    = evt_flags_t'(rnd(1 << $bits(evt_flags_t)));
       en.dropped  = (rnd(2) == 0) ? 16'(rnd(65536)) : 16'(rnd(4));
       en.evq_lost = (rnd(2) == 0) ? 16'(rnd(65536)) : 16'(0);
-      if (rej) en.flags[8] = 1'b1;
+      if (rej) en.flags.rej_spacing = 1'b1;
     end
     items.push_back(en);
     item_td.push_back(0);
@@ -584,7 +584,7 @@ module tb_enc;
       end
     end
     if (next_bit() == 1) begin
-      flags    = get_bits(9);
+      flags    = get_bits($bits(evt_flags_t));
       dropped  = get_bits(16);
       evq_lost = get_bits(16);
     end

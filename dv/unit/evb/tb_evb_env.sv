@@ -130,7 +130,7 @@ module tb_evb_env #(
     ev.entry.trig_cnt = 16'(rnd(65536));
     ev.entry.window   = burst ? 4'd1 : 4'(1 + ((rnd(3) == 0) ? rnd(8) : rnd(2)));
     ev.entry.evq_lost = (rnd(10) == 0) ? 16'(1 + rnd(100)) : 16'd0;
-    ev.tflags         = tag_flags_t'(3'(rnd(8)));
+    ev.tflags         = tag_flags_t'(rnd(1 << $bits(tag_flags_t)));
     if (rnd(2) == 0) ev.tflags = '0;
 
     fl              = '0;
@@ -138,6 +138,7 @@ module tb_evb_env #(
     fl.rej_capacity = ev.entry.rej_capacity;
     fl.evq_ovf      = (ev.entry.evq_lost != 0);
     if (ev.entry.accepted) begin
+      fl.cmd_slip  = ev.tflags.cmd_slip;
       fl.hist_lost = ev.tflags.hist_lost;
       fl.hits_lost = ev.tflags.hits_lost;
       fl.storm     = ev.tflags.storm;

@@ -28,6 +28,7 @@ module tb_guard;
   bx_cmd_t                bcr;
   logic                   evq_ovf;
   logic                   cnt_clear;
+  cmd_slip_t              cmd_slip;
   bc_guard_t              bc;
   xflags_t                xflags;
   ctrl_blk_t              ctrl;
@@ -48,6 +49,7 @@ module tb_guard;
       .i_sync       (sync),
       .i_bcr        (bcr),
       .i_evq_ovf_err(evq_ovf),
+      .i_cmd_slip   (cmd_slip),
       .i_cnt_clear  (cnt_clear),
       .o_bc         (bc),
       .o_xflags     (xflags),
@@ -106,6 +108,7 @@ module tb_guard;
   int unsigned n_picks;
   int unsigned n_storm_starts;
   int unsigned n_bcid;
+  int unsigned n_slip;
   int unsigned n_budget;
   int unsigned n_status;
   int unsigned n_lost;
@@ -526,7 +529,7 @@ module tb_guard;
         end
         return;
       end
-      ERR_HOT, ERR_STUCK, ERR_BUDGET, ERR_BCID, ERR_STORM: ;
+      ERR_HOT, ERR_STUCK, ERR_BUDGET, ERR_BCID, ERR_STORM, ERR_CMD_SLIP: ;
       default: fail($sformatf("unknown error kind %0d", kind));
     endcase
 
@@ -578,6 +581,11 @@ module tb_guard;
       // Inputs taken at this edge
       if (evq_ovf) begin
         m_evq++;
+      end
+      if (cmd_slip.valid) begin
+        expect_err(ERR_CMD_SLIP, {
+                   cmd_slip.first, cmd_slip.span, cmd_slip.loss, cmd_slip.acted, 5'd0});
+        n_slip++;
       end
       if (bcr.valid) begin
         m_have_bcr  = 1'b1;
@@ -647,10 +655,21 @@ module tb_guard;
   logic        sync_slip;
   int unsigned sync_next;
   int unsigned bcr_next;
+  int unsigned slip_next;
 
   always @(negedge clk) begin
     ctrl_ready <= ($urandom % 100 < ready_pct);
     evq_ovf    <= rst_n && ($urandom % 1000 < evq_pct);
+  end
+
+  // Slip reports with random fields, at least 128 crossings apart
+  always @(negedge clk) begin
+    cmd_slip.valid <= 1'b0;
+    if (rst_n && phase == 6 && int'(bx_count) == slip_next) begin
+      cmd_slip       <= cmd_slip_t'($urandom);
+      cmd_slip.valid <= 1'b1;
+      slip_next = int'(bx_count) + rand_range(128, 700);
+    end
   end
 
   // Syncs every 128 crossings, BCRs now and then, each a one-cycle pulse
@@ -861,6 +880,7 @@ module tb_guard;
     n_picks = 0;
     n_storm_starts = 0;
     n_bcid = 0;
+    n_slip = 0;
     n_budget = 0;
     n_status = 0;
     n_lost = 0;
@@ -876,6 +896,8 @@ module tb_guard;
     check_bc_pending = 1'b0;
     sync = '0;
     bcr = '0;
+    cmd_slip = '0;
+    slip_next = 60;
     sync_next = 40;
     bcr_next = 20;
     for (int d = 0; d < N_DC; d++) begin
@@ -933,9 +955,9 @@ module tb_guard;
     drain_blocks("after reset");
 
     $display(
-        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d budget %0d status %0d lost %0d",
-        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_budget, n_status, n_lost);
-    if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0
+        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d budget %0d status %0d lost %0d",
+        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_budget, n_status, n_lost);
+    if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0 || n_slip == 0
         || (cfg.automask_budget != 0 && n_budget == 0)
         || (cfg.storm_thr != 0 && n_storm_starts == 0)) begin
       fail("too little checked");

@@ -8,6 +8,7 @@ rtl/erc_trig_evq.sv
 rtl/erc_trig_dec.sv
 rtl/erc_trig_sweep.sv
 rtl/erc_trig_bcid.sv
+rtl/erc_trig_slip.sv
 rtl/erc_trig.sv
 dv/unit/trig/tb_trig_env.sv
 dv/unit/trig/tb_trig.sv

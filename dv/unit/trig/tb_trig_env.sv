@@ -41,6 +41,8 @@ module tb_trig_env
   logic                               abort;
   logic        [SEQ_W-1:0]            abort_seq;
   logic                               cnt_clear;
+  logic                               cmd_anchor;
+  logic                               cmd_slip;
   bc_trig_t                           bc;
   sweep_desc_t                        sweep;
   evq_entry_t                         evq;
@@ -70,6 +72,8 @@ module tb_trig_env
     .i_abort      (abort),
     .i_abort_seq  (abort_seq),
     .i_cnt_clear  (cnt_clear),
+    .i_cmd_anchor (cmd_anchor),
+    .i_cmd_slip   (cmd_slip),
     .o_bc         (bc),
     .o_sweep      (sweep),
     .o_evq        (evq),
@@ -114,6 +118,10 @@ module tb_trig_env
   int unsigned n_bcr;
   int unsigned n_bcr_burst;
   int unsigned n_free_mat_rst;
+  int unsigned n_slips;
+  int unsigned n_slip_busy;
+  int unsigned n_slip_flagged;
+  int unsigned n_slip_spared;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -138,6 +146,7 @@ module tb_trig_env
     bit     hist;
     bit     hits;
     bit     storm;
+    bit     slip;
     bit     eligible;
     bit     freed;
     bit     aborted;
@@ -149,6 +158,7 @@ module tb_trig_env
   int               keymap          [longint];
   bit         [1:0] xfl             [longint];
   longint           bcr_list        [$];
+  int               since_sync      [$];
 
   int               key_next;
   int               pop_tag_idx;
@@ -226,6 +236,7 @@ module tb_trig_env
     exp_evq.delete();
     keymap.delete();
     bcr_list.delete();
+    since_sync.delete();
     key_next        = 0;
     pop_tag_idx     = 0;
     dec_idx         = 0;
@@ -324,6 +335,7 @@ module tb_trig_env
         t.first_key = keymap[x];
         t.hist      = point_valid && (x < point);
         e.tag       = TAG_W'(t.tag);
+        since_sync.push_back(mtags.size());
         mtags.push_back(t);
         in_flight++;
         last_valid = 1;
@@ -607,6 +619,8 @@ module tb_trig_env
     bx_stb    = 1'b0;
     bx_count  = '0;
     trig      = '0;
+    cmd_anchor = 1'b0;
+    cmd_slip  = 1'b0;
     bcr       = '0;
     ecr       = '0;
     cfg       = '0;
@@ -667,6 +681,10 @@ module tb_trig_env
     n_bcr           = 0;
     n_bcr_burst     = 0;
     n_free_mat_rst  = 0;
+    n_slips         = 0;
+    n_slip_busy     = 0;
+    n_slip_flagged  = 0;
+    n_slip_spared   = 0;
     n_ovf_pulse     = 0;
     clear_done      = 0;
     per_rst_done    = 0;
@@ -750,6 +768,8 @@ module tb_trig_env
 
     // default pulses
     trig      <= '0;
+    cmd_anchor <= 1'b0;
+    cmd_slip  <= 1'b0;
     bcr       <= '0;
     ecr       <= '0;
     xflags    <= '0;
@@ -826,9 +846,10 @@ module tb_trig_env
     if (flag_step == 2) begin
       mtag_t t;
       t = mtags[flag_idx];
-      check(tag_flags == {t.hist, t.hits, t.storm}, $sformatf(
-            "tag %0d flags %b expected %b", t.tag, tag_flags, {t.hist, t.hits, t.storm}));
+      check(tag_flags == {t.slip, t.hist, t.hits, t.storm}, $sformatf(
+            "tag %0d flags %b expected %b", t.tag, tag_flags, {t.slip, t.hist, t.hits, t.storm}));
       n_hist_lost += t.hist;
+      n_slip_flagged += t.slip;
       n_hits_lost += t.hits;
       if (mat_rst) begin
         n_free_mat_rst++;
@@ -860,7 +881,11 @@ module tb_trig_env
       logic [5:0] id;
       slot_cnt++;
       // +bcr_pct adds BCR bursts, up to one BCR in every symbol slot
-      if ((abs_c >= next_bcr) || ((bcr_pct > 0) && ($urandom_range(0, 99) < bcr_pct))) begin
+      if ((slot_cnt % 32) == 0) begin
+        // a good sync of the command decoder
+        cmd_anchor <= 1'b1;
+        since_sync.delete();
+      end else if ((abs_c >= next_bcr) || ((bcr_pct > 0) && ($urandom_range(0, 99) < bcr_pct))) begin
         bcr.valid <= 1'b1;
         bcr.bx    <= BX_W'(abs_c - 3);
         bcr_list.push_back(abs_c - 3);
@@ -884,6 +909,26 @@ module tb_trig_env
         model_symbol(pat, id, BX_W'(abs_c - 3));
         last_trig_cyc = cyc;
       end
+    end
+
+    // ---- command slips, often one crossing after a trigger symbol -----------------
+    // Every tag accepted since the last good sync is marked, also those of a
+    // symbol still being taken, and older tags in flight are spared.
+    if ((phase == 3) && ((abs_c % 4) == 1) && traffic && ($urandom_range(0, 999) < 8)) begin
+      cmd_slip <= 1'b1;
+      n_slips++;
+      if (cyc - last_trig_cyc < 14) begin
+        n_slip_busy++;
+      end
+      foreach (since_sync[i]) begin
+        mtags[since_sync[i]].slip = 1;
+      end
+      for (int i = free_idx; i < mtags.size(); i++) begin
+        if (!mtags[i].slip) begin
+          n_slip_spared++;
+        end
+      end
+      since_sync.delete();
     end
 
     // ---- segments and events ----------------------------------------------------
@@ -1005,6 +1050,9 @@ module tb_trig_env
       check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
     end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
+    check((n_slip_busy > 0) && (n_slip_flagged > 0) && (n_slip_spared > 0), $sformatf(
+          "command slips: %0d during a symbol, %0d tags flagged, %0d spared", n_slip_busy, n_slip_flagged,
+          n_slip_spared));
     if (checks == 0 || n_events == 0) begin
       fail("no checks done");
     end
@@ -1016,6 +1064,8 @@ module tb_trig_env
       n_hits_lost);
     $display("bcrs %0d triggers behind four or more bcrs %0d, tags freed in the matrix reset %0d", n_bcr, n_bcr_burst,
              n_free_mat_rst);
+    $display("command slips %0d, %0d during a symbol, tags flagged %0d, tags in flight spared %0d", n_slips,
+             n_slip_busy, n_slip_flagged, n_slip_spared);
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
   endtask
