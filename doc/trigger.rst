@@ -340,7 +340,11 @@ first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
 send a BCR in P % of the symbol slots as well, and must see triggers with
 four or more BCRs between their crossing and their symbol. Runs with
 ``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
-while it is held.
+while it is held. Every run raises ``i_cmd_anchor`` in every 32nd symbol slot
+and ``i_cmd_slip`` in about one crossing in 500, often one crossing after a
+trigger symbol, and checks the cmd_slip flag of every freed tag. A run fails
+unless it sees a slip while a symbol is being taken, a flagged tag and a tag
+in flight that a slip spares.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -348,12 +352,12 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    117k to 130k
-seeds 4, 5, and 6, 20 with dense windows           4     96k to 107k
-seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    119k to 128k
-seed 33 with BCR bursts (60 %)                     4     100k
-seed 43 with a matrix reset of 150 crossings       64    138k
-seed 45 with a matrix reset of 120 crossings       4     105k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    121k to 133k
+seeds 4, 5, and 6, 20 with dense windows           4     99k to 103k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    109k to 112k
+seed 33 with BCR bursts (60 %)                     4     96k
+seed 43 with a matrix reset of 150 crossings       64    134k
+seed 45 with a matrix reset of 120 crossings       4     107k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.
