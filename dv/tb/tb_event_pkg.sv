@@ -143,16 +143,16 @@ package tb_event_pkg;
     endfunction
 
     function bit decode(link_rx link);
-      bit       tot_drop;
-      int       bcid;
-      int       trig_cnt;
-      int       frame;
-      int       core_col;
-      int       core_row;
-      int       hits;
+      bit               tot_drop;
+      int               bcid;
+      int               trig_cnt;
+      int               frame;
+      int               core_col;
+      int               core_row;
+      int               hits;
       bit [FLAGS_W-1:0] flags;
-      int       dropped;
-      int       evq_lost;
+      int               dropped;
+      int               evq_lost;
 
       short = 1'b0;
       lines.delete();

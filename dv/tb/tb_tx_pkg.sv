@@ -21,15 +21,15 @@ package tb_tx_pkg;
   // Lint reports members read only through handles as unused
   /* verilator lint_off UNUSEDSIGNAL */
   class tx_event;
-    int          label;
-    int          bcid;
-    int          trig_cnt;
-    bit          tot_drop;
-    int          frames;
-    core_t       cores    [$];
-    bit    [8:0] flags;
-    int          dropped;
-    int          evq_lost;
+    int                                label;
+    int                                bcid;
+    int                                trig_cnt;
+    bit                                tot_drop;
+    int                                frames;
+    core_t                             cores    [$];
+    bit    [tb_event_pkg::FLAGS_W-1:0] flags;
+    int                                dropped;
+    int                                evq_lost;
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -172,7 +172,7 @@ package tb_tx_pkg;
 
       if (ev.flags != '0 || ev.dropped != 0 || ev.evq_lost != 0) begin
         put(1, 1);
-        put(32'(ev.flags), 9);
+        put(32'(ev.flags), tb_event_pkg::FLAGS_W);
         put(ev.dropped, 16);
         put(ev.evq_lost, 16);
       end else begin

@@ -271,19 +271,19 @@ module tb_cmd;
   endtask
 
   task automatic model_step(input logic [3:0] nib, input logic [15:0] bx_now, output record_t rec);
-    int          align;
-    bit          sync_like;
-    bit          confirm;
-    bit          was_locked;
-    int          old_phase;
-    bit          at_lock;
-    bit          slot;
-    bit          act;
-    kind_t       kind;
-    logic  [9:0] payload;
-    int          distance;
-    bit          back;
-    logic [15:0] span;
+    int           align;
+    bit           sync_like;
+    bit           confirm;
+    bit           was_locked;
+    int           old_phase;
+    bit           at_lock;
+    bit           slot;
+    bit           act;
+    kind_t        kind;
+    logic  [ 9:0] payload;
+    int           distance;
+    bit           back;
+    logic  [15:0] span;
 
     rec      = '{default: 0};
     back     = 0;
@@ -399,7 +399,7 @@ module tb_cmd;
           rec.ecr    = 1;
           m_acted[1] = 1'b1;
         end
-        K_SYNC: rec.sync = 1;
+        K_SYNC:  rec.sync = 1;
         K_CAL: begin
           m_cal_pending[payload[3:0]] = 1'b1;
           m_acted[3]                  = 1'b1;

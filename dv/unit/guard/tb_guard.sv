@@ -583,8 +583,8 @@ module tb_guard;
         m_evq++;
       end
       if (cmd_slip.valid) begin
-        expect_err(ERR_CMD_SLIP, {
-                   cmd_slip.first, cmd_slip.span, cmd_slip.loss, cmd_slip.acted, 5'd0});
+        expect_err(ERR_CMD_SLIP, {cmd_slip.first, cmd_slip.span, cmd_slip.loss, cmd_slip.acted, 5'd0
+                   });
         n_slip++;
       end
       if (bcr.valid) begin
@@ -956,7 +956,8 @@ module tb_guard;
 
     $display(
         "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d budget %0d status %0d lost %0d",
-        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_budget, n_status, n_lost);
+        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_budget, n_status,
+        n_lost);
     if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0 || n_slip == 0
         || (cfg.automask_budget != 0 && n_budget == 0)
         || (cfg.storm_thr != 0 && n_storm_starts == 0)) begin
