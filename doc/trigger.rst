@@ -40,6 +40,8 @@ i_tag_free         in   logic                          oldest tag in flight is f
 i_abort            in   logic                          abort request, pulse
 i_abort_seq        in   [SEQ_W-1:0]                    sweep the abort is meant for
 i_cnt_clear        in   logic                          clear every counter
+i_cmd_anchor       in   logic                          good sync of the command decoder, pulse
+i_cmd_slip         in   logic                          move or loss of the command lock, pulse
 o_bc               out  bc_trig_t                      broadcast, changes only at the end of a bx_stb cycle
 o_sweep            out  sweep_desc_t                   sweep descriptor, ``start`` is a pulse
 o_evq              out  evq_entry_t                    event queue head
@@ -279,8 +281,30 @@ Tags and flags
 ==============
 
 ``i_tag_free`` frees the oldest tag in flight and is ignored when none is.
-``o_tag_flags`` gives ``{hist_lost, hits_lost, storm}`` of ``i_flag_tag``
-one cycle later. The flags are cleared when a tag is allocated.
+``o_tag_flags`` gives ``{cmd_slip, hist_lost, hits_lost, storm}`` of
+``i_flag_tag`` one cycle later. The flags are cleared when a tag is
+allocated, except as given below for cmd_slip.
+
+Command slips
+-------------
+
+The cmd_slip flag marks the tags whose trigger symbol may have been a
+misaligned window (:doc:`command`). The unit keeps the set of tags
+accepted since the last ``i_cmd_anchor`` or ``i_cmd_slip`` pulse, or since
+reset. A pulse of ``i_cmd_slip`` in cycle N sets cmd_slip on every tag of
+that set and empties the set, and ``o_tag_flags`` shows the flag from cycle
+N + 2 for ``i_flag_tag`` of cycle N + 1. A pulse of ``i_cmd_anchor`` empties
+the set. A tag accepted in cycle N, or later from a symbol that was still
+being taken in cycle N, gets cmd_slip at its allocation and does not join
+the set. A tag of a set that has already been freed is not affected, and
+its next allocation clears the flag as usual.
+
+Neither pulse comes in the cycle of ``i_trig.valid``. ``i_cmd_anchor``
+never comes while a symbol is being taken, because the decoder gives the
+outputs of successive symbols at its alignment 40 cycles apart and a symbol
+is taken in at most 14 cycles. A slip can be declared one crossing after
+a trigger symbol, so ``i_cmd_slip`` can come while a symbol is taken. Rejected
+triggers take no tag, so their empty events are never marked.
 
 Counters
 ========
@@ -316,7 +340,11 @@ first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
 send a BCR in P % of the symbol slots as well, and must see triggers with
 four or more BCRs between their crossing and their symbol. Runs with
 ``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
-while it is held.
+while it is held. Every run raises ``i_cmd_anchor`` in every 32nd symbol slot
+and ``i_cmd_slip`` in about one crossing in 500, often one crossing after a
+trigger symbol, and checks the cmd_slip flag of every freed tag. A run fails
+unless it sees a slip while a symbol is being taken, a flagged tag and a tag
+in flight that a slip spares.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -324,12 +352,12 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    117k to 130k
-seeds 4, 5, and 6, 20 with dense windows           4     96k to 107k
-seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    119k to 128k
-seed 33 with BCR bursts (60 %)                     4     100k
-seed 43 with a matrix reset of 150 crossings       64    138k
-seed 45 with a matrix reset of 120 crossings       4     105k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    121k to 133k
+seeds 4, 5, and 6, 20 with dense windows           4     99k to 103k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    109k to 112k
+seed 33 with BCR bursts (60 %)                     4     96k
+seed 43 with a matrix reset of 150 crossings       64    134k
+seed 45 with a matrix reset of 120 crossings       4     107k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

@@ -29,6 +29,8 @@ module erc_periph
   output trig_cmd_t                    o_trig,
   output bx_cmd_t                      o_bcr,
   output bx_cmd_t                      o_ecr,
+  output logic                         o_cmd_anchor,
+  output logic                         o_cmd_slip,
   output cfg_t                         o_cfg,
   output logic                         o_cnt_clear,
   output pcfg_req_t                    o_pcfg,
@@ -125,6 +127,7 @@ module erc_periph
   cmd_stat_t   cmd_stat;
   guard_stat_t guard_stat;
   rdbk_t       rdbk;
+  cmd_slip_t   cmd_slip;
   logic        rdbk_valid;
   logic        rdbk_ready;
 
@@ -141,8 +144,12 @@ module erc_periph
     .o_sync      (sync),
     .o_reg       (reg_req),
     .o_cal       (cal),
+    .o_anchor    (o_cmd_anchor),
+    .o_slip      (cmd_slip),
     .o_stat      (cmd_stat)
   );
+
+  assign o_cmd_slip = cmd_slip.valid;
 
   erc_cfg u_cfg (
     .i_clk        (i_clk_per),
@@ -182,6 +189,7 @@ module erc_periph
     .i_sync        (sync),
     .i_bcr         (o_bcr),
     .i_evq_ovf_err (i_evq_ovf_err),
+    .i_cmd_slip    (cmd_slip),
     .i_cnt_clear   (o_cnt_clear),
     .o_bc          (o_bc),
     .o_xflags      (o_xflags),

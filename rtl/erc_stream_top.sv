@@ -32,10 +32,13 @@ module erc_stream_top
   logic                   bx_stb;
   logic [BX_W-1:0]        bx_count;
   logic                   mat_rst;
-  // Triggers and ECR have no action in STREAM.
+  // Triggers and ECR have no action in STREAM, and a command slip is
+  // reported by its error block alone, as no event is marked.
   /* verilator lint_off UNUSEDSIGNAL */
   trig_cmd_t              trig_cmd;
   bx_cmd_t                ecr;
+  logic                   cmd_anchor;
+  logic                   cmd_slip;
   /* verilator lint_on UNUSEDSIGNAL */
   bx_cmd_t                bcr;
   // The end-of-column FIFOs read only the column limit.
@@ -73,6 +76,8 @@ module erc_stream_top
     .o_trig        (trig_cmd),
     .o_bcr         (bcr),
     .o_ecr         (ecr),
+    .o_cmd_anchor  (cmd_anchor),
+    .o_cmd_slip    (cmd_slip),
     .o_cfg         (cfg),
     .o_cnt_clear   (cnt_clear),
     .o_pcfg        (pcfg),

@@ -36,6 +36,8 @@ module erc_top
   trig_cmd_t              trig_cmd;
   bx_cmd_t                bcr;
   bx_cmd_t                ecr;
+  logic                   cmd_anchor;
+  logic                   cmd_slip;
   cfg_t                   cfg;
   logic                   cnt_clear;
   pcfg_req_t              pcfg;
@@ -70,6 +72,8 @@ module erc_top
     .o_trig        (trig_cmd),
     .o_bcr         (bcr),
     .o_ecr         (ecr),
+    .o_cmd_anchor  (cmd_anchor),
+    .o_cmd_slip    (cmd_slip),
     .o_cfg         (cfg),
     .o_cnt_clear   (cnt_clear),
     .o_pcfg        (pcfg),
@@ -185,6 +189,8 @@ module erc_top
     .i_abort        (abort),
     .i_abort_seq    (abort_seq),
     .i_cnt_clear    (cnt_clear),
+    .i_cmd_anchor   (cmd_anchor),
+    .i_cmd_slip     (cmd_slip),
     .o_bc           (bc_trig),
     .o_sweep        (sweep),
     .o_evq          (evq),
