@@ -301,7 +301,8 @@ Flag        Set when
 ==========  ==============================================================
 late        The frame's hits reached erc_sort after the crossing's slot
             was released (SORT_RELEASE crossings after the crossing). A late
-            frame holds one region entry and may be out of crossing order.
+            frame holds 1 to SORT_GROUP (16) region entries of one crossing
+            and may be out of crossing order.
 hist_lost   The crossing lies from STR_AGE_MAX crossings before the start
             of a matrix reset up to the crossing at which it ended, so hits
             of the crossing may have been wiped.
@@ -319,7 +320,10 @@ in the TRIG format. Within a frame, cores are in ascending core column and
 then core row, except where the crossing held more than SORT_GROUP (16)
 region entries. Such a frame is written as several groups, each of at most
 16 entries and sorted, so a core can appear in more than one record of the
-frame. A decoder takes the union of the records.
+frame. The records of a late frame are in the order in which its entries
+reached erc_sort. Late entries of one crossing that reach erc_sort one after
+another while the output is held back share one late frame, by the rule of
+the late buffer in :doc:`sort`. A decoder takes the union of the records.
 
 Decoded text form of frames
 ---------------------------

@@ -262,7 +262,7 @@ is cleared by CNT_CLEAR.
 Register        Increment
 ==============  ===================================================================
 SORT_FRAMES     one per frame sent to the encoder, late frames included
-SORT_LATE       one per late frame, which holds one region entry
+SORT_LATE       one per late frame (1 to 16 region entries of one crossing)
 SORT_DROP_AGE   one per region entry that reaches erc_sort SORT_AGE_DROP (480) or
                 more crossings after its crossing and is dropped
 EOC_OVF         one per crossing in which a word was lost at a full end-of-column

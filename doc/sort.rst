@@ -23,7 +23,7 @@ erc_sort_bcid     BCID table and the queue of pending BCRs
 erc_sort_cal      calendar slots, linked lists, release pointer, list walk
 erc_sort_free     free list of calendar entries
 erc_sort_group    16-entry insertion sorter
-erc_sort_frame    output buffer, late entry register, frame items
+erc_sort_frame    output buffer, late buffer, frame items
 erc_sort_flags    per-crossing hits_lost and hist_lost flags
 erc_sort_pkg      entry and crossing types, BCR lag, sort key
 ================  ===========================================================
@@ -94,8 +94,8 @@ Condition in the arrival stage          Action
 ======================================  ================================================
 age >= AGE_DROP                         dropped and counted in ``drop_age``
 age <= BCR_LAG                          waits, its BCID table entry is not final
-crossing before the release pointer     sent to the late entry register and counted in
-                                        ``late``, or waits while the register is full
+crossing before the release pointer     joins the late buffer, or waits while the buffer
+                                        cannot take it (see Late frames)
 slot holds another unreleased crossing  waits, counted once in ``stalls``
 no free calendar entry                  waits, counted once in ``stalls``
 otherwise                               inserted into its slot with its BCID
@@ -217,23 +217,47 @@ ITEM_END    none
 ==========  ====================================================================
 
 The first group of a slot starts with ITEM_START and the last ends with
-ITEM_END, so a frame has n + 2 items for n entries. A late entry waits in a
-one-entry register and is loaded as a frame of one entry with ``late`` set,
-its own crossing and its own BCID. It is loaded only between frames, never
-between the groups of one. It goes before a waiting group, except directly
-after another late frame, so late entries cannot hold back the released
-slots.
+ITEM_END, so a frame has n + 2 items for n entries.
 
 Slots are released in the order of the crossing count and pass the walk,
 the sorter and the output buffer in that order, so frames that are not late
 leave in strictly increasing crossing count, modulo 2\ :sup:`16`. A BCR
 changes only the BCID labels. Crossings without entries send nothing.
 
+Late frames
+===========
+
+Late entries are collected in a late buffer of GROUP entries, and the whole
+buffer is loaded into the output buffer as one late frame. A late entry in
+the arrival stage joins the buffer in a cycle in which one of the following
+holds:
+
+* the buffer is empty;
+* the buffer holds entries of the same 16-bit crossing, fewer than GROUP of
+  them, and is not loaded into the output buffer in that cycle.
+
+Otherwise the entry waits in the arrival stage, and the whole input with it,
+until the buffer has been loaded. An entry that joins an empty buffer opens
+a new late frame and is counted in ``late``.
+
+The buffer is loaded only between frames, never between the groups of one.
+It goes before a waiting group, except directly after another late frame,
+so late entries cannot hold back the released slots. The late frame has
+``late`` set, the crossing and BCID of its entries and the flags of that
+crossing read at the load. Its hit items follow the order in which the
+entries joined the buffer and are not sorted by core. A late frame
+therefore holds 1 to GROUP entries of one crossing.
+
+While the output is held back, the late entries of one crossing that arrive
+one after another share a frame, so n of them cost n + 2 items rather than
+3n. A late entry of another crossing closes the collection, because it
+waits until the buffer has been loaded.
+
 Frame flags
 ===========
 
 The flags of a frame are read from two 512-entry flag arrays, indexed by the
-low bits of the crossing, when its first group or its late entry is loaded
+low bits of the crossing, when its first group or its late buffer is loaded
 into the output buffer.
 
 ``hits_lost`` of crossing C is the ``drop`` bit of the last ``i_xflags`` with
@@ -265,7 +289,7 @@ and a count that arrives in the cycle of the clear is kept.
 Counter   Width   Register             Increment
 ========  ======  ===================  ==================================================
 frames    32      SORT_FRAMES          ITEM_END taken by erc_enc
-late      32      SORT_LATE            late entry sent to the late entry register
+late      32      SORT_LATE            late frame opened in the late buffer
 drop_age  32      SORT_DROP_AGE        entry dropped for age
 stalls    16      SORT_STALLS          entry held by an occupied slot or a full calendar
 eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
@@ -342,7 +366,7 @@ The RTL carries concurrent assertions of the same properties as the proof:
 frames that are not late leave in crossing order, and the entries taken less
 those sent and dropped equal the entries held inside. The proof writes them
 as immediate assertions over its own auxiliary state, together with the
-frame structure (start, one or more hits, end, one hit in a late frame) and
+frame structure (start, one or more hits, end) and
 no transfer in reset. Its environment holds every input entry until taken,
 keeps ages from 0 to 7 crossings, starts the count six crossings before its
 wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
