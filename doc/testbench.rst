@@ -300,7 +300,7 @@ the expected BCID and no flag outside the allowed word, and carry every
 required flag. Each of its hits must be a stimulus hit of that crossing with
 the same ToT, not seen before and not of fate lost or purge. A frame without
 the late flag must follow the previous such frame in crossing order, and a
-late frame must hold the pixels of one region only. In exact cases the frame
+late frame must hold the pixels of at most 16 regions. In exact cases the frame
 lines are also compared one by one with frames.txt, with HIT lines sorted by
 column and row.
 
@@ -315,7 +315,7 @@ auto-mask budget used.
 Once the stimulus has ended, every hit of fate sent has been seen and every
 readback has arrived, the run continues for the margin. It then checks that
 every frame flagged hits_lost has an unsent hit in its crossing, that at
-least LATE_MIN late frames were seen, and the balance lines with the values
+least LATE_MIN region entries were seen in late frames, and the balance lines with the values
 read back:
 
 * ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and DROP_FLUSH, plus one

@@ -133,6 +133,7 @@ module erc_sort
   logic            cal_busy;
   logic            cal_full;
   logic            late_ready;
+  logic            late_open;
   logic            stall_new;
   sort_entry_t     in_entry;
   sort_xing_t      in_xing;
@@ -257,6 +258,7 @@ module erc_sort
     .i_late_entry(in_entry),
     .i_late_xing (in_xing),
     .o_late_ready(late_ready),
+    .o_late_open (late_open),
     .o_item      (item),
     .o_valid     (item_valid),
     .i_ready     (i_ready),
@@ -289,7 +291,7 @@ module erc_sort
       stat_r <= '0;
     end else begin
       stat_r.frames   <= bump(stat_r.frames, i_cnt_clear, frame_end, '1);
-      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_go, '1);
+      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_go && late_open, '1);
       stat_r.drop_age <= bump(stat_r.drop_age, i_cnt_clear, is_drop, '1);
       stat_r.stalls   <= 16'(bump(32'(stat_r.stalls), i_cnt_clear, stall_new, 32'hFFFF));
       stat_r.eoc_ovf  <= '0;

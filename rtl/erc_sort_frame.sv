@@ -30,6 +30,7 @@ module erc_sort_frame
   input  sort_entry_t             i_late_entry,
   input  sort_xing_t              i_late_xing,
   output logic                    o_late_ready,
+  output logic                    o_late_open,
   // items
   output evb_item_t               o_item,
   output logic                    o_valid,
@@ -38,29 +39,38 @@ module erc_sort_frame
 );
 
   // ---------------------------------------------------------------------------
-  // Late entry register
+  // Late buffer
   // ---------------------------------------------------------------------------
-  logic        late_valid_r;
-  sort_entry_t late_entry_r;
-  sort_xing_t  late_xing_r;
-  logic        late_load;
+  // Late entries of one crossing collect here until the buffer is loaded as
+  // one late frame.
+  sort_entry_t [GROUP-1:0] late_entry_r;
+  logic        [   CW-1:0] late_cnt_r;
+  sort_xing_t              late_xing_r;
+  logic                    late_valid;
+  logic                    late_same;
+  logic                    late_join;
+  logic                    late_load;
 
-  assign o_late_ready = !late_valid_r;
+  assign late_valid   = (late_cnt_r != '0);
+  assign late_same    = (late_xing_r.bx == i_late_xing.bx) && (late_cnt_r != CW'(GROUP));
+  assign o_late_ready = !late_valid || (late_same && !late_load);
+  assign o_late_open  = !late_valid;
+  assign late_join    = i_late_valid && o_late_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_valid_r <= 1'b0;
-    end else if (i_late_valid && !late_valid_r) begin
-      late_valid_r <= 1'b1;
+      late_cnt_r <= '0;
+    end else if (late_join) begin
+      late_cnt_r <= late_cnt_r + 1'b1;
     end else if (late_load) begin
-      late_valid_r <= 1'b0;
+      late_cnt_r <= '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_late_valid && !late_valid_r) begin
-      late_entry_r <= i_late_entry;
-      late_xing_r  <= i_late_xing;
+    if (late_join) begin
+      late_entry_r[late_cnt_r] <= i_late_entry;
+      late_xing_r              <= i_late_xing;
     end
   end
 
@@ -94,7 +104,7 @@ module erc_sort_frame
   // A late frame goes only between frames, never between the groups of one.
   // After a late frame a waiting group goes first, so a stream of late
   // entries cannot hold back the released slots.
-  assign late_load = load_ok && late_valid_r && !open_r && !(after_late_r && i_grp_valid);
+  assign late_load = load_ok && late_valid && !open_r && !(after_late_r && i_grp_valid);
   assign grp_load  = load_ok && !late_load && i_grp_valid;
   assign load_bx   = late_load ? late_xing_r.bx : i_grp_xing.bx;
 
@@ -123,7 +133,7 @@ module erc_sort_frame
       open_r       <= 1'b0;
       after_late_r <= 1'b0;
     end else if (late_load) begin
-      buf_cnt_r    <= CW'(1);
+      buf_cnt_r    <= late_cnt_r;
       buf_start_r  <= 1'b1;
       buf_end_r    <= 1'b1;
       after_late_r <= 1'b1;
@@ -146,7 +156,7 @@ module erc_sort_frame
 
   always_ff @(posedge i_clk) begin
     if (late_load) begin
-      buf_entry_r[0]  <= late_entry_r;
+      buf_entry_r     <= late_entry_r;
       buf_xing_r      <= late_xing_r;
       buf_late_r      <= 1'b1;
       buf_hits_lost_r <= hits_lost;
@@ -190,7 +200,7 @@ module erc_sort_frame
   end
 
   assign o_valid = buf_valid;
-  assign o_held  = (CW + 1)'(buf_cnt_r) + (CW + 1)'(late_valid_r);
+  assign o_held  = (CW + 1)'(buf_cnt_r) + (CW + 1)'(late_cnt_r);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -201,6 +211,13 @@ module erc_sort_frame
 
   a_group_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> i_grp_cnt != '0);
+
+  a_late_one_crossing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_join && late_valid |-> (i_late_xing == late_xing_r));
+
+  a_late_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_cnt_r <= CW'(GROUP));
 
   a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -64,7 +64,7 @@ module sort_order
   logic [      N_DC-1:0]  hold_r;
   str_item_t [N_DC-1:0]   item_q;
   logic                   in_frame_r;
-  logic                   hits_r;
+  logic       [     1:0]  hits_r;
   logic                   frame_late_r;
   logic [           1:0]  taken_r;
   logic                   sent_r;
@@ -104,7 +104,7 @@ module sort_order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r   <= 1'b0;
-      hits_r       <= 1'b0;
+      hits_r       <= '0;
       frame_late_r <= 1'b0;
       taken_r      <= '0;
       sent_r       <= 1'b0;
@@ -123,14 +123,14 @@ module sort_order
         unique case (item.kind)
           ITEM_START: begin
             in_frame_r   <= 1'b1;
-            hits_r       <= 1'b0;
+            hits_r       <= '0;
             frame_late_r <= item.late;
             if (!item.late) begin
               last_valid_r <= 1'b1;
               last_bx_r    <= item.bx;
             end
           end
-          ITEM_HIT: hits_r <= 1'b1;
+          ITEM_HIT: hits_r <= (hits_r == 2'd3) ? hits_r : hits_r + 1'b1;
           default: in_frame_r <= 1'b0;
         endcase
       end
@@ -172,15 +172,15 @@ module sort_order
       end
 
       // Frames are a start item, one or more hit items and an end item, and
-      // a late frame holds exactly one hit.
+      // a late frame holds at most one group.
       if (valid && (item.kind == ITEM_START)) begin
         assert (!in_frame_r);
       end
       if (valid && (item.kind == ITEM_HIT)) begin
-        assert (in_frame_r && !(frame_late_r && hits_r));
+        assert (in_frame_r && !(frame_late_r && hits_r[1]));
       end
       if (valid && (item.kind == ITEM_END)) begin
-        assert (in_frame_r && hits_r);
+        assert (in_frame_r && (hits_r != '0));
       end
     end
     if (!i_rst_n) begin

@@ -16,6 +16,8 @@ package tb_frame_pkg;
   localparam int unsigned BCID_MOD = 4096;
   localparam int unsigned FLAG_LATE = 4;
   localparam int unsigned FLAG_HITS_LOST = 1;
+  // Region entries in one late frame, the sorter's group size
+  localparam int unsigned LATE_REGIONS = 16;
 
   // ===========================================================================
   // Frame decoder over the link data stream
@@ -188,6 +190,7 @@ package tb_frame_pkg;
     // Seen so far
     int          frames;
     int          late_frames;
+    int          late_entries;
     int          epoch_frames;
     int          epoch_late;
     int          flagged         [$];
@@ -209,6 +212,7 @@ package tb_frame_pkg;
       late_min    = 0;
       frames      = 0;
       late_frames = 0;
+      late_entries = 0;
       restart();
       have_normal = 1'b0;
       max_lag     = 0;
@@ -350,17 +354,17 @@ package tb_frame_pkg;
         return 1'b0;
       end
 
-      // Order, and the single region entry of a late frame
+      // Order, and the region entries of a late frame
       if ((frame.flags & FLAG_LATE) != 0) begin
+        bit regions[int];
         late_frames++;
         epoch_late++;
-        region = (frame.hit_x[0] / 2) * 4096 + frame.hit_y[0] / 2;
-        foreach (frame.hit_x[i]) begin
-          if ((frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2 != region) begin
-            error = $sformatf("late frame of crossing %0d (edge %0d) holds more than one region",
-                              frame.crossing, edge_index);
-            return 1'b0;
-          end
+        foreach (frame.hit_x[i]) regions[(frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2] = 1'b1;
+        late_entries += regions.num();
+        if (regions.num() > LATE_REGIONS) begin
+          error = $sformatf("late frame of crossing %0d (edge %0d) holds %0d regions, at most %0d",
+                            frame.crossing, edge_index, regions.num(), LATE_REGIONS);
+          return 1'b0;
         end
       end else begin
         if (have_normal && edge_index <= last_normal) begin
@@ -477,8 +481,9 @@ package tb_frame_pkg;
         end
       end
       if (!with_balance) return 1'b1;
-      if (late_frames < late_min) begin
-        error = $sformatf("%0d late frames, at least %0d expected", late_frames, late_min);
+      if (late_entries < late_min) begin
+        error = $sformatf("%0d region entries in late frames, at least %0d expected", late_entries,
+                          late_min);
         return 1'b0;
       end
       foreach (balance[k]) begin

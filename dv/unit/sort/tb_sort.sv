@@ -126,6 +126,7 @@ module tb_sort;
   int          checks = 0;
   int          frames_seen = 0;
   int          late_seen = 0;
+  int          late_frames_of[int];
   int          drops_seen = 0;
   int          bcid_unknown = 0;
   int          flags_undefined = 0;
@@ -412,11 +413,14 @@ module tb_sort;
     frames_seen++;
     if (frame_late) late_seen++;
     check(n >= 1, "frame without hits");
-    if (frame_late) check(n == 1, "late frame with more than one entry");
+    if (frame_late) begin
+      check(n <= GROUP, $sformatf("late frame with %0d entries", n));
+      late_frames_of[frame_bx]++;
+    end
 
-    // groups of 16 in core order
+    // groups of 16 in core order, late frames in arrival order
     for (int i = 1; i < n; i++) begin
-      if (i % GROUP != 0) begin
+      if (!frame_late && (i % GROUP != 0)) begin
         int k0 = frame_hits[i-1].ccol * 64 + frame_hits[i-1].crow;
         int k1 = frame_hits[i].ccol * 64 + frame_hits[i].crow;
         check(k0 <= k1, $sformatf("group not in core order at hit %0d of %0d", i, n));
@@ -634,6 +638,23 @@ module tb_sort;
     drain("limits");
   endtask
 
+  // Late entries of one crossing behind a held output share late frames
+  task automatic phase_late_share();
+    longint x;
+    int     n = 20 + rnd(12);
+    int     limit = (n + GROUP - 1) / GROUP + 1;
+    hold_out = 1'b1;
+    wait_strobe();
+    x = xabs - 100;
+    late_frames_of.delete(int'(x & 64'hFFFF));
+    for (int i = 0; i < n; i++) void'(push_entry(rnd(N_DC), x, EXP_LATE));
+    wait_xings(10);
+    drain("late share");
+    check(late_frames_of[int'(x & 64'hFFFF)] <= limit,
+          $sformatf("%0d late entries of one crossing in %0d late frames, at most %0d expected",
+                    n, late_frames_of[int'(x & 64'hFFFF)], limit));
+  endtask
+
   // A slot that still holds an earlier crossing stalls the input
   task automatic phase_slot();
     longint x0;
@@ -734,6 +755,7 @@ module tb_sort;
     ready_pct = 100;
     phase_group();
     phase_limits();
+    phase_late_share();
     phase_slot();
     phase_full();
     phase_mat_rst();
