@@ -220,6 +220,32 @@ $(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
 formal: $(addprefix formal-,$(FORMALS))
 
 # -----------------------------------------------------------------------------
+# erc_sort alone at full width on ASAP7: netlist, cells, then setup at WC and
+# hold at BC before placement
+# -----------------------------------------------------------------------------
+SORT_SYNTH := $(CURDIR)/$(BUILD)/synth_sort
+SORT_ORFS  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/erc_sort.mk ERC_ROOT=$(CURDIR) WORK_HOME=$(SORT_SYNTH)
+
+.PHONY: synth-sort
+
+synth-sort:
+	@mkdir -p $(SORT_SYNTH)
+	TMPDIR=/tmp $(SORT_ORFS) $(SORT_SYNTH)/results/asap7/erc_sort/base/1_2_yosys.v \
+	  > $(SORT_SYNTH)/synth.log 2>&1 || { tail -30 $(SORT_SYNTH)/synth.log; echo "FAIL synth-sort"; exit 1; }
+	@grep -E "Chip area|cells$$" $(SORT_SYNTH)/reports/asap7/erc_sort/base/synth_stat.txt | head -2
+	@for corner in WC BC; do \
+	  libs=$$($(SORT_ORFS) print-$${corner}_LIB_FILES | sed 's/^[^:]*: *//'); \
+	  ERC_LIBS="$$libs" ERC_NETLIST=$(SORT_SYNTH)/results/asap7/erc_sort/base/1_2_yosys.v \
+	    ERC_SDC=syn/erc_sort.sdc ERC_CORNER=$$corner sta -exit -no_init syn/erc_sort_timing.tcl \
+	    > $(SORT_SYNTH)/timing_$$corner.txt 2>&1 \
+	    || { tail -20 $(SORT_SYNTH)/timing_$$corner.txt; echo "FAIL synth-sort: timing at $$corner"; exit 1; }; \
+	  [ $$(grep -c "^== .*slack" $(SORT_SYNTH)/timing_$$corner.txt) -ge 2 ] \
+	    || { tail -20 $(SORT_SYNTH)/timing_$$corner.txt; echo "FAIL synth-sort: no slack at $$corner"; exit 1; }; \
+	  grep "^==" $(SORT_SYNTH)/timing_$$corner.txt; \
+	done
+
+# -----------------------------------------------------------------------------
 # Targets on the RTL: 48-column slice, 3 GHz/cm2, 1 MHz triggers, window 1
 # -----------------------------------------------------------------------------
 # Modules are not inlined, because the flattened slice does not fit in memory.
