@@ -298,14 +298,42 @@ eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
 Timing
 ======
 
-Every stage does one 16-bit add or compare, except two paths that were
-chosen for throughput. The classification of the arrival stage (age, late
-and slot compare) feeds the arbiter grant and o_ready in the same cycle, and
-the next field read from the RAM feeds the walk's read address. The input
-arbiter is a single priority encoder over N_DC requests. The hist_lost mark
-compares the distance of all 512 flags to the marked crossing in one cycle.
-Synthesis has not been run on erc_sort, so these paths have no timing
-figures yet.
+erc_sort is synthesized alone at N_DC of 200 on ASAP7 with the synthesis of
+the OpenROAD flow and timed with OpenSTA before placement (make synth-sort,
+settings in syn/erc_sort.mk). Setup is checked at the slow corner (WC) and
+hold at the fast corner (BC), to register data pins and output ports only,
+because clocks are ideal and resets unbuffered before placement. The clock
+is clk_per at 2,500 ps. Every other port has an external delay of 20 % of
+the period for setup and 5 % for hold (syn/erc_sort.sdc). FSM extraction
+does not finish on the round-robin pointer over 200 requests, so it is
+turned off and the unit is flattened.
+
+The results are listed below. A path is named by the register or port it
+starts from, and its slack is that of the worst path from there.
+
+=======================================  ====================================
+Quantity                                 Result
+=======================================  ====================================
+Cells                                    59,602
+Area                                     10,002 um2, RAM macros included
+Worst setup slack, registers             1,005.7 ps
+Worst setup slack, outputs               584.3 ps (i_bx_count to o_ready)
+Round-robin pick, from i_valid           671.7 ps (to o_ready)
+Classification, from the arrival stage   967.0 ps (to o_ready)
+List walk, from the next RAM             1,931.3 ps (to its read address)
+hist_lost marks, to the 512 flags        1,747.4 ps
+Worst hold slack                         -2.3 ps (BCID table write enable)
+Run time and peak memory                 21 minutes, 0.65 GB
+=======================================  ====================================
+
+No path needs a pipeline stage at this clock, so the arrival stage, the
+list walk, the arbiter and the flag update keep their structure. The arbiter
+is written as two loops over N_DC requests, and synthesis builds them as
+trees. The output o_ready has the least margin, because the pick and the
+classification both end there. Wire delay is not included, and layout has
+not been run. The BCID table write enable comes straight from a flop and
+misses the hold time of the register file macro by 2.3 ps, which is left to
+the hold repair of layout.
 
 Verification
 ============
@@ -322,7 +350,9 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                to 3 crossings late, random
                matrix drop flags and output backpressure. Then one crossing
                of 40 to 49 entries taken and sent at one entry per cycle,
-               ages around the late and drop limits, a slot stall, a full
+               ages around the late and drop limits, 20 to 31 late entries
+               of one crossing behind a held output, which must leave in at
+               most three late frames, a slot stall, a full
                calendar, matrix resets, one crossing in matrix reset with
                late entries on both sides of its reach, three periphery
                resets in mid-traffic and two counter clears.
@@ -374,9 +404,21 @@ counter clears and BCRs are held off, because they only set labels and
 counters. The entry count is checked step by step from the empty design
 after reset, which equals comparing the totals.
 
-The proof is bounded. A k-induction of the entry count failed on
-unreachable states of the free list and the lists, and no invariant of the
-list lengths has been written.
+The order assertion forgets the last frame once its crossing is 2\ :sup:`15`
+crossings behind the count, so that two frames are compared on the 16-bit
+count only while they are less than half its range apart. The concurrent
+assertion ``a_frame_order`` of erc_sort does the same.
+
+The proof is bounded. Two unbounded runs on the same harness gave no
+result, and neither is a make target. abc pdr ran for 24 minutes without
+converging. A k-induction (smtbmc with yices) passes its base case to depth
+10 and fails its induction step on unreachable states. With bounds on the
+late buffer, sorter, output buffer and free list counters added as lemmas,
+the entry count still fails on a state with all four slots occupied and
+three entries in use, which only an invariant tying the list lengths in the
+next RAM to the free list count can exclude. The order lemmas must also hold
+while the output is held back long enough for the count to wrap past
+crossings that are still inside. Neither set of lemmas has been written.
 
 Twelve mutants of the erc_sort files (M32 to M43) were drawn against
 unit-sort. Ten fail the test. M40 and M42 change the reset values of the

@@ -312,15 +312,19 @@ module erc_sort
   logic [31:0]     held;
   logic            order_valid_r;
   logic [BX_W-1:0] order_bx_r;
-  logic [BX_W-1:0] order_step;
+  logic [BX_W-1:0] order_last_dist;
+  logic [BX_W-1:0] order_item_dist;
   logic            start_in_order;
   logic            balanced;
 
   assign held = 32'(in_valid_r) + 32'(cal_used) + 32'(grp_cnt) + 32'(frame_held);
   assign balanced = (taken_r - sent_r - dropped_r) == held;
 
-  assign order_step = item.bx - order_bx_r;
-  assign start_in_order = !order_valid_r || (!order_step[BX_W-1] && (order_step != '0));
+  // The last frame is forgotten once it is half the count range old, so
+  // that order is decided on the 16-bit count without wrapping.
+  assign order_last_dist = i_bx_count - order_bx_r;
+  assign order_item_dist = i_bx_count - item.bx;
+  assign start_in_order  = !order_valid_r || (order_item_dist < order_last_dist);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,6 +337,9 @@ module erc_sort
       taken_r   <= taken_r + 32'(load);
       sent_r    <= sent_r + 32'(item_take && (item.kind == ITEM_HIT));
       dropped_r <= dropped_r + 32'(is_drop);
+      if (order_last_dist[BX_W-1]) begin
+        order_valid_r <= 1'b0;
+      end
       if (item_take && (item.kind == ITEM_START) && !item.late) begin
         order_valid_r <= 1'b1;
         order_bx_r    <= item.bx;

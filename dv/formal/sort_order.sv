@@ -75,16 +75,20 @@ module sort_order
   logic [      BX_W-1:0]  age     [N_DC];
   logic                   last_valid_r;
   logic [      BX_W-1:0]  last_bx_r;
-  logic [      BX_W-1:0]  step;
+  logic [      BX_W-1:0]  last_dist;
+  logic [      BX_W-1:0]  item_dist;
   logic                   take;
 
   assign take = valid && i_ready;
 
   // Entries inside: arrival stage, calendar, sorter, output buffer and late
-  // register
+  // buffer
   assign held = 4'(u_dut.in_valid_r) + 4'(u_dut.cal_used) + 4'(u_dut.grp_cnt)
               + 4'(u_dut.frame_held);
-  assign step = item.bx - last_bx_r;
+  // The last frame is forgotten once it is half the count range old, so
+  // that order is decided on the 16-bit count without wrapping.
+  assign last_dist = bx_count_r - last_bx_r;
+  assign item_dist = bx_count_r - item.bx;
 
   // The crossing count starts anywhere and steps once per strobe.
   always_ff @(posedge i_clk) begin
@@ -119,6 +123,9 @@ module sort_order
       sent_r      <= take && (item.kind == ITEM_HIT);
       held_r      <= held;
       after_rst_r <= 1'b0;
+      if (last_dist[BX_W-1]) begin
+        last_valid_r <= 1'b0;
+      end
       if (take) begin
         unique case (item.kind)
           ITEM_START: begin
@@ -168,7 +175,7 @@ module sort_order
     if (i_rst_n && !init_r) begin
       // Frames that are not late leave in crossing order.
       if (take && (item.kind == ITEM_START) && !item.late && last_valid_r) begin
-        assert (!step[BX_W-1] && (step != '0));
+        assert (item_dist < last_dist);
       end
 
       // Frames are a start item, one or more hit items and an end item, and

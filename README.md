@@ -141,16 +141,21 @@ register at the matrix root) and have not been re-run since.
 - Before placement the matrix reset crossing into clk_per (`o_mat_rst` of
   erc_tbase) failed setup by 97 ps at the slow corner, and the decision
   history macro's write enable fails hold by 2.3 ps at the fast corner.
-- erc_sort has not been synthesized. Paths its designer expects to be long
-  are the arrival classification into `o_ready`, the list walk from the RAM
-  read data to the next read address, the round-robin pick over every
-  end-of-column FIFO and the matrix-reset update of all 512 crossing flags.
-- The erc_sort order proof is bounded at 15 cycles on a small sorter. The
+- erc_sort alone at N_DC of 200 meets 2,500 ps at the slow corner before
+  placement with 584 ps of slack, at `o_ready` (`make synth-sort`). Its BCID
+  table write enable misses the macro hold time by 2.3 ps at the fast
+  corner. Layout of erc_sort has not been run.
+- The erc_sort order proof is bounded at 15 cycles on a small sorter. abc
+  pdr did not converge in 24 minutes, and k-induction needs invariants of
+  the list lengths and of order across the wrap of the count that have not
+  been written. The
   end-of-column buffer proofs are bounded at depth 28. The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
   simulation.
-- Under sustained output backpressure most STREAM entries become late, and
-  each late entry costs three output items. A frame loaded 512 or more
+- Under sustained output backpressure most STREAM entries become late. Late
+  entries of one crossing that arrive one after another share a late frame,
+  but late entries of alternating crossings still cost three output items
+  each. A frame loaded 512 or more
   crossings after its crossing reads the flags of a later crossing, which
   only a link held back for hundreds of crossings can cause.
 - The STREAM link load at the rated rate is measured on the reference model
