@@ -393,13 +393,13 @@ Seed      Settings                                    Result
 ========  ==========================================  ========
 
 The RTL carries concurrent assertions of the same properties as the proof:
-frames that are not late leave in crossing order, and the entries taken less
-those sent and dropped equal the entries held inside. The proof writes them
-as immediate assertions over its own auxiliary state, together with the
-frame structure (start, one or more hits, end) and
-no transfer in reset. Its environment holds every input entry until taken,
-keeps ages from 0 to 7 crossings, starts the count six crossings before its
-wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
+frames that are not late leave in crossing order, the entries taken less
+those sent and dropped equal the entries held inside, and a frame is a start
+item, one or more hit items and an end item, with at most GROUP hit items
+in a late frame. The proof writes them as immediate assertions over its own
+auxiliary state, together with no transfer in reset. Its environment holds
+every input entry until taken, keeps ages from 0 to 7 crossings, starts the
+count six crossings before its wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
 counter clears and BCRs are held off, because they only set labels and
 counters. The entry count is checked step by step from the empty design
 after reset, which equals comparing the totals.

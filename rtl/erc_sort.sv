@@ -316,6 +316,9 @@ module erc_sort
   logic [BX_W-1:0] order_item_dist;
   logic            start_in_order;
   logic            balanced;
+  logic            frame_open_r;
+  logic            frame_late_r;
+  logic [CW:0]     frame_hits_r;
 
   assign held = 32'(in_valid_r) + 32'(cal_used) + 32'(grp_cnt) + 32'(frame_held);
   assign balanced = (taken_r - sent_r - dropped_r) == held;
@@ -333,6 +336,9 @@ module erc_sort
       dropped_r     <= '0;
       order_valid_r <= 1'b0;
       order_bx_r    <= '0;
+      frame_open_r  <= 1'b0;
+      frame_late_r  <= 1'b0;
+      frame_hits_r  <= '0;
     end else begin
       taken_r   <= taken_r + 32'(load);
       sent_r    <= sent_r + 32'(item_take && (item.kind == ITEM_HIT));
@@ -344,8 +350,36 @@ module erc_sort
         order_valid_r <= 1'b1;
         order_bx_r    <= item.bx;
       end
+      if (item_take) begin
+        unique case (item.kind)
+          ITEM_START: begin
+            frame_open_r <= 1'b1;
+            frame_late_r <= item.late;
+            frame_hits_r <= '0;
+          end
+          ITEM_HIT: begin
+            if (frame_hits_r <= (CW + 1)'(GROUP)) begin
+              frame_hits_r <= frame_hits_r + 1'b1;
+            end
+          end
+          default:  frame_open_r <= 1'b0;
+        endcase
+      end
     end
   end
+
+  a_frame_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_take && (item.kind == ITEM_START) |-> !frame_open_r);
+
+  a_frame_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_take && (item.kind == ITEM_HIT) |-> frame_open_r
+      && !(frame_late_r && (frame_hits_r == (CW + 1)'(GROUP))));
+
+  a_frame_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_take && (item.kind == ITEM_END) |-> frame_open_r && (frame_hits_r != '0));
 
   a_frame_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
