@@ -23,7 +23,7 @@ erc_sort_bcid     BCID table and the queue of pending BCRs
 erc_sort_cal      calendar slots, linked lists, release pointer, list walk
 erc_sort_free     free list of calendar entries
 erc_sort_group    16-entry insertion sorter
-erc_sort_frame    output buffer, late entry register, frame items
+erc_sort_frame    output buffer, late buffer, frame items
 erc_sort_flags    per-crossing hits_lost and hist_lost flags
 erc_sort_pkg      entry and crossing types, BCR lag, sort key
 ================  ===========================================================
@@ -94,8 +94,8 @@ Condition in the arrival stage          Action
 ======================================  ================================================
 age >= AGE_DROP                         dropped and counted in ``drop_age``
 age <= BCR_LAG                          waits, its BCID table entry is not final
-crossing before the release pointer     sent to the late entry register and counted in
-                                        ``late``, or waits while the register is full
+crossing before the release pointer     joins the late buffer, or waits while the buffer
+                                        cannot take it (see Late frames)
 slot holds another unreleased crossing  waits, counted once in ``stalls``
 no free calendar entry                  waits, counted once in ``stalls``
 otherwise                               inserted into its slot with its BCID
@@ -217,23 +217,47 @@ ITEM_END    none
 ==========  ====================================================================
 
 The first group of a slot starts with ITEM_START and the last ends with
-ITEM_END, so a frame has n + 2 items for n entries. A late entry waits in a
-one-entry register and is loaded as a frame of one entry with ``late`` set,
-its own crossing and its own BCID. It is loaded only between frames, never
-between the groups of one. It goes before a waiting group, except directly
-after another late frame, so late entries cannot hold back the released
-slots.
+ITEM_END, so a frame has n + 2 items for n entries.
 
 Slots are released in the order of the crossing count and pass the walk,
 the sorter and the output buffer in that order, so frames that are not late
 leave in strictly increasing crossing count, modulo 2\ :sup:`16`. A BCR
 changes only the BCID labels. Crossings without entries send nothing.
 
+Late frames
+===========
+
+Late entries are collected in a late buffer of GROUP entries, and the whole
+buffer is loaded into the output buffer as one late frame. A late entry in
+the arrival stage joins the buffer in a cycle in which one of the following
+holds:
+
+* the buffer is empty;
+* the buffer holds entries of the same 16-bit crossing, fewer than GROUP of
+  them, and is not loaded into the output buffer in that cycle.
+
+Otherwise the entry waits in the arrival stage, and the whole input with it,
+until the buffer has been loaded. An entry that joins an empty buffer opens
+a new late frame and is counted in ``late``.
+
+The buffer is loaded only between frames, never between the groups of one.
+It goes before a waiting group, except directly after another late frame,
+so late entries cannot hold back the released slots. The late frame has
+``late`` set, the crossing and BCID of its entries and the flags of that
+crossing read at the load. Its hit items follow the order in which the
+entries joined the buffer and are not sorted by core. A late frame
+therefore holds 1 to GROUP entries of one crossing.
+
+While the output is held back, the late entries of one crossing that arrive
+one after another share a frame, so n of them cost n + 2 items rather than
+3n. A late entry of another crossing closes the collection, because it
+waits until the buffer has been loaded.
+
 Frame flags
 ===========
 
 The flags of a frame are read from two 512-entry flag arrays, indexed by the
-low bits of the crossing, when its first group or its late entry is loaded
+low bits of the crossing, when its first group or its late buffer is loaded
 into the output buffer.
 
 ``hits_lost`` of crossing C is the ``drop`` bit of the last ``i_xflags`` with
@@ -265,7 +289,7 @@ and a count that arrives in the cycle of the clear is kept.
 Counter   Width   Register             Increment
 ========  ======  ===================  ==================================================
 frames    32      SORT_FRAMES          ITEM_END taken by erc_enc
-late      32      SORT_LATE            late entry sent to the late entry register
+late      32      SORT_LATE            late frame opened in the late buffer
 drop_age  32      SORT_DROP_AGE        entry dropped for age
 stalls    16      SORT_STALLS          entry held by an occupied slot or a full calendar
 eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
@@ -274,14 +298,42 @@ eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
 Timing
 ======
 
-Every stage does one 16-bit add or compare, except two paths that were
-chosen for throughput. The classification of the arrival stage (age, late
-and slot compare) feeds the arbiter grant and o_ready in the same cycle, and
-the next field read from the RAM feeds the walk's read address. The input
-arbiter is a single priority encoder over N_DC requests. The hist_lost mark
-compares the distance of all 512 flags to the marked crossing in one cycle.
-Synthesis has not been run on erc_sort, so these paths have no timing
-figures yet.
+erc_sort is synthesized alone at N_DC of 200 on ASAP7 with the synthesis of
+the OpenROAD flow and timed with OpenSTA before placement (make synth-sort,
+settings in syn/erc_sort.mk). Setup is checked at the slow corner (WC) and
+hold at the fast corner (BC), to register data pins and output ports only,
+because clocks are ideal and resets unbuffered before placement. The clock
+is clk_per at 2,500 ps. Every other port has an external delay of 20 % of
+the period for setup and 5 % for hold (syn/erc_sort.sdc). FSM extraction
+does not finish on the round-robin pointer over 200 requests, so it is
+turned off and the unit is flattened.
+
+The results are listed below. A path is named by the register or port it
+starts from, and its slack is that of the worst path from there.
+
+=======================================  ====================================
+Quantity                                 Result
+=======================================  ====================================
+Cells                                    59,602
+Area                                     10,002 um2, RAM macros included
+Worst setup slack, registers             1,005.7 ps
+Worst setup slack, outputs               584.3 ps (i_bx_count to o_ready)
+Round-robin pick, from i_valid           671.7 ps (to o_ready)
+Classification, from the arrival stage   967.0 ps (to o_ready)
+List walk, from the next RAM             1,931.3 ps (to its read address)
+hist_lost marks, to the 512 flags        1,747.4 ps
+Worst hold slack                         -2.3 ps (BCID table write enable)
+Run time and peak memory                 21 minutes, 0.65 GB
+=======================================  ====================================
+
+No path needs a pipeline stage at this clock, so the arrival stage, the
+list walk, the arbiter and the flag update keep their structure. The arbiter
+is written as two loops over N_DC requests, and synthesis builds them as
+trees. The output o_ready has the least margin, because the pick and the
+classification both end there. Wire delay is not included, and layout has
+not been run. The BCID table write enable comes straight from a flop and
+misses the hold time of the register file macro by 2.3 ps, which is left to
+the hold repair of layout.
 
 Verification
 ============
@@ -298,7 +350,9 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                to 3 crossings late, random
                matrix drop flags and output backpressure. Then one crossing
                of 40 to 49 entries taken and sent at one entry per cycle,
-               ages around the late and drop limits, a slot stall, a full
+               ages around the late and drop limits, 20 to 31 late entries
+               of one crossing behind a held output, which must leave in at
+               most three late frames, a slot stall, a full
                calendar, matrix resets, one crossing in matrix reset with
                late entries on both sides of its reach, three periphery
                resets in mid-traffic and two counter clears.
@@ -339,20 +393,32 @@ Seed      Settings                                    Result
 ========  ==========================================  ========
 
 The RTL carries concurrent assertions of the same properties as the proof:
-frames that are not late leave in crossing order, and the entries taken less
-those sent and dropped equal the entries held inside. The proof writes them
-as immediate assertions over its own auxiliary state, together with the
-frame structure (start, one or more hits, end, one hit in a late frame) and
-no transfer in reset. Its environment holds every input entry until taken,
-keeps ages from 0 to 7 crossings, starts the count six crossings before its
-wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
+frames that are not late leave in crossing order, the entries taken less
+those sent and dropped equal the entries held inside, and a frame is a start
+item, one or more hit items and an end item, with at most GROUP hit items
+in a late frame. The proof writes them as immediate assertions over its own
+auxiliary state, together with no transfer in reset. Its environment holds
+every input entry until taken, keeps ages from 0 to 7 crossings, starts the
+count six crossings before its wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
 counter clears and BCRs are held off, because they only set labels and
 counters. The entry count is checked step by step from the empty design
 after reset, which equals comparing the totals.
 
-The proof is bounded. A k-induction of the entry count failed on
-unreachable states of the free list and the lists, and no invariant of the
-list lengths has been written.
+The order assertion forgets the last frame once its crossing is 2\ :sup:`15`
+crossings behind the count, so that two frames are compared on the 16-bit
+count only while they are less than half its range apart. The concurrent
+assertion ``a_frame_order`` of erc_sort does the same.
+
+The proof is bounded. Two unbounded runs on the same harness gave no
+result, and neither is a make target. abc pdr ran for 24 minutes without
+converging. A k-induction (smtbmc with yices) passes its base case to depth
+10 and fails its induction step on unreachable states. With bounds on the
+late buffer, sorter, output buffer and free list counters added as lemmas,
+the entry count still fails on a state with all four slots occupied and
+three entries in use, which only an invariant tying the list lengths in the
+next RAM to the free list count can exclude. The order lemmas must also hold
+while the output is held back long enough for the count to wrap past
+crossings that are still inside. Neither set of lemmas has been written.
 
 Twelve mutants of the erc_sort files (M32 to M43) were drawn against
 unit-sort. Ten fail the test. M40 and M42 change the reset values of the
