@@ -302,25 +302,27 @@ coverage:
 	  --out $(COV_DIR)/report.txt
 
 # -----------------------------------------------------------------------------
-# Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh
+# Mutants: the table in dv/mutants is drawn by scripts/mutants_draw.sh
 # -----------------------------------------------------------------------------
 # Survivors listed in dv/mutants/equivalent.tsv carry a proof run here
+MUTANT_PROOFS := $(sort $(basename $(notdir $(wildcard dv/mutants/*_equiv.sby))))
+
 mutant-equiv:
 	@mkdir -p $(BUILD)/mutants
-	cd dv/mutants && sby -f --prefix ../../$(BUILD)/mutants/M23_equiv M23_equiv.sby \
-	  > ../../$(BUILD)/mutants/M23_equiv.log 2>&1 \
-	  || { tail -30 ../../$(BUILD)/mutants/M23_equiv.log; echo "FAIL mutant-equiv"; exit 1; }
-	@grep -q "DONE (PASS" $(BUILD)/mutants/M23_equiv.log || { echo "FAIL mutant-equiv: no PASS"; exit 1; }
-	@echo "PASS mutant-equiv M23"
-	cd dv/mutants && sby -f --prefix ../../$(BUILD)/mutants/M40_M42_equiv M40_M42_equiv.sby \
-	  > ../../$(BUILD)/mutants/M40_M42_equiv.log 2>&1 \
-	  || { tail -30 ../../$(BUILD)/mutants/M40_M42_equiv.log; echo "FAIL mutant-equiv"; exit 1; }
-	@grep -q "DONE (PASS" $(BUILD)/mutants/M40_M42_equiv.log || { echo "FAIL mutant-equiv: no PASS"; exit 1; }
-	@echo "PASS mutant-equiv M40 M42"
+	@for proof in $(MUTANT_PROOFS); do \
+	  (cd dv/mutants && sby -f --prefix ../../$(BUILD)/mutants/$$proof $$proof.sby) \
+	    > $(BUILD)/mutants/$$proof.log 2>&1 \
+	    || { tail -30 $(BUILD)/mutants/$$proof.log; echo "FAIL mutant-equiv $$proof"; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD)/mutants/$$proof.log || { echo "FAIL mutant-equiv $$proof: no PASS"; exit 1; }; \
+	  echo "PASS mutant-equiv $$proof"; \
+	done
+
+# Each mutant copy builds on one core
+MUTANT_JOBS ?= $(JOBS)
 
 mutants: mutant-equiv
 	@mkdir -p $(BUILD)
-	MUTANT_JOBS=$(JOBS) scripts/mutants_run.sh $(BUILD)/mutants > $(BUILD)/mutants.log 2>&1; \
+	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants > $(BUILD)/mutants.log 2>&1; \
 	  rc=$$?; tail -40 $(BUILD)/mutants.log; \
 	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }
 

@@ -109,8 +109,16 @@ run_one() {
 export -f run_one locate report
 export build summary limit
 
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line old new test; do
-  if [[ $# -gt 0 ]] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
+# Rows run in table order, or in the order of the ids given
+rows() {
+  if [[ $# -eq 0 ]]; then
+    grep -v '^#' "$table"
+  else
+    printf '%s\n' "$@" | awk -F'\t' 'FNR == NR { row[$1] = $0; next } $1 in row { print row[$1]; next } { print "unknown id " $1 > "/dev/stderr"; bad = 1 } END { exit bad }' "$table" -
+  fi
+}
+
+rows "$@" | while IFS=$'\t' read -r id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _
 
