@@ -316,6 +316,9 @@ mutant-equiv:
 	  grep -q "DONE (PASS" $(BUILD)/mutants/$$proof.log || { echo "FAIL mutant-equiv $$proof: no PASS"; exit 1; }; \
 	  echo "PASS mutant-equiv $$proof"; \
 	done
+	@for id in $$(awk -F'\t' '$$2 ~ /mutants_netlist/ { print $$1 }' dv/mutants/equivalent.tsv); do \
+	  scripts/mutants_netlist.sh $(BUILD)/mutants/netlist $$id || exit 1; \
+	done
 
 # Each mutant copy builds on one core
 MUTANT_JOBS ?= $(JOBS)

@@ -19,8 +19,9 @@ summary="$build/summary.tsv"
 : > "$summary"
 started=$(date +%s)
 
+# id, status, test, where and the seconds the row took
 report() {
-  printf '%s\t%s\t%s\t%s\n' "$@" >> "$summary"
+  printf '%s\t%s\t%s\t%s %ss\n' "$@" $(( $(date +%s) - row_start )) >> "$summary"
 }
 
 # -----------------------------------------------------------------------------
@@ -55,6 +56,7 @@ locate() {
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir="$build/$id" where at top list sim case_file
+  row_start=$(date +%s)
   rm -rf "$dir"; mkdir -p "$dir"
 
   if ! where=$(locate "$file" "$line" "$old"); then
