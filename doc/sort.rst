@@ -358,4 +358,6 @@ Twelve mutants of the erc_sort files (M32 to M43) were drawn against
 unit-sort. Ten fail the test. M40 and M42 change the reset values of the
 mark crossing and the mark reset bit of erc_sort_flags, which are read only
 after a strobe has loaded them, and dv/mutants/M40_M42_equiv.sby proves both
-equivalent by k-induction.
+equivalent by k-induction. The fill draw over both builds added seventeen
+rows on the erc_sort files (M152 to M167 and M173), and their state is kept
+in the mutant table of the test plan.

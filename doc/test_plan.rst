@@ -335,3 +335,74 @@ position is a parameter, was still in its front end after 69 minutes of
 processor time and was stopped. A build at commit 8a9d7c0, where the core no
 longer carries its position, was started late in the session, so the run of
 50,000 crossings has no figures yet, and the three targets stay open.
+
+Mutants
+=======
+
+A mutant is a one-line fault planted in a copy of the RTL to show that a test
+notices it. The faults are deliberate test bugs and never enter the design.
+``scripts/mutants_draw.sh`` draws logic lines with ``shuf`` from every file of
+both builds and takes each fault from a fixed list of operators (a relation
+or logic operator swapped, an addition turned into a subtraction, a constant
+or reset value inverted, a negation dropped). Its fill mode gives each file of
+more than 100 lines at least four rows and each smaller file with logic one.
+Declarations, generate conditions, parameter overrides and the assertion
+section of each module are not drawn. The table ``dv/mutants/table.tsv``
+holds the old text, the new text and the test that must fail. It is committed
+before its rows are run. A row leaves it only when its line is gone or the
+mutant does not build (``dv/mutants/removed.tsv``), and later draws only add
+rows. A row whose line has moved to another file follows it
+(``dv/mutants/moved.tsv``).
+
+``make mutants`` runs ``scripts/mutants_run.sh``, which applies each row to a
+copy of the tree, checks the copy with slang, builds the simulator of the
+row's test and runs the test. A row is killed only when the built test
+fails, and the testbench's cycle watchdog counts as a failure. A build error,
+a wall-clock time-out (``MUTANT_TIMEOUT``, 3,600 s by default) and a line
+that is no longer found fail the run, and each is reported on its own row
+(``LINE-GONE`` with the file and the reason). A row whose text is not on its
+own line is looked for by its exact text, first in its file and then in every
+RTL file, and is applied where it occurs once. Every such move is listed at
+the end of the run.
+
+A survivor is proved equivalent, waived or listed open. The proofs are
+listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
+A reset-value mutant is proved by a SymbiYosys k-induction against the
+unchanged module, in which both copies power up alike. A mutant on a line that
+no build reads is shown by ``scripts/mutants_netlist.sh``, which requires the
+flattened and optimized Yosys netlist of every build holding the file to stay
+unchanged at the size of ``make elab``. At most two rows are waived, each with
+its reason in ``dv/mutants/waivers.tsv``. An open row names the test that
+will kill it in ``dv/mutants/open.tsv``.
+
+The rows of the table are listed below by the test that must kill them, with
+the state of each on this tree. The rows were run by ``scripts/mutants_run.sh``
+(the script of ``make mutants``) with ``MUTANT_JOBS=3`` in subsets, 29 rows in
+all, and the proofs by ``make mutant-equiv``. A row proved equivalent counts
+as such whether or not its test was run.
+
+====================  =====  =======  ===========  =======  =====  ========
+Test                  Rows   Killed   Equivalent   Waived   Open   Not run
+====================  =====  =======  ===========  =======  =====  ========
+``unit-region``       16     1        2            0        0      13
+``unit-dcol``         8      0        0            0        0      8
+``unit-eoc``          14     3        1            0        0      10
+``unit-trig``         25     1        0            0        0      24
+``unit-evb``          10     1        0            0        0      9
+``unit-enc``          12     1        1            0        0      10
+``unit-cmd``          14     0        0            1        0      13
+``unit-cfg``          4      0        0            0        0      4
+``unit-guard``        13     7        0            1        0      5
+``unit-link``         12     9        2            0        0      1
+``unit-sort``         29     2        2            0        0      25
+``top-nominal``       6      0        0            0        0      6
+``stream-storm``      1      0        0            0        0      1
+``stream-overload``   4      0        0            0        0      4
+``stream-reset_per``  2      0        0            0        0      2
+Total                 170    25       8            2        0      135
+====================  =====  =======  ===========  =======  =====  ========
+
+The rows not run are owed a run of ``make mutants`` (see the README's known
+issues). On the shared machine a row took from 111 s to 1,406 s with three
+at a time, and a double-column, top or STREAM simulator spent more than 20
+minutes in its front end alone.

@@ -13,7 +13,7 @@ waivers=dv/mutants/waivers.tsv
 open_list=dv/mutants/open.tsv
 equivalent=dv/mutants/equivalent.tsv
 # Wall-clock limit of one test run, in seconds. Reaching it is no kill.
-limit=${MUTANT_TIMEOUT:-2400}
+limit=${MUTANT_TIMEOUT:-3600}
 mkdir -p "$build"
 summary="$build/summary.tsv"
 : > "$summary"
