@@ -104,10 +104,12 @@ module erc_matrix
   // ---------------------------------------------------------------------------
   // Per-DC chains, index 0 at the foot
   // ---------------------------------------------------------------------------
+  // The chains are split into one variable per link for Verilator. Kept whole,
+  // each reads itself, so the simulator settles every column in a loop.
   logic      [  N_DC-1:0]                                               bus_en;
-  logic      [  N_DC-1:0][  N_CROW:0]                                   req_chain;
-  logic      [  N_DC-1:0][  N_CROW:0]                                   ahead_chain;
-  bus_word_t [  N_DC-1:0][  N_CROW:0]                                   bus_chain;
+  logic      [  N_DC-1:0][  N_CROW:0]                                   req_chain  /*verilator split_var*/;
+  logic      [  N_DC-1:0][  N_CROW:0]                                   ahead_chain  /*verilator split_var*/;
+  bus_word_t [  N_DC-1:0][  N_CROW:0]                                   bus_chain  /*verilator split_var*/;
 
   // ---------------------------------------------------------------------------
   // Cores and bus slices
