@@ -222,7 +222,12 @@ formal: $(addprefix formal-,$(FORMALS))
 # -----------------------------------------------------------------------------
 # Targets on the RTL: 48-column slice, 3 GHz/cm2, 1 MHz triggers, window 1
 # -----------------------------------------------------------------------------
-# Modules are not inlined, because the flattened slice does not fit in memory.
+# The core is verilated once into a library, and the slice links one wrapper
+# per core position. The flattened slice does not fit in memory, and the first
+# pass of Verilator's own --hierarchical still elaborates every core. The
+# wrapper takes STREAM as a parameter, which the TRIG slice leaves at 0.
+# The data-flow optimizer is off for the slice, because its synthesis step
+# grows with the square of the column height (9 s at 16 core rows, 97 s at 48).
 SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
 SLICE_THREADS   ?= 2
 SLICE_CROSSINGS ?= 50000
@@ -231,31 +236,51 @@ SLICE_SEED      ?= 1
 # SLICE_RECORD=1 writes the events without the testbench's own comparison,
 # so that the figures come out even where an event does not match
 SLICE_RECORD    ?=
+SLICE_CORE_ONLY := rtl/erc_entry.sv rtl/erc_region.sv rtl/erc_pool.sv rtl/erc_core.sv
+SLICE_CORE_SRCS := rtl/erc_pkg.sv rtl/erc_cg_reg.sv $(SLICE_CORE_ONLY)
+SLICE_CORE      := $(BUILD)/slice/core
 
-$(BUILD)/slice/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+$(SLICE_CORE)/liberc_core.a: $(SLICE_CORE_SRCS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc $(VFLAGS) --lib-create erc_core -Mdir $(@D) $(SLICE_CORE_SRCS) \
+	  --top-module erc_core > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	sed -i "s/^module erc_core (/module erc_core #(parameter bit STREAM = 1'b0) (/" $(@D)/erc_core.sv
+	grep -q "^module erc_core #(parameter bit STREAM" $(@D)/erc_core.sv
+	$(MAKE) --no-print-directory -C $(@D) -f Verc_core.mk -j $(JOBS) liberc_core.a \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# Source list of the slice: the core wrapper in place of the core's sources
+$(BUILD)/slice/tb_top.f: dv/tb/tb_top.f $(TRIG_F)
+	@mkdir -p $(@D)
+	grep -v -x -F $(addprefix -e ,$(SLICE_CORE_ONLY)) $(TRIG_F) | grep -v "^//" > $@
+	echo "$(SLICE_CORE)/erc_core.sv" >> $@
+	grep -v -e "^-f" -e "^//" dv/tb/tb_top.f >> $@
+
+$(BUILD)/slice/sim: $(SLICE_CORE)/liberc_core.a $(BUILD)/slice/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(BUILD)/slice
-	$(VERILATOR) --binary $(VFLAGS) -fno-inline --threads $(SLICE_THREADS) -j $(JOBS) \
-	  --build-jobs $(JOBS) $(SLICE_PARAMS) -f dv/tb/tb_top.f --top-module tb_top \
-	  -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
+	$(VERILATOR) --binary $(VFLAGS) -fno-dfg --threads $(SLICE_THREADS) -j $(JOBS) --build-jobs $(JOBS) \
+	  $(SLICE_PARAMS) -f $(BUILD)/slice/tb_top.f $(CURDIR)/$(SLICE_CORE)/liberc_core.a \
+	  --top-module tb_top -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
 
-# $(1) folder, $(2) crossings with hits
+# $(1) folder, $(2) crossings with hits, $(3) name of the run
 define slice_run
 	@mkdir -p $(1)
 	$(PYTHON) dv/model/targets.py generate --crossings $(2) --seed $(SLICE_SEED) --out $(1) \
-	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; exit 1; }
+	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; echo "FAIL $(3): model"; exit 1; }
 	@start=$$(date +%s); $(BUILD)/slice/sim $(RUNFLAGS) $(if $(SLICE_RECORD),+record_events) \
 	  +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1) \
 	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "simulation wall time $$(( $$(date +%s) - start )) s"
-	$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log'
+	@$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log' \
+	  && echo "PASS $(3)" || { echo "FAIL $(3): see $(1)/results.txt and $(1)/run.log"; exit 1; }
 endef
 
 slice-short: $(BUILD)/slice/sim unit-cmd
-	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT))
+	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short)
 
 targets: $(BUILD)/slice/sim unit-cmd
 	$(PYTHON) dv/model/targets.py model
-	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS))
+	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS),targets)
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points over the unit and top-level tests

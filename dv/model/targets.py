@@ -403,6 +403,11 @@ def check_main(args):
     sent_hits = sum(len(frame) for event in check.seen for frame in event["frames"])
     if run["hits"] != sent_hits:
         check.error(f"testbench counted {run['hits']} hits, got_events.txt holds {sent_hits}")
+    # Every event sent gives one latency sample, or the percentile is taken
+    # over fewer events than the chip sent
+    if run["unmatched"] or run["latency samples"] != len(check.seen):
+        check.error(f"{run['latency samples']} latency samples and {run['unmatched']} unmatched "
+                    f"for {len(check.seen)} events")
     bits_per_hit = run["event bits"] / run["hits"] if run["hits"] else float("inf")
     relock, symbols, logs = parse_relock(args.cmd_logs)
 
@@ -413,11 +418,20 @@ def check_main(args):
         ("Pixel hits in triggered windows", f"{window_hits:,}"),
         ("Pixel hits sent", f"{sent_hits:,}"),
     ]
-    for kind in ("overflow", "dead time", "truncation", "column limit", "timeout", "unflagged"):
-        rows.append((f"Lost in events, {kind}", f"{check.lost.get(kind, 0):,}"))
+    # Lost hits by cause. The chip counts a hit lost to a full region and a
+    # full pool in one counter, and flags the end-of-column overflow and the
+    # column limit with one flag, so each pair is one row.
+    for kind, flag in (("overflow", "hits_lost"), ("column limit", "col_ovf"),
+                       ("truncation", "trunc"), ("timeout", "timeout"), ("dead time", None),
+                       ("unflagged", None)):
+        label = f"Lost in events, {kind}" + (f" ({flag})" if flag else "")
+        rows.append((label, f"{check.lost.get(kind, 0):,}"))
+    for name, text in (("DROP_FULL", "region and pool full"), ("DROP_ALIAS", "region age limit"),
+                       ("DROP_PURGE", "storm purge"), ("DROP_FLUSH", "flush")):
+        rows.append((f"Matrix drops, {text} ({name})", f"{c[name]:,}" if name in c else "-"))
+    for name in ("TRUNCATED", "TIMEOUTS", "STORMS", "TRIG_REJ_SPACE", "TRIG_REJ_CAP", "TRIG_EVQ_OVF"):
+        rows.append((f"Counter {name}", f"{c.get(name, '-')}"))
     rows += [
-        ("Matrix drop counters (full, alias, purge, flush)",
-         " ".join(str(c.get(n, "-")) for n in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH"))),
         ("Inefficiency from events", f"{ineff_events:.4f} %"),
         ("Inefficiency from counters", f"{ineff_matrix:.4f} %"),
         ("Encoded bits per pixel hit", f"{bits_per_hit:.2f}"),
