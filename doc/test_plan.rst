@@ -151,9 +151,40 @@ Slice run
 ---------
 
 ``make targets`` simulates erc_top with N_CCOL = 6 and N_CROW = 48, which is
-24 DCs and 4,608 regions, under the settings listed below. The modules of the
-slice are not inlined by Verilator, because the flattened model does not fit
-in the memory of a build machine, and the model runs on two threads.
+24 DCs and 4,608 regions, under the settings listed below. The core is
+verilated once into a library (``--lib-create``), and the slice links one
+library wrapper per core position, because the core takes its position as
+ports. The wrapper is given the STREAM parameter of the core, which the TRIG
+slice leaves at 0. The model runs on two threads with assertions on, and the
+core library is built with the same flags as the rest.
+
+The build was laid out this way after the Verilator front end was measured
+at several sizes, as listed below. A flattened core costs about 6 s and
+100 MB of front end, so the 288 cores of the slice would need about 29 GB.
+Verilator's own hierarchical mode elaborates every core in its first pass
+(4.2 GB) and holds that memory while the blocks are built. With the cores as
+stubs, the data-flow optimizer is the stage that grows faster than the
+slice. The DC request and bus chains were one variable each, which the
+optimizer had to cut into links and which the scheduler settled in a loop
+with the optimizer off, so the chains are now split per link. The
+optimizer's synthesis step still grew from 9 s at 16 core rows to 97 s at
+48, so it is turned off for the slice build. The runs were made on a shared machine at a load of 25 to 30 on
+8 cores, where a process got 30 to 50 % of a core.
+
+==========================================  ===================  ===========
+Front end run (Verilator 5.052)             Wall time            Peak memory
+==========================================  ===================  ===========
+Matrix alone, flattened core, 1 x 1 cores   7 s                  0.12 GB
+Matrix alone, flattened core, 1 x 2 cores   12 s                 0.22 GB
+Matrix alone, flattened core, 1 x 4 cores   26 s                 0.42 GB
+Testbench, flattened, 1 x 48 cores          killed at 14.7 min   4.4 GB
+``--hierarchical``, 6 x 48, first pass      45 s                 4.2 GB
+``--hierarchical``, 6 x 48, top with stubs  stopped at 14 min    4.2 GB
+Testbench, core stubs, 6 x 16               35 s                 0.29 GB
+Testbench, core stubs, 6 x 48               stopped at 7.6 min   0.50 GB
+Same, chains split                          3.5 min              0.52 GB
+Same, chains whole, optimizer off           2.6 min              0.55 GB
+==========================================  ===================  ===========
 
 =======================  ====================================================
 Setting                  Value
@@ -199,6 +230,30 @@ Counters                    HITS_ACCEPTED + DROP_FULL equals the pixel hits of t
 Guard                       no storm, hot or stuck region, no auto-mask
 ==========================  =====================================================
 
+The build and run of ``make targets`` took the time and memory listed below,
+measured with ``/usr/bin/time -v`` on the shared machine described above.
+The C++ of the slice is four compile units of up to 36 MB, built at -Os with
+three jobs.
+
+============================================  =========  ============  ============
+Step                                          Wall time  CPU time      Peak memory
+============================================  =========  ============  ============
+Core library, Verilator                       15 s       7 s           0.12 GB
+Core library, C++                             2.0 min    1.1 min       not recorded
+Slice, Verilator                              8.5 min    3.8 min       0.66 GB
+Slice, C++                                    38.5 min   18.9 min      1.39 GB
+Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
+============================================  =========  ============  ============
+
+Most of the Verilator time of the slice (320 s of 507 s) is spent in the
+scheduler, because each core wrapper passes the grant to the library and
+reads the request back in one combinational call. The grant and request
+therefore form one loop through every core of a DC, which the simulator
+also settles by iteration on every evaluation. At 0.25 s per crossing, the
+53,116 crossings of the 50,000-crossing run take about 3.7 hours on this
+machine. That run was started and stopped after 9 minutes, so the targets
+have no RTL figure yet (see Measured results).
+
 Figures
 -------
 
@@ -229,9 +284,10 @@ The figures are defined as follows.
   and slips, against two sync intervals (256 crossings).
 
 ``make slice-short`` runs the same generator, testbench and checks over
-2,000 crossings. It is not part of ``make test``, because the slice model
-alone did not finish its Verilator front end within an hour of processor
-time, which is more than the whole CI budget allows.
+2,000 crossings and ends with a ``PASS slice-short`` or ``FAIL slice-short``
+line. It is not part of ``make test``, because its build takes about
+24 minutes of processor time and its run 21 minutes (table above), well
+over the 15 minutes it may take on two cores in CI.
 
 Coverage
 --------
@@ -299,7 +355,12 @@ Command relock                 worst 134 crossings (127 after a loss,   ``make u
 Line coverage                  97.8 % (997 of 1,019)                    ``make coverage``
 Branch coverage                96.8 % (872 of 901)                      ``make coverage``
 Cover point bins               28 of 35 hit                             ``make coverage``
-Inefficiency, bits per hit     not measured                             ``make targets``
+Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
+                               lost, 12.27 bits per pixel hit,
+                               0.875 us at the 99.9th percentile, all
+                               49 events and 21 readbacks as the model
+                               (3 in conservation mode, none short)
+Inefficiency, bits per hit     not measured over 50,000 crossings       ``make targets``
 and latency on the RTL slice
 =============================  =======================================  =====================
 
@@ -329,9 +390,7 @@ budget                                 no case uses up the auto-mask budget
 errq_ovf                               no case fills the error block queue
 =====================================  ==============================================
 
-The slice targets are not measured. The Verilator build of the 48-column
-slice at commit 6a83abb, in which every core is its own module because its
-position is a parameter, was still in its front end after 69 minutes of
-processor time and was stopped. A build at commit 8a9d7c0, where the core no
-longer carries its position, was started late in the session, so the run of
-50,000 crossings has no figures yet, and the three targets stay open.
+The slice targets are not measured. The 48-column slice builds and passes
+``make slice-short``, whose 2,000 crossings are too few to stand in for the
+targets, and the run of 50,000 crossings needs about 3.7 hours of
+simulation on this machine, which did not fit the time available.

@@ -90,7 +90,8 @@ Every figure below was measured by the make target named.
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
 | `make mutants` | 43 live rows (31 TRIG and shared, 12 of erc_sort): 40 killed, 3 proved equivalent by k-induction (M23, M40, M42, run by `make mutant-equiv`), none waived or open. 8 rows left the table by its rule, with their reasons in `dv/mutants/removed.tsv` |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
-| `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
+| `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The slice now builds (core library, 8.5 min Verilator and 38.5 min C++ wall time, 1.39 GB peak, on a machine shared with eight other jobs), but its run of 50,000 crossings was not finished, so the three targets are still not measured on the RTL (known issues) |
+| `make slice-short` | the same slice over 2,000 crossings: every event and readback as the model, no hit lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile, 21.2 min of simulation |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
@@ -118,14 +119,18 @@ register at the matrix root) and have not been re-run since.
 
 ## Known issues
 
-- The three targets are not measured on the RTL. `make targets` and
-  `make slice-short` simulate the 48-column slice (4,608 regions), and the
-  Verilator build of that slice did not leave its front end in either of two
-  attempts on this machine (69 and more than 19 processor minutes, the first
-  with every core its own module). The best figures are 12.16 bits per pixel
-  hit on the reference model, and 0.6 us at the 99.9th percentile of
-  trigger-to-lane latency on the 2 x 2 test matrix (`make top-nominal`). The
-  inefficiency has no RTL figure.
+- The three targets are not measured on the RTL. The 48-column slice
+  (4,608 regions) builds with the core verilated once into a library, and
+  `make slice-short` passes over 2,000 crossings (no hit lost, 12.27 bits per
+  pixel hit, 0.875 us at the 99.9th percentile), which is too short to stand
+  in for the targets. The slice simulates at 0.25 s per crossing on this
+  machine, so the run of 50,000 crossings needs about 3.7 hours and was
+  stopped. Each core wrapper passes the grant into the library and reads the
+  request back in one call, which makes a loop through every core of a DC
+  that the simulator settles by iteration. `make slice-short` stays outside
+  `make test`, because its build takes about 24 processor minutes. The best
+  figures on the 50,000-crossing slice are 12.16 bits per pixel hit on the
+  reference model, and the inefficiency and latency have no RTL figure there.
 - The region is about 3,000 cells and the spill pool 5,877 cells per core on
   ASAP7, about three times the area budget, so one core column is 2.9
   million cells. The shared entry module made the pool 14 % smaller and left
