@@ -639,6 +639,27 @@ def case_overload(b):
     b.final_reads(after + 1500, after + 1500)
 
 
+def case_slice(b):
+    edge = start(b)
+    span = b.case.get("crossings", 50000)
+    first = edge
+    last_hit = first + span
+    periodic_bcr(b, edge, last_hit)
+    flow = CHIP_HITS_PER_CROSSING * b.case.get("chip_factor", 1.0)
+    b.flow_hits(first, last_hit, flow)
+    b.results.append(("pixel hits per crossing", f"{flow:.2f}"))
+    b.results.append(("hit rate on the slice", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
+    if not b.exact:
+        b.fate(first - 32, last_hit + DRAIN_LOAD, DROP)
+        b.guard_exempt.append((first, last_hit))
+    b.final_reads(last_hit, last_hit)
+
+
+def slice_rate(geometry, hits_per_crossing):
+    """Hit rate in MHz/cm2 of a flow on a matrix of this geometry."""
+    return 3000.0 * hits_per_crossing / (geometry.pixels * params.HITS_PER_PIXEL)
+
+
 def case_storm(b):
     edge = start(b)
     g = b.geometry
@@ -829,6 +850,7 @@ CASES = {
     "output_lag":      case_output_lag,
     "overload":        case_overload,
     "storm":           case_storm,
+    "slice":           case_slice,
     "late64":          case_late64,
     "reset_bx":        case_reset_bx,
     "reset_per":       case_reset_per,
@@ -883,6 +905,7 @@ def main(argv=None):
     parser.add_argument("--case")
     parser.add_argument("--out")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--crossings", type=int, help="crossings of traffic, for cases that take it")
     parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
     parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
     parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
@@ -903,6 +926,8 @@ def main(argv=None):
         case = yaml.safe_load(f)
     if args.seed is not None:
         case["seed"] = args.seed
+    if args.crossings is not None:
+        case["crossings"] = args.crossings
     try:
         builder, frames, last = generate(case, args.out, args.lanes, args.faults)
     except (CaseError, Unpredictable) as error:
