@@ -258,6 +258,59 @@ targets: $(BUILD)/slice/sim unit-cmd
 	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS))
 
 # -----------------------------------------------------------------------------
+# STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it
+# -----------------------------------------------------------------------------
+# erc_core is verilated once as a hierarchical block. Verilator 5.052 skips the
+# block in the final run of a parameterized hierarchical block and elaborates
+# the whole matrix again unless a parameter file is named, so an empty one is.
+STREAM_SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48
+STREAM_SLICE_CROSSINGS ?= 50000
+STREAM_SLICE_SHORT     ?= 3000
+STREAM_SLICE_CASES     := rated double
+# Cases that fail, each with its entry in dv/tests/stream_failures.md
+STREAM_SLICE_KNOWN     :=
+
+.PHONY: stream-slice stream-slice-short
+
+$(BUILD)/stream_slice/sim: dv/tb/tb_stream.f dv/tb/stream_slice.vlt $(wildcard rtl/*.sv) $(wildcard rtl/*.f) \
+                           $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) --hierarchical --hierarchical-params-file dv/tb/stream_slice_params.sv \
+	  --stats -j $(JOBS) --build-jobs $(JOBS) $(STREAM_SLICE_PARAMS) dv/tb/stream_slice.vlt \
+	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(@D)/obj -o ../sim \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+
+# $(1) folder, $(2) crossings of traffic
+define stream_slice_run
+	@set -e; for c in $(STREAM_SLICE_CASES); do \
+	  dir=$(1)/$$c; mkdir -p $$dir; \
+	  $(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --crossings $(2) --out $$dir \
+	    > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c: model"; exit 1; }; \
+	  sed -n 's/^\(pixel hits per crossing\|hit rate on the slice\|model link load\)/[stream-slice] '"$$c"' &/p' \
+	    $$dir/summary.txt; \
+	  start=$$(date +%s); rc=0; \
+	  $(BUILD)/stream_slice/sim $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
+	    +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt +exp_errors=$$dir/errors.txt +out=$$dir \
+	    +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
+	  echo "[stream-slice] $$c simulation wall time $$(( $$(date +%s) - start )) s"; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS stream" $$dir/run.log; then \
+	    grep -E "^(PASS|LOAD|LAG|WORDS)" $$dir/run.log; \
+	  elif case " $(STREAM_SLICE_KNOWN) " in *" $$c "*) true ;; *) false ;; esac; then \
+	    tail -5 $$dir/run.log; echo "KNOWN FAIL stream-slice $$c, listed in dv/tests/stream_failures.md"; \
+	  else \
+	    tail -20 $$dir/run.log; echo "FAIL stream-slice $$c"; exit 1; \
+	  fi; \
+	done
+endef
+
+# The model's full-chip load comes first, for comparison with the LOAD lines
+stream-slice-short: $(BUILD)/stream_slice/sim stream-load
+	$(call stream_slice_run,$(BUILD)/stream_slice/short,$(STREAM_SLICE_SHORT))
+
+stream-slice: $(BUILD)/stream_slice/sim stream-load
+	$(call stream_slice_run,$(BUILD)/stream_slice/full,$(STREAM_SLICE_CROSSINGS))
+
+# -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points over the unit and top-level tests
 # -----------------------------------------------------------------------------
 COV_DIR   := $(BUILD)/cov

@@ -314,9 +314,9 @@ auto-mask budget used.
 
 Once the stimulus has ended, every hit of fate sent has been seen and every
 readback has arrived, the run continues for the margin. It then checks that
-every frame flagged hits_lost has an unsent hit in its crossing, that at
-least LATE_MIN late frames were seen, and the balance lines with the values
-read back:
+every frame flagged hits_lost has an unsent hit in its crossing, that the
+late frames held at least LATE_MIN region entries, and the balance lines
+with the values read back:
 
 * ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and DROP_FLUSH, plus one
   to four pixel hits for each region entry in SORT_DROP_AGE, cover every
@@ -334,7 +334,9 @@ read back:
 A run passes with ``PASS stream <case>`` and prints the link load (payload
 bits of all frames over the crossings from the first frame's crossing to the
 last frame's arrival, against 124.1 payload bits per crossing) and the
-largest lag from a frame's crossing to its last bit. Both also go to
+largest lag from a frame's crossing to its last bit. It also prints the
+pixel hits sent per 32-bit link word, over the two words of every data
+block, and the number of late frames. All of these also go to
 ``results.txt`` in the case folder.
 
 Options

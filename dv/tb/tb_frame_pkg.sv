@@ -188,6 +188,7 @@ package tb_frame_pkg;
     // Seen so far
     int          frames;
     int          late_frames;
+    int          late_entries;
     int          epoch_frames;
     int          epoch_late;
     int          flagged         [$];
@@ -205,16 +206,17 @@ package tb_frame_pkg;
       int    line_number;
       string line;
       string tokens[$];
-      exact       = 1'b0;
-      late_min    = 0;
-      frames      = 0;
-      late_frames = 0;
+      exact        = 1'b0;
+      late_min     = 0;
+      frames       = 0;
+      late_frames  = 0;
+      late_entries = 0;
       restart();
-      have_normal = 1'b0;
-      max_lag     = 0;
-      hits_seen   = 0;
-      line_number = 0;
-      file        = $fopen(path, "r");
+      have_normal  = 1'b0;
+      max_lag      = 0;
+      hits_seen    = 0;
+      line_number  = 0;
+      file         = $fopen(path, "r");
       if (file == 0) begin
         error = $sformatf("cannot open %s", path);
         return;
@@ -317,7 +319,6 @@ package tb_frame_pkg;
     // =========================================================================
     function bit check(frame_parser frame, int now);
       int    edge_index;
-      int    region;
       string key;
       int    index;
 
@@ -352,15 +353,15 @@ package tb_frame_pkg;
 
       // Order, and the single region entry of a late frame
       if ((frame.flags & FLAG_LATE) != 0) begin
+        bit regions[int];
         late_frames++;
         epoch_late++;
-        region = (frame.hit_x[0] / 2) * 4096 + frame.hit_y[0] / 2;
-        foreach (frame.hit_x[i]) begin
-          if ((frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2 != region) begin
-            error = $sformatf("late frame of crossing %0d (edge %0d) holds more than one region",
-                              frame.crossing, edge_index);
-            return 1'b0;
-          end
+        foreach (frame.hit_x[i]) regions[(frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2] = 1'b1;
+        late_entries += regions.size();
+        if (regions.size() > 1) begin
+          error = $sformatf("late frame of crossing %0d (edge %0d) holds more than one region",
+                            frame.crossing, edge_index);
+          return 1'b0;
         end
       end else begin
         if (have_normal && edge_index <= last_normal) begin
@@ -463,22 +464,23 @@ package tb_frame_pkg;
       string tokens[$];
       longint sum;
       int addr;
+      bit absent[int];
       if (!sent_complete()) begin
         error = missing();
         return 1'b0;
       end
+      foreach (hit_edge[i]) if (!hit_seen[i]) absent[hit_edge[i]] = 1'b1;
       foreach (flagged[k]) begin
-        bit absent = 1'b0;
-        foreach (hit_edge[i]) if (hit_edge[i] == flagged[k] && !hit_seen[i]) absent = 1'b1;
-        if (!absent) begin
+        if (!absent.exists(flagged[k])) begin
           error = $sformatf("frame of edge %0d flags hits_lost, but every hit of it was sent",
                             flagged[k]);
           return 1'b0;
         end
       end
       if (!with_balance) return 1'b1;
-      if (late_frames < late_min) begin
-        error = $sformatf("%0d late frames, at least %0d expected", late_frames, late_min);
+      if (late_entries < late_min) begin
+        error = $sformatf("%0d region entries in late frames, at least %0d expected", late_entries,
+                          late_min);
         return 1'b0;
       end
       foreach (balance[k]) begin

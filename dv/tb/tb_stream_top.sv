@@ -217,11 +217,17 @@ module tb_stream_top #(
   endtask
 
   task automatic summary(int crossing);
-    real   load;
-    int    results;
-    int    span;
+    real    load;
+    real    per_word;
+    longint data_words;
+    int     results;
+    int     span;
     span = last_frame_now - first_frame_edge;
     load = span > 0 ? real'(parser.payload_bits) / (real'(span) * LINK_PAYLOAD) : 0.0;
+
+    // A data block carries two 32-bit link words
+    data_words = 2 * longint'(link.data_blocks);
+    per_word   = data_words > 0 ? real'(hit_check.hits_seen) / real'(data_words) : 0.0;
     $display("[tb_stream_top] crossings %0d, data blocks %0d, markers %0d, idle %0d, status %0d, error %0d",
              crossing, link.data_blocks, link.markers, link.idle_blocks, link.status_blocks,
              link.error_blocks);
@@ -234,6 +240,8 @@ module tb_stream_top #(
              span, 100.0 * load);
     $display("LAG largest %0d crossings from a frame's crossing to its last bit (edge %0d)",
              hit_check.max_lag, hit_check.max_lag_edge);
+    $display("WORDS %0d pixel hits in %0d data words, %.3f hits per link word, %0d late frames",
+             hit_check.hits_seen, data_words, per_word, hit_check.late_frames);
     results = $fopen({out_dir, "/results.txt"}, "w");
     if (results != 0) begin
       $fdisplay(results, "case                  %s", case_name);
@@ -247,6 +255,8 @@ module tb_stream_top #(
       $fdisplay(results, "payload bits          %0d", parser.payload_bits);
       $fdisplay(results, "crossings             %0d", span);
       $fdisplay(results, "link load             %.2f %%", 100.0 * load);
+      $fdisplay(results, "data words            %0d", data_words);
+      $fdisplay(results, "hits per link word    %.3f", per_word);
       $fdisplay(results, "largest lag           %0d crossings", hit_check.max_lag);
       $fdisplay(results, "status blocks checked %0d", status_checked);
       $fclose(results);
