@@ -133,6 +133,7 @@ module erc_sort
   logic            cal_busy;
   logic            cal_full;
   logic            late_ready;
+  logic            late_open;
   logic            stall_new;
   sort_entry_t     in_entry;
   sort_xing_t      in_xing;
@@ -257,6 +258,7 @@ module erc_sort
     .i_late_entry(in_entry),
     .i_late_xing (in_xing),
     .o_late_ready(late_ready),
+    .o_late_open (late_open),
     .o_item      (item),
     .o_valid     (item_valid),
     .i_ready     (i_ready),
@@ -289,7 +291,7 @@ module erc_sort
       stat_r <= '0;
     end else begin
       stat_r.frames   <= bump(stat_r.frames, i_cnt_clear, frame_end, '1);
-      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_go, '1);
+      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_go && late_open, '1);
       stat_r.drop_age <= bump(stat_r.drop_age, i_cnt_clear, is_drop, '1);
       stat_r.stalls   <= 16'(bump(32'(stat_r.stalls), i_cnt_clear, stall_new, 32'hFFFF));
       stat_r.eoc_ovf  <= '0;
@@ -310,15 +312,19 @@ module erc_sort
   logic [31:0]     held;
   logic            order_valid_r;
   logic [BX_W-1:0] order_bx_r;
-  logic [BX_W-1:0] order_step;
+  logic [BX_W-1:0] order_last_dist;
+  logic [BX_W-1:0] order_item_dist;
   logic            start_in_order;
   logic            balanced;
 
   assign held = 32'(in_valid_r) + 32'(cal_used) + 32'(grp_cnt) + 32'(frame_held);
   assign balanced = (taken_r - sent_r - dropped_r) == held;
 
-  assign order_step = item.bx - order_bx_r;
-  assign start_in_order = !order_valid_r || (!order_step[BX_W-1] && (order_step != '0));
+  // The last frame is forgotten once it is half the count range old, so
+  // that order is decided on the 16-bit count without wrapping.
+  assign order_last_dist = i_bx_count - order_bx_r;
+  assign order_item_dist = i_bx_count - item.bx;
+  assign start_in_order  = !order_valid_r || (order_item_dist < order_last_dist);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -331,6 +337,9 @@ module erc_sort
       taken_r   <= taken_r + 32'(load);
       sent_r    <= sent_r + 32'(item_take && (item.kind == ITEM_HIT));
       dropped_r <= dropped_r + 32'(is_drop);
+      if (order_last_dist[BX_W-1]) begin
+        order_valid_r <= 1'b0;
+      end
       if (item_take && (item.kind == ITEM_START) && !item.late) begin
         order_valid_r <= 1'b1;
         order_bx_r    <= item.bx;

@@ -16,6 +16,8 @@ package tb_frame_pkg;
   localparam int unsigned BCID_MOD = 4096;
   localparam int unsigned FLAG_LATE = 4;
   localparam int unsigned FLAG_HITS_LOST = 1;
+  // Region entries in one late frame, the sorter's group size
+  localparam int unsigned LATE_REGIONS = 16;
 
   // ===========================================================================
   // Frame decoder over the link data stream
@@ -351,16 +353,16 @@ package tb_frame_pkg;
         return 1'b0;
       end
 
-      // Order, and the single region entry of a late frame
+      // Order, and the region entries of a late frame
       if ((frame.flags & FLAG_LATE) != 0) begin
         bit regions[int];
         late_frames++;
         epoch_late++;
         foreach (frame.hit_x[i]) regions[(frame.hit_x[i] / 2) * 4096 + frame.hit_y[i] / 2] = 1'b1;
-        late_entries += regions.size();
-        if (regions.size() > 1) begin
-          error = $sformatf("late frame of crossing %0d (edge %0d) holds more than one region",
-                            frame.crossing, edge_index);
+        late_entries += regions.num();
+        if (regions.num() > LATE_REGIONS) begin
+          error = $sformatf("late frame of crossing %0d (edge %0d) holds %0d regions, at most %0d",
+                            frame.crossing, edge_index, regions.num(), LATE_REGIONS);
           return 1'b0;
         end
       end else begin
