@@ -312,7 +312,7 @@ define stream_slice_run
 	  dir=$(1)/$$c; mkdir -p $$dir; \
 	  $(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --crossings $(2) --out $$dir \
 	    > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c: model"; exit 1; }; \
-	  sed -n 's/^\(pixel hits per crossing\|hit rate on the slice\|model link load\)/[stream-slice] '"$$c"' &/p' \
+	  sed -n 's/^\(hits per crossing\|hit rate\|model link load\)/[stream-slice] '"$$c"' &/p' \
 	    $$dir/summary.txt; \
 	  start=$$(date +%s); rc=0; \
 	  $(BUILD)/stream_slice/sim $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \

@@ -140,6 +140,77 @@ wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
 left out) must each fail that run. The failures and the open points of the
 specification are kept in ``dv/tests/stream_failures.md``.
 
+STREAM slice
+------------
+
+``make stream-slice`` runs ``erc_stream_top`` with N_CCOL = 6 and N_CROW =
+48 (48 x 384 pixels, 24 DCs) at the hit flow of the whole chip, so that
+erc_sort, erc_enc and the link carry the full chip's load. The settings are
+listed below.
+
+=======================  ====================================================
+Setting                  Value
+=======================  ====================================================
+Crossings of traffic     50,000 (``make stream-slice``) or 3,000
+                         (``make stream-slice-short``)
+Hit flow, case rated     7.68 pixel hits per crossing, the full chip at
+                         80 MHz/cm2, which is 667 MHz/cm2 on the slice
+Hit flow, case double    15.36 pixel hits per crossing
+Clusters                 Poisson, mean size 4 pixels, shapes and ToT of the
+                         reference model
+Registers                STORM_THR 0xFFFF, hot-pixel masking off, BCR every
+                         3,564 crossings
+Seeds                    1 (rated), 2 (double)
+=======================  ====================================================
+
+The rated case is exact. Every hit must be sent in the frame of its own
+crossing with its BCID and no flag, frames must leave in crossing-count
+order and match the model's frames line by line, and every drop counter,
+SORT_LATE and SORT_STALLS must read 0. The double case runs in conservation
+mode. Every hit must be sent once or counted once by the balance of the drop
+counters, frames not flagged late must keep crossing order, SORT_LATE and
+SORT_FRAMES must equal the late and all frames decoded, and the run must
+finish before the cycle watchdog. The link load and the pixel hits sent per
+32-bit link word are printed for both cases beside the model's full-chip
+load of ``make stream-load``.
+
+The core (erc_core) is verilated once as a hierarchical block
+(``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The
+model is built on two cores.
+
+Both cases pass ``make stream-slice-short``. The results are listed below,
+with the full chip's load on the reference model (``make stream-load``,
+4,000 crossings) for comparison.
+
+==============================  ===================  ===================
+Item                            rated                double
+==============================  ===================  ===================
+Pixel hits in the stimulus      22,967               45,597
+Pixel hits sent                 22,967               14,448
+Frames (late frames)            2,553 (0)            5,909 (5,481)
+Link load, first frame to last  78.9 % of 3,107      97.0 % of 3,522
+                                crossings            crossings
+Pixel hits per link word        2.415                1.090
+Largest lag to the last bit     80 crossings         491 crossings
+DROP_FULL, DROP_ALIAS           0, 0                 129, 28,365
+SORT_DROP_AGE (entries)         0                    1,510
+SORT_STALLS                     0                    144
+Simulation wall time            1,030 s              1,157 s
+==============================  ===================  ===================
+
+The rated case uses 81.7 % of the link over its 3,000 crossings of traffic,
+against 82.5 % for the full chip on the reference model, and its frames
+take 13.2 bits per pixel hit against 13.4 on the model. A link word is one
+of the two 32-bit words of a data block.
+
+At twice the flow the link is full and most entries reach erc_sort after
+their slot was released. Each such entry is sent as a late frame of its own,
+so the slice sends fewer hits than at the rated flow, and the rest age out
+in the regions and in erc_sort, where they are counted. These figures were
+taken before the late buffer of erc_sort was merged. ``make stream-slice``
+(50,000 crossings) has not been run to completion, because the slice
+simulates at 3 to 6 crossings per second.
+
 Targets and coverage
 ====================
 

@@ -647,10 +647,10 @@ def case_slice(b):
     periodic_bcr(b, edge, last_hit)
     flow = CHIP_HITS_PER_CROSSING * b.case.get("chip_factor", 1.0)
     b.flow_hits(first, last_hit, flow)
-    b.results.append(("pixel hits per crossing", f"{flow:.2f}"))
-    b.results.append(("hit rate on the slice", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
+    b.results.append(("hits per crossing", f"{flow:.2f}"))
+    b.results.append(("hit rate", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
     if not b.exact:
-        b.fate(first - 32, last_hit + DRAIN_LOAD, DROP)
+        b.fate(first, last_hit + DRAIN_LOAD, DROP)
         b.guard_exempt.append((first, last_hit))
     b.final_reads(last_hit, last_hit)
 

@@ -75,8 +75,10 @@ make -j$(nproc) ci
 
 `make ci` runs `lint test elab formal mutants`, and `make lint test elab` is
 the quick subset. `bash .ci/run` installs what the tests need and runs the
-test command. `make synth`, `make targets`, `make slice-short` and
-`make coverage` run outside CI.
+test command. `make synth`, `make targets`, `make slice-short`,
+`make stream-slice`, `make stream-slice-short` and `make coverage` run
+outside CI. The STREAM slice alone takes about an hour to build on two
+cores, which is more than the CI budget.
 
 ## Measured results
 
@@ -90,6 +92,7 @@ Every figure below was measured by the make target named.
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
 | `make mutants` | 43 live rows (31 TRIG and shared, 12 of erc_sort): 40 killed, 3 proved equivalent by k-induction (M23, M40, M42, run by `make mutant-equiv`), none waived or open. 8 rows left the table by its rule, with their reasons in `dv/mutants/removed.tsv` |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
+| `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
@@ -158,9 +161,30 @@ register at the matrix root) and have not been re-run since.
   each. A frame loaded 512 or more
   crossings after its crossing reads the flags of a later crossing, which
   only a link held back for hundreds of crossings can cause.
-- The STREAM link load at the rated rate is measured on the reference model
-  only. The RTL rate case runs on 2 x 4 cores, where it uses 0.3 % of the
-  link.
+- `make stream-slice` (50,000 crossings of the STREAM slice) has not been
+  run to completion. The slice simulates at 3 to 6 crossings per second on
+  a loaded machine, so one case takes three to five hours. The figures above
+  come from `make stream-slice-short` (3,000 crossings).
+- Building the STREAM slice took 66 minutes on two cores of a machine with a
+  load average of about 25, including one repeated verilation of the top
+  (14 minutes) forced by a source change during the build. The front end of
+  the whole design peaks at 2.5 GB (Verilator `--stats`) and stays resident
+  while the top is verilated (0.6 GB) and its two compile units of about
+  47 MB of C++ each are compiled at up to 2.1 GB each, so the build as a
+  whole held about 6.8 GB at its peak, above the 4 GB that one build should
+  use. The core is a hierarchical block, and Verilator warns of circular
+  combinational logic on the grant chain of the DC bus across it
+  (UNOPTFLAT), which may explain part of the slow simulation.
+- At twice the rated flow the STREAM slice sends fewer hits than at the
+  rated flow (4.8 against 7.7 pixel hits per crossing in
+  `make stream-slice-short`). The link is full, 93 % of the frames are late
+  frames of one entry, and a link word carries 1.09 hits instead of 2.42.
+  Entries then age out in the regions (DROP_ALIAS) and in erc_sort
+  (SORT_DROP_AGE). These figures were taken before the late buffer of
+  erc_sort, whose STREAM slice build did not finish in time. On the 2 x 4
+  overload case (`make stream-overload`, link 45 % loaded) the late buffer
+  changed 2,622 late frames and 1.409 hits per link word into 2,483 and
+  1.435.
 - The STREAM periphery reset outcome of `doc/interface.rst` holds for resets
   of 8 or more crossings, and shorter ones were not simulated. erc_guard_dec
   has no unit test of its own.

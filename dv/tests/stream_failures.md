@@ -16,6 +16,13 @@ That was a testbench fault: the balance now allows it, and reset_per passes. The
 checker pass `make stream-lanes` on the model's own lane words for all
 twelve cases, and the four planted faults fail as they must.
 
+The STREAM slice cases (48 x 384 pixels, files in
+`<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
+stream-slice-short` on the RTL and testbench of commit 6fb1cee, before the
+late buffer of erc_sort was merged. rated and double both pass. The 50,000
+crossing run of `make stream-slice` has not been made, because the slice
+simulates at 3 to 6 crossings per second.
+
 ## Failures
 
 1. End-of-column FIFO age assertion on the first hit. Fixed.
@@ -66,4 +73,19 @@ twelve cases, and the four planted faults fail as they must.
    The rate case runs 80 MHz/cm2 on 2 x 4 cores, which is 0.026 pixel hits
    per crossing and about 0.3 % of the link on the model's own lanes. The
    full-chip figure of the specification (at most 85 %) comes from the
-   model alone (`make stream-load`, 82.5 %), not from the RTL.
+   model alone (`make stream-load`, 82.5 %). The slice case rated carries
+   the full chip's flow on 48 x 384 pixels and uses 81.7 % of the link over
+   its 3,000 crossings of traffic on the RTL (`make stream-slice-short`).
+
+5. Twice the rated flow on the slice.
+   Stimulus: double (48 x 384 pixels), 3,000 crossings at 15.36 pixel hits
+   per crossing, seed 2. Expected by the checks: every hit sent once or
+   counted once, frames not flagged late in order, no hang, and all of them
+   hold. Seen beside them: 14,448 of 45,597 hits sent, fewer per crossing
+   than the rated case sends, 5,481 of 5,909 frames late with one entry
+   each, 1.090 pixel hits per link word against 2.415 at the rated flow,
+   DROP_ALIAS 28,365, DROP_FULL 129 and SORT_DROP_AGE 1,510 entries. The
+   specification sets no throughput under overload, so this is recorded as
+   a weakness and not as a failure. The late buffer of erc_sort is meant to
+   reduce the cost of late entries, and its slice figure has not been
+   measured.
