@@ -207,7 +207,10 @@ At twice the flow the link is full and most entries reach erc_sort after
 their slot was released. Each such entry is sent as a late frame of its own,
 so the slice sends fewer hits than at the rated flow, and the rest age out
 in the regions and in erc_sort, where they are counted. These figures were
-taken before the late buffer of erc_sort was merged. ``make stream-slice``
+taken before the late buffer of erc_sort was merged, and the slice has not
+been built since. On the overload case (``make stream-overload``, 2 x 4
+cores, 45 % of the link) the late buffer changed 2,622 late frames and
+1.409 pixel hits per link word into 2,483 and 1.435. ``make stream-slice``
 (50,000 crossings) has not been run to completion, because the slice
 simulates at 3 to 6 crossings per second.
 
