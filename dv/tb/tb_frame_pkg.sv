@@ -208,17 +208,17 @@ package tb_frame_pkg;
       int    line_number;
       string line;
       string tokens[$];
-      exact       = 1'b0;
-      late_min    = 0;
-      frames      = 0;
-      late_frames = 0;
+      exact        = 1'b0;
+      late_min     = 0;
+      frames       = 0;
+      late_frames  = 0;
       late_entries = 0;
       restart();
-      have_normal = 1'b0;
-      max_lag     = 0;
-      hits_seen   = 0;
-      line_number = 0;
-      file        = $fopen(path, "r");
+      have_normal  = 1'b0;
+      max_lag      = 0;
+      hits_seen    = 0;
+      line_number  = 0;
+      file         = $fopen(path, "r");
       if (file == 0) begin
         error = $sformatf("cannot open %s", path);
         return;
@@ -321,7 +321,6 @@ package tb_frame_pkg;
     // =========================================================================
     function bit check(frame_parser frame, int now);
       int    edge_index;
-      int    region;
       string key;
       int    index;
 
@@ -467,14 +466,14 @@ package tb_frame_pkg;
       string tokens[$];
       longint sum;
       int addr;
+      bit absent[int];
       if (!sent_complete()) begin
         error = missing();
         return 1'b0;
       end
+      foreach (hit_edge[i]) if (!hit_seen[i]) absent[hit_edge[i]] = 1'b1;
       foreach (flagged[k]) begin
-        bit absent = 1'b0;
-        foreach (hit_edge[i]) if (hit_edge[i] == flagged[k] && !hit_seen[i]) absent = 1'b1;
-        if (!absent) begin
+        if (!absent.exists(flagged[k])) begin
           error = $sformatf("frame of edge %0d flags hits_lost, but every hit of it was sent",
                             flagged[k]);
           return 1'b0;
