@@ -35,8 +35,10 @@ PARK_NIBBLE   = 0x3
 # Crossings a hit may take to reach the chip counters
 COUNT_SETTLE  = 32
 
-# Crossings from a leading edge to its status word at the column foot
+# Crossings from a leading edge to its status word at the column foot, and
+# the hold of a double column after the guard takes one of its regions
 STATUS_LAT    = 6
+CLR_HOLD      = STATUS_LAT + 4
 
 PCFG_WRITE    = 0
 PCFG_READ     = 1
@@ -45,7 +47,9 @@ PCFG_READ     = 1
 ERR_HOT       = 1
 ERR_STUCK     = 2
 ERR_BUDGET    = 3
+ERR_EVQ_OVF   = 5
 ERR_STORM     = 6
+ERR_ERRQ_OVF  = 7
 FLAG_HOT      = 1
 FLAG_STUCK    = 2
 
@@ -116,6 +120,7 @@ class Builder:
         self.drain = case.get("drain", DRAIN)
         self.nibble_override = None
         self.decoder_counts = {}
+        self.after_run = []
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -403,6 +408,8 @@ class Builder:
                 raise CaseError(f"hot region {region} may overflow, so its count is not known")
         self.mark_losses(events)
         self.storm_blocks()
+        for step in self.after_run:
+            step(self)
         if self.recovery is not None:
             recovered = [e for t, e in self.pairs if self.recovery <= t.crossing <= self.recovery + 8]
             if not recovered or any(e.loss or e.flags["storm"] or e.flags["hits_lost"] for e in recovered):
@@ -508,6 +515,8 @@ class Builder:
 
         with open(os.path.join(out, "events.txt"), "w") as f:
             for event in events:
+                if event.queue == "maybe":
+                    f.write("OPTIONAL\n")
                 if event.loss:
                     f.write(f"LOSS {event.crossing} {' '.join(event.loss)}\n")
                 if event.drain is not None:
@@ -539,7 +548,7 @@ class Builder:
 
         # Lane words of the expected output from this model's own link encoder
         with open(os.path.join(out, "lanes.txt"), "w") as f:
-            encoded = [ev.encode(event, tot_drop) for event in events]
+            encoded = [ev.encode(event, tot_drop) for event in events if event.queue == "kept"]
             for n, words in enumerate(link.lane_words(encoded, readbacks)):
                 f.write(f"W {n} " + " ".join(f"{w:08x}" for w in words) + "\n")
 
@@ -618,13 +627,22 @@ def _intake(b, edge, name):
     return None
 
 
+def _queued(b, edge, count):
+    """A counter over the triggers kept in the event queue, unknown while
+    some trigger may or may not have been lost to it."""
+    pairs = _since_reset(b, edge)
+    if any(e.queue == "maybe" for _, e in pairs):
+        return None
+    return count([e for _, e in pairs if e.queue == "kept"])
+
+
 COUNTERS = {
     "CHIP_ID":        lambda b, edge: CHIP_ID_VALUE,
     "TRIG_RECEIVED":  lambda b, edge: len(_since_reset(b, edge)),
     "TRIG_ACCEPTED":  lambda b, edge: sum(e.accepted for _, e in _since_reset(b, edge)),
-    "TRIG_REJ_SPACE": lambda b, edge: sum(e.flags["rej_spacing"] for _, e in _since_reset(b, edge)),
-    "TRIG_REJ_CAP":   lambda b, edge: sum(e.flags["rej_capacity"] for _, e in _since_reset(b, edge)),
-    "TRIG_EVQ_OVF":   lambda b, edge: 0,
+    "TRIG_REJ_SPACE": lambda b, edge: _queued(b, edge, lambda kept: sum(e.flags["rej_spacing"] for e in kept)),
+    "TRIG_REJ_CAP":   lambda b, edge: _queued(b, edge, lambda kept: sum(e.flags["rej_capacity"] for e in kept)),
+    "TRIG_EVQ_OVF":   lambda b, edge: _queued(b, edge, lambda kept: 0),
     "HITS_ACCEPTED":  lambda b, edge: _intake(b, edge, "HITS_ACCEPTED"),
     "DROP_FULL":      lambda b, edge: _intake(b, edge, "DROP_FULL"),
     "STORMS":         lambda b, edge: len([c for c, _ in b.model.storm_starts
@@ -633,7 +651,7 @@ COUNTERS = {
     "HOT_REGIONS":    lambda b, edge: len(b.expected_hot),
     "STUCK_REGIONS":  lambda b, edge: len(b.expected_stuck),
     "BUDGET_USED":    lambda b, edge: len(b.expected_hot) + len(b.expected_stuck),
-    "EVENTS":         lambda b, edge: len(_since_reset(b, edge)),
+    "EVENTS":         lambda b, edge: _queued(b, edge, len),
     "TIMEOUTS":       lambda b, edge: None,
     "BCID_ERR":       lambda b, edge: 0,
     "DROP_PURGE":     lambda b, edge: None if "timeout" in b.loss_everywhere else 0,
@@ -1269,6 +1287,30 @@ def guard_block(kind, dc, region_row, flag):
     return ("ERR", value, 0xF << 52 | 0xFF << 28 | 0xFF << 20 | 0x3 << 18)
 
 
+def hot_pixel(b, pixel, pulses, others=()):
+    """Pulses of a hot pixel, counted with the hits of its region at the
+    crossings in others. With no window strobe the region counts every
+    decided hit, and the one that reaches RATE_THR masks the pixels of its
+    entry at its decision. Returns the crossing of that hit."""
+    total = 0
+    for crossing in sorted(list(pulses) + list(others)):
+        total += 1
+        if total >= b.regs["RATE_THR"]:
+            decided = crossing
+            break
+    else:
+        raise CaseError(f"the hot pixel {pixel} never reaches RATE_THR")
+    if decided not in pulses or decided in others:
+        raise CaseError(f"the entry that reaches RATE_THR is not the hot pixel's {pixel} alone")
+    lands = decided + b.regs["LATENCY"]
+    b.set_mask(lands - 2, lands + 3, pixel[0], pixel[1], True)
+    _, quiet_lo, quiet_hi = b.mask_sets[-1]
+    for c in pulses:
+        if not quiet_lo - 3 <= c <= quiet_hi:
+            b.pulse(c, *pixel, 2)
+    return decided
+
+
 def case_noisy_stuck(b):
     start = preamble(b)
     cfg = b.case
@@ -1277,9 +1319,7 @@ def case_noisy_stuck(b):
     if b.regs["GUARD_WINDOW"] != 0:
         raise CaseError("the hot pixel needs GUARD_WINDOW 0, so its count never restarts")
 
-    # Hot pixel and a neighbour in its region. With no window strobe the
-    # region counts every decided hit, and the one that reaches RATE_THR
-    # masks the pixels of its entry at its decision.
+    # Hot pixel and a neighbour in its region
     hot = tuple(cfg.get("hot_pixel", (5, 6)))
     neighbour = (hot[0] ^ 1, hot[1])
     region = b.geometry.region(*hot)
@@ -1287,23 +1327,8 @@ def case_noisy_stuck(b):
     t0 = b.free_crossing(start + 40)
     hot_pulses = [t0 + period * k for k in range(cfg.get("hot_pulses", 40))]
     neighbour_pulses = [t0 + 7, t0 + 150, t0 + 260]
-    counted = sorted([(c, 1) for c in hot_pulses] + [(c, 1) for c in neighbour_pulses])
-    total = 0
-    for crossing, hits in counted:
-        total += hits
-        if total >= rate_thr:
-            decided = crossing
-            break
-    else:
-        raise CaseError("the hot pixel never reaches RATE_THR")
-    if decided not in hot_pulses or decided in neighbour_pulses:
-        raise CaseError("the entry that reaches RATE_THR is not the hot pixel's alone")
+    decided = hot_pixel(b, hot, hot_pulses, neighbour_pulses)
     lands = decided + latency
-    b.set_mask(lands - 2, lands + 3, hot[0], hot[1], True)
-    _, quiet_lo, quiet_hi = b.mask_sets[-1]
-    for c in hot_pulses:
-        if not quiet_lo - 3 <= c <= quiet_hi:
-            b.pulse(c, *hot, 2)
     for c in neighbour_pulses + [lands + 40, lands + 90]:
         b.pulse(c, *neighbour, 3)
     for c in [t0, decided, lands + 30, lands + 40, lands + 70,
@@ -1333,6 +1358,13 @@ def case_noisy_stuck(b):
         b.trigger(b.free_crossing(c))
     b.blocks.append(guard_block(ERR_STUCK, stuck_region[0], stuck_region[1], FLAG_STUCK))
     b.expected_stuck = (stuck_region,)
+
+    # A budget of two is used up by the stuck region, after its own block
+    budget = b.regs.get("AUTOMASK_BUDGET", 32)
+    if budget < 2:
+        raise CaseError("both regions must be auto-masked, so AUTOMASK_BUDGET is at least 2")
+    if budget == 2:
+        b.blocks.append(("ERR", ERR_BUDGET << 52 | budget << 28, 0xF << 52 | 0xFF << 28))
     edge = b.pixcfg(held_hi + 160, PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
     p = stuck[0] % 2 + 2 * (stuck[1] % 2)
     edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
@@ -1353,6 +1385,36 @@ def case_noisy_stuck(b):
     b.write(edge + 4 * period, "STATUS_PERIOD", 0)
     b.blocks.append(("STAT+", lambda b, edge=edge: (_hits_since_reset(b, edge) & 0xFFFF) << 24 | 2,
                      0xFFFF << 24 | 0xFFFF << 8 | 0xFF))
+
+
+def case_clear_hold(b):
+    """Two hot regions of one double column, the upper one flagged offset
+    crossings after the lower one is taken. An offset of CLR_HOLD flags it
+    as the hold of the double column ends. Each region must be counted and
+    reported once, and each hot pixel masked."""
+    start = preamble(b)
+    cfg = b.case
+    if b.regs["GUARD_WINDOW"] != 0:
+        raise CaseError("the hot pixels need GUARD_WINDOW 0, so their counts never restart")
+    offset = CLR_HOLD + cfg.get("offset", 0)
+    lower = tuple(cfg.get("lower_pixel", (4, 2)))
+    upper = tuple(cfg.get("upper_pixel", (4, 10)))
+    if lower[0] // 2 != upper[0] // 2 or lower[1] // 2 >= upper[1] // 2:
+        raise CaseError("the two pixels must be in one double column, the lower one first")
+    period = cfg.get("hot_period", 24)
+    t0 = b.free_crossing(start + 40)
+    count = b.regs["RATE_THR"] + 4
+    hot_pixel(b, lower, [t0 + period * k for k in range(count)])
+    hot_pixel(b, upper, [t0 + offset + period * k for k in range(count)])
+    edge = t0 + period * count + b.regs["LATENCY"] + 4 * POINT_MARGIN
+    for pixel in (lower, upper):
+        region = b.geometry.region(*pixel)
+        b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
+        edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
+        p = pixel[0] % 2 + 2 * (pixel[1] % 2)
+        edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    b.expected_hot = (b.geometry.region(*lower), b.geometry.region(*upper))
+    counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
 def case_timeout(b):
@@ -1668,6 +1730,106 @@ def case_cmd_errors(b):
     b.triggers = triggers
 
 
+def case_evq_overflow(b):
+    """Window-8 triggers at every crossing hold the event builder on their
+    sweeps, and the triggers after them, rejected for spacing, fill the
+    event queue. Those that find it full are lost, and the next event kept
+    carries their count. Triggers that may or may not find it full are
+    optional events, and the counters close the balance."""
+    start = preamble(b)
+    cfg = b.case
+    if b.regs["WINDOW"] != 8 or b.regs["SPACING"] != 1:
+        raise CaseError("the sweep backlog needs WINDOW 8 and SPACING 1")
+
+    # Backlog of accepted window-8 triggers, with a few clusters
+    x = crossing_after_sync(b, trigger_edge(b, start + 2 * POINT_MARGIN))
+    backlog = cfg.get("backlog", 48)
+    for k in range(backlog):
+        b.trigger(x + k, required=False)
+    for k in range(0, backlog, 12):
+        cluster(b, x + k, (3 * k) % (b.geometry.cols - 2), (5 * k) % (b.geometry.rows - 2))
+    last_accepted = max(t.crossing for t in b.triggers)
+
+    # Triggers at every crossing that the spacing rejects, until the queue
+    # has certainly been full for a while
+    act = b.write(trigger_edge(b, last_accepted) + 4, "SPACING", 255)
+    first = act + 2 * POINT_MARGIN - b.regs["LATENCY"] + params.DEC_PIPE
+    train = cfg.get("train", 190)
+    if first + train >= last_accepted + 255:
+        raise CaseError("the train reaches past the spacing of the last accepted trigger")
+    for k in range(train):
+        b.trigger(first + k, required=False)
+
+    # One trigger once the queue has drained carries the last lost run
+    edge = after_events(b)
+    b.write(edge, "SPACING", 1)
+    closing = b.free_crossing(edge + 4 * POINT_MARGIN)
+    cluster(b, closing, 4, 4)
+    b.trigger(closing)
+    b.random_hits(start, closing + 40, cfg.get("rate_scale", 0.02))
+    end = after_events(b)
+    edge = counter_reads(b, end, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "TRIG_REJ_SPACE", "TRIG_EVQ_OVF", "EVENTS"])
+    b.read(edge, "ERRQ_OVF", None)
+
+    # Every trigger is kept or lost, and the lost ones reach the events and
+    # the counter. Overflow pulses come faster than the lanes take blocks,
+    # so the error queue fills, and an EVQ_OVF block that finds it full is
+    # lost with its count and reported by an ERRQ_OVF block.
+    def relations(b):
+        pairs = _since_reset(b, end)
+        lost = b.model.evq_lost_min
+        maybe = sum(e.queue == "maybe" for _, e in pairs)
+        if lost == 0:
+            raise CaseError("no trigger certainly finds the event queue full")
+        overflow = f"{ADDRESS['TRIG_EVQ_OVF']:04x}"
+        b.relations += [
+            f"CHECK EQ {len(pairs)} +R{ADDRESS['TRIG_ACCEPTED']:04x} +R{ADDRESS['TRIG_REJ_SPACE']:04x} "
+            f"+R{overflow}",
+            f"CHECK EQ {len(pairs)} +R{ADDRESS['EVENTS']:04x} +R{overflow}",
+            f"CHECK EQ 0 +R{overflow} -L",
+            f"CHECK GE 0 +R{overflow} -B{ERR_EVQ_OVF:x}",
+            f"CHECK GE 1 +K{ERR_EVQ_OVF:x}",
+            f"CHECK EQ 0 +R{ADDRESS['ERRQ_OVF']:04x} -B{ERR_ERRQ_OVF:x}",
+            f"CHECK GE {lost} +R{overflow}",
+            f"CHECK GE {-maybe} -R{overflow}",
+        ]
+        b.notes.append(f"at least {lost} triggers lost to the full event queue, {maybe} optional")
+    b.after_run.append(relations)
+    b.blocks.append(("ERR*", ERR_EVQ_OVF << 52, 0xF << 52))
+    b.blocks.append(("ERR*", ERR_ERRQ_OVF << 52, 0xF << 52))
+
+
+def case_errq_overflow(b):
+    """Status blocks at every crossing against one control block in
+    CTRL_CAP per lane fill the error queue. Every block lost is counted in
+    ERRQ_OVF and reported by the ERRQ_OVF blocks once the queue has room."""
+    start = preamble(b)
+    cfg = b.case
+    cap = b.regs["CTRL_CAP"]
+    act = b.write(start, "STATUS_PERIOD", 1)
+    stop = b.write(act + cfg.get("status_crossings", 200), "STATUS_PERIOD", 0)
+    edge = counter_reads(b, stop + 4 * POINT_MARGIN, ["CHIP_ID"])
+
+    # The lanes take at most one control block in CTRL_CAP indices each,
+    # and the queue holds eight, so the rest of the blocks are lost
+    span = stop - act
+    indices = (span + 4) * 16 // 33 + 1
+    sent = params.LANES * (indices // cap + 1)
+    least = span - 4 - sent - 8
+    if least <= 0:
+        raise CaseError("the status blocks fit the lanes, so none is lost")
+    edge = b.read(edge + 200, "ERRQ_OVF", None)
+    b.read(edge, "HITS_ACCEPTED", 0)
+    overflow = f"{ADDRESS['ERRQ_OVF']:04x}"
+    b.relations += [f"CHECK EQ 0 +R{overflow} -B{ERR_ERRQ_OVF:x}",
+                    f"CHECK GE 1 +K{ERR_ERRQ_OVF:x}",
+                    f"CHECK GE {least} +R{overflow}",
+                    f"CHECK GE {-(span + 4)} -R{overflow}"]
+    b.notes.append(f"status blocks for {span} crossings, at least {least} lost")
+    b.blocks.append(("STAT*", 0, 0xFFFF << 24 | 0xFFFF << 8 | 0xFF))
+    b.blocks.append(("ERR*", ERR_ERRQ_OVF << 52, 0xF << 52))
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -1689,6 +1851,9 @@ CASES = {
     "lanes_reset_bx":   case_lanes_reset_bx,
     "bcr_burst":        case_bcr_burst,
     "cmd_errors":       case_cmd_errors,
+    "evq_overflow":     case_evq_overflow,
+    "errq_overflow":    case_errq_overflow,
+    "clear_hold":       case_clear_hold,
 }
 
 

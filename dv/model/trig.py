@@ -30,6 +30,10 @@ KEEP_SLACK = 8
 
 LATENCY_RESET = 500
 
+# Crossings between a trigger symbol and the moment erc_trig checks the
+# event queue, on either side
+EVQ_SLACK = 4
+
 FLAG_NAMES = ("rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
               "storm", "evq_ovf", "col_ovf", "trunc", "timeout")
 
@@ -65,6 +69,7 @@ class Event:
     dropped: object = 0
     loss: tuple = ()
     drain: object = None
+    queue: str = "kept"
 
     @property
     def accepted(self):
@@ -422,6 +427,16 @@ class TrigModel:
         self.by_crossing = by_crossing
         self.find_storms()
 
+        # Event queue. With room for every entry that may still wait at the
+        # late bound DRAIN, a trigger is kept. Otherwise it may be lost, and
+        # it is written as optional. An entry is taken by the event builder
+        # at the earliest at the end of the accepted event ahead of it, whose
+        # last sweep ends no earlier than sweep_end, so at most the entries
+        # taken by then have made room. Every other trigger beyond the depth
+        # is certainly lost, which gives the least number lost.
+        taken_early = []
+        early_end = 0
+        self.evq_lost_min = 0
         resets = sorted(self.periphery_resets)
         for trigger in sorted(self.triggers, key=lambda t: t.arrival):
             while ecr and ecr[0] <= trigger.arrival:
@@ -434,10 +449,17 @@ class TrigModel:
                 sweep_end = None
                 tags = []
                 leaves = []
+                taken_early = []
+                early_end = 0
 
             flags = dict.fromkeys(FLAG_NAMES, False)
             latency = latency_at(trigger.arrival)
             last_decision = trigger.crossing + trigger.window - 1 + latency
+
+            queued = sum(1 for leave in leaves if leave > trigger.arrival - EVQ_SLACK)
+            queue = "maybe" if queued >= params.EVQ_DEPTH else "kept"
+            taken = sum(1 for t in taken_early if t <= trigger.arrival + EVQ_SLACK)
+            self.evq_lost_min = max(self.evq_lost_min, len(taken_early) + 1 - taken - params.EVQ_DEPTH)
 
             if last_accepted is not None and trigger.crossing - last_accepted < max(1, trigger.spacing):
                 flags["rej_spacing"] = True
@@ -451,13 +473,12 @@ class TrigModel:
                         f"trigger at {trigger.arrival} may or may not find "
                         f"{self.geometry.tags} tags in flight")
 
-            queued = sum(1 for leave in leaves if leave > trigger.arrival)
-            if queued >= params.EVQ_DEPTH:
-                raise Unpredictable(f"trigger at {trigger.arrival} may find the event queue full")
-
             event = Event(label=self.label(trigger), bcid=self.bcid(trigger.crossing, trigger.arrival),
                           trig_cnt=trig_cnt, crossing=trigger.crossing,
-                          window=trigger.window, flags=flags)
+                          window=trigger.window, flags=flags, queue=queue)
+            if queue == "maybe" and event.accepted:
+                raise Unpredictable(f"trigger at {trigger.arrival} may find the event queue full "
+                                    f"and would take a tag")
             leave = trigger.arrival + self.drain
             trig_cnt = (trig_cnt + 1) % params.EV_CNT_MOD
 
@@ -486,6 +507,9 @@ class TrigModel:
                 tags.append((sweep_end, last_decision + self.drain))
                 leave = last_decision + self.drain
             leaves.append(leave)
+            taken = max(early_end, trigger.arrival)
+            taken_early.append(taken)
+            early_end = max(taken, sweep_end) if event.accepted else taken
             events.append(event)
         return events
 

@@ -280,7 +280,12 @@ package tb_check_pkg;
     int    event_must [$];
     int    event_cross[$];
     int    event_drain[$];
+    bit    event_optional[$];
     int    got_count;
+    int    position;
+    int    carry;
+    int    skipped;
+    longint evq_lost_sum;
     int    got_lines;
     int    got_file;
     int    missing_sum   [string];
@@ -303,8 +308,14 @@ package tb_check_pkg;
       int    first_crossing;
       int    drain;
       int    bit_index;
+      bit    optional;
       name           = title;
       got_count      = 0;
+      position       = 0;
+      carry          = 0;
+      skipped        = 0;
+      evq_lost_sum   = 0;
+      optional       = 1'b0;
       got_lines      = 0;
       lossy_events   = 0;
       lossy_short    = 0;
@@ -343,7 +354,13 @@ package tb_check_pkg;
             else drain = fields[1].atoi();
             continue;
           end
+          "OPTIONAL": begin
+            optional = 1'b1;
+            continue;
+          end
           "EVENT": begin
+            event_optional.push_back(optional);
+            optional = 1'b0;
             event_first.push_back(lines.size());
             event_size.push_back(0);
             event_loss.push_back(loss);
@@ -371,14 +388,38 @@ package tb_check_pkg;
       return event_first.size();
     endfunction
 
+    // Optional events left at the end count as lost to the event queue
     function bit complete();
-      return got_count >= event_first.size();
+      for (int i = position; i < event_first.size(); i++) begin
+        if (!event_optional[i]) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     function string missing();
       if (complete()) return "";
       return $sformatf("%s: %0d of %0d events seen, next expected '%s'", name, got_count,
-                       event_first.size(), lines[event_first[got_count]]);
+                       event_first.size(), lines[event_first[position]]);
+    endfunction
+
+    // An optional event that does not arrive was lost to a full event queue.
+    // Its own count and the triggers lost before it move to the next event
+    // seen, whose evq_lost and evq_ovf flag are raised to match.
+    function void skip_lost(string header);
+      string fields[$];
+      while (position < event_first.size() && event_optional[position] &&
+             !line_checker::same(lines[event_first[position]], header)) begin
+        split_fields(lines[event_first[position] + event_size[position] - 1], fields);
+        carry += fields[3].atoi() + 1;
+        skipped++;
+        position++;
+      end
+      if (carry == 0 || position >= event_first.size()) return;
+      split_fields(lines[event_first[position] + event_size[position] - 1], fields);
+      lines[event_first[position] + event_size[position] - 1] = $sformatf(
+          "END %s %s %0d %03h", fields[1], fields[2], fields[3].atoi() + carry,
+          fields[4].atohex() | (1 << flag_bit("evq_ovf")));
+      carry = 0;
     endfunction
 
     function void close();
@@ -401,7 +442,9 @@ package tb_check_pkg;
         $fdisplay(got_file, "%s", seen[i]);
         got_lines++;
       end
-      index = got_count;
+      skip_lost(seen[0]);
+      index = position;
+      position++;
       got_count++;
       if (index >= event_first.size()) begin
         message = $sformatf("%s: event %0d seen and none expected: '%s'", name, index, seen[0]);
@@ -427,6 +470,7 @@ package tb_check_pkg;
       bit [8:0] flags;
       split_fields(end_line, fields);
       flags = 9'(fields[4].atohex());
+      evq_lost_sum += longint'(fields[3].atoi());
       for (int b = 0; b < 9; b++) begin
         if (flags[b]) flagged[flag_name(b)]++;
       end
@@ -544,10 +588,14 @@ package tb_check_pkg;
   // ===========================================================================
   // Each expected line is "ERR <value> <care>" or "STAT <value> <care>" with
   // 14 hexadecimal digits of payload each, compared under the care mask.
+  // The count field (bits 35:20) of every error block is summed by kind for
+  // the counter relations.
   class block_checker;
     string       kinds [$];
     bit   [55:0] values[$];
     bit   [55:0] cares [$];
+    longint      kind_sum  [int];
+    longint      kind_count[int];
     int          got_count;
     int          position;
     int          repeats;
@@ -568,7 +616,7 @@ package tb_check_pkg;
       if (message.len() > 0) return;
       foreach (text[i]) begin
         split_fields(text[i], fields);
-        if (fields.size() != 3 || !(fields[0] inside {"ERR", "STAT", "ERR+", "STAT+"})) begin
+        if (fields.size() != 3 || !(fields[0] inside {"ERR", "STAT", "ERR+", "STAT+", "ERR*", "STAT*"})) begin
           message = $sformatf("bad block line '%s'", text[i]);
           return;
         end
@@ -580,28 +628,55 @@ package tb_check_pkg;
       end
       got_file = $fopen(got_path, "w");
       if (got_file == 0) message = $sformatf("cannot write %s", got_path);
+      for (int k = 0; k < 16; k++) begin
+        kind_sum[k]   = 0;
+        kind_count[k] = 0;
+      end
+    endfunction
+
+    function string suffix(int index);
+      return kinds[index].substr(kinds[index].len() - 1, kinds[index].len() - 1);
     endfunction
 
     function bit repeatable(int index);
-      return kinds[index].substr(kinds[index].len() - 1, kinds[index].len() - 1) == "+";
+      return suffix(index) == "+";
+    endfunction
+
+    function bit starred(int index);
+      return suffix(index) == "*";
     endfunction
 
     function bit fits(int index, string kind, bit [55:0] payload);
       string base;
-      base = repeatable(index) ? kinds[index].substr(0, kinds[index].len() - 2) : kinds[index];
+      base = (repeatable(index) || starred(index)) ? kinds[index].substr(0, kinds[index].len() - 2)
+                                                   : kinds[index];
       return kind == base && (payload & cares[index]) == (values[index] & cares[index]);
     endfunction
 
-    // A line ending in + stands for one or more blocks in a row
+    // A line ending in + stands for one or more blocks in a row. A run of
+    // lines ending in * stands for any number of blocks, each matching one
+    // line of the run, in any order.
     function bit add(bit [7:0] btype, bit [55:0] payload);
       string kind;
       kind = (btype == 8'h55) ? "ERR" : "STAT";
       $fdisplay(got_file, "%s %014h", kind, payload);
       got_count++;
+      if (btype == 8'h55) begin
+        kind_sum[int'(payload[55:52])] += longint'(payload[35:20]);
+        kind_count[int'(payload[55:52])]++;
+      end
       forever begin
         if (position >= kinds.size()) begin
           message = $sformatf("block %0d: expected none, seen %s %014h", got_count - 1, kind, payload);
           return 1'b0;
+        end
+        if (starred(position)) begin
+          for (int i = position; i < kinds.size() && starred(i); i++) begin
+            if (fits(i, kind, payload)) return 1'b1;
+          end
+          while (position < kinds.size() && starred(position)) position++;
+          repeats = 0;
+          continue;
         end
         if (fits(position, kind, payload)) begin
           if (repeatable(position)) repeats++;
@@ -619,8 +694,11 @@ package tb_check_pkg;
     endfunction
 
     function bit complete();
-      return position >= kinds.size() ||
-          (position == kinds.size() - 1 && repeatable(position) && repeats > 0);
+      int index;
+      index = position;
+      if (index < kinds.size() && repeatable(index) && repeats > 0) index++;
+      while (index < kinds.size() && starred(index)) index++;
+      return index >= kinds.size();
     endfunction
 
     function string missing();
@@ -642,8 +720,10 @@ package tb_check_pkg;
   // compares so with the constant. A term is a sign and R<addr> (last readback
   // of that register), S<flag> (hits missing from events charged to the flag,
   // once per event), U<flag> (the same, once per hit), F<flag> (events seen
-  // with the flag) or N<flag> (events that could lose hits to the flag and
-  // were seen without it).
+  // with the flag), N<flag> (events that could lose hits to the flag and
+  // were seen without it), L (evq_lost summed over the events seen), B<kind>
+  // (count field summed over the error blocks of that kind) or K<kind>
+  // (error blocks of that kind).
   class relation_checker;
     string  relations[$];
     int     checked;
@@ -656,7 +736,7 @@ package tb_check_pkg;
       message = read_lines(path, relations);
     endfunction
 
-    function bit run(longint readback[int], event_checker events);
+    function bit run(longint readback[int], event_checker events, block_checker blocks);
       string  fields[$];
       longint total;
       longint value;
@@ -686,6 +766,9 @@ package tb_check_pkg;
             "U": value = events.missing_unique.exists(what) ? longint'(events.missing_unique[what]) : -1;
             "F": value = events.flagged.exists(what) ? longint'(events.flagged[what]) : -1;
             "N": value = events.unflagged.exists(what) ? longint'(events.unflagged[what]) : -1;
+            "L": value = (what.len() == 0) ? events.evq_lost_sum : -1;
+            "B": value = blocks.kind_sum.exists(what.atohex()) ? blocks.kind_sum[what.atohex()] : -1;
+            "K": value = blocks.kind_count.exists(what.atohex()) ? blocks.kind_count[what.atohex()] : -1;
             default: value = -1;
           endcase
           if (value < 0) begin

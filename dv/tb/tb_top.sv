@@ -223,8 +223,8 @@ module tb_top #(
     $display("BITS %0d event bits, %0d events, %0d pixel hits", event_bits, parser.events,
              event_hits);
     $display(
-        "CHECKS %0d events (%0d in conservation mode, %0d short of the model), %0d readbacks, %0d %s",
-        event_check.got_count, event_check.lossy_events, event_check.lossy_short,
+        "CHECKS %0d events (%0d in conservation mode, %0d short of the model, %0d optional absent), %0d readbacks, %0d %s",
+        event_check.got_count, event_check.lossy_events, event_check.lossy_short, event_check.skipped,
         ctrl_check.got_count, block_check.got_count,
         $sformatf("blocks, %0d relations", relations.checked));
     if (latency_limit > 0.0) begin
@@ -353,7 +353,8 @@ module tb_top #(
       end
     end
 
-    if (!record_events && !relations.run(readback, event_check)) fail(relations.message);
+    if (!record_events && !relations.run(readback, event_check, block_check))
+      fail(relations.message);
     u_cover.finish(flips, slips);
     summary(finish_at);
     event_check.close();
