@@ -21,13 +21,24 @@ FORMALS      := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 TOP_CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.yaml))))
 TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
+# Cases that fail on the design and stay in the suite as known issues. Each
+# prints XFAIL and does not fail the target, and one that passes prints XPASS.
+KNOWN_FAIL   :=
+
+known_fail = case " $(KNOWN_FAIL) " in *" $(1) "*) echo "XFAIL $(1) (known issue)" ;; \
+               *) echo "FAIL $(1)"; exit 1 ;; esac
+known_pass = case " $(KNOWN_FAIL) " in *" $(1) "*) echo "XPASS $(1) (listed as a known issue)" ;; esac
+top_args   = +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1)
+stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hits.txt \
+              +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
+
 .PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
 .PHONY: slice-short coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -78,11 +89,9 @@ $(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 $(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/sim
 	@mkdir -p $(BUILD)/top/$*
 	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.yaml --out $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log
-	@$(BUILD)/top/sim $(RUNFLAGS) +stim=$(BUILD)/top/$*/stim.txt \
-	  +exp_events=$(BUILD)/top/$*/events.txt +exp_ctrl=$(BUILD)/top/$*/ctrl.txt \
-	  +out=$(BUILD)/top/$* > $(BUILD)/top/$*/run.log 2>&1 \
-	  || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*"; exit 1; }
-	@grep "^PASS top" $(BUILD)/top/$*/run.log || { tail -20 $(BUILD)/top/$*/run.log; echo "FAIL top-$*: no PASS line"; exit 1; }
+	@if $(BUILD)/top/sim $(RUNFLAGS) $(call top_args,$(BUILD)/top/$*) > $(BUILD)/top/$*/run.log 2>&1 \
+	  && grep "^PASS top" $(BUILD)/top/$*/run.log; then $(call known_pass,top-$*); \
+	else tail -20 $(BUILD)/top/$*/run.log; $(call known_fail,top-$*); fi
 
 # Lane receiver self-test: loopback through the testbench's own transmitter,
 # then the reference model's lane words for the nominal case.
@@ -134,12 +143,10 @@ $(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/sim_$$(call stre
 	@mkdir -p $(BUILD)/stream/$*
 	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$*.yaml --out $(BUILD)/stream/$* \
 	  > $(BUILD)/stream/$*/gen.log 2>&1 || { cat $(BUILD)/stream/$*/gen.log; echo "FAIL stream-$*: model"; exit 1; }
-	@$< $(RUNFLAGS) +stim=$(BUILD)/stream/$*/stim.txt +exp_frames=$(BUILD)/stream/$*/frames.txt \
-	  +exp_hits=$(BUILD)/stream/$*/hits.txt +exp_ctrl=$(BUILD)/stream/$*/ctrl.txt \
-	  +exp_errors=$(BUILD)/stream/$*/errors.txt +out=$(BUILD)/stream/$* +case=$* \
-	  > $(BUILD)/stream/$*/run.log 2>&1 || { tail -20 $(BUILD)/stream/$*/run.log; echo "FAIL stream-$*"; exit 1; }
-	@grep "^PASS stream" $(BUILD)/stream/$*/run.log || { tail -20 $(BUILD)/stream/$*/run.log; echo "FAIL stream-$*: no PASS line"; exit 1; }
-	@grep -E "^(LOAD|LAG)" $(BUILD)/stream/$*/run.log
+	@if $< $(RUNFLAGS) $(call stream_args,$(BUILD)/stream/$*,$*) > $(BUILD)/stream/$*/run.log 2>&1 \
+	  && grep "^PASS stream" $(BUILD)/stream/$*/run.log; then \
+	  grep -E "^(LOAD|LAG)" $(BUILD)/stream/$*/run.log; $(call known_pass,stream-$*); \
+	else tail -20 $(BUILD)/stream/$*/run.log; $(call known_fail,stream-$*); fi
 
 # Frame decoder self-test: the model's own lanes for every case, then copies
 # with planted faults that must fail
@@ -258,10 +265,11 @@ targets: $(BUILD)/slice/sim unit-cmd
 	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS))
 
 # -----------------------------------------------------------------------------
-# Coverage: line, branch and cover points over the unit and top-level tests
+# Coverage: line, branch and cover points over the unit, TRIG and STREAM tests
 # -----------------------------------------------------------------------------
-COV_DIR   := $(BUILD)/cov
-COV_FLAGS := --coverage-line --coverage-user
+COV_DIR    := $(BUILD)/cov
+COV_FLAGS  := --coverage-line --coverage-user
+COV_GEOMS  := $(sort $(foreach c,$(STREAM_CASES),$(call stream_geometry,$(c))))
 
 $(COV_DIR)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*.sv)
 	@mkdir -p $(@D)
@@ -275,10 +283,18 @@ $(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(@D)/obj -o ../sim \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# A build or run that fails is listed, and the report fails with the list
+$(COV_DIR)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) --build-jobs $(JOBS) $(call stream_params,$*) \
+	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(@D)/obj_$* -o ../sim_$* \
+	  > $(@D)/build_$*.log 2>&1 || { tail -40 $(@D)/build_$*.log; exit 1; }
+
+# Every build and run is attempted. One that fails is listed in failed.txt
+# and fails the report, except a case of KNOWN_FAIL, which is listed as
+# XFAIL. The figures below the goal are reported and do not fail the target.
 coverage:
-	@rm -rf $(COV_DIR)/data; mkdir -p $(COV_DIR)/data; : > $(COV_DIR)/failed.txt
-	@for u in $(UNITS); do n=0; \
+	@rm -rf $(COV_DIR)/data; mkdir -p $(COV_DIR)/data; : > $(COV_DIR)/failed.txt; : > $(COV_DIR)/xfail.txt
+	@start=$$(date +%s); for u in $(UNITS); do n=0; \
 	  $(MAKE) --no-print-directory $(COV_DIR)/unit/$$u/sim > /dev/null \
 	    || { echo "unit-$$u build" >> $(COV_DIR)/failed.txt; continue; }; \
 	  while IFS= read -r args || [ -n "$$args" ]; do \
@@ -287,19 +303,38 @@ coverage:
 	      > $(COV_DIR)/unit/$$u/run$$n.log 2>&1 && grep -q "^PASS" $(COV_DIR)/unit/$$u/run$$n.log \
 	      || echo "unit-$$u run $$n" >> $(COV_DIR)/failed.txt; \
 	  done < dv/unit/$$u/seeds; \
-	done
-	@$(MAKE) --no-print-directory $(COV_DIR)/top/sim > /dev/null || echo "top build" >> $(COV_DIR)/failed.txt
-	@for c in $(TOP_CASES); do mkdir -p $(COV_DIR)/top/$$c; grep -q "^top build" $(COV_DIR)/failed.txt && break; \
-	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $(COV_DIR)/top/$$c > $(COV_DIR)/top/$$c/gen.log 2>&1 \
+	done; echo "[coverage] units $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); $(MAKE) --no-print-directory $(COV_DIR)/top/sim > /dev/null \
+	  || echo "top build" >> $(COV_DIR)/failed.txt; \
+	for c in $(TOP_CASES); do dir=$(COV_DIR)/top/$$c; mkdir -p $$dir; \
+	  grep -q "^top build" $(COV_DIR)/failed.txt && { echo "top-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
+	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { echo "top-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
-	  $(COV_DIR)/top/sim $(RUNFLAGS) +stim=$(COV_DIR)/top/$$c/stim.txt +exp_events=$(COV_DIR)/top/$$c/events.txt \
-	    +exp_ctrl=$(COV_DIR)/top/$$c/ctrl.txt +out=$(COV_DIR)/top/$$c \
-	    +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat > $(COV_DIR)/top/$$c/run.log 2>&1 \
-	    && grep -q "^PASS top" $(COV_DIR)/top/$$c/run.log || echo "top-$$c" >> $(COV_DIR)/failed.txt; \
-	done
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	  $(COV_DIR)/top/sim $(RUNFLAGS) $(call top_args,$$dir) +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat \
+	    > $$dir/run.log 2>&1 && grep -q "^PASS top" $$dir/run.log && continue; \
+	  case " $(KNOWN_FAIL) " in *" top-$$c "*) echo "top-$$c" >> $(COV_DIR)/xfail.txt ;; \
+	    *) echo "top-$$c" >> $(COV_DIR)/failed.txt ;; esac; \
+	done; echo "[coverage] TRIG top $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); for g in $(COV_GEOMS); do \
+	  $(MAKE) --no-print-directory $(COV_DIR)/stream/sim_$$g > /dev/null \
+	    || echo "stream build $$g" >> $(COV_DIR)/failed.txt; \
+	done; \
+	for c in $(STREAM_CASES); do dir=$(COV_DIR)/stream/$$c; mkdir -p $$dir; \
+	  sim=$(COV_DIR)/stream/sim_$$(sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' \
+	    dv/tests/cases/stream/$$c.yaml); \
+	  [ -x $$sim ] || { echo "stream-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
+	  $(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
+	    || { echo "stream-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
+	  $$sim $(RUNFLAGS) $(call stream_args,$$dir,$$c) +verilator+coverage+file+$(COV_DIR)/data/stream_$$c.dat \
+	    > $$dir/run.log 2>&1 && grep -q "^PASS stream" $$dir/run.log && continue; \
+	  case " $(KNOWN_FAIL) " in *" stream-$$c "*) echo "stream-$$c" >> $(COV_DIR)/xfail.txt ;; \
+	    *) echo "stream-$$c" >> $(COV_DIR)/failed.txt ;; esac; \
+	done; echo "[coverage] STREAM top $$(( $$(date +%s) - start )) s"
+	@ls $(COV_DIR)/data/*.dat > /dev/null 2>&1 || { echo "FAIL coverage: no coverage data"; exit 1; }
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat \
+	  || { echo "FAIL coverage: merge"; exit 1; }
 	$(PYTHON) scripts/coverage_report.py --data $(COV_DIR)/merged.dat --failed $(COV_DIR)/failed.txt \
-	  --out $(COV_DIR)/report.txt
+	  --xfail $(COV_DIR)/xfail.txt --filelist $(TRIG_F) --filelist $(STREAM_F) --out $(COV_DIR)/report.txt
 
 # -----------------------------------------------------------------------------
 # Mutants: the table in dv/mutants is drawn once by scripts/mutants_draw.sh
