@@ -90,13 +90,13 @@ stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS>`` first, then ``H <n> <col>
                 <len>`` (reset low at edges n to n + len - 1) and ``E <n>``
                 (last stimulus edge), sorted by n
 events.txt      expected EVENT, FRAME, HIT and END lines of the event format,
-                each event optionally preceded by ``LOSS`` and ``DRAIN``
-                lines (section 4)
+                each event optionally preceded by ``LOSS``, ``DRAIN`` and
+                ``OPTIONAL`` lines (section 4)
 ctrl.txt        ``RDBK <addr> <data>`` per readback block, 4 and 8 hexadecimal
                 digits in lower case, or ``*`` for data checked by a relation
 blocks.txt      ``ERR <value> <care>`` or ``STAT <value> <care>`` per status or
                 error block, 14 hexadecimal digits of payload each, ``+``
-                after the kind for one or more blocks
+                after the kind for one or more blocks, ``*`` for any number
 relations.txt   ``CHECK <EQ|GE> <constant> <term> ...`` per counter relation
 lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
                 per crossing, read only by ``tb_lanes``
@@ -154,8 +154,9 @@ and expected files that hold no event and no readback fail.
    PASS top <case> (<N> events, <M> readbacks compared)
 
 The ``CHECKS`` line of the run log gives the events compared, how many of
-them in conservation mode and how many short of the model, and the
-readbacks, blocks and relations checked.
+them in conservation mode, how many short of the model and how many
+optional events were absent, and the readbacks, blocks and relations
+checked.
 
 Events
 ------
@@ -175,6 +176,13 @@ charged as above. The named flags themselves are not compared, except that
 a flag named with a trailing ``!`` must be set, which the model asks for
 where a crossing of the window certainly dropped hits.
 
+An event preceded by ``OPTIONAL`` belongs to a trigger that may have found
+the event queue full. When the next decoded event does not have its EVENT
+line, the optional event is taken as lost and skipped. The evq_lost count
+of a skipped event, plus one for the event itself, is then added to the
+evq_lost of the next event that is decoded, and that event must carry the
+evq_ovf flag. Optional events left at the end of the run count as lost.
+
 Blocks
 ------
 
@@ -182,10 +190,14 @@ Every status block (type 0x4B) and error block (type 0x55) is compared with
 the next line of ``blocks.txt``. The type must match, and the 56-bit payload
 must equal the expected value in every bit set in the care mask. A line
 whose kind ends in ``+`` (``STAT+``) stands for one or more such blocks in a
-row, for status blocks whose number depends on the phase of the period. The model
-leaves the crossing count of every block, and the matrix timestamp of a STORM
-block, out of the mask, because the ports do not fix them. Blocks seen after
-the last expected one fail the run.
+row, for status blocks whose number depends on the phase of the period. A
+run of lines whose kind ends in ``*`` stands for any number of blocks, each
+of which matches one line of the run, in any order. The model uses it where
+the error queue overflows, so that status, EVQ_OVF and ERRQ_OVF blocks
+interleave by timing. The model leaves the crossing count of every block,
+the matrix timestamp of a STORM block and the sync crossing count of a
+CMD_SLIP block out of the mask, because the ports do not fix them. Blocks
+seen after the last expected one fail the run.
 
 Relations
 ---------
@@ -202,6 +214,10 @@ S<flag>     hits missing from events and charged to the flag, per event
 U<flag>     the same, each pixel hit counted once
 F<flag>     events seen with the flag
 N<flag>     events that could lose hits to the flag and were seen without it
+L           evq_lost summed over the events seen
+B<kind>     count field (bits 35:20) summed over the error blocks of that
+            kind (hexadecimal)
+K<kind>     error blocks seen of that kind
 ==========  ================================================================
 
 A register named in a relation and never read back fails the run. For

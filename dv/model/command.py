@@ -215,6 +215,9 @@ class Decoder:
         self.acted = []
         self.losses = []
         self.locks = []
+        self.good = None
+        self.kinds = set()
+        self.slips = []
 
     def run(self, nibbles, snapshot_at=None):
         """nibbles: (edge, value) for consecutive edges. The counters are
@@ -242,7 +245,19 @@ class Decoder:
             self.anchor[a] = anchor
         return confirmed
 
-    def _lose(self, edge, moved):
+    def _good_sync(self, first):
+        self.good = first
+        self.kinds = set()
+
+    def _lose(self, edge, moved, sync_first=None):
+        """Loss or move declared by the window that ends at edge. A move
+        makes its own sync, whose first nibble is sync_first, the last good
+        one."""
+        declared = edge - 3
+        self.slips.append({"edge": edge, "loss": not moved, "first": self.good,
+                           "span": min((declared - self.good) % (1 << 16), 511),
+                           "kinds": frozenset(self.kinds)})
+        self._good_sync(declared if sync_first is None else sync_first)
         self.count["lock_loss"] += 1
         if self.frame is not None:
             self.count["malformed"] += 1
@@ -257,6 +272,7 @@ class Decoder:
         self.miss = False
         if not self.locked:
             self.locks.append(edge)
+            self._good_sync(edge - 3)
         self.locked = True
 
     def step(self, edge, window):
@@ -272,6 +288,7 @@ class Decoder:
         if edge == self.slot_end + 1:
             slot = self.windows[self.slot_end]
             if sync_like(slot):
+                self._good_sync(self.slot_end - 3)
                 if slot != SYNC:
                     self.count["invalid"] += 1
                 else:
@@ -281,7 +298,7 @@ class Decoder:
             else:
                 self.symbol(self.slot_end, slot)
                 if sync_like(self.windows[self.slot_end - 1]):
-                    self._lose(edge, True)
+                    self._lose(edge, True, edge - 5)
                     self._lock(edge, self.slot_end - 1)
                 elif sync_like(window):
                     self._lose(edge, True)
@@ -330,11 +347,14 @@ class Decoder:
                 addr = data[0] << 8 | data[1]
                 value = int.from_bytes(bytes(data[2:6]), "big") if frame_kind == "write" else None
                 self.acted.append((first, frame_kind, (addr, value)))
+                self.kinds.add("reg")
             return
         if kind == "trigger":
             data = data_of(window)
             self.acted.append((first, "trigger", (data >> 6 & 0xF, data & 0x3F)))
+            self.kinds.add("trig")
         elif kind == "sync":
             self.acted.append((first, "sync", None))
         elif kind in ("bcr", "ecr", "cal"):
             self.acted.append((first, kind, data_of(window) & 0xF))
+            self.kinds.add(kind)

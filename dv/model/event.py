@@ -128,7 +128,7 @@ def encode(event, tot_drop=False):
     if flags == 0 and dropped == 0 and event.evq_lost == 0:
         out.append("0")
     else:
-        out += ["1", bits(flags, 9), bits(dropped, 16), bits(event.evq_lost, 16)]
+        out += ["1", bits(flags, len(FLAG_NAMES)), bits(dropped, 16), bits(event.evq_lost, 16)]
     return "".join(out)
 
 
@@ -217,7 +217,7 @@ def decode(reader):
     if reader.bit() == 0:
         flags, dropped, evq_lost = 0, 0, 0
     else:
-        flags, dropped, evq_lost = reader.take(9), reader.take(16), reader.take(16)
+        flags, dropped, evq_lost = reader.take(len(FLAG_NAMES)), reader.take(16), reader.take(16)
     lines.append(f"END {hits} {dropped} {evq_lost} {flags:03x}")
     return lines
 

@@ -16,7 +16,7 @@ import link
 import params
 import stimulus
 from registers import ADDRESS, CHIP_ID_VALUE
-from trig import DRAIN, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe, pixel_hits
+from trig import DRAIN, FLAG_NAMES, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe, pixel_hits
 
 # -----------------------------------------------------------------------------
 # Timing constants of the stimulus
@@ -49,9 +49,15 @@ ERR_STUCK     = 2
 ERR_BUDGET    = 3
 ERR_EVQ_OVF   = 5
 ERR_STORM     = 6
+ERR_BCID      = 4
 ERR_ERRQ_OVF  = 7
+ERR_CMD_SLIP  = 8
 FLAG_HOT      = 1
 FLAG_STUCK    = 2
+
+
+# Command slips are reported once the event format carries their flag
+CMD_SLIP_REPORTS = "cmd_slip" in FLAG_NAMES
 
 
 class CaseError(Exception):
@@ -1679,19 +1685,10 @@ def case_cmd_errors(b):
     for slot, (_, what) in sorted(b.stream.slots.items()):
         if not placed or placed[-1][1] is not what:
             placed.append((b.stream.edge(slot), what))
-    triggers = []
+    triggers = decoded_triggers(b, decoder)
     bcrs, ecrs, frames = [], [], []
     for first, kind, detail in decoder.acted:
-        if kind == "trigger":
-            pattern, trig_id = detail
-            for bit in range(params.NIBBLES):
-                if pattern >> bit & 1:
-                    arrival = first + bit
-                    latency = b.reg_at("LATENCY", arrival)
-                    triggers.append(Trigger(arrival=arrival, crossing=arrival - latency + params.DEC_PIPE,
-                                            trig_id=trig_id, bit=bit, window=b.reg_at("WINDOW", arrival),
-                                            spacing=b.reg_at("SPACING", arrival)))
-        elif kind == "bcr":
+        if kind == "bcr":
             bcrs.append(first)
         elif kind == "ecr":
             ecrs.append(first)
@@ -1703,6 +1700,7 @@ def case_cmd_errors(b):
     # BCID check of the guard: phase of the first sync after the last BCR,
     # compared at every later sync
     bcr, recorded, mismatches = None, None, 0
+    timed = []
     for first, kind, _ in decoder.acted:
         if kind == "bcr":
             bcr, recorded = first, None
@@ -1712,7 +1710,10 @@ def case_cmd_errors(b):
                 recorded = phase
             elif phase != recorded:
                 mismatches += 1
-                b.blocks.append(("ERR", 4 << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22))
+                timed.append((first + params.NIBBLES - 1, ERR_BCID,
+                              ("ERR", ERR_BCID << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22)))
+    timed += slip_reports(b, decoder)
+    b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
     b.decoder_counts["BCID_ERR"] = mismatches
     b.notes.append(f"{mismatches} BCID mismatches at sync")
     expected_frames = [(what[0] if what[0] in ("write", "read") else "write",
@@ -1728,6 +1729,111 @@ def case_cmd_errors(b):
     if lost <= 0:
         raise CaseError("no trigger is lost to the errors")
     b.triggers = triggers
+
+
+def decoded_triggers(b, decoder):
+    """Triggers of the trigger symbols that the decoder model acted on."""
+    triggers = []
+    for first, kind, detail in decoder.acted:
+        if kind != "trigger":
+            continue
+        pattern, trig_id = detail
+        for bit in range(params.NIBBLES):
+            if pattern >> bit & 1:
+                arrival = first + bit
+                latency = b.reg_at("LATENCY", arrival)
+                triggers.append(Trigger(arrival=arrival, crossing=arrival - latency + params.DEC_PIPE,
+                                        trig_id=trig_id, bit=bit, window=b.reg_at("WINDOW", arrival),
+                                        spacing=b.reg_at("SPACING", arrival)))
+    return triggers
+
+
+def slip_reports(b, decoder):
+    """CMD_SLIP block of every move and loss of the lock, with its time and
+    kind for ordering, and the cmd_slip flag of the accepted events of its
+    interval. An event cannot have been built before its last window
+    crossing is decided and swept, at least 8 + 2 W crossings after its
+    trigger, so the flag is certain for a trigger that close to the
+    declaration and free otherwise, because the event may have left."""
+    if not CMD_SLIP_REPORTS:
+        return []
+    timed = []
+    for slip in decoder.slips:
+        kinds = slip["kinds"]
+        value = (ERR_CMD_SLIP << 52 | slip["span"] << 11 | int(slip["loss"]) << 10
+                 | ("trig" in kinds) << 9 | ("cal" in kinds) << 8 | ("bcr" in kinds) << 7
+                 | ("ecr" in kinds) << 6 | ("reg" in kinds) << 5)
+        timed.append((slip["edge"], ERR_CMD_SLIP, ("ERR", value, 0xF << 52 | 0x1FF << 11 | 0x3F << 5)))
+
+    def mark(b):
+        for trig, event in b.pairs:
+            symbol = trig.arrival - trig.bit
+            slip = next((s for s in decoder.slips if s["first"] < symbol <= s["edge"]), None)
+            if slip is None or not event.accepted:
+                continue
+            event.flags["cmd_slip"] = True
+            if slip["edge"] + 2 - trig.arrival >= params.DEC_PIPE + 2 * trig.window:
+                event.loss = tuple(event.loss) + ("cmd_slip",)
+    b.after_run.append(mark)
+    return timed
+
+
+def case_cmd_slip(b):
+    """A lost nibble after a trigger symbol makes the misaligned window at
+    the old alignment a trigger, which acts before the lock moves at the
+    next sync slot. The move sends a CMD_SLIP block, and the events of the
+    misaligned trigger carry the cmd_slip flag."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    interval = params.SYNC_INTERVAL
+
+    # Trigger symbol in the last slots before a sync, idle behind it
+    slot = b.stream.slot_at(start + 2 * latency)
+    while not b.stream.is_sync_slot(slot):
+        slot += 1
+    good = slot
+    symbol_slot = good + interval - cfg.get("before_sync", 2)
+    pattern, trig_id = cfg.get("symbol", (3, 40))
+    if any(s in b.stream.slots for s in range(good - 2, good + interval)):
+        raise CaseError("the slip interval must hold no other command")
+    b.stream.slots[symbol_slot] = (command.trigger(pattern, trig_id), ("misaligned", pattern, trig_id))
+
+    # Clusters at every crossing the misaligned window may trigger
+    first = b.stream.edge(symbol_slot) + 1
+    for bit in range(params.NIBBLES):
+        cluster(b, first + bit - latency + params.DEC_PIPE, 2 + 3 * bit, 2 + 2 * bit)
+
+    # A later trigger after the move, with no flag
+    after = b.free_crossing(b.stream.edge(good + interval + 4) - latency + params.DEC_PIPE)
+    cluster(b, after, 8, 8)
+    b.trigger(after)
+    end = after_events(b)
+    b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.05))
+    b.read(end, "CMD_LOCK_LOSS", 1)
+
+    # The stream with one nibble lost in the idle stretch before the symbol
+    last_cmd = b.stream.last_slot() + 1
+    last_cmd = ((last_cmd + interval) // interval) * interval
+    clean = list(b.stream.nibble_stream(last_cmd))
+    first_edge = clean[0][0]
+    values = [v for _, v in clean]
+    index = b.stream.edge(good + cfg.get("drop_after", 8), 1) - first_edge
+    del values[index]
+    values.append(values[-4])
+    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(f"nibble lost at edge {first_edge + index}")
+
+    lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, first_edge)]
+    decoder = command.Decoder().run(lead + b.nibble_override)
+    moves = [s for s in decoder.slips if s["edge"] > b.stream.edge(good)]
+    misaligned = [a for a in decoder.acted if a[1] == "trigger" and moves
+                  and b.stream.edge(good) < a[0] < moves[0]["edge"]]
+    if len(misaligned) != 1 or len(moves) != 1 or moves[0]["loss"]:
+        raise CaseError(f"expected one misaligned trigger and one move, got {misaligned} and {moves}")
+    b.notes.append(f"misaligned trigger {misaligned[0]}, move {moves[0]}")
+    b.triggers = decoded_triggers(b, decoder)
+    b.blocks += [block for _, _, block in slip_reports(b, decoder)]
 
 
 def case_evq_overflow(b):
@@ -1854,6 +1960,7 @@ CASES = {
     "evq_overflow":     case_evq_overflow,
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
+    "cmd_slip":         case_cmd_slip,
 }
 
 

@@ -7,6 +7,8 @@
 
 package tb_check_pkg;
 
+  import tb_event_pkg::FLAG_W;
+
   // ===========================================================================
   // Expected files
   // ===========================================================================
@@ -233,7 +235,7 @@ package tb_check_pkg;
     if (word.len() > 0) fields.push_back(word);
   endfunction
 
-  // Bit of each flag in the 9-bit flag word, rej_spacing in bit 8
+  // Bit of each flag in the flag word, timeout in bit 0
   function automatic int flag_bit(string name);
     case (name)
       "rej_spacing":  return 8;
@@ -323,7 +325,7 @@ package tb_check_pkg;
       must           = 0;
       first_crossing = 0;
       drain          = -1;
-      for (int b = 0; b < 9; b++) begin
+      for (int b = 0; b < FLAG_W; b++) begin
         missing_sum[flag_name(b)]    = 0;
         missing_unique[flag_name(b)] = 0;
         flagged[flag_name(b)]        = 0;
@@ -467,11 +469,11 @@ package tb_check_pkg;
 
     function void count_flags(string end_line);
       string    fields[$];
-      bit [8:0] flags;
+      bit [FLAG_W-1:0] flags;
       split_fields(end_line, fields);
-      flags = 9'(fields[4].atohex());
+      flags = FLAG_W'(fields[4].atohex());
       evq_lost_sum += longint'(fields[3].atoi());
-      for (int b = 0; b < 9; b++) begin
+      for (int b = 0; b < FLAG_W; b++) begin
         if (flags[b]) flagged[flag_name(b)]++;
       end
     endfunction
@@ -484,14 +486,14 @@ package tb_check_pkg;
       int       lost;
       string    exp_end[$];
       string    got_end[$];
-      bit [8:0] loss;
-      bit [8:0] exp_flags;
-      bit [8:0] got_flags;
+      bit [FLAG_W-1:0] loss;
+      bit [FLAG_W-1:0] exp_flags;
+      bit [FLAG_W-1:0] got_flags;
       string    reason;
       string    key;
       first = event_first[index];
       size  = event_size[index];
-      loss  = 9'(event_loss[index]);
+      loss  = FLAG_W'(event_loss[index]);
       pending_keys.delete();
       lossy_events++;
       if (!line_checker::same(lines[first], seen[0])) return mismatch(index, lines[first], seen[0]);
@@ -535,11 +537,11 @@ package tb_check_pkg;
       // Trailer: lost-hit flags are free, the others compared
       split_fields(lines[first+size-1], exp_end);
       split_fields(seen[seen.size()-1], got_end);
-      exp_flags = 9'(exp_end[4].atohex());
-      got_flags = 9'(got_end[4].atohex());
+      exp_flags = FLAG_W'(exp_end[4].atohex());
+      got_flags = FLAG_W'(got_end[4].atohex());
       if ((exp_flags & ~loss) != (got_flags & ~loss) || exp_end[3] != got_end[3])
         return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
-      if ((got_flags & 9'(event_must[index])) != 9'(event_must[index]))
+      if ((got_flags & FLAG_W'(event_must[index])) != FLAG_W'(event_must[index]))
         return mismatch(index, $sformatf("flags with %03h set", event_must[index]),
                         seen[seen.size()-1]);
       if (event_drain[index] >= 0) begin
@@ -551,7 +553,7 @@ package tb_check_pkg;
         return mismatch(index, lines[first+size-1], seen[seen.size()-1]);
       end
       count_flags(seen[seen.size()-1]);
-      for (int b = 0; b < 9; b++) begin
+      for (int b = 0; b < FLAG_W; b++) begin
         if (loss[b] && !got_flags[b]) unflagged[flag_name(b)]++;
       end
       if (lost == 0) return 1'b1;

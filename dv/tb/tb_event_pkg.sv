@@ -10,6 +10,7 @@ package tb_event_pkg;
   import tb_link_pkg::*;
 
   localparam int unsigned EG_ZEROS_MAX = 24;
+  localparam int unsigned FLAG_W = 9;
 
   class event_parser;
     int     n_ccol;
@@ -149,7 +150,7 @@ package tb_event_pkg;
       int       core_col;
       int       core_row;
       int       hits;
-      bit [8:0] flags;
+      bit [FLAG_W-1:0] flags;
       int       dropped;
       int       evq_lost;
 
@@ -217,7 +218,7 @@ package tb_event_pkg;
       dropped  = 0;
       evq_lost = 0;
       if (read(link, 1) == 1) begin
-        flags    = 9'(read(link, 9));
+        flags    = FLAG_W'(read(link, FLAG_W));
         dropped  = int'(read(link, 16));
         evq_lost = int'(read(link, 16));
       end

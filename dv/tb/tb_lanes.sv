@@ -77,12 +77,12 @@ module tb_lanes #(
     ev.evq_lost = 0;
     if ($urandom_range(9) == 0) begin
       ev.frames = 0;
-      ev.flags  = 9'(1 << (7 + $urandom_range(1)));
+      ev.flags  = FLAG_W'(1 << (7 + $urandom_range(1)));
     end else begin
       ev.frames = int'($urandom_range(1, 8));
     end
     if ($urandom_range(3) == 0) begin
-      ev.flags    = ev.flags | 9'($urandom());
+      ev.flags    = ev.flags | FLAG_W'($urandom());
       ev.dropped  = int'($urandom_range(65535));
       ev.evq_lost = int'($urandom_range(3)) == 0 ? int'($urandom_range(65535)) : 0;
     end

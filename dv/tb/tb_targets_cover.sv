@@ -334,7 +334,7 @@ module tb_targets_cover #(
     /* verilator lint_off UNUSEDSIGNAL */
     int       counts;
     /* verilator lint_on UNUSEDSIGNAL */
-    bit [8:0] flags;
+    bit [tb_event_pkg::FLAG_W-1:0] flags;
     string    text;
 
     void'($sscanf(parser.lines[0], "EVENT %d %d", label, bcid));
@@ -342,7 +342,7 @@ module tb_targets_cover #(
     void'($sscanf(text, "END %d %d %d %h", counts, counts, evq_lost, flags));
 
     // Flags and the bad inputs they stand for
-    for (int f = 0; f < 9; f++) begin
+    for (int f = 0; f < tb_event_pkg::FLAG_W; f++) begin
       if (flags[f]) begin
         flag = flag_e'(f);
         flags_cg.sample();

@@ -7,6 +7,8 @@
 
 package tb_tx_pkg;
 
+  import tb_event_pkg::FLAG_W;
+
   // ---------------------------------------------------------------------------
   // Event description
   // ---------------------------------------------------------------------------
@@ -27,7 +29,7 @@ package tb_tx_pkg;
     bit          tot_drop;
     int          frames;
     core_t       cores    [$];
-    bit    [8:0] flags;
+    bit    [FLAG_W-1:0] flags;
     int          dropped;
     int          evq_lost;
   endclass
@@ -172,7 +174,7 @@ package tb_tx_pkg;
 
       if (ev.flags != '0 || ev.dropped != 0 || ev.evq_lost != 0) begin
         put(1, 1);
-        put(32'(ev.flags), 9);
+        put(32'(ev.flags), FLAG_W);
         put(ev.dropped, 16);
         put(ev.evq_lost, 16);
       end else begin
