@@ -34,7 +34,7 @@ LATENCY_RESET = 500
 # event queue, on either side
 EVQ_SLACK = 4
 
-FLAG_NAMES = ("rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
+FLAG_NAMES = ("cmd_slip", "rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
               "storm", "evq_ovf", "col_ovf", "trunc", "timeout")
 
 

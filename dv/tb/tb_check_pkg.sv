@@ -238,6 +238,7 @@ package tb_check_pkg;
   // Bit of each flag in the flag word, timeout in bit 0
   function automatic int flag_bit(string name);
     case (name)
+      "cmd_slip":     return 9;
       "rej_spacing":  return 8;
       "rej_capacity": return 7;
       "hist_lost":    return 6;
@@ -253,6 +254,7 @@ package tb_check_pkg;
 
   function automatic string flag_name(int bit_index);
     case (bit_index)
+      9:       return "cmd_slip";
       8:       return "rej_spacing";
       7:       return "rej_capacity";
       6:       return "hist_lost";
