@@ -59,6 +59,11 @@ FLAG_STUCK    = 2
 # Command slips are reported once the event format carries their flag
 CMD_SLIP_REPORTS = "cmd_slip" in FLAG_NAMES
 
+# The played stream ends in the parked nibble after a sync, so the decoder
+# loses its lock at the second missed sync slot and reports the loss, with
+# nothing acted since that sync
+PARK_LOSS_SPAN = 2 * params.SYNC_INTERVAL * params.NIBBLES + 1
+
 
 class CaseError(Exception):
     pass
@@ -530,8 +535,12 @@ class Builder:
                 for line in ev.text(event, tot_drop):
                     f.write(line + "\n")
 
+        blocks = list(self.blocks)
+        if CMD_SLIP_REPORTS:
+            blocks.append(("ERR", ERR_CMD_SLIP << 52 | PARK_LOSS_SPAN << 11 | 1 << 10,
+                           0xF << 52 | 0x1FF << 11 | 0x3F << 5))
         with open(os.path.join(out, "blocks.txt"), "w") as f:
-            for kind, value, care in self.blocks:
+            for kind, value, care in blocks:
                 value = value(self) if callable(value) else value
                 f.write(f"{kind} {value:014x} {care:014x}\n")
 
@@ -1697,21 +1706,8 @@ def case_cmd_errors(b):
         elif kind == "cal":
             raise CaseError(f"a calibration symbol acts at edge {first}")
 
-    # BCID check of the guard: phase of the first sync after the last BCR,
-    # compared at every later sync
-    bcr, recorded, mismatches = None, None, 0
-    timed = []
-    for first, kind, _ in decoder.acted:
-        if kind == "bcr":
-            bcr, recorded = first, None
-        elif kind == "sync" and bcr is not None:
-            phase = (first - bcr) % 128
-            if recorded is None:
-                recorded = phase
-            elif phase != recorded:
-                mismatches += 1
-                timed.append((first + params.NIBBLES - 1, ERR_BCID,
-                              ("ERR", ERR_BCID << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22)))
+    timed = bcid_blocks(decoder)
+    mismatches = len(timed)
     timed += slip_reports(b, decoder)
     b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
     b.decoder_counts["BCID_ERR"] = mismatches
@@ -1729,6 +1725,25 @@ def case_cmd_errors(b):
     if lost <= 0:
         raise CaseError("no trigger is lost to the errors")
     b.triggers = triggers
+
+
+def bcid_blocks(decoder):
+    """BCID check of the guard on the syncs that acted: the phase of the
+    first sync after the last BCR, compared at every later sync. Returns the
+    BCID blocks with their time and kind for ordering."""
+    bcr, recorded = None, None
+    timed = []
+    for first, kind, _ in decoder.acted:
+        if kind == "bcr":
+            bcr, recorded = first, None
+        elif kind == "sync" and bcr is not None:
+            phase = (first - bcr) % 128
+            if recorded is None:
+                recorded = phase
+            elif phase != recorded:
+                timed.append((first + params.NIBBLES - 1, ERR_BCID,
+                              ("ERR", ERR_BCID << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22)))
+    return timed
 
 
 def decoded_triggers(b, decoder):
@@ -1810,7 +1825,8 @@ def case_cmd_slip(b):
     b.trigger(after)
     end = after_events(b)
     b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.05))
-    b.read(end, "CMD_LOCK_LOSS", 1)
+    edge = b.read(end, "CMD_LOCK_LOSS", 1)
+    b.read(edge, "BCID_ERR", lambda b, edge: sum(t < edge - params.NIBBLES for t in b.bcid_times))
 
     # The stream with one nibble lost in the idle stretch before the symbol
     last_cmd = b.stream.last_slot() + 1
@@ -1833,7 +1849,10 @@ def case_cmd_slip(b):
         raise CaseError(f"expected one misaligned trigger and one move, got {misaligned} and {moves}")
     b.notes.append(f"misaligned trigger {misaligned[0]}, move {moves[0]}")
     b.triggers = decoded_triggers(b, decoder)
-    b.blocks += [block for _, _, block in slip_reports(b, decoder)]
+    timed = bcid_blocks(decoder)
+    b.bcid_times = [t for t, _, _ in timed]
+    timed += slip_reports(b, decoder)
+    b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
 
 
 def case_evq_overflow(b):

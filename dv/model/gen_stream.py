@@ -386,8 +386,11 @@ class StreamBuilder(gen.Builder):
                 readbacks.append((addr, data))
                 f.write(f"RDBK {addr:04x} {data:08x}\n")
 
+        errors = list(self.errors)
+        if gen.CMD_SLIP_REPORTS:
+            errors.append(f"ERR CMD_SLIP * {gen.PARK_LOSS_SPAN} 1 00")
         with open(os.path.join(out, "errors.txt"), "w") as f:
-            for line in sorted(self.errors):
+            for line in sorted(errors):
                 f.write(line + "\n")
 
         encoded = self.encode_all(frames if self.exact else self.all_frames(flags))
