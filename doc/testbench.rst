@@ -199,6 +199,11 @@ the matrix timestamp of a STORM block and the sync crossing count of a
 CMD_SLIP block out of the mask, because the ports do not fix them. Blocks
 seen after the last expected one fail the run.
 
+The played command stream ends with a sync and then holds a nibble that is
+no codeword, so the decoder loses its lock at the second missed sync slot.
+Every case therefore ends with the CMD_SLIP block of that loss (span 257,
+no command kind), which the model expects in both builds.
+
 Relations
 ---------
 

@@ -16,6 +16,15 @@ GOAL = 90.0
 EXCLUSIONS = (
 )
 
+# Files that hold no point Verilator counts although every passing TRIG
+# top-level run instantiates them, with the reason. Any other file without
+# a point fails the report.
+NO_POINTS = {
+    "rtl/erc_top.sv":      "no procedural block, TRIG top level of every top-level run",
+    "rtl/erc_eoc.sv":      "no procedural block, instantiated by erc_top in every top-level run",
+    "rtl/erc_evb_tree.sv": "no procedural block, instantiated by erc_evb in every top-level run",
+}
+
 
 def read_points(path):
     points = []
@@ -137,6 +146,8 @@ def main(argv=None):
             # A package of types and constants holds no line to measure
             if path.endswith("_pkg.sv"):
                 out.append(f"{os.path.basename(path):<32}{'no code':>16}")
+            elif path in NO_POINTS:
+                out.append(f"{os.path.basename(path):<32}{'no points':>16}  {NO_POINTS[path]}")
             else:
                 unmeasured.append(path)
                 out.append(f"{os.path.basename(path):<32}{'NOT MEASURED':>16}")

@@ -7,7 +7,27 @@ with `make BUILD=<folder> top-<case>` and its files are in
 
 ## Open
 
-None. Every case in `dv/tests/cases` passes on the committed RTL.
+None. Every case in `dv/tests/cases` passes on the committed RTL, including
+evq_overflow, errq_overflow, noisy_stuck_budget, the three clear_hold cases
+and cmd_slip.
+
+## Observations
+
+### evq_overflow: EVQ_OVF blocks dropped with their counts
+
+Stimulus: LATENCY 100, WINDOW 8. 48 accepted triggers at consecutive
+crossings hold the event builder on their sweeps, then SPACING 255 and 190
+triggers at every crossing, all rejected for spacing, fill the event queue.
+
+Expected: every lost trigger is counted in TRIG_EVQ_OVF and in the evq_lost
+of the next event, and the guard document lets an EVQ_OVF block that finds
+the error queue full be dropped and counted as an ERRQ_OVF loss.
+
+Seen: 90 triggers lost. TRIG_EVQ_OVF and the evq_lost sum both read 90, and
+the 22 EVQ_OVF blocks that reached the lanes report 22 of them. The rest
+went with blocks dropped at the full error queue, which ERRQ_OVF counts.
+This meets the specification, but the EVQ_OVF blocks are no count of the
+lost triggers under a burst.
 
 ## Resolved
 
