@@ -50,8 +50,22 @@ truncation          events over the hit limit                                   
 col_limit           columns over the column limit                               passes
 noisy_stuck         hot and stuck pixels auto-masked under the budget           passes
 lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
-cmd_errors          command bit errors, nibble slips and a sync burst           passes
+cmd_errors          command bit errors, nibble slips and a sync burst, a        passes
+                    CMD_SLIP block for every move and loss of the lock
 bcr_burst           four or more BCRs within one latency                        passes
+evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
+                    every crossing fill the event queue, triggers lost, EVQ_OVF
+                    and ERRQ_OVF blocks
+errq_overflow       a status block in every crossing against CTRL_CAP 15, so    passes
+                    the error queue overflows, ERRQ_OVF blocks
+noisy_stuck_budget  noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
+                    region, BUDGET block
+clear_hold          two hot regions of one DC, the upper one flagged CLR_HOLD   passes
+                    crossings after the lower one is taken
+clear_hold_early    the same, CLR_HOLD - 1 crossings after                      passes
+clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
+cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
+                    symbol a trigger, cmd_slip flag and CMD_SLIP block
 ==================  ==========================================================  ===========
 
 The checks that each bad-input case adds are given below.
@@ -90,6 +104,28 @@ cmd_errors        The triggers that act, every command error counter, the lock
                   a write with a bad CRC that has no effect, and a BCID block at
                   every sync between the lost and the repeated nibble.
 bcr_burst         Every BCID from the latest BCR at or before its crossing.
+evq_overflow      Every trigger that may find the event queue full is an optional
+                  event, and an absent one must be counted in the evq_lost of the
+                  next event seen, with its evq_ovf flag. TRIG_EVQ_OVF equals the
+                  evq_lost sum and is at least the model's bound from the earliest
+                  possible sweeps. TRIG_ACCEPTED + TRIG_REJ_SPACE + TRIG_EVQ_OVF and
+                  EVENTS + TRIG_EVQ_OVF equal the triggers sent. At least one
+                  EVQ_OVF block is seen, their counts do not exceed TRIG_EVQ_OVF,
+                  and ERRQ_OVF equals the sum of the ERRQ_OVF blocks.
+errq_overflow     Status blocks with the final counts, at least one ERRQ_OVF block,
+                  ERRQ_OVF equal to the sum of the ERRQ_OVF blocks and between the
+                  blocks that cannot fit the lanes and the status blocks sent.
+noisy_stuck_budget  The checks of noisy_stuck, and one BUDGET block with budget 2
+                  after the STUCK block.
+clear_hold        One HOT block for each region in order, HOT_REGIONS and
+                  BUDGET_USED 2, and both auto-mask bits read back.
+cmd_slip          The CMD_SLIP block with span 129, the move flag clear and the
+                  trigger kind set, the cmd_slip flag on both events of the
+                  misaligned trigger (certain, because the move is declared
+                  before either event can be built), none on the trigger after
+                  the move, and CMD_LOCK_LOSS 1. In cmd_errors the flag is
+                  required where it is certain in the same way and free on other
+                  events of an interval that ends in a move or loss.
 ================  ==================================================================
 
 STREAM cases
@@ -120,8 +156,10 @@ storm             20-crossing checkerboard storm over the whole matrix, no    pa
                   storm hit sent, STORM block, no auto-mask
 late64            every region of a core column full at once, entries read    passes
                   more than 64 crossings late in late frames
-reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  fails
+reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  passes
                   first cycle after it
+reset_bx_1 to     reset_bx with matrix resets of 1, 2, 3, 5, 6 and 7          passes
+reset_bx_7        crossings
 reset_per         periphery reset alone in mid-traffic, a hit and a read in   passes
                   the first cycle after it, relock and the new count
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
@@ -131,14 +169,40 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
-Every STREAM case has been run against the design. All pass except
-reset_bx, which stops at the region's decision-lag assertion in the first
-crossings after the matrix reset. The model, the decoder and the checker
+Every STREAM case has been run against the design, and all pass. The model, the decoder and the checker
 have also been run on the model's own lane words for every case
 (``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
 left out) must each fail that run. The failures and the open points of the
 specification are kept in ``dv/tests/stream_failures.md``.
+
+Guard decision unit test
+========================
+
+erc_guard_dec has no document of its own, so ``unit-guard_dec`` checks it
+against a model of its behaviour in the STREAM section of
+:doc:`microarchitecture`. Each xflags pulse must become exactly one
+crossing of the broadcast with ``dec_valid``, its ``dec_ts`` and
+``dec_storm``, in order, in the crossing that starts at the first edge
+ending a ``bx_stb`` cycle after the pulse. The sweep fields must stay 0,
+``flush_all`` must be set from the first edge in reset until the first
+``bx_stb`` edge after it, and the broadcast must not change at any other
+edge. Where the specification is silent, for a pulse in the ``bx_stb``
+cycle itself, either that edge or the next is accepted, and a run must keep
+to one of the two. Every run has four resets of random length, each
+released with a pulse in its first cycle, and about 4,000 crossings with
+random gaps and storm bits. The runs are listed below.
+
+========  =========================================  ========
+Seeds     Settings                                   Result
+========  =========================================  ========
+1 to 3    pulse 1 to 9 cycles after bx_stb, random   pass
+4         pulse in the bx_stb cycle                  pass
+5         pulse 9 cycles after bx_stb                pass
+========  =========================================  ========
+
+In seed 4 the pulse of a ``bx_stb`` cycle goes out at the edge that ends
+that cycle.
 
 Targets and coverage
 ====================
@@ -236,14 +300,22 @@ time, which is more than the whole CI budget allows.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and the top-level testbench
+``make coverage`` builds every unit testbench, the TRIG top-level testbench
+and one STREAM top-level testbench for each geometry of the STREAM cases
 with ``--coverage-line --coverage-user``, runs every seed and case, merges
 the data with ``verilator_coverage`` and reports lines and branches for each
-file of ``rtl``, merged over instances. A line counts as covered when a
-block that holds it was entered, and a branch is one arm of an ``if`` or
-``case``. Exclusions are listed with their reasons in
+file of ``rtl``, merged over instances and builds. A line counts as covered
+when a block that holds it was entered, and a branch is one arm of an ``if``
+or ``case``. Exclusions are listed with their reasons in
 ``scripts/coverage_report.py`` and in the report. The goal is 90 % of lines
-and of branches, and every cover point bin hit.
+and of branches in every file, and every cover point bin hit.
+
+The target fails when a build or a run fails, when a file of
+``rtl/erc_trig.f`` or ``rtl/erc_stream.f`` has no figure (a package with no
+code excepted), or when the data holds no cover point. A case listed in
+``KNOWN_FAIL`` of the Makefile is reported as XFAIL instead. A file or bin
+below the goal is named in the report and does not fail the target. It is
+part of ``make ci``.
 
 The cover points are covergroups of ``tb_targets_cover``, which watches only
 the ports, the played command stream and the decoded events. They are listed
@@ -254,7 +326,8 @@ Covergroup         Bins                        Hit when
 =================  ==========================  ==========================================
 cg_flags           one per event flag          a decoded event carries the flag
 cg_errors          hot, stuck, budget, bcid,   an error block of that kind is received
-                   evq_ovf, storm, errq_ovf
+                   evq_ovf, storm, errq_ovf,
+                   cmd_slip
 cg_corners         expiry                      a region has a hit in an event in the
                                                crossing that decides another of its hits
                                                sent in an earlier event
@@ -285,8 +358,8 @@ the played command stream.
 Measured results
 ----------------
 
-The figures measured so far are listed below, with the make target and the
-tree they were measured on.
+The figures measured so far are listed below, with the make target that
+measured them.
 
 =============================  =======================================  =====================
 Figure                         Result                                   Measured by
@@ -296,38 +369,68 @@ Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``target
 Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
                                134 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  97.8 % (997 of 1,019)                    ``make coverage``
-Branch coverage                96.8 % (872 of 901)                      ``make coverage``
-Cover point bins               28 of 35 hit                             ``make coverage``
+Line coverage                  98.4 % (1,238 of 1,258), partial data,   ``make coverage``
+                               see below
+Branch coverage                96.8 % (1,028 of 1,062), partial data    ``make coverage``
+Cover point bins               37 of 37 hit                             ``make coverage``
 Inefficiency, bits per hit     not measured                             ``make targets``
 and latency on the RTL slice
 =============================  =======================================  =====================
 
-The coverage figures come from commit 8a9d7c0. All 22 top-level cases and
-eight of the ten unit testbenches passed. The unit testbenches of the region
-and of the double column did not build at that commit (the region testbench
-still sets the core's CCOL and CROW and reads ``u_pool``, and the double
-column file list lacks ``erc_entry.sv``), so their own runs are missing from
-the figures and the coverage target fails on that count. No exclusion was
-needed. The lines missed are 116 to 121 of erc_cmd_align, 121 to 124 of
-erc_trig_bcid, 229 and 230 of erc_enc, 244 and 245 of erc_evb, 350 and 351
-of erc_matrix, 490 to 499 of erc_region, 363 of erc_trig and 126 of
-erc_trig_sweep, and the report lists the 29 branches missed by line.
+The coverage figures come from the tree that merges the command slip
+report (commit 0ed1617), with the coverage simulators built by the rules of
+``make coverage``. They hold all 31 TRIG and 19 STREAM top-level cases, each
+of which passed, and the runs of the cfg and cmd unit testbenches. The
+coverage builds of the other eleven unit testbenches had not finished when
+the figures were taken, so ``make coverage`` as a whole has not been run on
+this tree and its wall time is not known. The parts were measured on 8
+cores shared with other builds, at a load average of 26 to 32, as listed
+below.
 
-The cover point bins missed are listed below with the reason.
+=================================  ======================  =================
+Step                               Wall time               Peak memory
+=================================  ======================  =================
+TRIG top-level coverage build      34 min                  about 0.5 GB
+STREAM coverage builds             16, 25 and 36 min       about 0.5 GB each
+                                   (1 x 2, 2 x 2, 2 x 4)
+cfg and cmd unit coverage builds   5 and 8 min             below 0.5 GB
+50 top-level runs, two at a time   24 min (270 s of        67 MB
+                                   processor time)
+=================================  ======================  =================
 
-=====================================  ==============================================
-Bins                                   Reason
-=====================================  ==============================================
-cmd_bit_flips, cmd_slip                the bins then looked only at the errors of the
-                                       testbench CDR, and cmd_errors writes its
-                                       errors into the stimulus. They now also watch
-                                       the played stream, and cmd_errors alone hits
-                                       them (16 and 2) while nominal does not
-evq_full, evq_ovf (flag and block)     no case fills the event queue
-budget                                 no case uses up the auto-mask budget
-errq_ovf                               no case fills the error block queue
-=====================================  ==============================================
+Built one after another as the recipe does, these steps alone take about
+two hours on that machine, which is the whole CI budget, so coverage in CI
+needs an idle machine or builds run side by side.
+
+The files below the goal are listed below with the lines and branches
+missed, as the report gives them. Verification does not read the RTL, so a
+reason is given only where the missing run explains it.
+
+==================  ===================  ====================================================
+File                Missed               Reason and case that would reach it
+==================  ===================  ====================================================
+erc_cmd_align       lines 122 to 127     not known, unit-cmd and cmd_errors ran. The
+                                         designer should name the input that reaches them
+erc_core            branch 294           the unit-region and unit-dcol runs are not in the
+                                         data
+erc_guard_dec       branches 53 and 54   the unit-guard_dec runs are not in the data. Its
+                                         seed 4 puts a pulse in the bx_stb cycle, which no
+                                         top-level case does
+erc_pool            branches 287, 299,   the unit-region and unit-dcol runs are not in the
+                    312                  data
+erc_stream_top      lines 233 and 234,   not known. No unit test covers the STREAM top, and
+                    branch 235           the designer should name the case
+erc_trig_bcid       lines 121 to 124     the unit-trig runs are not in the data. The same
+                                         lines were missed at commit 8a9d7c0 with unit-trig
+==================  ===================  ====================================================
+
+Every cover point bin is hit. The bins missed before (evq_full, evq_ovf,
+budget, errq_ovf, cmd_bit_flips and cmd_slip) are hit by evq_overflow,
+errq_overflow, noisy_stuck_budget, cmd_errors and cmd_slip. The cmd_slip
+flag and error bins, added with the slip report, are hit by cmd_slip and
+cmd_errors. No exclusion is used. Three files (erc_top, erc_eoc and
+erc_evb_tree) hold no point that Verilator counts and are listed in the
+report as such.
 
 The slice targets are not measured. The Verilator build of the 48-column
 slice at commit 6a83abb, in which every core is its own module because its

@@ -73,10 +73,11 @@ header for software in `sw/erc_regs.h`. The source lists are
 make -j$(nproc) ci
 ```
 
-`make ci` runs `lint test elab formal mutants`, and `make lint test elab` is
-the quick subset. `bash .ci/run` installs what the tests need and runs the
-test command. `make synth`, `make targets`, `make slice-short` and
-`make coverage` run outside CI.
+`make ci` runs `lint test elab formal mutants coverage`, and
+`make lint test elab` is the quick subset. `bash .ci/run` installs what the
+tests need and runs the test command. `make synth`, `make targets` and
+`make slice-short` run outside CI. Cases that fail on the design and stay in
+the suite are listed in `KNOWN_FAIL` of the Makefile and print XFAIL.
 
 ## Measured results
 
@@ -86,13 +87,13 @@ Every figure below was measured by the make target named.
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 12 unit testbenches (97 seeded runs), 22 TRIG top-level cases and 12 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
+| `make test` | 13 unit testbenches (102 seeded runs), 31 TRIG top-level cases and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests. On the tree with the command slip report the 50 top-level cases and the cfg and cmd unit runs pass on the coverage build. unit-guard_dec passed before that merge, and the other unit testbenches have not been run on it here |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
 | `make mutants` | 43 live rows (31 TRIG and shared, 12 of erc_sort): 40 killed, 3 proved equivalent by k-induction (M23, M40, M42, run by `make mutant-equiv`), none waived or open. 8 rows left the table by its rule, with their reasons in `dv/mutants/removed.tsv` |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
-| `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
+| `make coverage` | 98.4 % of lines and 96.8 % of branches, 37 of 37 cover point bins, over the 50 top-level cases and two of the 13 unit testbenches (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
 
 The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
@@ -157,12 +158,23 @@ register at the matrix root) and have not been re-run since.
   only. The RTL rate case runs on 2 x 4 cores, where it uses 0.3 % of the
   link.
 - The STREAM periphery reset outcome of `doc/interface.rst` holds for resets
-  of 8 or more crossings, and shorter ones were not simulated. erc_guard_dec
-  has no unit test of its own.
-- No top-level case produces the EVQ_OVF, ERRQ_OVF or BUDGET error blocks,
-  and these are 7 of the 35 cover point bins missed. The coverage figures
-  come from a tree on which the region and double-column testbenches did not
-  build, and coverage is not yet part of `make ci`.
+  of 8 or more crossings, and shorter ones were not simulated. STREAM matrix
+  resets of 1 to 7 crossings were simulated and meet it.
+- When the error queue is full, an EVQ_OVF block is dropped with its count,
+  as the guard document allows, and only an ERRQ_OVF block reports the loss.
+  In `top-evq_overflow` the EVQ_OVF blocks carried 22 of the 90 lost
+  triggers. TRIG_EVQ_OVF and the evq_lost fields of the events hold the full
+  count.
+- The evq_overflow case cannot predict which triggers find the event queue
+  full, because the model bounds the event builder's progress only from
+  below. Those triggers are optional events, checked by the evq_lost
+  accounting and the counters, not one by one.
+- Coverage has not been run as one `make coverage` on this tree. Its figures
+  hold the 50 top-level cases and the cfg and cmd unit testbenches, because
+  the coverage builds of the other units had not finished, and its wall time
+  is not known. Built one after another on the shared machine, the parts
+  measured take about two hours, the whole CI budget. Six files are below
+  90 % of lines or branches (`doc/test_plan.rst` lists them).
 - Unit-test models of the command decoder, configuration, region,
   end-of-column buffer, sorter and the STREAM encoder decoder were written
   with their RTL, so they are not independent. The top-level models and

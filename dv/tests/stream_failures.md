@@ -6,15 +6,15 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 
 ## State
 
-The twelve cases were last run with `make -k BUILD=build_sver JOBS=2 stream`
-on commit 222818a, and each took under 13 s of simulation. Eleven pass: cluster_regions, bcr_period, rate, output_lag,
-overload, storm, late64, reset_per, wrap, noisy_stuck and tot_drop.
-reset_bx fails on a design assertion (failure 2 below). reset_per first
-failed on the testbench's drop balance, which did not allow a hit freed by
-the periphery reset to be counted in DROP_FLUSH once the counters restart.
-That was a testbench fault: the balance now allows it, and reset_per passes. The model, the frame decoder and the
-checker pass `make stream-lanes` on the model's own lane words for all
-twelve cases, and the four planted faults fail as they must.
+The nineteen cases (the twelve below and reset_bx_1 to reset_bx_7, matrix
+resets of one to seven crossings) were last run on the tree that merges the
+command slip report, on the coverage build of `make coverage`, and all
+pass. reset_bx, which failed on a design assertion (failure 2 below), passes
+there. Every case now expects the CMD_SLIP loss block that the parked end of
+the played command stream causes. The model, the frame decoder and the
+checker passed `make stream-lanes` on the model's own lane words for the
+twelve earlier cases, and the four planted faults failed as they must.
+`make stream-lanes` has not been run on the seven new cases.
 
 ## Failures
 
@@ -26,7 +26,8 @@ twelve cases, and the four planted faults fail as they must.
    case. With the assertions compiled out the first frame was `FRAME 0 0 6`
    with the right hit. Every case passes this point from commit 177123e on.
 
-2. Region decision-lag assertion after a matrix reset.
+2. Region decision-lag assertion after a matrix reset. Passes on the tree
+   with the command slip report.
    Stimulus: reset_bx (2 x 2 cores), Poisson traffic and clusters up to one
    crossing before a matrix reset held low at edges 2452 to 2455, a hit at
    pixel 5,5 at edge 2456 (ignored), a read of CHIP_ID whose first nibble is
