@@ -54,8 +54,8 @@ cmd_errors          command bit errors, nibble slips and a sync burst, a        
                     CMD_SLIP block for every move and loss of the lock
 bcr_burst           four or more BCRs within one latency                        passes
 evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
-                    every crossing fill the event queue, triggers lost, EVQ_OVF
-                    and ERRQ_OVF blocks
+                    every crossing fill the event queue, triggers lost,
+                    EVQ_OVF and ERRQ_OVF blocks
 errq_overflow       a status block in every crossing against CTRL_CAP 15, so    passes
                     the error queue overflows, ERRQ_OVF blocks
 noisy_stuck_budget  noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
@@ -70,63 +70,63 @@ cmd_slip            a lost nibble makes the misaligned window after a trigger   
 
 The checks that each bad-input case adds are given below.
 
-================  ==================================================================
-Case              Checked
-================  ==================================================================
-storm             Storm crossings by the guard's rule on accepted plus dropped hits,
-                  the storm flag and a drain (no hits, stored hits as dropped) on
-                  every event with a storm crossing, hits_lost on every event with a
-                  crossing that certainly drops, one STORM block with the hits of
-                  the first storm crossing, HOT_REGIONS and BUDGET_USED 0 with
-                  RATE_THR at 32 (which the storm would pass if counted), and exact
-                  events for windows starting after the recovery bound. Events whose
-                  crossings may find a full region are compared in conservation
-                  mode, and HITS_ACCEPTED plus DROP_FULL equals the model's hits.
-sweep_lag         Hits 512 crossings apart in one region, both triggered while
-                  sweeps lag by about 1,000 crossings, each read by its own tag
-                  only. DROP_ALIAS 0.
-timeout           TIMEOUTS equals the events flagged timeout, DROP_PURGE equals
-                  the hits they miss, and every event without the flag holds all
-                  its hits, including those it shares with a timed-out tag. The
-                  run must see both kinds of event.
-truncation,       Forwarded hits, dropped counts and the trunc and col_ovf flags of
-col_limit         every event, and TRUNCATED.
-noisy_stuck       The hot pixel masked at the decision that takes its region to
-                  RATE_THR and the stuck pixel after two window strobes, each with
-                  its HOT or STUCK block (DC, region row, flag kind), auto-mask
-                  bits in PIXCFG_RDATA, HOT_REGIONS, STUCK_REGIONS and
-                  BUDGET_USED, the hits of their neighbours, and status blocks
-                  with the final counts in the quiet tail.
-lanes_reset_bx    Every event leaves once and in order. An event in flight at the
-                  reset may lose hits only with hist_lost.
-cmd_errors        The triggers that act, every command error counter, the lock
-                  lost and regained within two sync intervals (127 crossings),
-                  a write with a bad CRC that has no effect, and a BCID block at
-                  every sync between the lost and the repeated nibble.
-bcr_burst         Every BCID from the latest BCR at or before its crossing.
-evq_overflow      Every trigger that may find the event queue full is an optional
-                  event, and an absent one must be counted in the evq_lost of the
-                  next event seen, with its evq_ovf flag. TRIG_EVQ_OVF equals the
-                  evq_lost sum and is at least the model's bound from the earliest
-                  possible sweeps. TRIG_ACCEPTED + TRIG_REJ_SPACE + TRIG_EVQ_OVF and
-                  EVENTS + TRIG_EVQ_OVF equal the triggers sent. At least one
-                  EVQ_OVF block is seen, their counts do not exceed TRIG_EVQ_OVF,
-                  and ERRQ_OVF equals the sum of the ERRQ_OVF blocks.
-errq_overflow     Status blocks with the final counts, at least one ERRQ_OVF block,
-                  ERRQ_OVF equal to the sum of the ERRQ_OVF blocks and between the
-                  blocks that cannot fit the lanes and the status blocks sent.
-noisy_stuck_budget  The checks of noisy_stuck, and one BUDGET block with budget 2
-                  after the STUCK block.
-clear_hold        One HOT block for each region in order, HOT_REGIONS and
-                  BUDGET_USED 2, and both auto-mask bits read back.
-cmd_slip          The CMD_SLIP block with span 129, the move flag clear and the
-                  trigger kind set, the cmd_slip flag on both events of the
-                  misaligned trigger (certain, because the move is declared
-                  before either event can be built), none on the trigger after
-                  the move, and CMD_LOCK_LOSS 1. In cmd_errors the flag is
-                  required where it is certain in the same way and free on other
-                  events of an interval that ends in a move or loss.
-================  ==================================================================
+====================  ==================================================================
+Case                  Checked
+====================  ==================================================================
+storm                 Storm crossings by the guard's rule on accepted plus dropped hits,
+                      the storm flag and a drain (no hits, stored hits as dropped) on
+                      every event with a storm crossing, hits_lost on every event with a
+                      crossing that certainly drops, one STORM block with the hits of
+                      the first storm crossing, HOT_REGIONS and BUDGET_USED 0 with
+                      RATE_THR at 32 (which the storm would pass if counted), and exact
+                      events for windows starting after the recovery bound. Events whose
+                      crossings may find a full region are compared in conservation
+                      mode, and HITS_ACCEPTED plus DROP_FULL equals the model's hits.
+sweep_lag             Hits 512 crossings apart in one region, both triggered while
+                      sweeps lag by about 1,000 crossings, each read by its own tag
+                      only. DROP_ALIAS 0.
+timeout               TIMEOUTS equals the events flagged timeout, DROP_PURGE equals
+                      the hits they miss, and every event without the flag holds all
+                      its hits, including those it shares with a timed-out tag. The
+                      run must see both kinds of event.
+truncation,           Forwarded hits, dropped counts and the trunc and col_ovf flags of
+col_limit             every event, and TRUNCATED.
+noisy_stuck           The hot pixel masked at the decision that takes its region to
+                      RATE_THR and the stuck pixel after two window strobes, each with
+                      its HOT or STUCK block (DC, region row, flag kind), auto-mask
+                      bits in PIXCFG_RDATA, HOT_REGIONS, STUCK_REGIONS and
+                      BUDGET_USED, the hits of their neighbours, and status blocks
+                      with the final counts in the quiet tail.
+lanes_reset_bx        Every event leaves once and in order. An event in flight at the
+                      reset may lose hits only with hist_lost.
+cmd_errors            The triggers that act, every command error counter, the lock
+                      lost and regained within two sync intervals (127 crossings),
+                      a write with a bad CRC that has no effect, and a BCID block at
+                      every sync between the lost and the repeated nibble.
+bcr_burst             Every BCID from the latest BCR at or before its crossing.
+evq_overflow          Every trigger that may find the event queue full is an optional
+                      event, and an absent one must be counted in the evq_lost of the
+                      next event seen, with its evq_ovf flag. TRIG_EVQ_OVF equals the
+                      evq_lost sum and is at least the model's bound from the earliest
+                      possible sweeps. TRIG_ACCEPTED + TRIG_REJ_SPACE + TRIG_EVQ_OVF and
+                      EVENTS + TRIG_EVQ_OVF equal the triggers sent. At least one
+                      EVQ_OVF block is seen, their counts do not exceed TRIG_EVQ_OVF,
+                      and ERRQ_OVF equals the sum of the ERRQ_OVF blocks.
+errq_overflow         Status blocks with the final counts, at least one ERRQ_OVF block,
+                      ERRQ_OVF equal to the sum of the ERRQ_OVF blocks and between the
+                      blocks that cannot fit the lanes and the status blocks sent.
+noisy_stuck_budget    The checks of noisy_stuck, and one BUDGET block with budget 2
+                      after the STUCK block.
+clear_hold            One HOT block for each region in order, HOT_REGIONS and
+                      BUDGET_USED 2, and both auto-mask bits read back.
+cmd_slip              The CMD_SLIP block with span 129, the move flag clear and the
+                      trigger kind set, the cmd_slip flag on both events of the
+                      misaligned trigger (certain, because the move is declared
+                      before either event can be built), none on the trigger after
+                      the move, and CMD_LOCK_LOSS 1. In cmd_errors the flag is
+                      required where it is certain in the same way and free on other
+                      events of an interval that ends in a move or loss.
+====================  ==================================================================
 
 STREAM cases
 ============

@@ -87,7 +87,7 @@ Every figure below was measured by the make target named.
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 13 unit testbenches (102 seeded runs), 31 TRIG top-level cases and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests. On the tree with the command slip report the 50 top-level cases and the cfg and cmd unit runs pass on the coverage build. unit-guard_dec passed before that merge, and the other unit testbenches have not been run on it here |
+| `make test` | 13 unit testbenches (102 seeded runs), 31 TRIG top-level cases and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests. On the tree with the command slip report the 50 top-level cases and the cfg and cmd unit runs pass on the coverage build. unit-guard_dec passes on it as well, and the other unit testbenches have not been run on it here |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
 | `make mutants` | 43 live rows (31 TRIG and shared, 12 of erc_sort): 40 killed, 3 proved equivalent by k-induction (M23, M40, M42, run by `make mutant-equiv`), none waived or open. 8 rows left the table by its rule, with their reasons in `dv/mutants/removed.tsv` |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
