@@ -12,8 +12,8 @@ takes one region entry per clk_per cycle, labels it with the BCID of its own
 crossing, holds it in a calendar of crossing slots until the slot is
 released, sorts each released slot by core and gives it to erc_enc as one
 frame. Entries that arrive after their slot was released leave in late
-frames of their own, and entries too old to be labelled are dropped and
-counted. The unit is split into the modules below.
+frames, which late entries of one crossing can share, and entries too old
+to be labelled are dropped and counted. The unit is split into the modules below.
 
 ================  ===========================================================
 Module            Contents
@@ -409,7 +409,8 @@ crossings behind the count, so that two frames are compared on the 16-bit
 count only while they are less than half its range apart. The concurrent
 assertion ``a_frame_order`` of erc_sort does the same.
 
-The proof is bounded. Two unbounded runs on the same harness gave no
+The proof is bounded at 15 cycles, and a bounded run to 16 cycles did not
+finish in 20 minutes. Two unbounded runs on the same harness gave no
 result, and neither is a make target. abc pdr ran for 24 minutes without
 converging. A k-induction (smtbmc with yices) passes its base case to depth
 10 and fails its induction step on unreachable states. With bounds on the
@@ -421,7 +422,10 @@ while the output is held back long enough for the count to wrap past
 crossings that are still inside. Neither set of lemmas has been written.
 
 Twelve mutants of the erc_sort files (M32 to M43) were drawn against
-unit-sort. Ten fail the test. M40 and M42 change the reset values of the
+unit-sort. Eight fail the test. M40 and M42 change the reset values of the
 mark crossing and the mark reset bit of erc_sort_flags, which are read only
 after a strobe has loaded them, and dv/mutants/M40_M42_equiv.sby proves both
-equivalent by k-induction.
+equivalent by k-induction. The mutant runner reports M32 and M34 as gone.
+The late buffer replaced the line of M34 (the reset of the former late
+entry register), and the text of M32 (the counter reset) moved and now
+matches four lines of erc_sort.sv.
