@@ -372,5 +372,30 @@ synth:
 	    || { echo "FAIL synth: no crossing report at $$corner"; exit 1; }; \
 	done
 
+# -----------------------------------------------------------------------------
+# Layout on ASAP7, one block per run
+# -----------------------------------------------------------------------------
+PNR_BLOCK   ?= erc_trig
+PNR_CORES   ?= 4
+PNR_DIR     := $(CURDIR)/$(BUILD)/pnr_$(PNR_BLOCK)
+PNR_FLOW    := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) ERC_ROOT=$(CURDIR) \
+  PNR_BLOCK=$(PNR_BLOCK) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: flow"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_erc_table \
+	  > $(PNR_DIR)/report.log 2>&1 || { tail -20 $(PNR_DIR)/report.log; echo "FAIL pnr: report"; exit 1; }
+	@grep "^|" $(PNR_DIR)/report.log
+	@grep -q "^PASS pnr" $(PNR_DIR)/report.log || { grep "^FAIL" $(PNR_DIR)/report.log; exit 1; }
+	@grep "^PASS pnr" $(PNR_DIR)/report.log
+
 clean:
 	rm -rf $(BUILD)

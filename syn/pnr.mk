@@ -1,0 +1,30 @@
+# =============================================================================
+# pnr.mk : OpenROAD layout settings of one block, ASAP7
+# =============================================================================
+
+include $(ERC_ROOT)/syn/common.mk
+
+export DESIGN_NAME        = $(PNR_BLOCK)
+export DESIGN_NICKNAME    = $(PNR_BLOCK)
+export SDC_FILE           = $(ERC_ROOT)/syn/pnr.sdc
+
+# The block is laid out flat, so that the placer and the resizer see every
+# path across its submodules.
+export SYNTH_HIERARCHICAL = 0
+
+# -----------------------------------------------------------------------------
+# Blocks
+# -----------------------------------------------------------------------------
+# The trigger table sits in the periphery of the full chip, with the done
+# sequence of all 200 double columns.
+ifeq ($(PNR_BLOCK),erc_trig)
+export VERILOG_TOP_PARAMS = N_DC 200 TAG_BITS 6
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+else ifeq ($(PNR_BLOCK),erc_core)
+export VERILOG_TOP_PARAMS = STREAM 0
+else
+$(error PNR_BLOCK must be erc_trig or erc_core)
+endif
