@@ -397,5 +397,95 @@ pnr-report:
 	@grep -q "^PASS pnr" $(PNR_DIR)/report.log || { grep "^FAIL" $(PNR_DIR)/report.log; exit 1; }
 	@grep "^PASS pnr" $(PNR_DIR)/report.log
 
+# -----------------------------------------------------------------------------
+# Gate-level runs: the flow's synthesized netlist of a block under its unit
+# testbench in Verilator, and its reset from X in Icarus. Outside CI.
+# -----------------------------------------------------------------------------
+GATE_DIR      := $(CURDIR)/$(BUILD)/gate
+CELL_DIR      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS   := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
+# The netlist's C++ is compiled without optimisation, because at -Os one
+# file of a 45,000-cell netlist took more than 20 minutes.
+GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                 --x-assign unique --x-initial unique dv/gate/gate.vlt \
+                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Netlists: the trigger table at the two sizes of its testbench (64 tags on
+# six double columns, four tags on three), and the core
+GATE_BLOCK_trig64  := erc_trig
+GATE_BLOCK_trig4   := erc_trig
+GATE_BLOCK_core    := erc_core
+GATE_PARAMS_trig64 := N_DC 6 TAG_BITS 6
+GATE_PARAMS_trig4  := N_DC 3 TAG_BITS 2
+GATE_PARAMS_core   := STREAM 0
+GATE_TB_trig64     := -GTAG_BITS=6 -GN_DC=6
+GATE_TB_trig4      := -GTAG_BITS=2 -GN_DC=3
+GATE_SEEDS_trig64  := grep -v "+tags=4" dv/unit/trig/seeds
+GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds
+GATE_SEEDS_core    := cat dv/unit/dcol/seeds
+GATE_X_trig64      :=
+GATE_X_core        := -DERC_GATE_CORE
+GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
+
+.PHONY: gate-trig gate-core
+
+# $(1) netlist name
+define gate_netlist
+$(GATE_DIR)/$(1)/netlist.v: $(wildcard rtl/*.sv) syn/pnr.mk syn/common.mk
+	@mkdir -p $(GATE_DIR)/$(1)
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+	  WORK_HOME=$(GATE_DIR)/$(1) ERC_ROOT=$(CURDIR) PNR_BLOCK=$(GATE_BLOCK_$(1)) \
+	  ERC_PARAMS="$(GATE_PARAMS_$(1))" $(GATE_DIR)/$(1)/results/asap7/$(GATE_BLOCK_$(1))/base/1_2_yosys.v \
+	  > $(GATE_DIR)/$(1)/synth.log 2>&1 || { tail -30 $(GATE_DIR)/$(1)/synth.log; echo "FAIL gate-$(1): synthesis"; exit 1; }
+	cp $(GATE_DIR)/$(1)/results/asap7/$(GATE_BLOCK_$(1))/base/1_2_yosys.v $$@
+
+$(GATE_DIR)/$(1)/reset_x.vvp: $(GATE_DIR)/$(1)/netlist.v dv/gate/tb_reset_x.sv
+	iverilog -g2012 $(GATE_X_$(1)) -o $$@ dv/gate/tb_reset_x.sv $$< rtl/erc_ram_fakeregfile_128x64.sv \
+	  $(CELL_MODELS) > $(GATE_DIR)/$(1)/reset_x_build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/$(1)/reset_x_build.log; echo "FAIL gate-$(1): Icarus build"; exit 1; }
+endef
+$(foreach name,trig64 trig4 core,$(eval $(call gate_netlist,$(name))))
+
+$(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv
+	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) $(GATE_TB_trig$*) -Mdir $(@D)/obj -o ../sim \
+	  rtl/erc_pkg.sv rtl/erc_ram_fakeregfile_128x64.sv $< $(CELL_MODELS) \
+	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
+
+# The core netlist takes the place of erc_core in the double column test
+$(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
+	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
+	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
+	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
+
+# $(1) netlist name
+define gate_runs
+	@set -e; n=0; start=$$(date +%s); while IFS= read -r args; do \
+	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
+	  $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args > $(GATE_DIR)/$(1)/run$$n.log 2>&1 \
+	    && grep -q "^PASS" $(GATE_DIR)/$(1)/run$$n.log \
+	    || { tail -20 $(GATE_DIR)/$(1)/run$$n.log; echo "FAIL gate-$(1) run $$n: $$args"; exit 1; }; \
+	  echo "[gate-$(1)] run $$n: $$args: $$(grep -m1 '^PASS' $(GATE_DIR)/$(1)/run$$n.log)"; \
+	done < <($(GATE_SEEDS_$(1))); \
+	[ $$n -gt 0 ] || { echo "FAIL gate-$(1): no runs"; exit 1; }; \
+	echo "PASS gate-$(1) ($$n runs, $$(( $$(date +%s) - start )) s)"
+endef
+
+# $(1) netlist name
+define gate_reset_x
+	@vvp -n $(GATE_DIR)/$(1)/reset_x.vvp > $(GATE_DIR)/$(1)/reset_x.log 2>&1; \
+	  grep -E "^(PASS|FAIL|o_)" $(GATE_DIR)/$(1)/reset_x.log; grep -q "^PASS" $(GATE_DIR)/$(1)/reset_x.log
+endef
+
+gate-trig: $(GATE_DIR)/trig64/sim $(GATE_DIR)/trig4/sim $(GATE_DIR)/trig64/reset_x.vvp
+	$(call gate_runs,trig64)
+	$(call gate_runs,trig4)
+	$(call gate_reset_x,trig64)
+
+gate-core: $(GATE_DIR)/core/sim $(GATE_DIR)/core/reset_x.vvp
+	$(call gate_runs,core)
+	$(call gate_reset_x,core)
+
 clean:
 	rm -rf $(BUILD)

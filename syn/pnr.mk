@@ -16,15 +16,18 @@ export SYNTH_HIERARCHICAL = 0
 # Blocks
 # -----------------------------------------------------------------------------
 # The trigger table sits in the periphery of the full chip, with the done
-# sequence of all 200 double columns.
+# sequence of all 200 double columns. ERC_PARAMS sets other sizes for the
+# gate-level runs.
 ifeq ($(PNR_BLOCK),erc_trig)
-export VERILOG_TOP_PARAMS = N_DC 200 TAG_BITS 6
+ERC_PARAMS               ?= N_DC 200 TAG_BITS 6
+export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 else ifeq ($(PNR_BLOCK),erc_core)
-export VERILOG_TOP_PARAMS = STREAM 0
+ERC_PARAMS               ?= STREAM 0
+export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
 else
 $(error PNR_BLOCK must be erc_trig or erc_core)
 endif
