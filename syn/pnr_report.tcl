@@ -141,7 +141,7 @@ foreach corner {WC BC} {
   if {![string is double -strict $total]} {
     error "no total in the power report at corner $corner"
   }
-  row "Power $corner, default activity (mW)" [format "%.3f" [expr {1000.0 * $total}]]
+  row "Power $corner, default activity (mW)" [format "%.1f" [expr {1000.0 * $total}]]
 }
 
 puts "|------------------------------------------|------------------------------------------------------|"
