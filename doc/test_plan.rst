@@ -335,3 +335,71 @@ position is a parameter, was still in its front end after 69 minutes of
 processor time and was stopped. A build at commit 8a9d7c0, where the core no
 longer carries its position, was started late in the session, so the run of
 50,000 crossings has no figures yet, and the three targets stay open.
+
+Netlist and layout
+==================
+
+The synthesized netlists of erc_trig and erc_core are simulated, and each
+block is laid out alone. These runs take hours on a shared machine and are
+not part of ``make ci``.
+
+Gate-level runs
+---------------
+
+``make gate-trig`` and ``make gate-core`` synthesize the block with the
+flow's own synthesis and ``syn/pnr.mk``, at the size of its unit testbench,
+and simulate the netlist with the platform's ASAP7 cell models (the RVT files
+and ``empty.v``) and the register-file model of
+``rtl/erc_ram_fakeregfile_128x64.sv``. The unit testbench runs the netlist in
+Verilator from a random initial state, with every line of its seeds file.
+erc_core is run under the double-column test, because the region test reads
+signals inside the core that a flat netlist does not keep.
+
+``dv/gate/tb_reset_x.sv`` starts the netlist from X in Icarus. Reset is held
+for four crossings with every input at zero, and every control output is then
+checked for X or Z bits on each of 2,000 cycles. The data output (``o_evq`` of
+erc_trig, ``o_word`` of erc_core) is defined only with its valid signal and is
+not checked. With reset never asserted, the check fails on every control
+output of erc_trig.
+
+The runs made so far are listed below. Wall times are from a machine shared
+with other jobs (load about 25 on eight cores).
+
+=====================  ==========================  ==========================  ======================
+Run                    Netlist                     Result                      Wall time, memory
+=====================  ==========================  ==========================  ======================
+unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1 and 7 (dense 100,   15 to 17 min a seed,
+                       TAG_BITS 6, 42,019 cells    queue full) pass, the       12 MB
+                                                   other nine not run
+unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          2 min 8 s to 2 min
+                       TAG_BITS 2, 7,929 cells                                 19 s a seed, 7 MB
+Reset from X           erc_trig, N_DC 6,           passes                      55 s, 0.15 GB
+                       TAG_BITS 6
+Reset from X           erc_trig, N_DC 200, the     passes                      not timed
+                       netlist of ``make pnr``
+Reset from X           erc_core, 51,577 cells      passes                      1 min 36 s, 0.19 GB
+unit-dcol              erc_core                    not run                     none
+=====================  ==========================  ==========================  ======================
+
+The Verilator build of the 64-tag netlist took 7 min 15 s and 0.95 GB. The
+double-column test was not built on the core netlist, because its four cores
+of 51,577 cells each would have taken hours to build and run in the session.
+The 64-tag seeds take about seven times as long as the 4-tag ones, so the
+whole ``make gate-trig`` runs for about three hours on a loaded machine.
+
+Layout
+------
+
+``make pnr`` lays out one block (``PNR_BLOCK``, erc_trig by default) with
+the stock OpenROAD flow, ``syn/pnr.mk`` and ``syn/pnr.sdc``, and
+``syn/pnr_report.tcl`` reads the result into a table. Each block is laid out
+flat. erc_trig is laid out at the full chip's 200 DCs with its three register
+files on clk_per at 2,500 ps, and erc_core on clk_bx at 25,000 ps. Every
+input, reset included, has a maximum delay of 40 % and a minimum delay of 5 %
+of the period, and every output the same, as in the synthesis constraints.
+No path is excepted. The run passes when every net is routed, detailed
+routing ends with no violation, and setup and hold slack of every clock are
+at least zero at both the slow (WC) and fast (BC) corners, with parasitics
+extracted from the routed layout. ``PNR_STAGE`` reports an earlier stage of
+a run that has not finished, with estimated parasitics, and such a report
+always fails. The figures are in the README.

@@ -75,8 +75,8 @@ make -j$(nproc) ci
 
 `make ci` runs `lint test elab formal mutants`, and `make lint test elab` is
 the quick subset. `bash .ci/run` installs what the tests need and runs the
-test command. `make synth`, `make targets`, `make slice-short` and
-`make coverage` run outside CI.
+test command. `make synth`, `make pnr`, `make gate-trig`, `make gate-core`,
+`make targets`, `make slice-short` and `make coverage` run outside CI.
 
 ## Measured results
 
@@ -94,6 +94,9 @@ Every figure below was measured by the make target named.
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
+| `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
+| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and two of the eleven 64-tag seeds (1 and 7) pass, and the other nine were not run. From X in Icarus every control output is known after reset |
+| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset. The double-column test on the netlist was not run |
 
 The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
 given below. They were taken before two fixes of this tree (the periphery's own copy of
@@ -116,6 +119,44 @@ register at the matrix root) and have not been re-run since.
 | Trigger table | 42,332 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files |
 | Column of 48 cores with the periphery | 2,882,622 cells, 370,837 um2 |
 
+### Layout
+
+`make pnr` lays out one block with the stock OpenROAD flow from
+`syn/pnr.mk` and `syn/pnr.sdc`, and `syn/pnr_report.tcl` reads the result
+into a table. The trigger table is laid out flat, at the full chip's 200 DCs,
+with clk_per at 2,500 ps. Each input and output has a maximum delay of 40 %
+and a minimum delay of 5 % of the clock period, and no path is excepted.
+Power uses the tool's default switching activity. The run of
+`make pnr PNR_BLOCK=erc_trig` did not finish in the session, so the figures
+below are those of its clock tree stage, the last one finished, with
+parasitics estimated from placement. They are not a sign-off result.
+
+| Item | Figure |
+|---|---|
+| Setup slack, clk_per, slow corner (WC) | +816.4 ps |
+| Setup slack, clk_per, fast corner (BC) | +1,004.5 ps |
+| Hold slack, clk_per, fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) |
+| Hold slack, clk_per, slow corner (WC) | -2.5 ps |
+| Routed nets, router DRC violations | not reached |
+| Standard cells | 48,497 (44,736 after synthesis) |
+| Macros | 3 register files, 128 x 64 |
+| Cell area, macros included | 6,724.6 um2 |
+| Die | 114.08 x 114.08 um |
+| Utilisation of the core | 53.7 % |
+| Power, WC and BC | 12.0 mW and 15.1 mW |
+
+The flow stages took the times below on four threads of a machine shared
+with other jobs. The run was stopped once in macro placement and restarted,
+and the flow skipped the stages already done.
+
+| Stage | Wall time | Peak memory |
+|---|---|---|
+| Synthesis | 14 min 2 s | 0.40 GB |
+| Floorplan, macro placement, power grid | 10 min 36 s | 0.52 GB |
+| Placement | 42 min 19 s | 0.92 GB |
+| Clock tree and hold repair | 10 min 34 s | 0.85 GB |
+| Global routing | stopped after more than 22 min, in pin access | 0.52 GB at that point |
+
 ## Known issues
 
 - The three targets are not measured on the RTL. `make targets` and
@@ -137,7 +178,18 @@ register at the matrix root) and have not been re-run since.
   The front end took 1.0 GB at one core column and 6.0 GB at six, and the
   full-width run was stopped at 9.4 GB in the front end. One core column is
   the largest size synthesized and timed. The STREAM build has not been
-  synthesized. `make pnr` is not run.
+  synthesized.
+- `make pnr PNR_BLOCK=erc_trig` did not finish in the session. It was stopped
+  in global routing, so routing, router DRC and slack on extracted
+  parasitics are not known. At the clock tree stage the report script
+  estimates -2.8 ps of hold slack at the fast corner, where the flow's own
+  report after its hold repair gives 0.0 ps. erc_core has not been laid out.
+- `make gate-trig` ran two of the eleven 64-tag seeds on the netlist (about
+  16 minutes each), and `make gate-core` did not run the double-column test
+  on the core netlist. Only the reset from X was run for the core.
+- The trigger testbench run with `+crossings=600` (seed 2) ends on its
+  watchdog at cycle 66,001, on the RTL and on the netlist alike. No line of
+  the seeds file uses so short a run, and the cause has not been looked into.
 - Before placement the matrix reset crossing into clk_per (`o_mat_rst` of
   erc_tbase) failed setup by 97 ps at the slow corner, and the decision
   history macro's write enable fails hold by 2.3 ps at the fast corner.
