@@ -183,7 +183,11 @@ and the flow skipped the stages already done.
   in global routing, so routing, router DRC and slack on extracted
   parasitics are not known. At the clock tree stage the report script
   estimates -2.8 ps of hold slack at the fast corner, where the flow's own
-  report after its hold repair gives 0.0 ps. erc_core has not been laid out.
+  report after its hold repair gives 0.0 ps. The path runs from `i_evq_pop`
+  to the read enable of the event queue register file, whose clock pin is
+  235 ps into the tree and has a 50 ps hold time. The flow repairs hold
+  again after global routing, which the run did not reach the end of.
+  erc_core has not been laid out.
 - `make gate-trig` ran two of the eleven 64-tag seeds on the netlist (about
   16 minutes each), and `make gate-core` did not run the double-column test
   on the core netlist. Only the reset from X was run for the core.
