@@ -368,10 +368,10 @@ with other jobs (load about 25 on eight cores).
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
-unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 7 (dense 100,      13 to 17 min a seed,
-                       TAG_BITS 6, 42,019 cells    queue full) and 43          12 MB
-                                                   (matrix reset) pass, the
-                                                   other eight not run
+unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 7 (dense 100,      8 to 17 min a seed,
+                       TAG_BITS 6, 42,019 cells    queue full), 31 (BCR) and   12 MB
+                                                   43 (matrix reset) pass,
+                                                   the other seven not run
 unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          2 min 8 s to 2 min
                        TAG_BITS 2, 7,929 cells                                 19 s a seed, 7 MB
 Reset from X           erc_trig, N_DC 6,           passes                      55 s, 0.15 GB

@@ -95,7 +95,7 @@ Every figure below was measured by the make target named.
 | `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
-| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and three of the eleven 64-tag seeds (1, 7 and 43) pass, and the other eight were not run. From X in Icarus every control output is known after reset |
+| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and four of the eleven 64-tag seeds (1, 7, 31 and 43) pass, and the other seven were not run. From X in Icarus every control output is known after reset |
 | `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset. The double-column test on the netlist was not run |
 
 The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
@@ -146,8 +146,9 @@ parasitics estimated from placement. They are not a sign-off result.
 | Power, WC and BC | 12.0 mW and 15.1 mW |
 
 The flow stages took the times below on four threads of a machine shared
-with other jobs. The run was stopped once in macro placement and restarted,
-and the flow skipped the stages already done.
+with other jobs, as the flow logs them for each stage. The run was stopped
+once in macro placement and restarted, and the flow skipped the stages
+already done. It was stopped for good in global routing.
 
 | Stage | Wall time | Peak memory |
 |---|---|---|
@@ -155,7 +156,7 @@ and the flow skipped the stages already done.
 | Floorplan, macro placement, power grid | 10 min 36 s | 0.52 GB |
 | Placement | 42 min 19 s | 0.92 GB |
 | Clock tree and hold repair | 10 min 34 s | 0.85 GB |
-| Global routing | stopped after more than 22 min, in pin access | 0.52 GB at that point |
+| Global routing | stopped after 44 min, in its pin access step | 0.52 GB when stopped |
 
 ## Known issues
 
@@ -188,8 +189,8 @@ and the flow skipped the stages already done.
   235 ps into the tree and has a 50 ps hold time. The flow repairs hold
   again after global routing, which the run did not reach the end of.
   erc_core has not been laid out.
-- `make gate-trig` ran three of the eleven 64-tag seeds on the netlist (about
-  16 minutes each), and `make gate-core` did not run the double-column test
+- `make gate-trig` ran four of the eleven 64-tag seeds on the netlist (8 to
+  17 minutes each), and `make gate-core` did not run the double-column test
   on the core netlist. Only the reset from X was run for the core.
 - The trigger testbench run with `+crossings=600` (seed 2) ends on its
   watchdog at cycle 66,001, on the RTL and on the netlist alike. No line of
