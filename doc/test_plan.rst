@@ -371,7 +371,7 @@ Command relock                 worst 134 crossings (127 after a loss,   ``make u
                                100,000 symbols, limit 256 crossings
 Line coverage                  98.4 % (1,238 of 1,258), partial data,   ``make coverage``
                                see below
-Branch coverage                96.8 % (1,028 of 1,062), partial data    ``make coverage``
+Branch coverage                97.1 % (1,031 of 1,062), partial data    ``make coverage``
 Cover point bins               37 of 37 hit                             ``make coverage``
 Inefficiency, bits per hit     not measured                             ``make targets``
 and latency on the RTL slice
@@ -380,9 +380,10 @@ and latency on the RTL slice
 The coverage figures come from the tree that merges the command slip
 report (commit 0ed1617), with the coverage simulators built by the rules of
 ``make coverage``. They hold all 31 TRIG and 19 STREAM top-level cases, each
-of which passed, and the runs of the cfg and cmd unit testbenches. The
-coverage builds of the other eleven unit testbenches had not finished when
-the figures were taken, so ``make coverage`` as a whole has not been run on
+of which passed, and the runs of the cfg, cmd, dcol, dcol_stream, eoc and
+guard_dec unit testbenches, each of which passed. The coverage builds of
+the enc, evb, guard, link, region, sort and trig unit testbenches had not
+finished when the figures were taken, so ``make coverage`` as a whole has not been run on
 this tree and its wall time is not known. The parts were measured on 8
 cores shared with other builds, at a load average of 26 to 32, as listed
 below.
@@ -411,13 +412,9 @@ File                Missed               Reason and case that would reach it
 ==================  ===================  ====================================================
 erc_cmd_align       lines 122 to 127     not known, unit-cmd and cmd_errors ran. The
                                          designer should name the input that reaches them
-erc_core            branch 294           the unit-region and unit-dcol runs are not in the
-                                         data
-erc_guard_dec       branches 53 and 54   the unit-guard_dec runs are not in the data. Its
-                                         seed 4 puts a pulse in the bx_stb cycle, which no
-                                         top-level case does
-erc_pool            branches 287, 299,   the unit-region and unit-dcol runs are not in the
-                    312                  data
+erc_core            branch 294           the unit-region runs are not in the data
+erc_pool            branches 287, 299,   the unit-region runs are not in the data
+                    312
 erc_stream_top      lines 233 and 234,   not known. No unit test covers the STREAM top, and
                     branch 235           the designer should name the case
 erc_trig_bcid       lines 121 to 124     the unit-trig runs are not in the data. The same

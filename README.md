@@ -93,7 +93,7 @@ Every figure below was measured by the make target named.
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
-| `make coverage` | 98.4 % of lines and 96.8 % of branches, 37 of 37 cover point bins, over the 50 top-level cases and two of the 13 unit testbenches (known issues) |
+| `make coverage` | 98.4 % of lines and 97.1 % of branches, 37 of 37 cover point bins, over the 50 top-level cases and six of the 13 unit testbenches (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
 
 The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
@@ -170,10 +170,10 @@ register at the matrix root) and have not been re-run since.
   below. Those triggers are optional events, checked by the evq_lost
   accounting and the counters, not one by one.
 - Coverage has not been run as one `make coverage` on this tree. Its figures
-  hold the 50 top-level cases and the cfg and cmd unit testbenches, because
-  the coverage builds of the other units had not finished, and its wall time
-  is not known. Built one after another on the shared machine, the parts
-  measured take about two hours, the whole CI budget. Six files are below
+  hold the 50 top-level cases and six unit testbenches (cfg, cmd, dcol,
+  dcol_stream, eoc, guard_dec), because the coverage builds of the other
+  seven had not finished, and its wall time is not known. Built one after another on the shared machine, the parts
+  measured take about two hours, the whole CI budget. Five files are below
   90 % of lines or branches (`doc/test_plan.rst` lists them).
 - Unit-test models of the command decoder, configuration, region,
   end-of-column buffer, sorter and the STREAM encoder decoder were written
