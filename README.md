@@ -97,7 +97,7 @@ Every figure below was measured by the make target named.
 | `make slice-short` | the same slice over 2,000 crossings: every event and readback as the model, no hit lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile, 21.2 min of simulation |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
-| `make coverage` | 98.4 % of lines and 96.8 % of branches, 37 of 37 cover point bins, over the 50 top-level cases and two of the 13 unit testbenches (known issues) |
+| `make coverage` | 98.4 % of lines and 97.1 % of branches, 37 of 37 cover point bins, over the 50 top-level cases and six of the 13 unit testbenches (known issues) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and four of the eleven 64-tag seeds (1, 7, 31 and 43) pass, and the other seven were not run. From X in Icarus every control output is known after reset |
@@ -261,10 +261,10 @@ already done. It was stopped for good in global routing.
   below. Those triggers are optional events, checked by the evq_lost
   accounting and the counters, not one by one.
 - Coverage has not been run as one `make coverage` on this tree. Its figures
-  hold the 50 top-level cases and the cfg and cmd unit testbenches, because
-  the coverage builds of the other units had not finished, and its wall time
-  is not known. Built one after another on the shared machine, the parts
-  measured take about two hours, the whole CI budget. Six files are below
+  hold the 50 top-level cases and six unit testbenches (cfg, cmd, dcol,
+  dcol_stream, eoc, guard_dec), because the coverage builds of the other
+  seven had not finished, and its wall time is not known. Built one after another on the shared machine, the parts
+  measured take about two hours, the whole CI budget. Five files are below
   90 % of lines or branches (`doc/test_plan.rst` lists them).
 - Unit-test models of the command decoder, configuration, region,
   end-of-column buffer, sorter and the STREAM encoder decoder were written
