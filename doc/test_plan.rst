@@ -377,7 +377,7 @@ will kill it in ``dv/mutants/open.tsv``.
 
 The rows of the table are listed below by the test that must kill them, with
 the state of each on this tree. The rows were run by ``scripts/mutants_run.sh``
-(the script of ``make mutants``) with ``MUTANT_JOBS=3`` in subsets, 29 rows in
+(the script of ``make mutants``) with ``MUTANT_JOBS=3`` in subsets, 32 rows in
 all, and the proofs by ``make mutant-equiv``. A row proved equivalent counts
 as such whether or not its test was run.
 
@@ -385,7 +385,8 @@ as such whether or not its test was run.
 Test                  Rows   Killed   Equivalent   Waived   Open   Not run
 ====================  =====  =======  ===========  =======  =====  ========
 ``unit-region``       16     1        2            0        0      13
-``unit-dcol``         8      0        0            0        0      8
+``unit-dcol``         7      0        0            0        0      7
+``unit-dcol_stream``  1      0        0            0        1      0
 ``unit-eoc``          14     3        1            0        0      10
 ``unit-trig``         25     1        0            0        0      24
 ``unit-evb``          10     1        0            0        0      9
@@ -395,14 +396,14 @@ Test                  Rows   Killed   Equivalent   Waived   Open   Not run
 ``unit-guard``        13     7        0            1        0      5
 ``unit-link``         12     9        2            0        0      1
 ``unit-sort``         29     2        2            0        0      25
-``top-nominal``       6      0        0            0        0      6
-``stream-storm``      1      0        0            0        0      1
+``top-nominal``       6      1        0            0        0      5
+``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        0      4
 ``stream-reset_per``  2      0        0            0        0      2
-Total                 170    25       8            2        0      135
+Total                 170    27       8            2        1      132
 ====================  =====  =======  ===========  =======  =====  ========
 
 The rows not run are owed a run of ``make mutants`` (see the README's known
-issues). On the shared machine a row took from 111 s to 1,406 s with three
+issues). On the shared machine a row took from 111 s to 2,066 s with three
 at a time, and a double-column, top or STREAM simulator spent more than 20
 minutes in its front end alone.
