@@ -376,9 +376,9 @@ its reason in ``dv/mutants/waivers.tsv``. An open row names the test that
 will kill it in ``dv/mutants/open.tsv``.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree. The rows were run by ``scripts/mutants_run.sh``
-(the script of ``make mutants``) with ``MUTANT_JOBS=3`` in subsets, 32 rows in
-all, and the proofs by ``make mutant-equiv``. A row proved equivalent counts
+the state of each on this tree. ``scripts/mutants_run.sh`` (the script of
+``make mutants``) ran them in subsets with at most three at a time, 58 rows
+in all, and ``make mutant-equiv`` ran the proofs. A row proved equivalent counts
 as such whether or not its test was run.
 
 ====================  =====  =======  ===========  =======  =====  ========
@@ -386,24 +386,24 @@ Test                  Rows   Killed   Equivalent   Waived   Open   Not run
 ====================  =====  =======  ===========  =======  =====  ========
 ``unit-region``       16     1        2            0        0      13
 ``unit-dcol``         7      0        0            0        0      7
-``unit-dcol_stream``  1      0        0            0        1      0
-``unit-eoc``          14     3        1            0        0      10
-``unit-trig``         25     1        0            0        0      24
-``unit-evb``          10     1        0            0        0      9
-``unit-enc``          12     1        1            0        0      10
-``unit-cmd``          14     0        0            1        0      13
-``unit-cfg``          4      0        0            0        0      4
-``unit-guard``        13     7        0            1        0      5
-``unit-link``         12     9        2            0        0      1
-``unit-sort``         29     2        2            0        0      25
+``unit-dcol_stream``  1      1        0            0        0      0
+``unit-eoc``          14     8        1            0        1      4
+``unit-trig``         25     6        0            0        0      19
+``unit-evb``          10     2        0            0        0      8
+``unit-enc``          12     2        1            0        0      9
+``unit-cmd``          14     1        0            1        0      12
+``unit-cfg``          4      4        0            0        0      0
+``unit-guard``        13     8        0            1        0      4
+``unit-link``         12     10       2            0        0      0
+``unit-sort``         29     8        2            0        0      19
 ``top-nominal``       6      1        0            0        0      5
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        0      4
 ``stream-reset_per``  2      0        0            0        0      2
-Total                 170    27       8            2        1      132
+Total                 170    53       8            2        1      106
 ====================  =====  =======  ===========  =======  =====  ========
 
 The rows not run are owed a run of ``make mutants`` (see the README's known
-issues). On the shared machine a row took from 111 s to 2,066 s with three
+issues). On the shared machine a row took from 57 s to 2,066 s with up to three
 at a time, and a double-column, top or STREAM simulator spent more than 20
 minutes in its front end alone.
