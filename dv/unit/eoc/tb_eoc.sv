@@ -224,6 +224,16 @@ module tb_eoc;
       item
   ));
 
+  // Done sequence 0 out of reset, so that no sweep looks finished early
+  logic rst_n_d;
+
+  always_ff @(posedge clk_per) begin
+    rst_n_d <= rst_n;
+  end
+
+  a_done_seq_reset :
+  assert property (@(posedge clk_per) (rst_n && !rst_n_d) |-> (done_seq == '0));
+
   int unsigned reset_age = 0;
 
   always @(posedge clk_per) begin
