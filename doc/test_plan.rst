@@ -377,7 +377,7 @@ will kill it in ``dv/mutants/open.tsv``.
 
 The rows of the table are listed below by the test that must kill them, with
 the state of each on this tree. ``scripts/mutants_run.sh`` (the script of
-``make mutants``) ran them in subsets with at most three at a time, 65 rows
+``make mutants``) ran them in subsets with at most three at a time, 82 rows
 in all, and ``make mutant-equiv`` ran the proofs. A row proved equivalent counts
 as such whether or not its test was run.
 
@@ -387,23 +387,23 @@ Test                  Rows   Killed   Equivalent   Waived   Open   Not run
 ``unit-region``       16     1        2            0        0      13
 ``unit-dcol``         7      0        0            0        0      7
 ``unit-dcol_stream``  1      1        0            0        0      0
-``unit-eoc``          14     11       1            0        0      2
-``unit-trig``         25     9        0            0        0      16
+``unit-eoc``          14     13       1            0        0      0
+``unit-trig``         25     16       0            0        0      9
 ``unit-evb``          10     2        0            0        0      8
 ``unit-enc``          12     2        1            0        0      9
 ``unit-cmd``          14     1        0            1        0      12
 ``unit-cfg``          4      4        0            0        0      0
 ``unit-guard``        13     8        0            1        0      4
 ``unit-link``         12     10       2            0        0      0
-``unit-sort``         29     9        2            0        0      18
+``unit-sort``         29     14       2            0        1      12
 ``top-nominal``       6      1        0            0        0      5
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        0      4
 ``stream-reset_per``  2      0        0            0        0      2
-Total                 170    60       8            2        0      100
+Total                 170    74       8            2        1      85
 ====================  =====  =======  ===========  =======  =====  ========
 
 The rows not run are owed a run of ``make mutants`` (see the README's known
-issues). On the shared machine a row took from 27 s to 2,066 s with up to
+issues). On the shared machine a row took from 57 s to 2,066 s with up to
 three at a time, and a double-column, top or STREAM simulator spent more than
 20 minutes in its front end alone.

@@ -88,7 +88,7 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 12 unit testbenches (97 seeded runs), 22 TRIG top-level cases and 12 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
-| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 65 rows with at most three at a time: 60 killed, and of the 5 survivors M40, M143 and M151 are proved equivalent, M55 and M133 are waived, and none is open. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 15 minutes at 0.7 GB peak. 100 rows have neither a run nor a proof (known issues) |
+| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 82 rows with at most three at a time: 74 killed, and of the 8 survivors M40, M42, M95, M143 and M151 are proved equivalent and M55 and M133 are waived, and M154 is open. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 15 minutes at 0.7 GB peak. 85 rows have neither a run nor a proof (known issues) |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
@@ -177,9 +177,12 @@ register at the matrix root) and have not been re-run since.
   time on the shared machine (load 20 to 33 on 8 cores) a row took from 27 s
   (`unit-eoc`) to 2,066 s (`stream-storm`), and the front end of a
   double-column, top or STREAM simulator alone took more than 20 minutes, so
-  100 of the 170 rows have neither a run nor a proof yet. Their whole run was
+  85 of the 170 rows have neither a run nor a proof yet. Their whole run was
   not measured against the 120-minute CI budget on 8 free cores. From the row
   times it would take about eight hours on this machine as loaded.
+- M154 is open. It sets the second-stage valid bit of the erc_sort BCID
+  lookup out of reset and survived `unit-sort`. It was found at the end of
+  the session, and neither a test nor a proof has been written for it.
 - M55 and M133 are waived. Each lets a loop read one bit past the end of a
   vector. The read is X in the language, Verilator's two-state model showed
   nothing from it in any run of the unit test, and no proof can call the
