@@ -88,7 +88,7 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 12 unit testbenches (97 seeded runs), 22 TRIG top-level cases and 12 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
-| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 82 rows with at most three at a time: 74 killed, and of the 8 survivors M40, M42, M95, M143 and M151 are proved equivalent and M55 and M133 are waived, and M154 is open. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 15 minutes at 0.7 GB peak. 85 rows have neither a run nor a proof (known issues) |
+| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 82 rows with at most three at a time: 74 killed, and of the 8 survivors M40, M42, M95, M143 and M151 are proved equivalent, M55 and M133 are waived, and M154 is open. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 15 minutes at 0.7 GB peak. 85 rows have neither a run nor a proof (known issues) |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
