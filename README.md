@@ -91,7 +91,7 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 13 unit testbenches (102 seeded runs), 31 TRIG top-level cases and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests. On the tree with the command slip report the 50 top-level cases and the cfg and cmd unit runs pass on the coverage build. unit-guard_dec passes on it as well, and the other unit testbenches have not been run on it here |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
-| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 35 rows with `MUTANT_JOBS=3`: 25 killed, 4 survivors proved equivalent or waived. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 13 minutes at 120 MB. M55 and M133 are waived. 135 rows were not run (known issues) |
+| `make mutants` | 170 live rows over the 50 files of both builds that hold logic (90 on control lines, 80 on data lines). On this tree `scripts/mutants_run.sh`, the script of `make mutants`, ran 82 rows with at most three at a time: 74 killed, and of the 8 survivors M40, M42, M95, M143 and M151 are proved equivalent, M55 and M133 are waived, and M154 is open. `make mutant-equiv` proves 8 rows equivalent (k-induction for M19, M23, M26, M40, M42, M143 and M151, an unchanged netlist for M95) in 15 minutes at 0.7 GB peak. 85 rows have neither a run nor a proof (known issues) |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The slice now builds (core library, 8.5 min Verilator and 38.5 min C++ wall time, 1.39 GB peak, on a machine shared with eight other jobs), but its run of 50,000 crossings was not finished, so the three targets are still not measured on the RTL (known issues) |
 | `make slice-short` | the same slice over 2,000 crossings: every event and readback as the model, no hit lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile, 21.2 min of simulation |
@@ -282,13 +282,16 @@ already done. It was stopped for good in global routing.
   flops at full size.
 - The Yosys check of `make elab` does not find an undriven top-level output.
   The Verilator lint of `make lint` does.
-- `make mutants` was not run whole on this tree. With three rows at a time
-  on the shared machine (load about 30 on 8 cores) a row took from 111 s
-  (`unit-eoc`) to 1,406 s (`unit-region`), and the front end of a
+- `make mutants` was not run whole on this tree. With up to three rows at a
+  time on the shared machine (load 20 to 33 on 8 cores) a row took from 27 s
+  (`unit-eoc`) to 2,066 s (`stream-storm`), and the front end of a
   double-column, top or STREAM simulator alone took more than 20 minutes, so
-  135 of the 170 rows have no result yet. Their whole run was not measured
-  against the 120-minute CI budget on 8 free cores. From the row times it
-  would take about eight hours on this machine as loaded.
+  85 of the 170 rows have neither a run nor a proof yet. Their whole run was
+  not measured against the 120-minute CI budget on 8 free cores. From the row
+  times it would take about eight hours on this machine as loaded.
+- M154 is open. It sets the second-stage valid bit of the erc_sort BCID
+  lookup out of reset and survived `unit-sort`. It was found at the end of
+  the session, and neither a test nor a proof has been written for it.
 - M55 and M133 are waived. Each lets a loop read one bit past the end of a
   vector. The read is X in the language, Verilator's two-state model showed
   nothing from it in any run of the unit test, and no proof can call the
