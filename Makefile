@@ -325,52 +325,107 @@ mutants: mutant-equiv
 	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Synthesis on ASAP7 with the hierarchy kept, one full core column by default
+# Synthesis on ASAP7 with the hierarchy kept
 # -----------------------------------------------------------------------------
 SYNTH_CCOL  ?= 1
 SYNTH_CROW  ?= 48
 SYNTH_UNITS := erc_core erc_core_bus erc_eoc
-# Timing holds the whole netlist, about 2.3 kB per cell
-SYNTH_STA_MAX_CELLS ?= 4000000
 SYNTH_SIZE  := $(SYNTH_CCOL)x$(SYNTH_CROW)
 SYNTH_DIR   := $(CURDIR)/$(BUILD)/synth_$(SYNTH_SIZE)
 SYNTH_UNIT  := $(CURDIR)/$(BUILD)/synth_unit
-ORFS        := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) ERC_ROOT=$(CURDIR) \
-  ERC_UNITS="$(SYNTH_UNITS)" ERC_N_CCOL=$(SYNTH_CCOL) ERC_N_CROW=$(SYNTH_CROW) ERC_SIZE=$(SYNTH_SIZE)
+SYNTH_TOP_NETLISTS := $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v \
+  $(foreach unit,$(filter-out erc_core,$(SYNTH_UNITS)),$(SYNTH_UNIT)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
+ORFS_TOP    := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk ERC_ROOT=$(CURDIR)
 ORFS_UNIT   := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/unit.mk ERC_ROOT=$(CURDIR)
 
+# $(1) folder, $(2) unit, $(3) its parameters, $(4) source list
+synth_unit = mkdir -p $(1)/$(2) && TMPDIR=/tmp $(ORFS_UNIT) WORK_HOME=$(1)/$(2) ERC_UNIT=$(2) \
+  ERC_UNIT_PARAMS="$(3)" ERC_FILE_LIST=$(4) $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v \
+  > $(1)/$(2)/synth.log 2>&1
+
+# Both corners through syn/report.tcl: $(1) folder, $(2) top, $(3) netlists,
+# $(4) constraints, $(5) clock crossings expected in the report
+define synth_timing
+	@for corner in WC BC; do \
+	  out=$(1)/timing_$(2)_$$corner.txt; \
+	  libs=$$($(ORFS_TOP) print-$${corner}_LIB_FILES | sed 's/^[^:]*: *//'); \
+	  ERC_TOP=$(2) ERC_LIBS="$$libs" ERC_NETLIST="$(3)" ERC_SDC=$(4) ERC_CORNER=$$corner \
+	    sta -exit -no_init syn/report.tcl > $$out 2>&1 \
+	    || { tail -20 $$out; echo "FAIL timing of $(2) at $$corner"; exit 1; }; \
+	  grep "^==" $$out; \
+	  grep -q "^== done" $$out || { tail -20 $$out; echo "FAIL timing of $(2) at $$corner: report cut short"; exit 1; }; \
+	  [ $$(grep -c "^== crossing" $$out) -eq $(5) ] \
+	    || { echo "FAIL timing of $(2) at $$corner: not $(5) crossing reports"; exit 1; }; \
+	done
+endef
+
 # The matrix units without position are synthesized once each, side by side
 # with the top that holds them as black boxes. Only netlists are made, because
-# the flow's database step cannot link the black boxes. The cells per unit
-# come before timing, which needs the whole netlist in memory.
+# the flow's database step cannot link the black boxes. Timing of the whole
+# column needs more memory than this machine spares, so the core is timed
+# alone and stays a black box in the timing of the top.
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	@pids=""; for unit in $(SYNTH_UNITS); do mkdir -p $(SYNTH_UNIT)/$$unit; \
-	  (TMPDIR=/tmp $(ORFS_UNIT) WORK_HOME=$(SYNTH_UNIT)/$$unit ERC_UNIT=$$unit \
-	    $(SYNTH_UNIT)/$$unit/results/asap7/$$unit/base/1_2_yosys.v > $(SYNTH_UNIT)/$$unit/synth.log 2>&1) & \
-	  pids="$$pids $$!"; done; \
-	TMPDIR=/tmp $(ORFS) $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v \
+	@pids=""; for unit in $(SYNTH_UNITS); do \
+	  ($(call synth_unit,$(SYNTH_UNIT),$$unit,,$(TRIG_F))) & pids="$$pids $$!"; done; \
+	TMPDIR=/tmp $(ORFS_TOP) WORK_HOME=$(SYNTH_DIR) ERC_UNITS="$(SYNTH_UNITS)" ERC_N_CCOL=$(SYNTH_CCOL) \
+	  ERC_N_CROW=$(SYNTH_CROW) ERC_SIZE=$(SYNTH_SIZE) $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || { tail -30 $(SYNTH_DIR)/synth.log; echo "FAIL synth: top"; exit 1; }; \
 	for pid in $$pids; do wait $$pid || { echo "FAIL synth: a unit, see $(SYNTH_UNIT)"; exit 1; }; done
-	@$(PYTHON) syn/cells.py $(SYNTH_DIR)/reports/asap7/erc_top_$(SYNTH_SIZE)/base/synth_stat.txt \
+	@$(PYTHON) syn/cells.py --top erc_top $(SYNTH_DIR)/reports/asap7/erc_top_$(SYNTH_SIZE)/base/synth_stat.txt \
 	  $(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
 	  > $(SYNTH_DIR)/cells.txt || { echo "FAIL synth: cell report"; exit 1; }; cat $(SYNTH_DIR)/cells.txt
-	@cells=$$(sed -n 's/^== cells erc_top \([0-9,]*\),.*/\1/p' $(SYNTH_DIR)/cells.txt | tr -d ,); \
-	[ -n "$$cells" ] && [ $$cells -le $(SYNTH_STA_MAX_CELLS) ] \
-	  || { echo "FAIL synth: $$cells cells, above SYNTH_STA_MAX_CELLS ($(SYNTH_STA_MAX_CELLS)) for timing"; exit 1; }
-	@netlists="$(foreach unit,$(SYNTH_UNITS),$(SYNTH_UNIT)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v) \
-	  $(SYNTH_DIR)/results/asap7/erc_top_$(SYNTH_SIZE)/base/1_2_yosys.v"; \
-	for corner in WC BC; do \
-	  libs=$$($(ORFS) print-$${corner}_LIB_FILES | sed 's/^[^:]*: *//'); \
-	  ERC_LIBS="$$libs" ERC_NETLIST="$$netlists" ERC_SDC=syn/constraints.sdc ERC_CORNER=$$corner \
-	    sta -exit -no_init syn/report.tcl > $(SYNTH_DIR)/timing_$$corner.txt 2>&1 \
-	    || { tail -20 $(SYNTH_DIR)/timing_$$corner.txt; echo "FAIL synth: timing at $$corner"; exit 1; }; \
-	  grep "^==" $(SYNTH_DIR)/timing_$$corner.txt; \
-	  [ $$(grep -c "^== crossing" $(SYNTH_DIR)/timing_$$corner.txt) -eq 2 ] \
-	    || { echo "FAIL synth: no crossing report at $$corner"; exit 1; }; \
-	done
+	$(call synth_timing,$(SYNTH_DIR),erc_core,$(SYNTH_UNIT)/erc_core/results/asap7/erc_core/base/1_2_yosys.v,syn/erc_core.sdc,0)
+	$(call synth_timing,$(SYNTH_DIR),erc_top,$(SYNTH_TOP_NETLISTS),syn/constraints.sdc,2)
+
+# -----------------------------------------------------------------------------
+# Periphery of one build at full width, the matrix a black box
+# -----------------------------------------------------------------------------
+# Nothing outside the matrix depends on the core rows, which only widen the
+# pixel ports of the black box, so two rows stand in for the full 48 to keep
+# the front end small.
+BUILD_KIND        ?= trig
+PERIPH_CCOL       := 50
+PERIPH_CROW       := 2
+PERIPH_TOP_trig   := erc_top
+PERIPH_TOP_stream := erc_stream_top
+PERIPH_F_trig     := $(TRIG_F)
+PERIPH_F_stream   := $(STREAM_F)
+PERIPH_ARGS_trig  := TAG_BITS 6
+PERIPH_ARGS_stream :=
+PERIPH_EOC_trig   := STREAM 0
+PERIPH_EOC_stream := STREAM 1
+PERIPH_KEEP_SIZE  := 20000
+PERIPH_TOP        := $(PERIPH_TOP_$(BUILD_KIND))
+PERIPH_DIR        := $(CURDIR)/$(BUILD)/synth_periph_$(BUILD_KIND)
+PERIPH_NETLIST    := $(PERIPH_DIR)/results/asap7/$(PERIPH_TOP)_periph/base/1_2_yosys.v
+
+.PHONY: synth-periph synth-chip
+
+# The end-of-column buffer is synthesized once, as in make synth
+synth-periph:
+	@[ -n "$(PERIPH_TOP)" ] || { echo "FAIL synth-periph: BUILD_KIND is trig or stream"; exit 1; }
+	@mkdir -p $(PERIPH_DIR)
+	@($(call synth_unit,$(PERIPH_DIR),erc_eoc,$(PERIPH_EOC_$(BUILD_KIND)),$(PERIPH_F_$(BUILD_KIND)))) & pid=$$!; \
+	TMPDIR=/tmp $(ORFS_TOP) WORK_HOME=$(PERIPH_DIR) ERC_TOP=$(PERIPH_TOP) ERC_TOP_PARAMS="$(PERIPH_ARGS_$(BUILD_KIND))" \
+	  ERC_FILE_LIST=$(PERIPH_F_$(BUILD_KIND)) ERC_UNITS="erc_matrix erc_eoc" ERC_N_CCOL=$(PERIPH_CCOL) \
+	  ERC_N_CROW=$(PERIPH_CROW) ERC_KEEP_SIZE=$(PERIPH_KEEP_SIZE) ERC_SIZE=periph $(PERIPH_NETLIST) \
+	  > $(PERIPH_DIR)/synth.log 2>&1 || { tail -30 $(PERIPH_DIR)/synth.log; echo "FAIL synth-periph: top"; exit 1; }; \
+	wait $$pid || { tail -30 $(PERIPH_DIR)/erc_eoc/synth.log; echo "FAIL synth-periph: erc_eoc"; exit 1; }
+	@$(PYTHON) syn/cells.py --top $(PERIPH_TOP) --open erc_matrix \
+	  $(PERIPH_DIR)/reports/asap7/$(PERIPH_TOP)_periph/base/synth_stat.txt \
+	  $(PERIPH_DIR)/erc_eoc/reports/asap7/erc_eoc/base/synth_stat.txt \
+	  > $(PERIPH_DIR)/cells.txt || { echo "FAIL synth-periph: cell report"; exit 1; }; cat $(PERIPH_DIR)/cells.txt
+	$(call synth_timing,$(PERIPH_DIR),$(PERIPH_TOP),$(PERIPH_DIR)/erc_eoc/results/asap7/erc_eoc/base/1_2_yosys.v \
+	  $(PERIPH_NETLIST),syn/constraints.sdc,2)
+
+# Full chip from the hierarchy: the matrix of one core column times the
+# columns, and each build's periphery at full width
+synth-chip:
+	$(PYTHON) syn/cells.py --chip $(PERIPH_CCOL) $(SYNTH_DIR)/cells.txt \
+	  $(BUILD)/synth_periph_trig/cells.txt $(BUILD)/synth_periph_stream/cells.txt
 
 clean:
 	rm -rf $(BUILD)

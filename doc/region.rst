@@ -306,10 +306,9 @@ synth with flattening, the flow's ABC area script, the ASAP7 RVT slow-corner
 libraries and the flow's dont-use list, before placement. ``make synth`` maps
 with the ABC speed script, so its figures differ, and it has not been run on
 this version. A small change of the netlist moves these figures by up to
-about 5 %. Entry banks are enable flops
-in the flow, because it does not define ``ERC_ASAP7_CG``. The figures with
-that macro defined, where each bank is one ICG cell and plain flops, are
-given as well.
+about 5 %. The table gives each module with its entry banks as enable flops
+and with ``ERC_ASAP7_CG`` defined, where each bank is one ICG cell and plain
+flops. ``make synth`` defines the macro.
 
 ===============================  ============  ============  =====  ====
 Module                           Cells         Cells, ICG    Flops  ICG

@@ -17,3 +17,9 @@ foreach unit $::env(SYNTH_BLACKBOXES) {
     setparam -unset $name t:$unit
   }
 }
+
+# The size rule that flattens small modules needs a cost on every black box,
+# and a black box stays a cell of its parent whatever the cost.
+foreach unit $::env(SYNTH_BLACKBOXES) {
+  setattr -mod -set gate_cost_equivalent 1 =$unit
+}

@@ -3,9 +3,14 @@
 # cells.py : cells and area per unit from Yosys statistics
 # =============================================================================
 """Sum the per-module statistics of one or more synth_stat.txt files into
-cells per unit, counting every instance below erc_top. A module that one file
-leaves as a black box is taken from the file that synthesized it."""
+cells per unit, counting every instance below the top. A module that one file
+leaves as a black box is taken from the file that synthesized it, and a black
+box named by --open is listed without cells.
 
+With --chip, the tables of one core column and of each build's periphery at
+full width are joined into the full-chip count."""
+
+import argparse
 import re
 import sys
 from collections import defaultdict
@@ -47,14 +52,55 @@ def base(name):
     return name.split("$")[0]
 
 
+def read_table(path):
+    units = {}
+    top = None
+    with open(path, encoding="utf-8") as table:
+        for line in table:
+            fields = line.split()
+            if line.startswith("== cells"):
+                top = (fields[2], int(fields[3].strip(",").replace(",", "")),
+                       float(fields[5].replace(",", "")))
+            elif len(fields) >= 5 and fields[0].startswith("erc_"):
+                units[fields[0]] = (int(fields[-2].replace(",", "")), float(fields[-1].replace(",", "")))
+    if top is None:
+        sys.exit(f"cells.py: no total line in {path}")
+    return units, top
+
+
+def chip(columns, column_path, periph_paths):
+    units, _ = read_table(column_path)
+    if "erc_matrix" not in units:
+        sys.exit(f"cells.py: no erc_matrix in {column_path}")
+    matrix_cells, matrix_area = units["erc_matrix"]
+    matrix_cells *= columns
+    matrix_area *= columns
+    print(f"{'Part':<32} {'Cells':>13} {'Area um2':>12}")
+    print(f"{f'erc_matrix, {columns} x one column':<32} {matrix_cells:>13,} {matrix_area:>12,.0f}")
+    for path in periph_paths:
+        _, (top, cells, area) = read_table(path)
+        print(f"{f'{top} without the matrix':<32} {cells:>13,} {area:>12,.0f}")
+        print(f"== chip {top} {matrix_cells + cells:,} cells, {matrix_area + area:,.0f} um2")
+
+
 def main():
-    if len(sys.argv) < 2:
-        sys.exit("usage: cells.py synth_stat.txt [synth_stat.txt ...]")
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="erc_top")
+    parser.add_argument("--open", nargs="*", default=[], help="black boxes left out of the count")
+    parser.add_argument("--chip", type=int, help="core columns of the full matrix")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+    if args.chip:
+        chip(args.chip, args.files[0], args.files[1:])
+        return
+
     modules = {}
-    for path in sys.argv[1:]:
+    for path in args.files:
         parse(path, modules)
-    if "erc_top" not in modules:
-        sys.exit("cells.py: no erc_top in the statistics")
+    for name in args.open:
+        modules.setdefault(name, {"cells": 0, "area": 0.0, "children": defaultdict(int), "types": {}})
+    if args.top not in modules:
+        sys.exit(f"cells.py: no {args.top} in the statistics")
 
     # Black boxes listed as cell types become children
     for module in modules.values():
@@ -86,7 +132,7 @@ def main():
         for child, number in modules[name]["children"].items():
             walk(child, count * number)
 
-    walk("erc_top", 1)
+    walk(args.top, 1)
 
     units = defaultdict(lambda: {"instances": 0, "each": [], "cells": 0, "area": 0.0})
     for name, count in instances.items():
@@ -103,8 +149,10 @@ def main():
         low, high = min(unit["each"]), max(unit["each"])
         each = f"{low:,}" if low == high else f"{low:,} to {high:,}"
         print(f"{name:<16} {unit['instances']:>9,} {each:>19} {unit['cells']:>13,} {unit['area']:>12,.0f}")
-    cells, area = total("erc_top")
-    print(f"== cells erc_top {cells:,}, area {area:,.0f} um2")
+    for name in args.open:
+        print(f"{name} is a black box and is not counted")
+    cells, area = total(args.top)
+    print(f"== cells {args.top} {cells:,}, area {area:,.0f} um2")
 
 
 if __name__ == "__main__":

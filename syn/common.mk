@@ -2,8 +2,11 @@
 # common.mk : flow settings shared by the top and the core
 # =============================================================================
 
+ERC_FILE_LIST               ?= rtl/erc_trig.f
+
 export PLATFORM              = asap7
-export VERILOG_FILES         = $(shell grep -v '^//' $(ERC_ROOT)/rtl/erc_trig.f | sed 's|^|$(ERC_ROOT)/|')
+export VERILOG_FILES         = $(shell grep -v '^//' $(ERC_ROOT)/$(ERC_FILE_LIST) | sed 's|^|$(ERC_ROOT)/|')
+export VERILOG_DEFINES       = -D ERC_ASAP7_CG
 
 export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_HIERARCHICAL    = 1

@@ -8,7 +8,7 @@ foreach lib $::env(ERC_LIBS) {
 foreach netlist $::env(ERC_NETLIST) {
   read_verilog $netlist
 }
-link_design erc_top
+link_design $::env(ERC_TOP)
 read_sdc $::env(ERC_SDC)
 
 # -----------------------------------------------------------------------------
@@ -16,8 +16,14 @@ read_sdc $::env(ERC_SDC)
 # -----------------------------------------------------------------------------
 # Clocks are ideal before placement. Each capture clock is given with every
 # launch, and with its own clock alone.
-puts "== corner $::env(ERC_CORNER)"
+set clocks {}
 foreach clk {clk_per clk_bx} {
+  if {[llength [get_clocks -quiet $clk]] > 0} {
+    lappend clocks $clk
+  }
+}
+puts "== corner $::env(ERC_CORNER)"
+foreach clk $clocks {
   foreach kind {max min} {
     foreach from [list all $clk] {
       if {$from eq "all"} {
@@ -65,7 +71,11 @@ proc path_between {path} {
   return [lrange $types 1 end-1]
 }
 
-foreach {from to} {clk_per clk_bx clk_bx clk_per} {
+set crossings {}
+if {[llength $clocks] == 2} {
+  set crossings {clk_per clk_bx clk_bx clk_per}
+}
+foreach {from to} $crossings {
   set paths [find_timing_paths -path_delay max -from [get_clocks $from] \
     -to [all_registers -clock $to -data_pins] \
     -group_path_count 1000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
@@ -109,3 +119,4 @@ foreach {from to} {clk_per clk_bx clk_bx clk_per} {
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max
 report_checks -path_delay min
+puts "== done"
