@@ -61,7 +61,7 @@ def read_table(path):
             if line.startswith("== cells"):
                 top = (fields[2], int(fields[3].strip(",").replace(",", "")),
                        float(fields[5].replace(",", "")))
-            elif len(fields) >= 5 and fields[0].startswith("erc_"):
+            elif len(fields) >= 5 and fields[0].startswith("erc_") and fields[-2][0].isdigit():
                 units[fields[0]] = (int(fields[-2].replace(",", "")), float(fields[-1].replace(",", "")))
     if top is None:
         sys.exit(f"cells.py: no total line in {path}")
