@@ -86,7 +86,7 @@ def chip(columns, column_path, periph_paths):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", default="erc_top")
-    parser.add_argument("--open", nargs="*", default=[], help="black boxes left out of the count")
+    parser.add_argument("--open", action="append", default=[], help="a black box left out of the count")
     parser.add_argument("--chip", type=int, help="core columns of the full matrix")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
