@@ -421,11 +421,11 @@ synth-periph:
 	$(call synth_timing,$(PERIPH_DIR),$(PERIPH_TOP),$(PERIPH_DIR)/erc_eoc/results/asap7/erc_eoc/base/1_2_yosys.v \
 	  $(PERIPH_NETLIST),syn/constraints.sdc,2)
 
-# Full chip from the hierarchy: the matrix of one core column times the
-# columns, and each build's periphery at full width
+# Full TRIG chip from the hierarchy: the matrix of one core column times the
+# columns, and the periphery at full width. The column is a TRIG column, so
+# no STREAM chip is given.
 synth-chip:
-	$(PYTHON) syn/cells.py --chip $(PERIPH_CCOL) $(SYNTH_DIR)/cells.txt \
-	  $(BUILD)/synth_periph_trig/cells.txt $(BUILD)/synth_periph_stream/cells.txt
+	$(PYTHON) syn/cells.py --chip $(PERIPH_CCOL) $(SYNTH_DIR)/cells.txt $(BUILD)/synth_periph_trig/cells.txt
 
 clean:
 	rm -rf $(BUILD)

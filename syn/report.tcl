@@ -45,6 +45,30 @@ foreach clk $clocks {
   }
 }
 
+# The synchronized resets are synchronous, so their unbuffered fan-out is on
+# data pins and dominates the setup figures before placement. The worst path
+# that starts at any other flop is given as well.
+foreach clk $clocks {
+  set starts {}
+  foreach reg [all_registers -clock $clk] {
+    if {![string match *u_rst_* [get_full_name $reg]]} {
+      lappend starts $reg
+    }
+  }
+  set paths [find_timing_paths -path_delay max -group_path_count 1 -from $starts \
+    -to [all_registers -clock $clk -data_pins]]
+  if {[llength $paths] == 0} {
+    puts "== max $clk from $clk without the resets: no path"
+  } else {
+    set path [lindex $paths 0]
+    puts [format "== max %s from %s without the resets: slack %.1f ps, %s to %s" $clk $clk \
+      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+  report_checks -path_delay max -from $starts -to [all_registers -clock $clk -data_pins] \
+    -group_path_count 10 -format end
+}
+
 # -----------------------------------------------------------------------------
 # Clock crossings
 # -----------------------------------------------------------------------------
