@@ -93,28 +93,36 @@ Every figure below was measured by the make target named.
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The three targets are not yet measured on the RTL (known issues) |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make coverage` | 97.8 % of lines and 96.8 % of branches, 28 of 35 cover point bins, from an earlier tree of this session (known issues) |
-| `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), before placement with ideal clocks, see the table below |
+| `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
+| `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 
-The synthesis figures, from `make synth` (SYNTH_CCOL=1, SYNTH_CROW=48), are
-given below. They were taken before two fixes of this tree (the periphery's own copy of
-the matrix timestamp, and the pixel configuration readback joined into one
-register at the matrix root) and have not been re-run since.
+The synthesis figures below are from this tree. All are before placement,
+with ideal clocks and data pins only, setup at the slow corner (WC) and hold
+at the fast corner (BC), at clk_per 2.5 ns and clk_bx 25 ns. `make synth`
+(SYNTH_CCOL=1, SYNTH_CROW=48) times erc_core alone and the rest of the column
+with the core as a black box, because timing the whole column does not fit
+in memory. Run times were taken while the machine ran several other jobs.
 
-| Item | Figure |
-|---|---|
-| Worst setup slack, clk_per at 400 MHz, slow corner | -3,507 ps on the matrix timestamp crossing (now taken from its own copy, not re-timed), +1,295 ps on paths within clk_per (the encoder's packer) |
-| Worst setup slack, clk_bx at 40 MHz, slow corner | +2,342 ps (a clk_per to clk_bx crossing) |
-| Worst hold slack, slow corner | +47 ps (clk_per, decision history macro write enable), +67 ps (clk_bx) |
-| Worst hold slack, fast corner | -2.3 ps (clk_per, decision history macro write enable straight from a flop, left to hold repair in layout), +31 ps (clk_bx) |
-| clk_per to clk_bx paths | 261, each from one flop to one flop: 74 with no cell between, 187 with only the capture flop's reset gate |
-| clk_bx to clk_per paths | 506, each into one flop through its enable and reset gates, except the configuration readback, which passed through seven cells (now one root register, not re-timed) |
-| Region | 2,907 to 3,015 cells (budget about 900) |
-| Spill pool | 5,877 cells per core |
-| Core | 55,534 cells |
-| DC bus slice | 245 cells |
-| End-of-column buffer | 6,028 cells |
-| Trigger table | 42,332 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files |
-| Column of 48 cores with the periphery | 2,882,622 cells, 370,837 um2 |
+| Item | Figure | Target, run time, peak memory |
+|---|---|---|
+| Worst setup slack within clk_per, core column | +1,295 ps (the encoder's packer) | `make synth`, 35 min, 1.3 GB in synthesis and 0.8 GB in timing |
+| Worst hold slack, core column | -2.3 ps at BC (clk_per, decision history macro write enable straight from a flop, left to hold repair in layout), +30.8 ps (clk_bx) | `make synth` |
+| Core alone, clk_bx | setup +23,361 ps at WC, hold +47.9 ps at BC | `make synth` |
+| clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
+| clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
+| Region | 2,383 to 2,613 cells, 792 ICG cells per core | `make synth` |
+| Spill pool | 5,104 cells per core | `make synth` |
+| Core | 47,507 cells | `make synth` |
+| DC bus slice | 245 cells | `make synth` |
+| End-of-column buffer | 6,028 cells | `make synth` |
+| Trigger table | 42,489 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files | `make synth` |
+| Column of 48 cores with the periphery | 2,497,025 cells, 344,435 um2 | `make synth` |
+| STREAM periphery at N_DC = 200, matrix a black box | 1,199,689 cells, 174,370 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 114,674 and erc_sort 68,117 | `make synth-periph BUILD_KIND=stream`, 75 min in synthesis (most of it Yosys FSM extraction on the round-robin pointer of erc_sort), 1.4 GB; timing 6 min, 3.8 GB |
+| STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
+| STREAM hold | +47.3 ps (clk_per, BCID table macro write enable at WC), +67.2 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
+| STREAM crossings | clk_per to clk_bx 147 paths, 129 through only the capture flop's reset gate and 18 through the load mux of the matrix timestamp, worst +2,330 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=stream` |
+| TRIG periphery at N_DC = 200 | not finished in this tree (synthesis still running at the time of writing) | `make synth-periph BUILD_KIND=trig` |
+| Full TRIG chip | not given, because it needs the TRIG periphery. The matrix alone, 50 times one core column, is 118,088,700 cells and 16,293,800 um2 | `make synth-chip` |
 
 ## Known issues
 
@@ -126,25 +134,42 @@ register at the matrix root) and have not been re-run since.
   hit on the reference model, and 0.6 us at the 99.9th percentile of
   trigger-to-lane latency on the 2 x 2 test matrix (`make top-nominal`). The
   inefficiency has no RTL figure.
-- The region is about 3,000 cells and the spill pool 5,877 cells per core on
-  ASAP7, about three times the area budget, so one core column is 2.9
-  million cells. The shared entry module made the pool 14 % smaller and left
-  the region as it was. `make synth` does not define `ERC_ASAP7_CG`, so the
-  entry storage is synthesized as enable flops instead of the clock-gated
-  banks the design intends, which a standalone Yosys run puts at about 19 %
-  of the region.
-- `make synth` of the full matrix (SYNTH_CCOL=50) does not fit this machine.
-  The front end took 1.0 GB at one core column and 6.0 GB at six, and the
-  full-width run was stopped at 9.4 GB in the front end. One core column is
-  the largest size synthesized and timed. The STREAM build has not been
-  synthesized. `make pnr` is not run.
-- Before placement the matrix reset crossing into clk_per (`o_mat_rst` of
-  erc_tbase) failed setup by 97 ps at the slow corner, and the decision
-  history macro's write enable fails hold by 2.3 ps at the fast corner.
-- erc_sort has not been synthesized. Paths its designer expects to be long
-  are the arrival classification into `o_ready`, the list walk from the RAM
-  read data to the next read address, the round-robin pick over every
-  end-of-column FIFO and the matrix-reset update of all 512 crossing flags.
+- The region is 2,383 to 2,613 cells and the spill pool 5,104 cells per core
+  on ASAP7 with the entry banks behind ICG cells, about 2.6 times the area
+  budget of about 900 cells per region, so one core column is 2.5 million
+  cells.
+- The full matrix is not synthesized in one run. At N_CCOL=50 the front end
+  does not fit this machine, and at one core column the timing of the whole
+  netlist did not either, so `make synth` times erc_core alone and leaves it
+  a black box in the timing of the column. The core's port paths (from the
+  matrix edge registers and into the bus slices, all in clk_bx) are timed by
+  neither run. `make synth-chip` counts the full chip as 50 times the
+  one-column matrix plus the TRIG periphery, so any matrix logic that does
+  not grow with the columns is counted 50 times. The STREAM matrix has not
+  been synthesized. `make pnr` is not run.
+- `make synth-periph` leaves the matrix a black box, so the crossings between
+  the DC feet and the periphery are timed only at one core column by
+  `make synth`. It runs at N_CROW=2, because the core rows only widen the
+  pixel ports of the black box, and at 48 rows the front end passed 13 GB
+  against 2.7 GB at two rows. The STREAM figures come from a run that kept
+  every module, made before the target set ERC_KEEP_SIZE, so a run of the
+  target as it stands can differ slightly.
+- The decision history macro's write enable fails hold by 2.3 ps at the fast
+  corner before placement, driven straight from a flop of erc_guard. It is
+  left to hold repair in layout.
+- The synchronized periphery reset reaches every clk_per flop of the
+  periphery through one gate. Before placement that net is unbuffered, and
+  at N_DC = 200 it fails setup by 1,093 ps in the STREAM periphery. No RTL
+  change was tried. A registered reset tree per unit would move the end of
+  the periphery reset by a cycle and needs the reset tests rerun.
+- erc_sort at N_DC = 200 meets 2.5 ns on every path that does not start at
+  a reset synchronizer, with +783 ps on the worst, so none of the four paths
+  its designer expected to be long fails before placement. Yosys takes its
+  round-robin pointer (`rr_last_r`) for a state machine, and the extraction
+  takes most of the 75 minutes of STREAM periphery synthesis.
+- The TRIG periphery at N_DC = 200 has no figures yet. Its first run, with
+  every module kept, mapped about a thousand merge tree modules one by one
+  and was stopped, and the run with ERC_KEEP_SIZE had not finished.
 - The erc_sort order proof is bounded at 15 cycles on a small sorter. The
   end-of-column buffer proofs are bounded at depth 28. The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
