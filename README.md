@@ -117,9 +117,9 @@ in memory. Run times were taken while the machine ran several other jobs.
 | End-of-column buffer | 6,028 cells | `make synth` |
 | Trigger table | 42,489 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files | `make synth` |
 | Column of 48 cores with the periphery | 2,497,025 cells, 344,435 um2 | `make synth` |
-| STREAM periphery at N_DC = 200, matrix a black box | 1,199,689 cells, 174,370 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 114,674 and erc_sort 68,117 | `make synth-periph BUILD_KIND=stream`, 75 min in synthesis (most of it Yosys FSM extraction on the round-robin pointer of erc_sort), 1.4 GB; timing 6 min, 3.8 GB |
+| STREAM periphery at N_DC = 200, matrix a black box | 1,199,689 cells, 174,370 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 114,674 and erc_sort 68,117 | `make synth-periph BUILD_KIND=stream`, 75 min in synthesis (most of it Yosys FSM extraction on the round-robin pointer of erc_sort), 1.4 GB; timing 12 min, 4.2 GB |
 | STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
-| STREAM hold | +47.3 ps (clk_per, BCID table macro write enable at WC), +67.2 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
+| STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to hold repair in layout), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
 | STREAM crossings | clk_per to clk_bx 147 paths, 129 through only the capture flop's reset gate and 18 through the load mux of the matrix timestamp, worst +2,330 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=stream` |
 | TRIG periphery at N_DC = 200 | not finished in this tree (synthesis still running at the time of writing) | `make synth-periph BUILD_KIND=trig` |
 | Full TRIG chip | not given, because it needs the TRIG periphery. The matrix alone, 50 times one core column, is 118,088,700 cells and 16,293,800 um2 | `make synth-chip` |
