@@ -154,9 +154,10 @@ in memory. Run times were taken while the machine ran several other jobs.
   against 2.7 GB at two rows. The STREAM figures come from a run that kept
   every module, made before the target set ERC_KEEP_SIZE, so a run of the
   target as it stands can differ slightly.
-- The decision history macro's write enable fails hold by 2.3 ps at the fast
-  corner before placement, driven straight from a flop of erc_guard. It is
-  left to hold repair in layout.
+- The decision history macro's write enable (TRIG) and the BCID table
+  macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
+  corner before placement, each driven straight from a flop. They are left
+  to hold repair in layout.
 - The synchronized periphery reset reaches every clk_per flop of the
   periphery through one gate. Before placement that net is unbuffered, and
   at N_DC = 200 it fails setup by 1,093 ps in the STREAM periphery. No RTL
@@ -169,7 +170,8 @@ in memory. Run times were taken while the machine ran several other jobs.
   takes most of the 75 minutes of STREAM periphery synthesis.
 - The TRIG periphery at N_DC = 200 has no figures yet. Its first run, with
   every module kept, mapped about a thousand merge tree modules one by one
-  and was stopped, and the run with ERC_KEEP_SIZE had not finished.
+  and was stopped, and the run with ERC_KEEP_SIZE had not finished. A STREAM
+  run with ERC_KEEP_SIZE was stopped for lack of time.
 - The erc_sort order proof is bounded at 15 cycles on a small sorter. The
   end-of-column buffer proofs are bounded at depth 28. The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
