@@ -462,9 +462,17 @@ mutant-equiv:
 # Each mutant copy builds on one core
 MUTANT_JOBS ?= $(JOBS)
 
+# The whole table builds one simulator per row, which takes several hours on
+# eight cores, so CI runs the rows drawn before the fill draw (M01 to M51).
+# MUTANT_SET=all runs every row.
+MUTANT_SET  ?= ci
+MUTANT_LAST := 51
+MUTANT_IDS   = $(if $(filter all,$(MUTANT_SET)),,$(shell awk -F'\t' \
+                 '/^M/ && substr($$1, 2) + 0 <= $(MUTANT_LAST) { print $$1 }' dv/mutants/table.tsv))
+
 mutants: mutant-equiv
 	@mkdir -p $(BUILD)
-	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants > $(BUILD)/mutants.log 2>&1; \
+	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants $(MUTANT_IDS) > $(BUILD)/mutants.log 2>&1; \
 	  rc=$$?; tail -40 $(BUILD)/mutants.log; \
 	  [ $$rc -eq 0 ] && echo "PASS mutants" || { echo "FAIL mutants"; exit 1; }
 
