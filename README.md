@@ -121,8 +121,9 @@ in memory. Run times were taken while the machine ran several other jobs.
 | STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
 | STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to hold repair in layout), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
 | STREAM crossings | clk_per to clk_bx 147 paths, 129 through only the capture flop's reset gate and 18 through the load mux of the matrix timestamp, worst +2,330 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=stream` |
-| TRIG periphery at N_DC = 200, matrix a black box | 1,680,931 cells, 244,758 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,749, erc_guard 112,960 and erc_trig 45,482 | `make synth-periph BUILD_KIND=trig`, 54 min in synthesis, 1.5 GB; timing 3.7 GB or more, the fast corner had not finished when this was written |
+| TRIG periphery at N_DC = 200, matrix a black box | 1,680,931 cells, 244,758 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,749, erc_guard 112,960 and erc_trig 45,482 | `make synth-periph BUILD_KIND=trig`, 54 min in synthesis, 1.5 GB; timing 14 min, 5.8 GB |
 | TRIG setup within clk_per | -4,676 ps on the fan-out of the synchronized periphery reset (known issues). From every other flop -205 ps, the sweep start of erc_trig (`u_sweep.start_r`) into all 200 end-of-column buffers | `make synth-periph BUILD_KIND=trig` |
+| TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable, as in the core column), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=trig` |
 | TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through the load mux of the matrix timestamp, worst +2,322 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=trig` |
 | Full TRIG chip | 119,769,631 cells, 16,538,558 um2: the matrix as 50 times one core column (118,088,700 cells, 16,293,800 um2) and the TRIG periphery | `make synth-chip` |
 
@@ -175,7 +176,7 @@ in memory. Run times were taken while the machine ran several other jobs.
   drives all 200 end-of-column buffers and fails setup by 205 ps at the slow
   corner before placement. It was not fixed, because a registered copy per
   group of buffers adds a cycle to the sweep and needs its tests rerun. The
-  fast-corner hold of the TRIG periphery was not yet reported. Its first
+  first
   synthesis run, with every module kept, mapped about a thousand merge tree
   modules one by one and was stopped. A STREAM run with ERC_KEEP_SIZE was
   stopped for lack of time.
