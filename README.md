@@ -176,10 +176,9 @@ in memory. Run times were taken while the machine ran several other jobs.
   drives all 200 end-of-column buffers and fails setup by 205 ps at the slow
   corner before placement. It was not fixed, because a registered copy per
   group of buffers adds a cycle to the sweep and needs its tests rerun. The
-  first
-  synthesis run, with every module kept, mapped about a thousand merge tree
-  modules one by one and was stopped. A STREAM run with ERC_KEEP_SIZE was
-  stopped for lack of time.
+  first TRIG periphery run, with every module kept, mapped about a thousand
+  merge tree modules one by one and was stopped. A STREAM run with
+  ERC_KEEP_SIZE was stopped for lack of time.
 - The erc_sort order proof is bounded at 15 cycles on a small sorter. The
   end-of-column buffer proofs are bounded at depth 28. The decision-count
   proof runs at four tags, and the eight-tag list at 64 tags is shown only in
