@@ -151,7 +151,7 @@ C1     high      A nibble is lost in the command input, and      The decoder rep
                  before the lock moves at the next sync slot a   the crossing of the last good sync and the      nibbles and losses, single and double flips
                  misaligned window decodes as a trigger. The     kinds of command that acted since. erc_trig     never change an action), unit-trig (tags since
                  trigger takes a tag and its event leaves with   flags cmd_slip on the events of the tags        the last good sync flagged and older ones not, at
-                 no flag.                                        accepted since that sync that have not yet      64 and 4 tags). The top-level case cmd_slip is
-                                                                 left, and the guard sends a CMD_SLIP error      written by verification from the specification.
-                                                                 block.
+                 no flag.                                        accepted since that sync that have not yet      64 and 4 tags), top-cmd_slip (a lost nibble
+                                                                 left, and the guard sends a CMD_SLIP error      after a trigger symbol: the CMD_SLIP block and
+                                                                 block.                                          the flag on both events of that trigger).
 =====  ========  ==============================================  ==============================================  =================================================
