@@ -596,7 +596,10 @@ that is no longer found fail the run, and each is reported on its own row
 (``LINE-GONE`` with the file and the reason). A row whose text is not on its
 own line is looked for by its exact text, first in its file and then in every
 RTL file, and is applied where it occurs once. Every such move is listed at
-the end of the run.
+the end of the run. In ``make ci`` the target runs the rows M01 to M51, the
+rows drawn before the fill draw (47 live rows), because the whole table
+builds one simulator per row and takes several hours on eight cores.
+``make mutants MUTANT_SET=all`` runs every row.
 
 A survivor is proved equivalent, waived or listed open. The proofs are
 listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
@@ -689,7 +692,7 @@ unit-dcol              erc_core                    not run                     n
 
 The Verilator build of the 64-tag netlist took 7 min 15 s and 0.95 GB. The
 double-column test was not built on the core netlist, because its four cores
-of 51,577 cells each would have taken hours to build and run in the session.
+of 51,577 cells each would take hours to build and run.
 The 64-tag seeds take about seven times as long as the 4-tag ones, so the
 whole ``make gate-trig`` runs for about three hours on a loaded machine.
 

@@ -16,13 +16,14 @@ GOAL = 90.0
 EXCLUSIONS = (
 )
 
-# Files that hold no point Verilator counts although every passing TRIG
+# Files that hold no point Verilator counts although every passing
 # top-level run instantiates them, with the reason. Any other file without
 # a point fails the report.
 NO_POINTS = {
     "rtl/erc_top.sv":      "no procedural block, TRIG top level of every top-level run",
     "rtl/erc_eoc.sv":      "no procedural block, instantiated by erc_top in every top-level run",
     "rtl/erc_evb_tree.sv": "no procedural block, instantiated by erc_evb in every top-level run",
+    "rtl/erc_periph.sv":   "no procedural block, instantiated by both tops in every top-level run",
 }
 
 
