@@ -499,9 +499,8 @@ Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``target
 Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
                                134 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  98.4 % (1,238 of 1,258), partial data,   ``make coverage``
-                               see below
-Branch coverage                97.1 % (1,031 of 1,062), partial data    ``make coverage``
+Line coverage                  98.6 % (1,246 of 1,264)                  ``make coverage``
+Branch coverage                97.9 % (1,049 of 1,071)                  ``make coverage``
 Cover point bins               37 of 37 hit                             ``make coverage``
 Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
                                lost, 12.27 bits per pixel hit,
@@ -512,56 +511,41 @@ Inefficiency, bits per hit     not measured over 50,000 crossings       ``make t
 and latency on the RTL slice
 =============================  =======================================  =====================
 
-The coverage figures come from the tree that merges the command slip
-report (commit 0ed1617), with the coverage simulators built by the rules of
-``make coverage``. They hold all 31 TRIG and 19 STREAM top-level cases, each
-of which passed, and the runs of the cfg, cmd, dcol, dcol_stream, eoc and
-guard_dec unit testbenches, each of which passed. The coverage builds of
-the enc, evb, guard, link, region, sort and trig unit testbenches had not
-finished when the figures were taken, so ``make coverage`` as a whole has not been run on
-this tree and its wall time is not known. The parts were measured on 8
-cores shared with other builds, at a load average of 26 to 32, as listed
-below.
-
-=================================  ======================  =================
-Step                               Wall time               Peak memory
-=================================  ======================  =================
-TRIG top-level coverage build      34 min                  about 0.5 GB
-STREAM coverage builds             16, 25 and 36 min       about 0.5 GB each
-                                   (1 x 2, 2 x 2, 2 x 4)
-cfg and cmd unit coverage builds   5 and 8 min             below 0.5 GB
-50 top-level runs, two at a time   24 min (270 s of        67 MB
-                                   processor time)
-=================================  ======================  =================
-
-Built one after another as the recipe does, these steps alone take about
-two hours on that machine, which is the whole CI budget, so coverage in CI
-needs an idle machine or builds run side by side.
+The coverage figures come from one run of ``make coverage`` inside
+``make ci`` on a clean clone, over every seed of the 13 unit testbenches and
+every TRIG and STREAM top-level case, each of which passed. On 8 cores,
+shared with the other targets of ``make ci``, the unit part took 1,188 s, the
+TRIG top-level part 275 s and the STREAM part 327 s, and the whole
+``make ci`` took 37 minutes.
 
 The files below the goal are listed below with the lines and branches
-missed, as the report gives them. Verification does not read the RTL, so a
-reason is given only where the missing run explains it.
+missed, as the report gives them.
 
 ==================  ===================  ====================================================
 File                Missed               Reason and case that would reach it
 ==================  ===================  ====================================================
-erc_cmd_align       lines 122 to 127     not known, unit-cmd and cmd_errors ran. The
-                                         designer should name the input that reaches them
-erc_core            branch 294           the unit-region runs are not in the data
-erc_pool            branches 287, 299,   the unit-region runs are not in the data
+erc_cmd_align       lines 122 to 127     a lock that has missed its sync moves to another
+                                         slot position that a hunter confirms, away from its
+                                         expected slot. A case that shifts the sync slot by
+                                         whole symbols after a missed sync would reach it
+erc_core            branch 294           not known. unit-region and every top-level case ran
+erc_pool            branches 287, 299,   not known. unit-region and every top-level case ran
                     312
-erc_stream_top      lines 233 and 234,   not known. No unit test covers the STREAM top, and
-                    branch 235           the designer should name the case
-erc_trig_bcid       lines 121 to 124     the unit-trig runs are not in the data. The same
-                                         lines were missed at commit 8a9d7c0 with unit-trig
+erc_stream_top      lines 174 and 175,   the end-of-column FIFO overflow count. The feet
+                    branch 176           grant from a credit count, so no legal stimulus
+                                         should overflow a FIFO (formal-dcol_eoc_credit,
+                                         bounded at depth 28)
+erc_trig_bcid       lines 121 to 124     the restart of the BCID table walk. Not reached by
+                                         unit-trig or any top-level case, and the case that
+                                         reaches it has not been found
 ==================  ===================  ====================================================
 
 Every cover point bin is hit. The bins missed before (evq_full, evq_ovf,
 budget, errq_ovf, cmd_bit_flips and cmd_slip) are hit by evq_overflow,
 errq_overflow, noisy_stuck_budget, cmd_errors and cmd_slip. The cmd_slip
 flag and error bins, added with the slip report, are hit by cmd_slip and
-cmd_errors. No exclusion is used. Three files (erc_top, erc_eoc and
-erc_evb_tree) hold no point that Verilator counts and are listed in the
+cmd_errors. No exclusion is used. Four files (erc_top, erc_periph, erc_eoc
+and erc_evb_tree) hold no point that Verilator counts and are listed in the
 report as such.
 
 The slice targets are not measured. The 48-column slice builds and passes
