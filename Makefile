@@ -253,6 +253,34 @@ synth-sort:
 	done
 
 # -----------------------------------------------------------------------------
+# erc_region alone on ASAP7, cells by function in both builds
+# -----------------------------------------------------------------------------
+REGION_SYNTH := $(CURDIR)/$(BUILD)/synth_region
+REGION_ORFS  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/unit.mk ERC_ROOT=$(CURDIR) ERC_UNIT=erc_core
+
+.PHONY: synth-region
+
+# The Liberty files are unpacked because ABC reads no compressed file
+synth-region:
+	@mkdir -p $(REGION_SYNTH)/lib
+	@libs=""; for lib in $$($(REGION_ORFS) print-WC_LIB_FILES | sed 's/^[^:]*: *//'); do \
+	  out=$(REGION_SYNTH)/lib/$$(basename $$lib .gz); \
+	  case $$lib in *.gz) zcat $$lib > $$out ;; *) cp $$lib $$out ;; esac; libs="$$libs $$out"; done; \
+	echo "set_driving_cell $$($(REGION_ORFS) print-ABC_DRIVER_CELL | sed 's/^[^:]*: *//')" \
+	  > $(REGION_SYNTH)/abc.constr; \
+	echo "set_load $$($(REGION_ORFS) print-ABC_LOAD_IN_FF | sed 's/^[^:]*: *//')" >> $(REGION_SYNTH)/abc.constr; \
+	dont_use="$$($(REGION_ORFS) print-DONT_USE_CELLS | sed 's/^[^:]*: *//')"; \
+	for stream in 0 1; do \
+	  out=$(REGION_SYNTH)/stream$$stream; mkdir -p $$out; \
+	  ERC_ROOT=$(CURDIR) ERC_LIBS="$$libs" ERC_DFF_LIB=$$(echo $$libs | tr ' ' '\n' | grep SEQ) \
+	    DONT_USE_CELLS="$$dont_use" ERC_ABC_CONSTR=$(REGION_SYNTH)/abc.constr ERC_PERIOD=25000 \
+	    ERC_STREAM=$$stream ERC_OUT=$$out $(YOSYS) -q -l $$out/yosys.log -c syn/erc_region.tcl \
+	    > /dev/null 2>&1 || { tail -20 $$out/yosys.log; echo "FAIL synth-region: STREAM $$stream"; exit 1; }; \
+	  $(PYTHON) syn/region_cells.py --build $$stream $$out || { echo "FAIL synth-region: report"; exit 1; }; \
+	done
+
+# -----------------------------------------------------------------------------
 # Targets on the RTL: 48-column slice, 3 GHz/cm2, 1 MHz triggers, window 1
 # -----------------------------------------------------------------------------
 # The core is verilated once into a library, and the slice links one wrapper

@@ -301,33 +301,38 @@ Nothing is counted while the matrix reset is asserted.
 Area
 ====
 
-The figures below were measured with Yosys alone on one module: read_slang,
-synth with flattening, the flow's ABC area script, the ASAP7 RVT slow-corner
-libraries and the flow's dont-use list, before placement. ``make synth`` maps
-with the ABC speed script, so its figures differ, and it has not been run on
-this version. A small change of the netlist moves these figures by up to
-about 5 %. The table gives each module with its entry banks as enable flops
-and with ``ERC_ASAP7_CG`` defined, where each bank is one ICG cell and plain
-flops. ``make synth`` defines the macro.
+``make synth-region`` synthesizes erc_region alone in both builds with the
+flow's front end, ``ERC_ASAP7_CG`` defined, the flow's flop mapping and ABC
+speed script at the 25 ns clk_bx period, and the ASAP7 RVT slow-corner
+libraries, before placement. Every cell is placed in a function group by the
+source line that it came from (syn/erc_region.tcl), and a cell without a line
+of its own, such as a package function or an optimizer constant, joins the
+group that it drives. Each group is then mapped as a module of its own.
+Because ABC cannot optimize across the group boundaries, the sum of the
+groups differs from the region mapped as one module, which is given as well.
+The table gives the TRIG region by function.
 
-===============================  ============  ============  =====  ====
-Module                           Cells         Cells, ICG    Flops  ICG
-===============================  ============  ============  =====  ====
-erc_region, TRIG, before         2,996         2,423         364    48
-erc_region, TRIG                 3,042         2,512         364    48
-erc_region, STREAM               1,566         1,531         209    24
-erc_pool, before                 6,469         6,341         216    12
-erc_pool                         5,576         5,280         216    24
-===============================  ============  ============  =====  ====
+=============================================  =======  =====  ====
+Function, TRIG                                 Cells    Flops  ICG
+=============================================  =======  =====  ====
+Entry storage: flops, ICG cells, write muxes   448      232    48
+Timestamp compare and age                      361      0      0
+Sweep, state and key logic                     459      48     0
+Sampling, edges and ToT counters               309      44     0
+Drop and hit counts (``o_cnt_*``)              303      18     0
+Configuration, flags, rate counter             295      22     0
+Bus word mux and request                       122      0      0
+Sum of the groups                              2,297    364    48
+Region mapped as one module                    2,623    364    48
+=============================================  =======  =====  ====
 
-The shared entry logic costs about the same as the two copies it replaces.
-The pool is about 14 % smaller, because it pairs wanting regions with free
-entries through one-hot rank matches and selects the ToT writes of the owner
-region with a one-hot AND-OR, where index muxes were used before. The
-remaining pool logic is mostly the fan-out of four entries to the 16 word,
-request and decision-map ports of the regions. A TRIG region holds 280 bits of entry state and 84 other
-flops, so it stays above the specification's budget of about 330 flops and
-900 cells with 8 entries of the fields above.
+The STREAM region is 1,223 cells mapped as one module (210 flops, 24 ICG
+cells). The run takes about one minute and 0.2 GB.
+
+The entries alone hold 280 flops (232 in the banks and 48 of state) and 48
+ICG cells, and each entry holds two 9-bit comparators and the operand mux of
+the first. A TRIG region therefore stays well above the specification's
+budget of about 330 flops and 900 cells.
 
 Verification
 ============
