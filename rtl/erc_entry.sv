@@ -65,8 +65,15 @@ module erc_entry
   // timestamp while waiting and the new key for the alias check once
   // triggered, and the second the sweep key. In STREAM they match the
   // decided timestamp and the timestamp that reaches the age limit now.
-  assign dec_eq = key_q == ((STREAM || is_wait) ? i_trig.dec_ts : i_trig.dec_key);
-  assign aux_eq = key_q == (STREAM ? i_aged_ts : i_trig.sw_key);
+  // The operand is an AND-OR of the state decodes rather than a mux, which
+  // maps to one cell per bit. A free entry compares with 0, and no rule uses
+  // that result.
+  logic [TS_W-1:0] dec_operand;
+
+  assign dec_operand = STREAM ? i_trig.dec_ts
+                     : (i_trig.dec_ts & {TS_W{is_wait}}) | (i_trig.dec_key & {TS_W{is_trig}});
+  assign dec_eq      = key_q == dec_operand;
+  assign aux_eq      = key_q == (STREAM ? i_aged_ts : i_trig.sw_key);
 
   assign o_state = state_r;
   assign o_key   = key_q;
@@ -170,12 +177,18 @@ module erc_entry
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+  // Allocation and keep never meet, because one needs a free entry and the
+  // other a waiting one, so the key data is an AND-OR with no priority.
+  logic key_keep;
+
+  assign key_keep = o_keep & ~STREAM;
+
   erc_cg_reg #(
       .WIDTH(TS_W)
   ) u_key (
       .i_clk(i_clk),
-      .i_en (i_alloc | (o_keep & ~STREAM)),
-      .i_d  (i_alloc ? i_ts : i_trig.dec_key),
+      .i_en (i_alloc | key_keep),
+      .i_d  ((i_ts & {TS_W{i_alloc}}) | (i_trig.dec_key & {TS_W{key_keep}})),
       .o_q  (key_q)
   );
 

@@ -391,6 +391,7 @@ module erc_region
   logic [RATE_W-1:0] rate_r;
   logic [RATE_W-1:0] rate_base;
   logic [  RATE_W:0] rate_sum;
+  logic [  RATE_W:0] rate_gap;
   logic [RATE_W-1:0] rate_nxt;
   logic [       2:0] rate_add;
 
@@ -412,8 +413,12 @@ module erc_region
   assign rate_base = guard.win_stb ? '0 : rate_r;
   assign rate_sum = {1'b0, rate_base} + (RATE_W + 1)'(rate_add);
   assign rate_nxt = rate_sum[RATE_W] ? '1 : rate_sum[RATE_W-1:0];
-  assign hot_set   = (guard.rate_thr != '0) && (rate_base < guard.rate_thr)
-                     && (rate_nxt >= guard.rate_thr);
+
+  // The threshold is crossed when the count lies below it by 1 to 4 and the
+  // addition covers the gap. Saturation cannot hide a crossing, because the
+  // threshold is at most the saturated value.
+  assign rate_gap = {1'b0, guard.rate_thr} - {1'b0, rate_base};
+  assign hot_set  = (rate_gap[RATE_W:3] == '0) && (rate_gap[2:0] != '0) && (rate_add >= rate_gap[2:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -432,19 +437,18 @@ module erc_region
   logic [NPIX-1:0] alias_map;
   logic [NPIX-1:0] purge_map;
   logic [NPIX-1:0] other_map;
-  logic [     5:0] flush_cnt;
+  logic [NENT-1:0][NPIX-1:0] flush_hits;
+  logic [5:0] flush_cnt;
 
   always_comb begin
     other_map = '0;
-    flush_cnt = '0;
     for (int i = 0; i < NENT; i++) begin
       if (STREAM ? aliased[i] : purged[i]) begin
         other_map |= map_q[i];
       end
-      if (flushed[i]) begin
-        flush_cnt += 6'(popcount4(map_q[i]));
-      end
+      flush_hits[i] = flushed[i] ? map_q[i] : '0;
     end
+    flush_cnt = 6'($countones(flush_hits));
     if (STREAM) begin
       alias_map = other_map;
       purge_map = trig.dec_storm ? own_dec_map : '0;

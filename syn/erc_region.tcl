@@ -43,7 +43,7 @@ set groups {
   }
   erc_entry.sv {
     {^module}                          state
-    {assign dec_eq}                    compare
+    {Two comparators per entry}        compare
     {assign o_state}                   state
     {^  // Storage}                    storage
   }
