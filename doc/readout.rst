@@ -168,7 +168,7 @@ leading edge.
 =======  ==============================================================
 Edge     Register
 =======  ==============================================================
-E + 1    region counts
+E + 1    region counts summed per slice in the core, pool counts
 E + 2    core ``o_st`` per slice
 E + 3    sum and lowest flag of each segment
 E + 4    upper two segments joined, bottom segment delayed

@@ -277,8 +277,9 @@ levels. Configuration, auto-mask bits and flags are reset to 0.
 Counts
 ======
 
-The counts of one cycle are registered in the regions and the pool and
-summed per DC slice into ``o_st`` one edge later. Counts of leading edges
+The regions give the counts of one cycle unregistered. The core sums them per
+DC slice and registers the sum, the pool registers its own counts, and both
+are added into ``o_st`` one edge later. Counts of leading edges
 sampled at edge E are therefore on ``o_st`` between edges E + 2 and E + 3,
 and counts caused by the broadcast one cycle after the edge that acted on
 them. The table gives what each field counts in both builds and its largest
@@ -309,30 +310,51 @@ source line that it came from (syn/erc_region.tcl), and a cell without a line
 of its own, such as a package function or an optimizer constant, joins the
 group that it drives. Each group is then mapped as a module of its own.
 Because ABC cannot optimize across the group boundaries, the sum of the
-groups differs from the region mapped as one module, which is given as well.
-The table gives the TRIG region by function.
+groups differs from the region mapped as one module, which is given as well
+and is the region's figure. Small changes of the netlist move that figure by
+a few percent.
+The table gives the TRIG region by function before and after the reductions
+described below.
 
-=============================================  =======  =====  ====
-Function, TRIG                                 Cells    Flops  ICG
-=============================================  =======  =====  ====
-Entry storage: flops, ICG cells, write muxes   448      232    48
-Timestamp compare and age                      361      0      0
-Sweep, state and key logic                     459      48     0
-Sampling, edges and ToT counters               309      44     0
-Drop and hit counts (``o_cnt_*``)              303      18     0
-Configuration, flags, rate counter             295      22     0
-Bus word mux and request                       122      0      0
-Sum of the groups                              2,297    364    48
-Region mapped as one module                    2,623    364    48
-=============================================  =======  =====  ====
+=============================================  ============  ============  =====  ====
+Function, TRIG                                 Cells before  Cells after   Flops  ICG
+=============================================  ============  ============  =====  ====
+Entry storage: flops, ICG cells, write muxes   448           376           232    48
+Timestamp compare and age                      361           273           0      0
+Sweep, state and key logic                     459           470           48     0
+Sampling, edges and ToT counters               309           310           44     0
+Drop and hit counts (``o_cnt_*``)              303           257           0      0
+Configuration, flags, rate counter             295           262           22     0
+Bus word mux and request                       122           122           0      0
+Sum of the groups                              2,297         2,070         346    48
+Region mapped as one module                    2,623         2,091         346    48
+=============================================  ============  ============  =====  ====
 
-The STREAM region is 1,223 cells mapped as one module (210 flops, 24 ICG
-cells). The run takes about one minute and 0.2 GB.
+The count group held 18 flops before, so the region had 364. The STREAM
+region is 1,215 cells mapped as one module (192 flops, 24 ICG cells), 1,223
+before. One run of both builds takes about one minute and 0.2 GB.
+
+The reductions keep every behaviour of this document at the ports of
+erc_core.
+
+* The compare operand of an entry (``dec_ts`` while waiting, ``dec_key`` once
+  triggered) and the write data of its key bank are AND-OR terms of one-hot
+  selects instead of muxes, because a free entry never uses the compare and
+  allocation and keep never meet on one entry.
+* The hot flag is found from one 9-bit subtraction (``rate_thr`` less the
+  count) and a 3-bit compare with the addition, instead of two 8-bit compares.
+* The flushed hits are counted with one 32-bit popcount.
+* The counts leave the regions unregistered. The core sums them per DC slice
+  and registers the sum (28 flops per slice), which replaces 18 flops in every
+  region, so ``o_st`` keeps its timing.
 
 The entries alone hold 280 flops (232 in the banks and 48 of state) and 48
-ICG cells, and each entry holds two 9-bit comparators and the operand mux of
-the first. A TRIG region therefore stays well above the specification's
-budget of about 330 flops and 900 cells.
+ICG cells, and each entry holds two 9-bit comparators. The region is
+therefore still about 2.3 times the specification's budget of about 330
+flops and 900 cells per region. Further steps would change what a region
+holds: ToT kept outside the entry (for example in the pool or at the DC
+foot), fewer entries with a larger shared pool, or an alias check made once
+per core against the outstanding keys of erc_trig.
 
 Verification
 ============

@@ -210,30 +210,36 @@ module erc_core
   // ---------------------------------------------------------------------------
   // Counts per DC slice
   // ---------------------------------------------------------------------------
+  // The regions give the counts of the cycle unregistered, and their sum is
+  // registered here, where the pool's own registered counts join it.
+  core_st_t [DC_PER_CORE-1:0] region_sum;
+  core_st_t [DC_PER_CORE-1:0] region_sum_r;
   core_st_t [DC_PER_CORE-1:0] st_nxt;
 
   always_comb begin
     for (int s = 0; s < DC_PER_CORE; s++) begin
-      st_nxt[s].accepted   = '0;
-      st_nxt[s].drop_full  = '0;
-      st_nxt[s].drop_alias = pool_cnt_alias[s];
-      st_nxt[s].drop_purge = pool_cnt_purge[s];
-      st_nxt[s].drop_flush = 8'(pool_cnt_flush[s]);
+      region_sum[s] = '0;
       for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
-        st_nxt[s].accepted += 5'(cnt_accepted[ROWS_PER_CORE*s+rr]);
-        st_nxt[s].drop_full += 5'(cnt_full[ROWS_PER_CORE*s+rr]);
-        st_nxt[s].drop_alias += 5'(cnt_alias[ROWS_PER_CORE*s+rr]);
-        st_nxt[s].drop_purge += 5'(cnt_purge[ROWS_PER_CORE*s+rr]);
-        st_nxt[s].drop_flush += 8'(cnt_flush[ROWS_PER_CORE*s+rr]);
+        region_sum[s].accepted += 5'(cnt_accepted[ROWS_PER_CORE*s+rr]);
+        region_sum[s].drop_full += 5'(cnt_full[ROWS_PER_CORE*s+rr]);
+        region_sum[s].drop_alias += 5'(cnt_alias[ROWS_PER_CORE*s+rr]);
+        region_sum[s].drop_purge += 5'(cnt_purge[ROWS_PER_CORE*s+rr]);
+        region_sum[s].drop_flush += 8'(cnt_flush[ROWS_PER_CORE*s+rr]);
       end
+      st_nxt[s] = region_sum_r[s];
+      st_nxt[s].drop_alias += pool_cnt_alias[s];
+      st_nxt[s].drop_purge += pool_cnt_purge[s];
+      st_nxt[s].drop_flush += 8'(pool_cnt_flush[s]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_st <= '0;
+      region_sum_r <= '0;
+      o_st         <= '0;
     end else begin
-      o_st <= st_nxt;
+      region_sum_r <= region_sum;
+      o_st         <= st_nxt;
     end
   end
 

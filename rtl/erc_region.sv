@@ -458,21 +458,12 @@ module erc_region
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cnt_accepted <= '0;
-      o_cnt_full     <= '0;
-      o_cnt_alias    <= '0;
-      o_cnt_purge    <= '0;
-      o_cnt_flush    <= '0;
-    end else begin
-      o_cnt_accepted <= dropped ? 3'd0 : popcount4(lead);
-      o_cnt_full     <= dropped ? popcount4(lead) : 3'd0;
-      o_cnt_alias    <= popcount4(alias_map);
-      o_cnt_purge    <= popcount4(purge_map);
-      o_cnt_flush    <= flush_cnt;
-    end
-  end
+  // The core registers the counts once per DC slice after summing them.
+  assign o_cnt_accepted = dropped ? 3'd0 : popcount4(lead);
+  assign o_cnt_full     = dropped ? popcount4(lead) : 3'd0;
+  assign o_cnt_alias    = popcount4(alias_map);
+  assign o_cnt_purge    = popcount4(purge_map);
+  assign o_cnt_flush    = flush_cnt;
 
   // ---------------------------------------------------------------------------
   // Assertions

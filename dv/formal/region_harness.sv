@@ -36,6 +36,7 @@ module region_harness
   logic [2:0] cnt_alias;
   logic [2:0] cnt_purge;
   logic [5:0] cnt_flush;
+  logic [17:0] cnt_now;
   logic [NPIX-1:0] tot_wr;
   logic [NPIX-1:0][PIDX_W-1:0] tot_idx;
   logic [NPIX-1:0][TOT_W-1:0] tot;
@@ -61,6 +62,15 @@ module region_harness
       ts_r <= '0;
     end else begin
       ts_r <= ts_r + 1'b1;
+    end
+  end
+
+  // The region's counts are registered as in the core.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      {cnt_accepted, cnt_full, cnt_alias, cnt_purge, cnt_flush} <= '0;
+    end else begin
+      {cnt_accepted, cnt_full, cnt_alias, cnt_purge, cnt_flush} <= cnt_now;
     end
   end
 
@@ -92,11 +102,11 @@ module region_harness
       .o_req         (region_req),
       .i_gnt         (gnt & region_req),
       .o_word        (region_word),
-      .o_cnt_accepted(cnt_accepted),
-      .o_cnt_full    (cnt_full),
-      .o_cnt_alias   (cnt_alias),
-      .o_cnt_purge   (cnt_purge),
-      .o_cnt_flush   (cnt_flush)
+      .o_cnt_accepted(cnt_now[17:15]),
+      .o_cnt_full    (cnt_now[14:12]),
+      .o_cnt_alias   (cnt_now[11:9]),
+      .o_cnt_purge   (cnt_now[8:6]),
+      .o_cnt_flush   (cnt_now[5:0])
   );
 
   // The other regions of the core are idle, so the pool serves region 0.

@@ -85,6 +85,7 @@ module tb_region;
   logic      [  NREG-1:0][        2:0] s_cnt_age;
   logic      [  NREG-1:0][        2:0] s_cnt_storm;
   logic      [  NREG-1:0][        5:0] s_cnt_flush;
+  logic      [  NREG-1:0][       17:0] s_cnt_now;
   logic      [  NREG-1:0]              s_empty;
 
   for (genvar r = 0; r < NREG; r++) begin : g_stream
@@ -128,13 +129,23 @@ module tb_region;
         .o_req         (s_req[r]),
         .i_gnt         (s_gnt[r]),
         .o_word        (s_word[r]),
-        .o_cnt_accepted(s_cnt_acc[r]),
-        .o_cnt_full    (s_cnt_full[r]),
-        .o_cnt_alias   (s_cnt_age[r]),
-        .o_cnt_purge   (s_cnt_storm[r]),
-        .o_cnt_flush   (s_cnt_flush[r])
+        .o_cnt_accepted(s_cnt_now[r][17:15]),
+        .o_cnt_full    (s_cnt_now[r][14:12]),
+        .o_cnt_alias   (s_cnt_now[r][11:9]),
+        .o_cnt_purge   (s_cnt_now[r][8:6]),
+        .o_cnt_flush   (s_cnt_now[r][5:0])
     );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    // The counts leave the region unregistered and are registered as in the
+    // core, so that they line up with the model.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        {s_cnt_acc[r], s_cnt_full[r], s_cnt_age[r], s_cnt_storm[r], s_cnt_flush[r]} <= '0;
+      end else begin
+        {s_cnt_acc[r], s_cnt_full[r], s_cnt_age[r], s_cnt_storm[r], s_cnt_flush[r]} <= s_cnt_now[r];
+      end
+    end
 
     assign s_empty[r] = u_region.state_r == '0;
   end

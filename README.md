@@ -84,7 +84,9 @@ row, which takes several hours on eight cores. `make synth`,
 `make synth-periph`, `make synth-chip`, `make synth-sort`, `make pnr`,
 `make gate-trig`, `make gate-core`, `make targets`, `make slice-short`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
-each takes an hour or more on this machine. Cases that fail on the design and
+each takes an hour or more on this machine. `make synth-region` takes one
+minute but needs the OpenROAD flow's libraries, so it runs outside CI as
+well. Cases that fail on the design and
 stay in the suite are listed in `KNOWN_FAIL` of the Makefile and print XFAIL
 (the list is empty).
 
@@ -127,6 +129,7 @@ in memory. Run times were taken while the machine ran several other jobs.
 | clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
 | clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
 | Region | 2,383 to 2,613 cells, 792 ICG cells per core | `make synth` |
+| Region alone, by function | TRIG 2,091 cells (346 flops, 48 ICG cells), STREAM 1,215 cells (192 flops, 24 ICG cells), mapped as one module. Table by function in `doc/region.rst` | `make synth-region`, 1 min, 0.2 GB |
 | Spill pool | 5,104 cells per core | `make synth` |
 | Core | 47,507 cells | `make synth` |
 | DC bus slice | 245 cells | `make synth` |
@@ -213,10 +216,13 @@ already done. It was stopped for good in global routing.
   three output items each. A frame loaded 512 or more crossings after its
   crossing reads the flags of a later crossing, which only a link held back
   for hundreds of crossings can cause.
-- The region is 2,383 to 2,613 cells and the spill pool 5,104 cells per core
-  on ASAP7 with the entry banks behind ICG cells, about 2.6 times the area
-  budget of about 900 cells per region, so one core column is 2.5 million
-  cells. The region's cells have not been broken down by function.
+- The TRIG region is 2,091 cells alone on ASAP7 with the entry banks behind
+  ICG cells (`make synth-region`, 2,623 before the reductions in
+  `doc/region.rst`), about 2.3 times the specification's budget of about 900
+  cells and 330 flops per region (it has 346 flops). The entries alone hold
+  280 flops, 48 ICG cells and two 9-bit comparators each. Going further would
+  change what a region holds: ToT kept outside the entries, fewer entries
+  with a larger shared pool, or the alias check moved out of the entries.
 - The synchronized periphery reset reaches every clk_per flop of the
   periphery through one gate. Before placement that net is unbuffered, and
   at N_DC = 200 it fails setup by 1,093 ps in the STREAM periphery and by
