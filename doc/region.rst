@@ -305,7 +305,9 @@ Area
 ``make synth-region`` synthesizes erc_region alone in both builds with the
 flow's front end, ``ERC_ASAP7_CG`` defined, the flow's flop mapping and ABC
 speed script at the 25 ns clk_bx period, and the ASAP7 RVT slow-corner
-libraries, before placement. Every cell is placed in a function group by the
+libraries, before placement. ``make synth`` maps each of the 16 regions of a
+core as a module of its own, so its region figures spread around this one.
+Every cell is placed in a function group by the
 source line that it came from (syn/erc_region.tcl), and a cell without a line
 of its own, such as a package function or an optimizer constant, joins the
 group that it drives. Each group is then mapped as a module of its own.

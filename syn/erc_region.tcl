@@ -2,12 +2,8 @@
 # erc_region.tcl : region cells by function on ASAP7
 # =============================================================================
 
-# The region is read and mapped as in the flow's synthesis of erc_core, with
-# the banks clock-gated. Every cell is placed in a function group by the
-# source line it came from, and each group is moved into a module of its own
-# before mapping, so the statistics give the cells of every group. ABC cannot
-# optimize across the group boundaries, so the sum of the groups is also
-# compared with one plain run.
+# ABC cannot optimize across the function groups, so the region is also
+# mapped whole once, and that run gives its total.
 
 yosys -import
 

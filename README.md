@@ -123,19 +123,19 @@ in memory. Run times were taken while the machine ran several other jobs.
 
 | Item | Figure | Target, run time, peak memory |
 |---|---|---|
-| Worst setup slack within clk_per, core column | +1,295 ps (the encoder's packer) | `make synth`, 35 min, 1.3 GB in synthesis and 0.8 GB in timing |
+| Worst setup slack within clk_per, core column | +1,295 ps (the encoder's packer) | `make synth`, 25 min, 1.3 GB in synthesis and 0.8 GB in timing |
 | Worst hold slack, core column | -2.3 ps at BC (clk_per, decision history macro write enable straight from a flop, left to hold repair in layout), +30.8 ps (clk_bx) | `make synth` |
-| Core alone, clk_bx | setup +23,361 ps at WC, hold +47.9 ps at BC | `make synth` |
+| Core alone, clk_bx | setup +23,146 ps at WC, hold +48.9 ps at BC (the slice count sum into `o_st`) | `make synth` |
 | clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
 | clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
-| Region | 2,383 to 2,613 cells, 792 ICG cells per core | `make synth` |
+| Region | 2,069 to 2,719 cells (each of the 16 regions of the core is mapped on its own), 792 ICG cells per core | `make synth` |
 | Region alone, by function | TRIG 2,091 cells (346 flops, 48 ICG cells), STREAM 1,215 cells (192 flops, 24 ICG cells), mapped as one module. Table by function in `doc/region.rst` | `make synth-region`, 1 min, 0.2 GB |
-| Spill pool | 5,104 cells per core | `make synth` |
-| Core | 47,507 cells | `make synth` |
+| Spill pool | 5,368 cells per core | `make synth` |
+| Core | 42,621 cells | `make synth` |
 | DC bus slice | 245 cells | `make synth` |
 | End-of-column buffer | 6,028 cells | `make synth` |
 | Trigger table | 42,489 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files | `make synth` |
-| Column of 48 cores with the periphery | 2,497,025 cells, 344,435 um2 | `make synth` |
+| Column of 48 cores with the periphery | 2,263,193 cells, 323,922 um2 | `make synth` |
 | STREAM periphery at N_DC = 200, matrix a black box | 1,199,689 cells, 174,370 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 114,674 and erc_sort 68,117 | `make synth-periph BUILD_KIND=stream`, 75 min in synthesis (most of it Yosys FSM extraction on the round-robin pointer of erc_sort), 1.4 GB; timing 12 min, 4.2 GB |
 | STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
 | STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to hold repair in layout), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
@@ -144,7 +144,7 @@ in memory. Run times were taken while the machine ran several other jobs.
 | TRIG setup within clk_per | -4,676 ps on the fan-out of the synchronized periphery reset (known issues). From every other flop -205 ps, the sweep start of erc_trig (`u_sweep.start_r`) into all 200 end-of-column buffers | `make synth-periph BUILD_KIND=trig` |
 | TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable, as in the core column), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=trig` |
 | TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through the load mux of the matrix timestamp, worst +2,322 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=trig` |
-| Full TRIG chip | 119,769,631 cells, 16,538,558 um2: the matrix as 50 times one core column (118,088,700 cells, 16,293,800 um2) and the TRIG periphery | `make synth-chip` |
+| Full TRIG chip | 119,769,631 cells, 16,538,558 um2: the matrix as 50 times one core column (118,088,700 cells, 16,293,800 um2) and the TRIG periphery. Taken on the tree before the region reductions and not run again | `make synth-chip` |
 | erc_sort alone at N_DC = 200 | 59,602 cells, 10,002 um2. Setup +1,006 ps between flops and +584 ps at `o_ready` (the round-robin pick), hold -2.3 ps at BC (the BCID table macro write enable) | `make synth-sort`, 17 min in synthesis, 0.65 GB |
 
 ### Layout
