@@ -305,16 +305,16 @@ Area
 ``make synth-region`` synthesizes erc_region alone in both builds with the
 flow's front end, ``ERC_ASAP7_CG`` defined, the flow's flop mapping and ABC
 speed script at the 25 ns clk_bx period, and the ASAP7 RVT slow-corner
-libraries, before placement. ``make synth`` maps each of the 16 regions of a
-core as a module of its own, so its region figures spread around this one.
-Every cell is placed in a function group by the
+libraries, before placement. Every cell is placed in a function group by the
 source line that it came from (syn/erc_region.tcl), and a cell without a line
 of its own, such as a package function or an optimizer constant, joins the
 group that it drives. Each group is then mapped as a module of its own.
 Because ABC cannot optimize across the group boundaries, the sum of the
 groups differs from the region mapped as one module, which is given as well
 and is the region's figure. Small changes of the netlist move that figure by
-a few percent.
+a few percent. ``make synth`` maps each of the 16 regions of a core as a
+module of its own, so its region figures spread around this one.
+
 The table gives the TRIG region by function before and after the reductions
 described below.
 
@@ -336,7 +336,7 @@ The count group held 18 flops before, so the region had 364. The STREAM
 region is 1,215 cells mapped as one module (192 flops, 24 ICG cells), 1,223
 before. One run of both builds takes about one minute and 0.2 GB.
 
-The reductions keep every behaviour of this document at the ports of
+The reductions change no behaviour of this document at the ports of
 erc_core.
 
 * The compare operand of an entry (``dec_ts`` while waiting, ``dec_key`` once
