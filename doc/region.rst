@@ -356,7 +356,8 @@ therefore still about 2.3 times the specification's budget of about 330
 flops and 900 cells per region. Further steps would change what a region
 holds: ToT kept outside the entry (for example in the pool or at the DC
 foot), fewer entries with a larger shared pool, or an alias check made once
-per core against the outstanding keys of erc_trig.
+per core against the outstanding keys of erc_trig. A copy of the region
+without the alias check maps to 1,990 cells, so that check costs about 100.
 
 Verification
 ============

@@ -112,7 +112,7 @@ Every figure below was measured by the make target named.
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and four of the eleven 64-tag seeds (1, 7, 31 and 43) pass, and the other seven were not run. From X in Icarus every control output is known after reset |
-| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset. The double-column test on the netlist was not run |
+| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (2,000 cycles checked). This part was run again after the region reductions through the target's `reset_x.vvp` rule, 8 min and 0.5 GB. The double-column test on the netlist was not run |
 
 The synthesis figures below are from this tree. All are before placement,
 with ideal clocks and data pins only, setup at the slow corner (WC) and hold
