@@ -277,8 +277,9 @@ levels. Configuration, auto-mask bits and flags are reset to 0.
 Counts
 ======
 
-The counts of one cycle are registered in the regions and the pool and
-summed per DC slice into ``o_st`` one edge later. Counts of leading edges
+The regions give the counts of one cycle unregistered. The core sums them per
+DC slice and registers the sum, the pool registers its own counts, and both
+are added into ``o_st`` one edge later. Counts of leading edges
 sampled at edge E are therefore on ``o_st`` between edges E + 2 and E + 3,
 and counts caused by the broadcast one cycle after the edge that acted on
 them. The table gives what each field counts in both builds and its largest
@@ -301,33 +302,62 @@ Nothing is counted while the matrix reset is asserted.
 Area
 ====
 
-The figures below were measured with Yosys alone on one module: read_slang,
-synth with flattening, the flow's ABC area script, the ASAP7 RVT slow-corner
-libraries and the flow's dont-use list, before placement. ``make synth`` maps
-with the ABC speed script, so its figures differ, and it has not been run on
-this version. A small change of the netlist moves these figures by up to
-about 5 %. The table gives each module with its entry banks as enable flops
-and with ``ERC_ASAP7_CG`` defined, where each bank is one ICG cell and plain
-flops. ``make synth`` defines the macro.
+``make synth-region`` synthesizes erc_region alone in both builds with the
+flow's front end, ``ERC_ASAP7_CG`` defined, the flow's flop mapping and ABC
+speed script at the 25 ns clk_bx period, and the ASAP7 RVT slow-corner
+libraries, before placement. Every cell is placed in a function group by the
+source line that it came from (syn/erc_region.tcl), and a cell without a line
+of its own, such as a package function or an optimizer constant, joins the
+group that it drives. Each group is then mapped as a module of its own.
+Because ABC cannot optimize across the group boundaries, the sum of the
+groups differs from the region mapped as one module, which is given as well
+and is the region's figure. Small changes of the netlist move that figure by
+a few percent. ``make synth`` maps each of the 16 regions of a core as a
+module of its own, so its region figures spread around this one.
 
-===============================  ============  ============  =====  ====
-Module                           Cells         Cells, ICG    Flops  ICG
-===============================  ============  ============  =====  ====
-erc_region, TRIG, before         2,996         2,423         364    48
-erc_region, TRIG                 3,042         2,512         364    48
-erc_region, STREAM               1,566         1,531         209    24
-erc_pool, before                 6,469         6,341         216    12
-erc_pool                         5,576         5,280         216    24
-===============================  ============  ============  =====  ====
+The table gives the TRIG region by function before and after the reductions
+described below.
 
-The shared entry logic costs about the same as the two copies it replaces.
-The pool is about 14 % smaller, because it pairs wanting regions with free
-entries through one-hot rank matches and selects the ToT writes of the owner
-region with a one-hot AND-OR, where index muxes were used before. The
-remaining pool logic is mostly the fan-out of four entries to the 16 word,
-request and decision-map ports of the regions. A TRIG region holds 280 bits of entry state and 84 other
-flops, so it stays above the specification's budget of about 330 flops and
-900 cells with 8 entries of the fields above.
+=============================================  ============  ============  =====  ====
+Function, TRIG                                 Cells before  Cells after   Flops  ICG
+=============================================  ============  ============  =====  ====
+Entry storage: flops, ICG cells, write muxes   448           376           232    48
+Timestamp compare and age                      361           273           0      0
+Sweep, state and key logic                     459           470           48     0
+Sampling, edges and ToT counters               309           310           44     0
+Drop and hit counts (``o_cnt_*``)              303           257           0      0
+Configuration, flags, rate counter             295           262           22     0
+Bus word mux and request                       122           122           0      0
+Sum of the groups                              2,297         2,070         346    48
+Region mapped as one module                    2,623         2,091         346    48
+=============================================  ============  ============  =====  ====
+
+The count group held 18 flops before, so the region had 364. The STREAM
+region is 1,215 cells mapped as one module (192 flops, 24 ICG cells), 1,223
+before. One run of both builds takes about one minute and 0.2 GB.
+
+The reductions change no behaviour of this document at the ports of
+erc_core.
+
+* The compare operand of an entry (``dec_ts`` while waiting, ``dec_key`` once
+  triggered) and the write data of its key bank are AND-OR terms of one-hot
+  selects instead of muxes, because a free entry never uses the compare and
+  allocation and keep never meet on one entry.
+* The hot flag is found from one 9-bit subtraction (``rate_thr`` less the
+  count) and a 3-bit compare with the addition, instead of two 8-bit compares.
+* The flushed hits are counted with one 32-bit popcount.
+* The counts leave the regions unregistered. The core sums them per DC slice
+  and registers the sum (28 flops per slice), which replaces 18 flops in every
+  region, so ``o_st`` keeps its timing.
+
+The entries alone hold 280 flops (232 in the banks and 48 of state) and 48
+ICG cells, and each entry holds two 9-bit comparators. The region is
+therefore still about 2.3 times the specification's budget of about 330
+flops and 900 cells per region. Further steps would change what a region
+holds: ToT kept outside the entry (for example in the pool or at the DC
+foot), fewer entries with a larger shared pool, or an alias check made once
+per core against the outstanding keys of erc_trig. A copy of the region
+without the alias check maps to 1,990 cells, so that check costs about 100.
 
 Verification
 ============
