@@ -356,15 +356,29 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                calendar, matrix resets, one crossing in matrix reset with
                late entries on both sides of its reach, three periphery
                resets in mid-traffic and two counter clears.
+sort_lists     Unbounded proof (make formal-sort_lists). Every calendar
+               entry is in exactly one place: the list of a slot, the
+               pending slot, the walk, the free list or the entries not yet
+               handed out. Heads, tails, links and list lengths agree with
+               the free list count.
+sort_frames    Unbounded proof (make formal-sort_frames). Frames are a start
+               item, one or more hit items and an end item, a late frame
+               holds at most GROUP hit items, nothing is transferred in
+               reset, and the walk, sorter and output buffer agree on the
+               frame in progress.
+sort_count     Unbounded proof (make formal-sort_count). Every entry taken
+               leaves once as a hit item or is counted once as an age drop.
+sort_release   Unbounded proof (make formal-sort_release). The release
+               pointer, the pending slot and the slot being walked stay
+               behind the count in release order and within half its range.
 sort_order     Bounded proof (make formal-sort_order, abc bmc3) of the 15
-               cycles from reset, with N_DC of 2, four slots and entries,
-               groups of two, BCR_LAG of 0, release after three crossings
-               and age drop after six. It passes.
-sort_reach     Cover run of the same harness and bound (make
-               formal-sort_reach). Two frames in order, a late frame after
-               an ordered one, an age drop, a stall on an occupied slot, a
-               stall on a full calendar and a frame of two groups are each
-               reached within 12 cycles.
+               cycles from reset. Frames that are not late leave in crossing
+               order.
+sort_reach     Cover run of the same harness (make formal-sort_reach, 15
+               cycles). Two frames in order, a late frame after an ordered
+               one, an age drop, a stall on an occupied slot, a stall on a
+               full calendar and a frame of two groups are each reached
+               within 12 cycles.
 =============  ===============================================================
 
 The model takes the arrival time of every entry from the input handshakes.
@@ -392,34 +406,42 @@ Seed      Settings                                    Result
           overloads the output in the random phase
 ========  ==========================================  ========
 
-The RTL carries concurrent assertions of the same properties as the proof:
+The RTL carries concurrent assertions of the same properties as the proofs:
 frames that are not late leave in crossing order, the entries taken less
 those sent and dropped equal the entries held inside, and a frame is a start
 item, one or more hit items and an end item, with at most GROUP hit items
-in a late frame. The proof writes them as immediate assertions over its own
-auxiliary state, together with no transfer in reset. Its environment holds
+in a late frame. The proofs share one harness (dv/formal/sort_order.sv) at
+N_DC of 2, four slots and entries, groups of two, BCR_LAG of 0, release
+after three crossings and age drop after six. It writes the properties as
+immediate assertions over its own auxiliary state. Its environment holds
 every input entry until taken, keeps ages from 0 to 7 crossings, starts the
-count six crossings before its wrap and lets the strobe come in any cycle. Matrix flags, matrix resets,
-counter clears and BCRs are held off, because they only set labels and
-counters. The entry count is checked step by step from the empty design
-after reset, which equals comparing the totals.
+count six crossings before its wrap and lets the strobe come in any cycle.
+Matrix flags, matrix resets, counter clears and BCRs are held off, because
+they only set labels and counters. The entry count is checked step by step
+from the empty design after reset, which equals comparing the totals.
+
+Each unbounded task is a k-induction of length one over invariants of the
+design state and of auxiliary state kept by the harness. For every
+calendar entry the harness keeps its owner (a slot, the pending slot, the
+walk, the free list or unused) and its place in its list, and for every
+list its length. The invariants are grouped by task, and a task assumes
+only groups that another task proved without it: sort_count assumes the
+sort_lists and sort_frames invariants. The solvers, run times and peak
+memory of the tasks are listed in the test plan.
 
 The order assertion forgets the last frame once its crossing is 2\ :sup:`15`
 crossings behind the count, so that two frames are compared on the 16-bit
 count only while they are less than half its range apart. The concurrent
-assertion ``a_frame_order`` of erc_sort does the same.
-
-The proof is bounded at 15 cycles, and a bounded run to 16 cycles did not
-finish in 20 minutes. Two unbounded runs on the same harness gave no
-result, and neither is a make target. abc pdr ran for 24 minutes without
-converging. A k-induction (smtbmc with yices) passes its base case to depth
-10 and fails its induction step on unreachable states. With bounds on the
-late buffer, sorter, output buffer and free list counters added as lemmas,
-the entry count still fails on a state with all four slots occupied and
-three entries in use, which only an invariant tying the list lengths in the
-next RAM to the free list count can exclude. The order lemmas must also hold
-while the output is held back long enough for the count to wrap past
-crossings that are still inside. Neither set of lemmas has been written.
+assertion ``a_frame_order`` of erc_sort does the same. This rule alone does
+not hold when the output is held back for 2\ :sup:`16` crossings or more. A
+frame that waits that long leaves with a crossing that looks only a few
+crossings old, and the next frame, released a few crossings later, can then
+look older than it. The frames still leave in release order, but the
+assertion would fire. The proofs therefore hold the count while any crossing
+on the ordered path (the release pointer, the pending and walked slots, the
+sorter group and the output buffer) is 32,767 crossings old. erc_enc holding
+the output back that long is outside the proofs, as it is outside the flags
+(see Frame flags).
 
 Twelve mutants of the erc_sort files (M32 to M43) were drawn against
 unit-sort. Eight fail the test. M40 and M42 change the reset values of the

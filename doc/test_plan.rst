@@ -278,6 +278,36 @@ Seeds     Settings                                   Result
 In seed 4 the pulse of a ``bx_stb`` cycle goes out at the edge that ends
 that cycle.
 
+Sorter proofs
+=============
+
+The erc_sort proofs run on one harness at a small sorter, described with
+the properties in :doc:`sort`. Four tasks are unbounded k-inductions of
+length one, and the frame order is checked by a bounded run from reset. The
+tasks are listed below. Run time is the wall time of the make target and
+peak memory the largest resident set of its processes, both from
+/usr/bin/time on the shared eight-core machine.
+
+====================  ================  ===============  ==============  ========  ===========
+Make target           Mode              Engine           Result          Run time  Peak memory
+====================  ================  ===============  ==============  ========  ===========
+formal-sort_lists     prove             smtbmc bitwuzla  proved          37 s      48 MB
+formal-sort_frames    prove             smtbmc yices     proved          8 s       49 MB
+formal-sort_count     prove             smtbmc yices     proved          10 s      51 MB
+formal-sort_release   prove             smtbmc yices     proved          46 s      48 MB
+formal-sort_order     bmc, 15 cycles    abc bmc3         bounded at 15   56 s      64 MB
+formal-sort_reach     cover, 15 cycles  smtbmc yices     6 of 6 reached  12 s      48 MB
+====================  ================  ===============  ==============  ========  ===========
+
+The frame order is bounded at 15 cycles from reset, which is not a
+complete check. A frame that is not late can reach the output from an
+arbitrary backlog, and 15 cycles hold only a few frames, so the bound does
+not reach every state of the calendar and the output buffer. The order
+invariants of the sorter group, the output buffer and the last frame sent
+are written in the harness, but their k-induction (smtbmc with yices or
+bitwuzla, assuming the proved groups) did not decide within five
+minutes.
+
 Targets and coverage
 ====================
 

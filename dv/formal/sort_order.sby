@@ -1,9 +1,8 @@
 # =============================================================================
 # sort_order.sby : proof task sort_order
 # =============================================================================
-# erc_sort, two columns, four slots and entries, 15 cycles from reset: frames
-# in crossing order except late ones, every entry sent once or counted once
-# as an age drop
+# erc_sort on the sort_order harness, 15 cycles from reset: frames that are
+# not late leave in crossing order
 [options]
 mode bmc
 depth 15
@@ -12,8 +11,10 @@ depth 15
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
+read_slang -D FORMAL -D SORT_ORDER -D SORT_RELEASE --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
 prep -top sort_order
+memory_map
+opt -fast
 
 [files]
 ../../rtl/erc_pkg.sv
