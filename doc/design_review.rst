@@ -133,7 +133,7 @@ E4     high      With the broadcast registered at the edge, the  A DC reports do
                  sweep when the next sweep starts, every DC      requested, and the sweep sequencer waits for    which the last is seen done), top-overlap
                  reads as done, and the sweep ends after one     the number of the sweep in progress.            (windows 2 to 8, spacing 1). A foot that takes
                  entry.                                                                                          the unregistered sw_seq fails unit-dcol.
-E5     medium    A BCR between frames with BCID 3563 and 0       Order, the model and the proof use the 16-bit   formal-sort_order (bounded at 15 cycles),
+E5     medium    A BCR between frames with BCID 3563 and 0       Order, the model and the proof use the 16-bit   formal-sort_order (unbounded),
                  breaks an order by BCID at every BCR.           crossing count, and the BCID is a label.        stream-bcr_period, stream-wrap (70,000
                                                                                                                  crossings, so the count wraps).
 =====  ========  ==============================================  ==============================================  =================================================

@@ -371,9 +371,13 @@ sort_count     Unbounded proof (make formal-sort_count). Every entry taken
 sort_release   Unbounded proof (make formal-sort_release). The release
                pointer, the pending slot and the slot being walked stay
                behind the count in release order and within half its range.
-sort_order     Bounded proof (make formal-sort_order, abc bmc3) of the 15
-               cycles from reset. Frames that are not late leave in crossing
-               order.
+sort_sorter    Unbounded proof (make formal-sort_sorter). A sorter group
+               that opens a frame is newer than the frames ahead of it and
+               older than the slots behind it.
+sort_output    Unbounded proof (make formal-sort_output). A frame start in
+               the output buffer is older than every new frame behind it.
+sort_order     Unbounded proof (make formal-sort_order). Frames that are not
+               late leave in crossing order.
 sort_reach     Cover run of the same harness (make formal-sort_reach, 15
                cycles). Two frames in order, a late frame after an ordered
                one, an age drop, a stall on an occupied slot, a stall on a
@@ -425,9 +429,11 @@ design state and of auxiliary state kept by the harness. For every
 calendar entry the harness keeps its owner (a slot, the pending slot, the
 walk, the free list or unused) and its place in its list, and for every
 list its length. The invariants are grouped by task, and a task assumes
-only groups that another task proved without it: sort_count assumes the
-sort_lists and sort_frames invariants. The solvers, run times and peak
-memory of the tasks are listed in the test plan.
+only groups that other tasks proved without it, so no proof rests on
+itself. The order is proved in steps along the path of a frame: the release
+pointer and the walk, then the sorter group, then the output buffer, then
+the last frame sent. The groups each task assumes, its solver, run time and
+peak memory are listed in the test plan.
 
 The order assertion forgets the last frame once its crossing is 2\ :sup:`15`
 crossings behind the count, so that two frames are compared on the 16-bit

@@ -282,31 +282,35 @@ Sorter proofs
 =============
 
 The erc_sort proofs run on one harness at a small sorter, described with
-the properties in :doc:`sort`. Four tasks are unbounded k-inductions of
-length one, and the frame order is checked by a bounded run from reset. The
-tasks are listed below. Run time is the wall time of the make target and
-peak memory the largest resident set of its processes, both from
-/usr/bin/time on the shared eight-core machine.
+the properties in :doc:`sort`. Every proof task is a k-induction of length
+one, so it holds for any number of cycles from reset, and the cover run is
+bounded at 15 cycles. A task assumes the invariants of the tasks named in
+its row, each proved without it. The tasks are listed below. Run time is
+the wall time of the make target, and peak memory is the largest sum of the
+resident sets of its processes, sampled every half second. They were taken
+on the shared eight-core machine at a load average of about 23, and the
+sorter and order steps took half as long in an earlier run.
 
-====================  ================  ===============  ==============  ========  ===========
-Make target           Mode              Engine           Result          Run time  Peak memory
-====================  ================  ===============  ==============  ========  ===========
-formal-sort_lists     prove             smtbmc bitwuzla  proved          37 s      48 MB
-formal-sort_frames    prove             smtbmc yices     proved          8 s       49 MB
-formal-sort_count     prove             smtbmc yices     proved          10 s      51 MB
-formal-sort_release   prove             smtbmc yices     proved          46 s      48 MB
-formal-sort_order     bmc, 15 cycles    abc bmc3         bounded at 15   56 s      64 MB
-formal-sort_reach     cover, 15 cycles  smtbmc yices     6 of 6 reached  12 s      48 MB
-====================  ================  ===============  ==============  ========  ===========
+====================  ===============  ==========================  ==============  ========  ===========
+Make target           Engine           Assumes                     Result          Run time  Peak memory
+====================  ===============  ==========================  ==============  ========  ===========
+formal-sort_lists     smtbmc bitwuzla                              proved          40 s      136 MB
+formal-sort_frames    smtbmc yices                                 proved          7 s       230 MB
+formal-sort_release   smtbmc yices                                 proved          75 s      72 MB
+formal-sort_count     smtbmc yices     lists, frames               proved          19 s      106 MB
+formal-sort_sorter    smtbmc bitwuzla  frames, release             proved          141 s     91 MB
+formal-sort_output    smtbmc bitwuzla  frames, release, sorter     proved          70 s      92 MB
+formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved          146 s     189 MB
+                                       output
+formal-sort_reach     smtbmc yices                                 6 of 6 reached  16 s      363 MB
+====================  ===============  ==========================  ==============  ========  ===========
 
-The frame order is bounded at 15 cycles from reset, which is not a
-complete check. A frame that is not late can reach the output from an
-arbitrary backlog, and 15 cycles hold only a few frames, so the bound does
-not reach every state of the calendar and the output buffer. The order
-invariants of the sorter group, the output buffer and the last frame sent
-are written in the harness, but their k-induction (smtbmc with yices or
-bitwuzla, assuming the proved groups) did not decide within five
-minutes.
+With yices the lists task did not decide in three minutes, the output step
+in five and the order step in ten, and the sorter step took two and a half
+minutes. Bitwuzla decides each in about two minutes, so these tasks use it.
+One k-induction of the order over all its invariants at once did not decide
+in five minutes with either solver, which is why the order is proved in four
+steps.
 
 Targets and coverage
 ====================

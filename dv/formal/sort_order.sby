@@ -1,17 +1,18 @@
 # =============================================================================
 # sort_order.sby : proof task sort_order
 # =============================================================================
-# erc_sort on the sort_order harness, 15 cycles from reset: frames that are
-# not late leave in crossing order
+# erc_sort on the sort_order harness: frames that are not late leave in
+# crossing order. Assumes the invariants that sort_output, sort_sorter,
+# sort_frames and sort_release prove
 [options]
-mode bmc
-depth 15
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SORT_ORDER -D SORT_RELEASE --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
+read_slang -D FORMAL -D SORT_ORDER -D SORT_OUTPUT -D SORT_OUTPUT_PROVED -D SORT_SORTER -D SORT_SORTER_PROVED -D SORT_FRAMES -D SORT_FRAMES_PROVED -D SORT_RELEASE -D SORT_RELEASE_PROVED --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
 prep -top sort_order
 memory_map
 opt -fast

@@ -97,7 +97,7 @@ Every figure below was measured by the make target named.
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 13 unit testbenches (104 seeded runs), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
-| `make formal` | 20 SymbiYosys tasks pass: 16 unbounded proofs (four of them on erc_sort: calendar lists, frame form, entry count and release order), three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order at 15 cycles) and one cover run |
+| `make formal` | 22 SymbiYosys tasks pass: 19 unbounded proofs (seven on erc_sort, among them time order and entry count), two bounded checks (end-of-column buffer and credit at depth 28) and one cover run |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 929 s on 8 cores. The other 122 rows run with `MUTANT_SET=all` (known issues) |
 | `make mutant-equiv` | 8 rows proved equivalent: M19, M23, M26, M40, M42, M143 and M151 by k-induction, M95 by an unchanged netlist |
 | `make coverage` | 98.6 % of lines (1,246 of 1,264) and 97.9 % of branches (1,049 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
@@ -255,15 +255,13 @@ already done. It was stopped for good in global routing.
 - The trigger testbench run with `+crossings=600` (seed 2) ends on its
   watchdog at cycle 66,001, on the RTL and on the netlist alike. No line of
   the seeds file uses so short a run, and the cause has not been looked into.
-- The erc_sort frame order proof is bounded at 15 cycles on a small sorter.
-  Its order invariants are written, but their k-induction did not decide in
-  five minutes. The entry count, frame form and calendar lists are proved
-  unbounded. Every erc_sort proof holds the crossing count while a crossing
-  on the ordered path is 32,767 crossings old, and `a_frame_order` would
-  fire on frames held back 65,536 crossings or more, which still leave in
-  release order. The end-of-column buffer proofs are bounded at depth 28, with no
-  completeness threshold stated. The hit proof covers one region and the
-  pool, not a whole core. The decision-count proof runs at four tags, and the
+- The erc_sort proofs run at a small sorter (four slots and entries) and
+  hold the crossing count while a crossing on the ordered path is 32,767
+  crossings old. `a_frame_order` in erc_sort would fire on frames held back
+  65,536 crossings or more, which still leave in release order. The
+  end-of-column buffer proofs are bounded at depth 28, with no completeness
+  threshold stated. The hit proof covers one region and the pool, not a
+  whole core. The decision-count proof runs at four tags, and the
   eight-tag list at 64 tags is shown only in simulation.
 - A misaligned window that decodes as a command between a nibble slip and
   the move of the lock is reported by a CMD_SLIP error block, but only events
