@@ -413,16 +413,19 @@ Seed      Settings                                    Result
 The RTL carries concurrent assertions of the same properties as the proofs:
 frames that are not late leave in crossing order, the entries taken less
 those sent and dropped equal the entries held inside, and a frame is a start
-item, one or more hit items and an end item, with at most GROUP hit items
-in a late frame. The proofs share one harness (dv/formal/sort_order.sv) at
-N_DC of 2, four slots and entries, groups of two, BCR_LAG of 0, release
-after three crossings and age drop after six. It writes the properties as
-immediate assertions over its own auxiliary state. Its environment holds
-every input entry until taken, keeps ages from 0 to 7 crossings, starts the
-count six crossings before its wrap and lets the strobe come in any cycle.
-Matrix flags, matrix resets, counter clears and BCRs are held off, because
-they only set labels and counters. The entry count is checked step by step
-from the empty design after reset, which equals comparing the totals.
+item, one or more hit items and an end item, with at most GROUP hit items in
+a late frame. It also asserts a few of the proofs' invariants at full size:
+the rule that completes a sorter group, the free list counts, one load per
+late frame and an open frame until its end item. The proofs share one
+harness (dv/formal/sort_order.sv) at N_DC of 2, four slots and entries,
+groups of two, BCR_LAG of 0, release after three crossings and age drop
+after six. It writes the properties as immediate assertions over its own
+auxiliary state. Its environment holds every input entry until taken, keeps
+ages from 0 to 7 crossings, starts the count six crossings before its wrap
+and lets the strobe come in any cycle. Matrix flags, matrix resets, counter
+clears and BCRs are held off, because they only set labels and counters. The
+entry count is checked step by step from the empty design after reset, which
+equals comparing the totals.
 
 Each unbounded task is a k-induction of length one over invariants of the
 design state and of auxiliary state kept by the harness. For every

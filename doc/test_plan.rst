@@ -312,6 +312,18 @@ One k-induction of the order over all its invariants at once did not decide
 in five minutes with either solver, which is why the order is proved in four
 steps.
 
+To show that the checks can fail, the deliberate test bugs below were
+applied to copies of the RTL, never to the design, and run by hand with sby
+as a bounded check of 15 cycles on the harness. They are not make targets.
+
+==============================================  ==================================
+Test bug in the copy                            Caught by
+==============================================  ==================================
+erc_sort_frame loads a late frame as not late   order invariant, cycle 7
+erc_sort_frame lets an entry join the late      entry count, cycle 4
+buffer in the cycle the buffer is loaded
+==============================================  ==================================
+
 Targets and coverage
 ====================
 

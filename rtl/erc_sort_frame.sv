@@ -222,6 +222,15 @@ module erc_sort_frame
   a_item_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(o_item));
+
+  a_late_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid && buf_late_r |-> buf_end_r);
+
+  a_open_until_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_valid |-> (open_r == !buf_end_r));
+
+  a_start_has_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_start_r |-> buf_cnt_r != '0);
 `endif
 
 endmodule

@@ -112,6 +112,14 @@ module erc_sort_free #(
 
   a_head_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_cnt_r <= OUT_W'(2));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fresh_r <= (AW + 1)'(DEPTH)) && (ram_cnt_r <= (AW + 1)'(DEPTH))
+      && ((OUT_W + 1)'(head_cnt_r) + (OUT_W + 1)'(rd_pend_r) <= (OUT_W + 1)'(2)));
+
+  a_ring_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_addr_r == rd_addr_r + AW'(ram_cnt_r));
 `endif
 
 endmodule

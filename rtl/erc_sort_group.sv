@@ -130,6 +130,13 @@ module erc_sort_group
   a_group_starts_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && i_first |-> fill == '0);
+
+  a_done_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_r == ((cnt_r != '0) && (last_r || (cnt_r == CW'(GROUP)))));
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_r <= CW'(GROUP));
 `endif
 
 endmodule
