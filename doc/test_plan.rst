@@ -287,20 +287,20 @@ one, so it holds for any number of cycles from reset, and the cover run is
 bounded at 15 cycles. A task assumes the invariants of the tasks named in
 its row, each proved without it. The tasks are listed below. Run time is
 the wall time of the make target, and peak memory is the largest sum of the
-resident sets of its processes, sampled every half second. They were taken
-on the shared eight-core machine at a load average of about 23, and the
-sorter and order steps took half as long in an earlier run.
+resident sets of its processes (Yosys, smtbmc and the solver), sampled
+every half second. Each is the larger of two runs on the shared eight-core
+machine at a load average of about 23.
 
 ====================  ===============  ==========================  ==============  ========  ===========
 Make target           Engine           Assumes                     Result          Run time  Peak memory
 ====================  ===============  ==========================  ==============  ========  ===========
-formal-sort_lists     smtbmc bitwuzla                              proved          40 s      136 MB
-formal-sort_frames    smtbmc yices                                 proved          7 s       230 MB
+formal-sort_lists     smtbmc bitwuzla                              proved          40 s      397 MB
+formal-sort_frames    smtbmc yices                                 proved          7 s       315 MB
 formal-sort_release   smtbmc yices                                 proved          75 s      72 MB
-formal-sort_count     smtbmc yices     lists, frames               proved          19 s      106 MB
+formal-sort_count     smtbmc yices     lists, frames               proved          19 s      390 MB
 formal-sort_sorter    smtbmc bitwuzla  frames, release             proved          141 s     91 MB
 formal-sort_output    smtbmc bitwuzla  frames, release, sorter     proved          70 s      92 MB
-formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved          146 s     189 MB
+formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved          146 s     352 MB
                                        output
 formal-sort_reach     smtbmc yices                                 6 of 6 reached  16 s      363 MB
 ====================  ===============  ==========================  ==============  ========  ===========
