@@ -278,6 +278,52 @@ Seeds     Settings                                   Result
 In seed 4 the pulse of a ``bx_stb`` cycle goes out at the edge that ends
 that cycle.
 
+Sorter proofs
+=============
+
+The erc_sort proofs run on one harness at a small sorter, described with
+the properties in :doc:`sort`. Every proof task is a k-induction of length
+one, so it holds for any number of cycles from reset, and the cover run is
+bounded at 15 cycles. A task assumes the invariants of the tasks named in
+its row, each proved without it. The tasks are listed below. Run time is
+the wall time of the make target, and peak memory is the largest sum of the
+resident sets of its processes (Yosys, smtbmc and the solver), sampled
+every half second. Each is the larger of two runs on the shared eight-core
+machine at a load average of about 23.
+
+====================  ===============  ==========================  ==============  ========  ===========
+Make target           Engine           Assumes                     Result          Run time  Peak memory
+====================  ===============  ==========================  ==============  ========  ===========
+formal-sort_lists     smtbmc bitwuzla                              proved          40 s      397 MB
+formal-sort_frames    smtbmc yices                                 proved          7 s       315 MB
+formal-sort_release   smtbmc yices                                 proved          75 s      72 MB
+formal-sort_count     smtbmc yices     lists, frames               proved          19 s      390 MB
+formal-sort_sorter    smtbmc bitwuzla  frames, release             proved          141 s     91 MB
+formal-sort_output    smtbmc bitwuzla  frames, release, sorter     proved          70 s      92 MB
+formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved          146 s     352 MB
+                                       output
+formal-sort_reach     smtbmc yices                                 6 of 6 reached  16 s      363 MB
+====================  ===============  ==========================  ==============  ========  ===========
+
+With yices the lists task did not decide in three minutes, the output step
+in five and the order step in ten, and the sorter step took two and a half
+minutes. Bitwuzla decides each in about two minutes, so these tasks use it.
+One k-induction of the order over all its invariants at once did not decide
+in five minutes with either solver, which is why the order is proved in four
+steps.
+
+To show that the checks can fail, the deliberate test bugs below were
+applied to copies of the RTL, never to the design, and run by hand with sby
+as a bounded check of 15 cycles on the harness. They are not make targets.
+
+==============================================  ==================================
+Test bug in the copy                            Caught by
+==============================================  ==================================
+erc_sort_frame loads a late frame as not late   order invariant, cycle 7
+erc_sort_frame lets an entry join the late      entry count, cycle 4
+buffer in the cycle the buffer is loaded
+==============================================  ==================================
+
 Targets and coverage
 ====================
 
