@@ -217,14 +217,17 @@ elab: elab-trig elab-stream
 # -----------------------------------------------------------------------------
 # Formal: one .sby file per proof in dv/formal
 # -----------------------------------------------------------------------------
-$(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
-	@mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d ../../$(BUILD)/formal/$* $*.sby > ../../$(BUILD)/formal/$*.log 2>&1 \
-	  || { tail -30 ../../$(BUILD)/formal/$*.log; echo "FAIL formal-$*"; exit 1; }
-	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { echo "FAIL formal-$*: no PASS"; exit 1; }
-	@echo "PASS formal-$*"
+# Each task prints PROVED, BOUNDED with its depth, or FAIL. An undecided or
+# timed-out task is a failure. The whole target prints a summary table.
+FORMAL_TIMEOUT ?= 3600
 
-formal: $(addprefix formal-,$(FORMALS))
+$(addprefix formal-,$(FORMALS)): formal-%: dv/formal/%.sby
+	@$(PYTHON) scripts/formal_report.py run $< --build $(BUILD)/formal --timeout $(FORMAL_TIMEOUT)
+
+formal:
+	@rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMALS)); \
+	  $(PYTHON) scripts/formal_report.py summary $(FORMALS) --build $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # erc_sort alone at full width on ASAP7: netlist, cells, then setup at WC and
