@@ -208,11 +208,130 @@ module dcol_eoc
     if (!init_r && i_rst_n && pop && item.seq == i_watch) begin
       // One marker, after every word of its sweep
       assert (!marker_seen_r);
+`ifndef ORDER_PROOF
       if (item.marker) begin
         assert (CNT_W'(out_hits_r + CNT_W'(item.dropped)) == in_hits_r);
         if (item.dropped == '0) begin
           assert (out_words_r == in_words_r);
         end
+      end
+`endif
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Induction invariants
+  // ---------------------------------------------------------------------------
+`ifdef ORDER_PROOF
+  // The items held by the buffer, oldest first: output slots, the read in
+  // flight, then the RAM from its read pointer.
+  localparam int unsigned ADDR_W = $clog2(BUFFER);
+  localparam int unsigned SUM_W = EOC_FREE_W + 2;
+
+  eoc_item_t [BUFFER-1:0] held;
+  logic      [BUFFER-1:0] held_valid;
+  logic      [BUFFER-1:0] held_watched;
+  logic      [ SEQ_W-1:0] held_seq     [BUFFER];
+  logic                   closed;
+  logic                   foot_waiting;
+  logic                   watch_open;
+  logic      [ SUM_W-1:0] reserved;
+
+  always_comb begin
+    int unsigned ram_index;
+    int unsigned markers;
+
+    for (int p = 0; p < BUFFER; p++) begin
+      ram_index = p - u_eoc.u_buf.out_cnt_r - u_eoc.u_buf.rd_pend_r;
+      if (p < u_eoc.u_buf.out_cnt_r) begin
+        held[p] = u_eoc.u_buf.out_q_r[p];
+      end else if (p == u_eoc.u_buf.out_cnt_r && u_eoc.u_buf.rd_pend_r) begin
+        held[p] = u_eoc.u_buf.u_ram.g_flops.rdata_r;
+      end else begin
+        held[p] = u_eoc.u_buf.u_ram.g_flops.mem_r[ADDR_W'(u_eoc.u_buf.rd_ptr_r+ram_index)];
+      end
+      held_valid[p] = (p < u_eoc.u_buf.occ_r);
+    end
+
+    // An item's sweep is the current one less the markers from it to the
+    // tail. A sweep whose marker has been written counts as one sweep back.
+    closed  = !u_eoc.open_r && !u_eoc.marker_pend_r;
+    markers = 0;
+    for (int p = BUFFER - 1; p >= 0; p--) begin
+      if (held_valid[p] && held[p].marker) begin
+        markers++;
+      end
+      held_seq[p]     = seq_r - SEQ_W'(markers) + SEQ_W'(closed);
+      held_watched[p] = held_valid[p] && (held[p].seq == i_watch);
+    end
+  end
+
+  assign foot_waiting = foot_r.word.valid && (phase_r < 2'd2);
+  assign watch_open = u_eoc.open_r && (u_eoc.cur_seq_r == i_watch);
+  assign reserved     = SUM_W'(u_eoc.u_buf.occ_r) + SUM_W'(u_eoc.sample_valid_r) +
+                        SUM_W'(u_eoc.count_valid_r) + SUM_W'(foot_waiting);
+
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      // Buffer pointers and counts
+      assert (u_eoc.u_buf.occ_r ==
+              u_eoc.u_buf.ram_cnt_r + u_eoc.u_buf.rd_pend_r + u_eoc.u_buf.out_cnt_r);
+      assert (u_eoc.u_buf.out_cnt_r + u_eoc.u_buf.rd_pend_r <= 2);
+      assert (u_eoc.u_buf.ram_cnt_r <= BUFFER);
+      assert (ADDR_W'(u_eoc.u_buf.wr_ptr_r - u_eoc.u_buf.rd_ptr_r) ==
+              ADDR_W'(u_eoc.u_buf.ram_cnt_r));
+
+      // Foot sample and count stages in step with the crossing
+      assert (u_eoc.sample_stb_r == (phase_r == 2'd2));
+      assert (u_eoc.sample_valid_r == (phase_r == 2'd2 && foot_r.word.valid));
+      assert (u_eoc.count_valid_r == (phase_r == 2'd3 && foot_r.word.valid));
+      if (phase_r >= 2'd2) begin
+        assert (u_eoc.sample_done_r == foot_r.done_seq);
+      end
+      if (u_eoc.count_done_r) begin
+        assert (phase_r == 2'd3 && !open_r && u_eoc.open_r);
+      end
+      if (phase_r < 2'd2) begin
+        assert (u_eoc.free_r == free_edge_r);
+      end else if (u_eoc.free_r != '0) begin
+        assert (SUM_W'(u_eoc.free_r) + SUM_W'(u_eoc.u_buf.occ_r) + SUM_W'(u_eoc.marker_pend_r) <=
+                SUM_W'(BUFFER));
+      end
+
+      // Sweep state of the buffer against the sequencer
+      assert (u_eoc.cur_seq_r == seq_r);
+      assert (u_eoc.done_seq_r == seq_r - SEQ_W'(!closed));
+      assert (foot_r.done_seq == seq_r - SEQ_W'(open_r));
+      assert (!open_r || u_eoc.open_r);
+      assert (!u_eoc.open_r || !u_eoc.marker_pend_r);
+      assert (!u_eoc.marker_pend_r || u_eoc.marker_seq_r == seq_r);
+      assert (!foot_r.word.valid || open_r);
+      assert (!(u_eoc.sample_valid_r || u_eoc.count_valid_r) || u_eoc.open_r);
+
+      // Held items in sweep order, with every marker after its own words
+      for (int p = 0; p < BUFFER; p++) begin
+        if (held_valid[p]) begin
+          assert (held[p].seq == held_seq[p]);
+        end
+      end
+      if (closed && u_eoc.u_buf.occ_r != '0) begin
+        assert (held[u_eoc.u_buf.occ_r-1].marker);
+      end
+
+      // Credit: the items held and the words on their way never exceed the
+      // buffer. A marker may wait on a full buffer.
+      assert (reserved <= SUM_W'(BUFFER));
+      if (open_r && armed_r) begin
+        assert (reserved + SUM_W'(free_edge_r) <=
+                SUM_W'(BUFFER) + SUM_W'(sent_edge_r) + SUM_W'(foot_r.word.valid));
+      end
+
+      // Watched sweep: nothing of it is left once its marker is out
+      if (marker_seen_r) begin
+        assert (held_watched == '0);
+        assert (!watch_open);
+        assert (!(u_eoc.marker_pend_r && u_eoc.marker_seq_r == i_watch));
       end
     end
   end
