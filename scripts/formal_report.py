@@ -78,7 +78,7 @@ def judge(options, log):
 
     mode = options["mode"]
     returned = re.findall(r"summary: engine_\d+ \(.*?\) returned (\w+)(?: for (\w+))?", log)
-    if not returned or any(verdict != "pass" for verdict, _ in returned):
+    if not returned or any(verdict.lower() != "pass" for verdict, _ in returned):
         return "FAIL", "", "no engine returned pass"
 
     if mode == "prove":
