@@ -353,12 +353,18 @@ formal-dcol_eoc          for a watched sweep, stored hits plus the marker's drop
 formal-dcol_eoc_credit   the same harness with a buffer of 2, so that the buffer
                          fills within the bound. Bounded to depth 28. A credit that
                          forgets the word sent at the edge before fails it
+formal-dcol_eoc_order    the same harness, buffer of 4: one marker and no word after
+                         it, no overflow under the credit rule. Full proof by
+                         k-induction over harness invariants. The task
+                         formal-dcol_eoc_order_credit is the same with a buffer of 2
 =======================  ===========================================================
 
 The grant bounds are also checked in simulation by ``a_grant_bound`` and
 ``a_grant_bound_stream`` in erc_matrix, which unit-dcol and unit-dcol_stream
 run, and the marker properties by
-``a_marker_conserves`` and ``a_marker_last`` in the erc_eoc testbench. A full
-proof of the buffer properties with abc pdr did not finish within 25 minutes
-and is not claimed. With a buffer of 4 the buffer cannot fill within depth
-28, and a run to depth 44 did not finish within 25 minutes.
+``a_marker_conserves`` and ``a_marker_last`` in the erc_eoc testbench. The
+marker order and the overflow check are proved unbounded. The hit and word
+counts of the marker are bounded at depth 28, which does not reach the
+completeness threshold (:doc:`test_plan`). A full proof of them with abc pdr
+did not finish within 25 minutes. With a buffer of 4 the buffer cannot fill
+within depth 28, and a run to depth 44 did not finish within 25 minutes.

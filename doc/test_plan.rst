@@ -553,6 +553,116 @@ The slice targets are not measured. The 48-column slice builds and passes
 targets, and the run of 50,000 crossings needs about 3.7 hours of
 simulation on this machine, which did not fit the time available.
 
+Formal proofs
+=============
+
+Every proof is one SymbiYosys task file in ``dv/formal`` and runs as
+``make formal-<name>``. ``scripts/formal_report.py`` runs the task, takes the
+mode and depth from the task file and the verdict from the SymbiYosys log,
+and prints one line per task. A task in prove mode that passes is reported
+as PROVED, a cover task as PROVED only when every cover statement is
+reached, and a task in bmc mode as BOUNDED with its depth. A failed
+assertion, an UNKNOWN or TIMEOUT status, a solver error, a log without its
+closing status line and a run longer than ``FORMAL_TIMEOUT`` (3,600 s) are
+failures. ``make formal`` runs every task, prints a table of task, result,
+depth, engine, wall time and peak memory, and exits non-zero if any task
+failed.
+
+The tasks are listed below with the results of one ``make -j1 formal`` run
+on this tree, which took 28.8 minutes (1,728 s) with a peak of 394 MB. The
+machine was shared with other jobs. Peak memory is that of the largest
+process of the task.
+
+=====================  =====================  ================  =========  ===========
+Task                   Result                 Engine            Wall time  Peak memory
+=====================  =====================  ================  =========  ===========
+cmd_sym                proved                 smtbmc bitwuzla   9 s        38 MB
+dcol_bus               proved                 abc pdr           17 s       50 MB
+dcol_bus_stream        proved                 abc pdr           2 s        41 MB
+dcol_eoc               bounded at 28          smtbmc boolector  14 s       45 MB
+dcol_eoc_credit        bounded at 28          smtbmc boolector  14 s       48 MB
+dcol_eoc_order         proved                 smtbmc yices      24 s       41 MB
+dcol_eoc_order_credit  proved                 smtbmc yices      3 s        40 MB
+evb_node               proved                 abc pdr           122 s      221 MB
+evb_order              proved                 abc pdr           1,061 s    394 MB
+guard_errq             proved                 smtbmc yices      5 s        39 MB
+link_gearbox           proved                 abc pdr           2 s        47 MB
+region_keys            proved                 smtbmc bitwuzla   35 s       64 MB
+region_reads           proved                 abc pdr           34 s       68 MB
+sort_order             bounded at 15          abc bmc3          72 s       57 MB
+sort_reach             proved, 5 of 5 covers  smtbmc yices      7 s        45 MB
+trig_accept            proved                 smtbmc bitwuzla   7 s        49 MB
+trig_dec               proved                 smtbmc bitwuzla   285 s      56 MB
+trig_evq               proved                 abc pdr           5 s        51 MB
+=====================  =====================  ================  =========  ===========
+
+Each proved task is unbounded (abc pdr or k-induction), and sort_reach is a
+cover run whose five cover statements are all reached within 15 cycles. The
+bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
+as shown below. The bound of sort_order is discussed in :doc:`sort`.
+
+End-of-column buffer
+--------------------
+
+The harness ``dv/formal/dcol_eoc.sv`` drives erc_eoc_trig at four cycles
+per crossing with a sweep sequencer and a foot that grants from the credit
+count, and watches one sweep. Two tasks prove by k-induction at depth 8,
+with a buffer of 4 (``formal-dcol_eoc_order``) and of 2
+(``formal-dcol_eoc_order_credit``), that the watched sweep's marker leaves
+once and after every word of its sweep, and that no word finds the buffer
+full. The induction holds with the following harness invariants, written as
+immediate assertions over the buffer state and the harness's own registers:
+
+- The occupancy equals the RAM count plus the read in flight plus the output
+  slots, and the write pointer equals the read pointer plus the RAM count.
+- The foot sample and count stages and the end-of-sweep detection are in
+  step with the crossing, and the free count equals the credit taken at the
+  last edge until the next strobe.
+- The buffer's sweep, done sequence and open flags agree with the
+  sequencer, and the done sequence is one behind while a sweep is open or
+  its marker waits.
+- Every held item carries the current sweep less the markers from it to the
+  newest item, and the newest item is a marker once the sweep has closed.
+- The items held and the words on their way never exceed the buffer depth,
+  and while the foot grants, they plus the credit taken at the last edge
+  never exceed the depth plus the words sent since.
+- Once the watched marker has left, no item, word or waiting marker of the
+  watched sweep remains.
+
+Two deliberate test faults, applied to copies of the harness and of
+erc_eoc_trig, make these tasks fail: a credit that forgets the word sent at
+the edge before leaves the induction step open, and a free count one too
+high fails the base case.
+
+The hit and word counts of the marker (hits stored plus the marker's dropped
+count equal to the hits sent, and equal word counts when nothing is
+dropped) are checked only by ``formal-dcol_eoc`` and
+``formal-dcol_eoc_credit``, bounded at 28 cycles. Count invariants were
+written for them (the hits of each pixel stored, sent on and held, the words
+in and out, and the dropped count of the watched sweep held in exactly one
+place at a time). They held in bounded runs to 24 cycles, but the induction
+step with them did not finish within 150 s for a single transition with
+yices, bitwuzla or boolector, nor within 600 s with the sums taken in queue
+order, and abc pdr did not decide on the harness within 5 minutes, so they
+are not in the tree. Note that the harness allows sweeps of any length, and
+the 14-bit dropped count of a marker wraps after 16,383 dropped hits, so an
+unbounded proof of the counts must hold the watched sweep below that many
+hits.
+
+The bound of 28 cycles does not reach the completeness threshold of the
+harness, so the two bounded tasks are not complete proofs. The threshold is
+at least the longest shortest path from reset to a reachable state. The foot
+places at most one word of at most four hits per crossing of four cycles, so
+a state in which the watched sweep has counted N hits is first reached after
+at least N cycles, and the 10-bit hit count of the harness reaches 1,023.
+The 8-bit sweep sequence returns to a value only after 256 sweeps of at
+least 13 cycles each (start, a strobe and an edge to arm the foot, the done
+edge, the sample and count stages and the marker write), which is 3,328
+cycles. Within 28 cycles (seven crossings) a sweep sends only a few words
+and, as noted in :doc:`readout`, a buffer of 4 does not fill. The bound
+therefore covers the first sweeps after reset only, which is enough to catch
+a credit that forgets the word sent at the edge before.
+
 Mutants
 =======
 

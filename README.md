@@ -97,7 +97,7 @@ Every figure below was measured by the make target named.
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 13 unit testbenches (104 seeded runs), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
-| `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
+| `make formal` | 18 SymbiYosys tasks, none failed: 15 proved (14 unbounded proofs, among them the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 3 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28, erc_sort time order and entry count at 15 cycles). One `make -j1 formal` run took 28.8 min with a peak of 394 MB, table in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 929 s on 8 cores. The other 122 rows run with `MUTANT_SET=all` (known issues) |
 | `make mutant-equiv` | 8 rows proved equivalent: M19, M23, M26, M40, M42, M143 and M151 by k-induction, M95 by an unchanged netlist |
 | `make coverage` | 98.6 % of lines (1,246 of 1,264) and 97.9 % of branches (1,049 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
@@ -258,9 +258,12 @@ already done. It was stopped for good in global routing.
 - The erc_sort order proof is bounded at 15 cycles on a small sorter. abc pdr
   did not converge in 24 minutes, and k-induction needs invariants of the
   list lengths and of order across the wrap of the count that have not been
-  written. The end-of-column buffer proofs are bounded at depth 28, with no
-  completeness threshold stated. The hit proof covers one region and the
-  pool, not a whole core. The decision-count proof runs at four tags, and the
+  written. The hit and word counts of the end-of-column marker are bounded
+  at depth 28, far below the completeness threshold of their harness
+  (`doc/test_plan.rst`), because the induction step with the count
+  invariants did not finish. Marker order and the overflow check are proved
+  unbounded. The hit proof covers one region and the pool, not a whole
+  core. The decision-count proof runs at four tags, and the
   eight-tag list at 64 tags is shown only in simulation.
 - A misaligned window that decodes as a command between a nibble slip and
   the move of the lock is reported by a CMD_SLIP error block, but only events
