@@ -208,6 +208,8 @@ module dcol_eoc
     if (!init_r && i_rst_n && pop && item.seq == i_watch) begin
       // One marker, after every word of its sweep
       assert (!marker_seen_r);
+      // The hit and word counts are left to the bounded tasks, because the
+      // induction step does not finish with them.
 `ifndef ORDER_PROOF
       if (item.marker) begin
         assert (CNT_W'(out_hits_r + CNT_W'(item.dropped)) == in_hits_r);
@@ -224,7 +226,7 @@ module dcol_eoc
   // Induction invariants
   // ---------------------------------------------------------------------------
 `ifdef ORDER_PROOF
-  // The items held by the buffer, oldest first: output slots, the read in
+  // Defined by the k-induction tasks only. The items held by the buffer, oldest first: output slots, the read in
   // flight, then the RAM from its read pointer.
   localparam int unsigned ADDR_W = $clog2(BUFFER);
   localparam int unsigned SUM_W = EOC_FREE_W + 2;
