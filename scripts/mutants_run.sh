@@ -120,7 +120,7 @@ rows() {
   fi
 }
 
-rows "$@" | while IFS=$'\t' read -r id file line old new test; do
+rows "$@" | while IFS=$'\t' read -r id file line old new test _; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _
 
@@ -158,5 +158,12 @@ while IFS=$'\t' read -r id status test note; do
     *) failed=$((failed + 1)); echo "FAIL $id $status $test $note" ;;
   esac
 done < "$summary"
+# MUTANT_RECORD=1 writes each status into the result column of the table
+if [[ ${MUTANT_RECORD:-0} == 1 ]]; then
+  awk -F'\t' -v OFS='\t' 'FNR == NR { status[$1] = $2; next }
+    /^M[0-9]/ && ($1 in status) { print $1, $2, $3, $4, $5, $6, status[$1]; next } { print }' "$summary" "$table" > "$build/table.tsv" &&
+    mv "$build/table.tsv" "$table"
+fi
+
 echo "mutants: $(grep -c . "$summary") run, $killed killed, $proved proved equivalent, $waived waived, $open open, $failed failing, $(( $(date +%s) - started )) s"
 [[ $waived -le 2 && $failed -eq 0 ]]
