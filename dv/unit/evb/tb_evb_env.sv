@@ -103,6 +103,8 @@ module tb_evb_env #(
   int        stuck_sweeps     [   $];
   int        n_sweeps = 0;
   int        n_accepted = 0;
+  int        n_trunc = 0;
+  int        n_timeouts = 0;
   int        burst_first = -1;
   int        burst_last = -1;
   int        burst_hits = 0;
@@ -265,6 +267,8 @@ module tb_evb_env #(
     it.evq_lost = ev.entry.evq_lost;
     it.flags    = fl;
     exp_q.push_back(it);
+    n_trunc += int'(fl.trunc);
+    n_timeouts += int'(fl.timeout);
     events.push_back(ev);
   endfunction
 
@@ -495,7 +499,11 @@ module tb_evb_env #(
     if (stat.events != 32'(n_events)) begin
       $fatal(1, "FAIL env %0d event counter %0d, expected %0d", ENV, stat.events, n_events);
     end
-    checks += 3;
+    if (stat.truncated != 16'(n_trunc) || stat.timeouts != 16'(n_timeouts)) begin
+      $fatal(1, "FAIL env %0d %0d truncated and %0d timed out events counted, expected %0d and %0d",
+             ENV, stat.truncated, stat.timeouts, n_trunc, n_timeouts);
+    end
+    checks += 4;
 
     // The burst sweep must leave at one entry per cycle
     if (burst_last - burst_first + 1 > burst_hits + burst_hits / 20 + 4) begin
