@@ -4,7 +4,8 @@
 # =============================================================================
 # A mutant whose line only drives logic that its build never reads leaves the
 # optimized netlist unchanged. Both copies are read by Yosys at the size of
-# make elab, flattened and optimized, and the written netlists must be equal.
+# make elab, flattened and optimized, and the written netlists must hold the
+# same module items.
 set -euo pipefail
 
 build=${1:?usage: mutants_netlist.sh BUILD_DIR ID}
@@ -29,6 +30,14 @@ cp -r rtl "$dir/gate/"
 [[ -d "$gold/rtl" ]] || cp -r rtl "$gold/"
 awk -v n="$at" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/gate/$file"
 
+# Module items of a flattened netlist in sorted order. Yosys may write the
+# same cells in another order when any line of the design changes, and the
+# order of module items carries no meaning, so the items are compared as a set.
+items() {
+  awk '/^[^ ]|^  [^ ]/ { if (block != "") print block; block = $0; next } { block = block "\x01" $0 } END { print block }' "$1" |
+    LC_ALL=C sort
+}
+
 # Every build that holds the file is checked, because a line can be live in
 # one build only
 checked=0
@@ -45,7 +54,11 @@ for list in rtl/erc_trig.f rtl/erc_stream.f; do
       hierarchy -check -top $top; proc; flatten; memory_map; opt -purge; write_verilog -noattr $top.v") \
       > /dev/null || { tail -20 "$side/$top.log"; echo "FAIL $id: $top does not elaborate in $side"; exit 1; }
   done
-  if ! cmp -s "$gold/$top.v" "$dir/gate/$top.v"; then
+  for side in "$gold" "$dir/gate"; do
+    [[ $(grep -c '^module ' "$side/$top.v") -eq 1 ]] || { echo "FAIL $id: $side/$top.v is not one flat module"; exit 1; }
+    items "$side/$top.v" > "$side/$top.items"
+  done
+  if ! cmp -s "$gold/$top.items" "$dir/gate/$top.items"; then
     echo "FAIL $id: netlist of $top changed"
     exit 1
   fi
