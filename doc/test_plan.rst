@@ -590,43 +590,71 @@ listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
 A reset-value mutant is proved by a SymbiYosys k-induction against the
 unchanged module, in which both copies power up alike. A mutant on a line that
 no build reads is shown by ``scripts/mutants_netlist.sh``, which requires the
-flattened and optimized Yosys netlist of every build holding the file to stay
-unchanged at the size of ``make elab``. At most two rows are waived, each with
-its reason in ``dv/mutants/waivers.tsv``. An open row names the test that
-will kill it in ``dv/mutants/open.tsv``.
+flattened and optimized Yosys netlist of every build holding the file to keep
+the same module items at the size of ``make elab``. The items are compared
+after sorting, because Yosys may write the same cells in another order when
+any line of the design changes. At most two rows are waived, each with its
+reason in ``dv/mutants/waivers.tsv``. An open row names the test that will
+kill it in ``dv/mutants/open.tsv``.
+
+M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
+The mutant then writes one table entry in the cycles that follow a reset edge,
+at the crossing written last before the reset and with the base that the
+reset cleared. Only crossings from before the end of a periphery reset read
+that entry before it is written again, and they have no defined BCID
+(:doc:`interface`), so the unit testbench cannot tell the mutant apart.
+``dv/mutants/M154_equiv.sby`` proves by k-induction, with a table of 8
+entries, that both copies return the same BCID from every entry written since
+the end of the latest reset. The same proof fails when every read is
+compared, and it fails for M153 and M155.
+
+``MUTANT_RECORD=1 scripts/mutants_run.sh`` writes the status of each row it
+ran into the result column of the table. An empty result is a row that has
+not run with it.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree. ``scripts/mutants_run.sh`` (the script of
-``make mutants``) ran them in subsets with at most three at a time, 82 rows
-in all, and ``make mutant-equiv`` ran the proofs. A row proved equivalent counts
-as such whether or not its test was run.
+the state of each on this tree. The rows M01 to M51 are counted from the run
+of ``make mutants`` given in the README. The fill rows of ``unit-eoc``,
+``unit-link``, M80 and M168 are counted from earlier runs of
+``scripts/mutants_run.sh`` on this design, and the other fill rows from its
+runs on this tree, three at a time, whose statuses are in the result column.
+A row proved equivalent counts as such whether or not its test was run.
+Earlier runs also killed some of the ``unit-trig``, ``unit-sort`` and
+``unit-guard`` rows that have no result here, but their ids were not kept, so
+these rows count as without a result until they run again.
 
-====================  =====  =======  ===========  =======  =====  ========
-Test                  Rows   Killed   Equivalent   Waived   Open   Not run
-====================  =====  =======  ===========  =======  =====  ========
-``unit-region``       16     1        2            0        0      13
-``unit-dcol``         7      0        0            0        0      7
-``unit-dcol_stream``  1      1        0            0        0      0
-``unit-eoc``          14     13       1            0        0      0
-``unit-trig``         25     16       0            0        0      9
-``unit-evb``          10     2        0            0        0      8
-``unit-enc``          12     2        1            0        0      9
-``unit-cmd``          14     1        0            1        0      12
+====================  =====  =======  ===========  =======  =====  =========
+Test                  Rows   Killed   Equivalent   Waived   Open   No result
+====================  =====  =======  ===========  =======  =====  =========
+``unit-enc``          12     9        1            0        0      2
+``unit-region``       16     13       3            0        0      0
+``unit-trig``         25     6        0            0        0      19
+``unit-guard``        13     4        0            1        0      8
 ``unit-cfg``          4      4        0            0        0      0
-``unit-guard``        13     8        0            1        0      4
+``unit-eoc``          14     13       1            0        0      0
+``unit-dcol``         7      3        1            0        0      3
+``unit-evb``          10     10       0            0        0      0
+``unit-sort``         28     9        3            0        0      16
 ``unit-link``         12     10       2            0        0      0
-``unit-sort``         29     14       2            0        1      12
-``top-nominal``       6      1        0            0        0      5
+``unit-cmd``          14     1        0            1        0      12
+``stream-reset_per``  3      1        0            0        0      2
+``top-nominal``       5      2        0            0        0      3
+``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        0      4
-``stream-reset_per``  2      0        0            0        0      2
-Total                 170    74       8            2        1      85
-====================  =====  =======  ===========  =======  =====  ========
+Total                 169    87       11           2        0      69
+====================  =====  =======  ===========  =======  =====  =========
 
-The rows not run are owed a run of ``make mutants`` (see the README's known
-issues). On the shared machine a row took from 57 s to 2,066 s with up to
-three at a time, and a double-column, top or STREAM simulator spent more than
-20 minutes in its front end alone.
+M114 survived ``unit-evb`` until its testbench compared the truncated and
+timed-out event counters with the model. M67 survived ``top-nominal`` and
+``top-reset_per`` and is killed by ``stream-reset_per``, the case with hits
+through a periphery reset and just after it. No row is open.
+
+Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
+the README's known issues). On the shared machine, at a load of 20 to 27 on
+eight cores, a row took from 66 s (``unit-evb``) to 1,472 s
+(``top-nominal``) with three at a time, so the whole table was not run and
+its wall time at ``MUTANT_JOBS=3`` is not measured.
 
 Netlist and layout
 ==================
