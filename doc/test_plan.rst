@@ -617,7 +617,7 @@ the state of each on this tree. The rows M01 to M51 are counted from the run
 of ``make mutants`` given in the README. The fill rows of ``unit-eoc``,
 ``unit-link``, M80 and M168 are counted from earlier runs of
 ``scripts/mutants_run.sh`` on this design, and the other fill rows from its
-runs on this tree, three at a time, whose statuses are in the result column.
+runs with ``MUTANT_RECORD=1``, three at a time, which wrote the result column.
 A row proved equivalent counts as such whether or not its test was run.
 Earlier runs also killed some of the ``unit-trig``, ``unit-sort`` and
 ``unit-guard`` rows that have no result here, but their ids were not kept, so
@@ -626,29 +626,35 @@ these rows count as without a result until they run again.
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
-``unit-enc``          12     9        1            0        0      2
+``unit-enc``          12     11       1            0        0      0
 ``unit-region``       16     13       3            0        0      0
 ``unit-trig``         25     6        0            0        0      19
-``unit-guard``        13     4        0            1        0      8
+``unit-guard``        13     11       0            1        0      1
 ``unit-cfg``          4      4        0            0        0      0
 ``unit-eoc``          14     13       1            0        0      0
 ``unit-dcol``         7      3        1            0        0      3
 ``unit-evb``          10     10       0            0        0      0
 ``unit-sort``         28     9        3            0        0      16
 ``unit-link``         12     10       2            0        0      0
-``unit-cmd``          14     1        0            1        0      12
-``stream-reset_per``  3      1        0            0        0      2
+``unit-cmd``          14     11       2            1        0      0
+``stream-reset_per``  3      2        0            0        1      0
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        0      4
-Total                 169    87       11           2        0      69
+Total                 169    107      13           2        1      46
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
 timed-out event counters with the model. M67 survived ``top-nominal`` and
 ``top-reset_per`` and is killed by ``stream-reset_per``, the case with hits
-through a periphery reset and just after it. No row is open.
+through a periphery reset and just after it. M123 and M124 survived
+``unit-cmd`` and are proved equivalent by ``dv/mutants/M123_M124_equiv.sby``,
+because the lock clears the miss flag and restarts the slot counter before
+either is read. M53 survived ``stream-reset_per`` and is open. It clears
+flush_wait in the reset value of the decision broadcast, but every reader of
+flush_wait also reads flush_all, which stays set in that value. Its proof has
+to follow the broadcast registers of the matrix and has not been written.
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on
