@@ -641,8 +641,8 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      0        0            0        0      4
-Total                 169    107      13           2        1      46
+``stream-overload``   4      0        0            0        1      3
+Total                 169    107      13           2        2      45
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -655,6 +655,10 @@ either is read. M53 survived ``stream-reset_per`` and is open. It clears
 flush_wait in the reset value of the decision broadcast, but every reader of
 flush_wait also reads flush_all, which stays set in that value. Its proof has
 to follow the broadcast registers of the matrix and has not been written.
+M169 survived ``stream-overload`` and is open. It holds the STREAM
+end-of-column overflow count at 0 outside reset, which is also the design's
+count as long as the foot credit rules every overflow out, and that has not
+been proved.
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on

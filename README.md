@@ -98,7 +98,7 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 13 unit testbenches (104 seeded runs), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 16 SymbiYosys tasks pass: 12 unbounded proofs, three bounded checks (end-of-column buffer and credit at depth 28, erc_sort time order and entry count at 15 cycles) and one cover run |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 929 s on 8 cores. Over the whole table 107 rows are killed, 13 proved equivalent, 2 waived, 1 open and 46 have no result yet (`doc/test_plan.rst`, known issues) |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 929 s on 8 cores. Over the whole table 107 rows are killed, 13 proved equivalent, 2 waived, 2 open and 45 have no result yet (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | 13 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M154 by k-induction on every BCID that the specification defines, and M79, M81 and M95 by unchanged netlists |
 | `make coverage` | 98.6 % of lines (1,246 of 1,264) and 97.9 % of branches (1,049 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
@@ -284,7 +284,7 @@ already done. It was stopped for good in global routing.
   erc_stream_top (66.7 % of lines, 75 % of branches), erc_core (87.5 % of
   branches) and erc_pool (83.3 % of branches). `doc/test_plan.rst` names the
   lines and branches missed.
-- Of the 169 live mutant rows, CI runs the 47 of M01 to M51. 46 rows of the
+- Of the 169 live mutant rows, CI runs the 47 of M01 to M51. 45 rows of the
   fill draw (M52 to M173) have no recorded result yet (earlier runs killed
   some of them, but their row ids were not kept). The whole table
   (`make mutants MUTANT_SET=all`) has not been run, because a row took from
@@ -299,6 +299,9 @@ already done. It was stopped for good in global routing.
   reads flush_all, which stays set in the same reset value, so the mutant
   looks equivalent, but no proof has been written, and its netlist differs
   in the reset value of one flop.
+- M169 is open. It holds the STREAM end-of-column overflow count at 0
+  outside reset and survived `stream-overload`. The design's count is also 0
+  while the foot credit rules every overflow out, which has not been proved.
 - M55 and M133 are waived. Each lets a loop read one bit past the end of a
   vector, which is X in the language, and no proof can call the mutant
   equivalent.
