@@ -1,0 +1,580 @@
+// =============================================================================
+// core_hits.sv : one core and its bus slices, one hit followed
+// =============================================================================
+
+module core_hits
+  import erc_pkg::*;
+#(
+    parameter int unsigned ACTIVE = REGIONS_PER_CORE
+) (
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic      [   CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
+    input bcast_t                                    i_bcast,
+    input pcfg_req_t                                 i_pcfg,
+    input logic      [DC_PER_CORE-1:0]               i_en,
+    input logic      [DC_PER_CORE-1:0]               i_req_below,
+    input logic                                      i_pick,
+    input logic      [     RIDX_W-1:0]               i_region,
+    input logic      [            1:0]               i_pix,
+    input logic      [       TS_W-1:0]               i_latency
+);
+
+  localparam int unsigned NREG = REGIONS_PER_CORE;
+  localparam int unsigned NPIX = PIX_PER_REGION;
+  localparam int unsigned SIZE_W = $clog2(NPIX + 1);
+  localparam int unsigned READS_W = NREAD_W;
+  localparam int unsigned READS_MAX = 4;
+  localparam int unsigned ENTRY_W = $clog2(REGION_ENTRIES);
+  localparam int unsigned POOL_W = $clog2(POOL_ENTRIES);
+  localparam int unsigned SLICE_W = $clog2(DC_PER_CORE);
+  localparam int unsigned GROUP = REGION_ENTRIES + POOL_ENTRIES;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic [TS_W-1:0] ts_r;
+  logic [CORE_PIX-1:0][CORE_PIX-1:0] disc;
+  logic [NREG-1:0] req;
+  logic [NREG-1:0] gnt;
+  logic [NREG-1:0][CORE_WORD_W-1:0] word;
+  core_st_t [DC_PER_CORE-1:0] st;
+  bus_word_t [DC_PER_CORE-1:0] bus;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_r <= '0;
+    end else begin
+      ts_r <= ts_r + 1'b1;
+    end
+  end
+
+  // Regions from ACTIVE upwards see no hits
+  always_comb begin
+    for (int row = 0; row < CORE_PIX; row++) begin
+      for (int col = 0; col < CORE_PIX; col++) begin
+        disc[row][col] = (col / 2) * ROWS_PER_CORE + row / 2 < ACTIVE && i_disc[row][col];
+      end
+    end
+  end
+
+  erc_core #(
+      .STREAM(1'b0)
+  ) u_core (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ccol    (CCOL_W'(0)),
+      .i_crow    (CROW_W'(0)),
+      .i_disc    (disc),
+      .o_inj     (),
+      .i_ts      (ts_r),
+      .i_bcast   (i_bcast),
+      .i_pcfg    (i_pcfg),
+      .o_pcfg_rsp(),
+      .o_req     (req),
+      .i_gnt     (gnt),
+      .o_word    (word),
+      .o_st      (st),
+      .o_hot     (),
+      .o_stuck   ()
+  );
+
+  // Core row 0 of a DC whose lower rows request at will
+  for (genvar s = 0; s < DC_PER_CORE; s++) begin : g_bus
+    erc_core_bus #(
+        .STREAM(1'b0)
+    ) u_bus (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_crow       (CROW_W'(0)),
+        .i_en         (i_en[s]),
+        .i_req_below  (i_req_below[s]),
+        .o_req_below  (),
+        .i_req_any    (1'b0),
+        .i_ahead_below(1'b0),
+        .o_ahead_below(),
+        .i_ahead_any  (1'b0),
+        .i_req        (req[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .i_word       (word[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .o_gnt        (gnt[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .i_bus        ('0),
+        .o_bus        (bus[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // Decisions follow the latency in force, which changes only with a flush.
+  // Read counts stay within four tags, and a purge always carries sw_abort.
+  logic init_r = 1'b1;
+  logic [TS_W-1:0] latency_r;
+  logic env_ok;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
+      latency_r <= i_latency;
+    end
+  end
+
+  always_comb begin
+    env_ok = latency_r != '0;
+    if (!i_bcast.trig.flush_wait && !i_bcast.trig.flush_all) begin
+      env_ok &= i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == ts_r - latency_r;
+    end
+    if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep) begin
+      env_ok &= 32'(i_bcast.trig.dec_nm1) < READS_MAX;
+    end
+    if (i_bcast.trig.purge) begin
+      env_ok &= i_bcast.trig.sw_abort;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry view for the lemmas
+  // ---------------------------------------------------------------------------
+  // Entry state, key, hit map, read count and served bit of every region and
+  // pool entry, and the entry each region allocates next, read from inside
+  // erc_core. Only the lemmas and the entry index of the tracked hit use them.
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_WAIT = 2'd1;
+  localparam logic [1:0] ST_TRIG = 2'd2;
+
+  logic [NREG-1:0][REGION_ENTRIES-1:0][1:0] region_state;
+  logic [NREG-1:0][REGION_ENTRIES-1:0][TS_W-1:0] region_key;
+  logic [NREG-1:0][REGION_ENTRIES-1:0][NPIX-1:0] region_map;
+  logic [NREG-1:0][REGION_ENTRIES-1:0][NREAD_W-1:0] region_nm1;
+  logic [NREG-1:0][REGION_ENTRIES-1:0] region_served;
+  logic [NREG-1:0][ENTRY_W-1:0] alloc_index;
+  logic [POOL_ENTRIES-1:0][1:0] pool_state;
+  logic [POOL_ENTRIES-1:0][TS_W-1:0] pool_key;
+  logic [POOL_ENTRIES-1:0][NPIX-1:0] pool_map;
+  logic [POOL_ENTRIES-1:0][RIDX_W-1:0] pool_region;
+  logic [POOL_ENTRIES-1:0][NREAD_W-1:0] pool_nm1;
+  logic [POOL_ENTRIES-1:0] pool_served;
+
+  for (genvar q = 0; q < NREG; q++) begin : g_region_view
+    assign region_state[q] = u_core.g_region[q].u_region.state_r;
+    assign region_key[q]   = u_core.g_region[q].u_region.key_q;
+    assign region_map[q]   = u_core.g_region[q].u_region.map_q;
+    assign alloc_index[q]  = u_core.g_region[q].u_region.alloc_idx;
+    for (genvar i = 0; i < REGION_ENTRIES; i++) begin : g_entry
+      assign region_nm1[q][i]    = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.nm1_r;
+      assign region_served[q][i] = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.served_r;
+    end
+  end
+
+  assign pool_state  = u_core.g_pool.u_pool.state_r;
+  assign pool_key    = u_core.g_pool.u_pool.key_q;
+  assign pool_map    = u_core.g_pool.u_pool.map_q;
+  assign pool_region = u_core.g_pool.u_pool.ridx_q;
+
+  for (genvar e = 0; e < POOL_ENTRIES; e++) begin : g_pool_view
+    assign pool_nm1[e]    = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.nm1_r;
+    assign pool_served[e] = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.served_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hit tracker
+  // ---------------------------------------------------------------------------
+  // A hit of pixel i_pix in region i_region is picked at its leading edge.
+  // Its entry is followed through the state table of the latency buffer. The
+  // group size and the alias outcome are read from the nets of erc_core that
+  // join the region and pool ports, because erc_core has no port for them.
+  typedef enum logic [1:0] {
+    PH_IDLE = 2'd0,
+    PH_WAIT = 2'd1,
+    PH_TRIG = 2'd2,
+    PH_DONE = 2'd3
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    CNT_NONE     = 3'd0,
+    CNT_ACCEPTED = 3'd1,
+    CNT_FULL     = 3'd2,
+    CNT_ALIAS    = 3'd3,
+    CNT_PURGE    = 3'd4,
+    CNT_FLUSH    = 3'd5
+  } count_e;
+
+  typedef struct packed {
+    count_e            kind;
+    logic [RIDX_W-1:0] region;
+    logic              in_pool;
+    logic [SIZE_W-1:0] size;
+  } count_t;
+
+  logic [NREG-1:0][NPIX-1:0] lead;
+  logic [NREG-1:0] full;
+  logic [NREG-1:0] pool_ok;
+  logic [NREG-1:0] alias_hit;
+
+  assign lead      = u_core.lead;
+  assign full      = u_core.full;
+  assign pool_ok   = u_core.pool_ok;
+  assign alias_hit = u_core.region_alias | u_core.pool_alias;
+
+  phase_e phase_r;
+  logic [RIDX_W-1:0] region_r;
+  logic [1:0] pix_r;
+  logic [TS_W-1:0] key_r;
+  logic in_pool_r;
+  logic [ENTRY_W-1:0] index_r;
+  logic [READS_W-1:0] owed_r;
+  logic served_r;
+  logic [SIZE_W-1:0] size_r;
+  count_t count_1_r;
+  count_t count_2_r;
+
+  logic pick;
+  logic accept;
+  logic [SIZE_W-1:0] pick_size;
+  logic match;
+  logic request;
+  logic granted;
+  logic purged;
+  logic [SLICE_W-1:0] slice;
+  logic [ENTRY_W-1:0] pick_index;
+  count_t count_nxt;
+
+  assign slice = region_r[RIDX_W-1:SLICE_W];
+  assign pick = i_pick && 32'(i_region) < ACTIVE && lead[i_region][i_pix]
+                && (phase_r == PH_IDLE || phase_r == PH_DONE);
+  assign accept = !full[i_region] || pool_ok[i_region];
+  assign pick_size = SIZE_W'($countones(lead[i_region]));
+  assign pick_index = full[i_region] ? ENTRY_W'(u_core.pool_idx[i_region]) : alloc_index[i_region];
+
+  assign match = i_bcast.trig.sw_key == key_r && (!served_r || i_bcast.trig.sw_start);
+  assign request = phase_r == PH_TRIG && match && i_bcast.trig.sw_en
+                   && !i_bcast.trig.sw_abort && !i_bcast.trig.flush_all;
+  assign granted = request && gnt[region_r];
+  assign purged = phase_r == PH_TRIG && match && i_bcast.trig.purge && !i_bcast.trig.flush_all;
+
+  always_comb begin
+    count_nxt = '{kind: CNT_NONE, region: region_r, in_pool: in_pool_r, size: size_r};
+    if (pick) begin
+      count_nxt.kind    = accept ? CNT_ACCEPTED : CNT_FULL;
+      count_nxt.region  = i_region;
+      count_nxt.in_pool = 1'b0;
+      count_nxt.size    = pick_size;
+    end else if (phase_r == PH_WAIT) begin
+      if (i_bcast.trig.flush_all || i_bcast.trig.flush_wait) begin
+        count_nxt.kind = CNT_FLUSH;
+      end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r
+                   && i_bcast.trig.dec_keep && alias_hit[region_r]) begin
+        count_nxt.kind = CNT_ALIAS;
+      end
+    end else if (phase_r == PH_TRIG) begin
+      if (i_bcast.trig.flush_all) begin
+        count_nxt.kind = CNT_FLUSH;
+      end else if (purged) begin
+        count_nxt.kind = CNT_PURGE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r   <= PH_IDLE;
+      region_r  <= '0;
+      pix_r     <= '0;
+      in_pool_r <= 1'b0;
+      index_r   <= '0;
+      key_r     <= '0;
+      owed_r    <= '0;
+      served_r  <= 1'b0;
+      size_r    <= '0;
+      count_1_r <= '{kind: CNT_NONE, default: '0};
+      count_2_r <= '{kind: CNT_NONE, default: '0};
+    end else begin
+      count_1_r <= count_nxt;
+      count_2_r <= count_1_r;
+
+      if (pick) begin
+        phase_r  <= accept ? PH_WAIT : PH_IDLE;
+        region_r <= i_region;
+        pix_r    <= i_pix;
+        in_pool_r <= full[i_region];
+        index_r  <= pick_index;
+        key_r    <= ts_r;
+        size_r   <= pick_size;
+      end else begin
+        case (phase_r)
+          PH_WAIT: begin
+            if (i_bcast.trig.flush_all || i_bcast.trig.flush_wait) begin
+              phase_r <= PH_IDLE;
+            end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r) begin
+              if (i_bcast.trig.dec_keep && !alias_hit[region_r]) begin
+                phase_r  <= PH_TRIG;
+                key_r    <= i_bcast.trig.dec_key;
+                owed_r   <= READS_W'(i_bcast.trig.dec_nm1) + 1'b1;
+                served_r <= 1'b0;
+              end else begin
+                phase_r <= PH_IDLE;
+              end
+            end
+          end
+
+          PH_TRIG: begin
+            if (i_bcast.trig.flush_all) begin
+              phase_r <= PH_IDLE;
+            end else begin
+              if (granted || purged) begin
+                owed_r <= owed_r - 1'b1;
+                if (owed_r == READS_W'(1)) begin
+                  phase_r <= PH_DONE;
+                end
+              end
+              if (granted) begin
+                served_r <= 1'b1;
+              end else if (i_bcast.trig.sw_start) begin
+                served_r <= 1'b0;
+              end
+            end
+          end
+
+          // The key is free again once a new crossing is kept under it
+          PH_DONE: begin
+            if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep
+                && i_bcast.trig.dec_key == key_r) begin
+              phase_r <= PH_IDLE;
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic [NPIX-1:0] word_map;
+  logic [DC_CNT_W-1:0] count_seen;
+  logic count_ok;
+  logic req_ok;
+  logic word_ok;
+  logic bus_ok;
+  logic gone_ok;
+  logic owed_ok;
+
+  logic [SLICE_W-1:0] count_2_slice;
+
+  assign word_map = word[region_r][NPIX*TOT_W+:NPIX];
+  assign count_2_slice = count_2_r.region[RIDX_W-1:SLICE_W];
+
+  always_comb begin
+    case (count_2_r.kind)
+      CNT_ACCEPTED: count_seen = DC_CNT_W'(st[count_2_slice].accepted);
+      CNT_FULL:     count_seen = DC_CNT_W'(st[count_2_slice].drop_full);
+      CNT_ALIAS:    count_seen = DC_CNT_W'(st[count_2_slice].drop_alias);
+      CNT_PURGE:    count_seen = DC_CNT_W'(st[count_2_slice].drop_purge);
+      CNT_FLUSH:    count_seen = DC_CNT_W'(st[count_2_slice].drop_flush);
+      default:      count_seen = '0;
+    endcase
+  end
+
+  // The hits of the group are in the field of their outcome, two edges later
+  assign count_ok = count_2_r.kind == CNT_NONE || count_seen >= DC_CNT_W'(count_2_r.size);
+
+  // A kept entry requests in exactly the sweeps it owes, and no entry of its
+  // region and pool answers its key after the last read
+  assign req_ok = phase_r != PH_TRIG || i_bcast.trig.sw_key != key_r || req[region_r] == request;
+  assign word_ok = !request || word_map[pix_r];
+  assign bus_ok = !granted || (bus[slice].valid && bus[slice].row == ROW_W'(region_r[1:0])
+                               && bus[slice].hitmap[pix_r]);
+  assign gone_ok = phase_r != PH_DONE || i_bcast.trig.sw_key != key_r || !req[region_r];
+  assign owed_ok = phase_r != PH_TRIG || (owed_r != '0 && 32'(owed_r) <= READS_MAX);
+
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+  // A waiting entry is 1 to L crossings old, and no two waiting or two
+  // triggered entries of a region and its pool entries share a key. The
+  // tracked hit sits in the entry it was placed in, with the key, read count
+  // and served bit of the tracker. The counts of one edge never overflow the
+  // fields of o_st, and a count the tracker expects is in its register.
+  logic [1:0] entry_state;
+  logic [TS_W-1:0] entry_key;
+  logic [NPIX-1:0] entry_map;
+  logic [NREAD_W-1:0] entry_nm1;
+  logic entry_served;
+  logic entry_owner_ok;
+  logic states_ok;
+  logic keys_ok;
+  logic entry_ok;
+  logic done_ok;
+  logic sums_ok;
+  logic counted_ok;
+
+  always_comb begin
+    if (in_pool_r) begin
+      entry_state    = pool_state[index_r[POOL_W-1:0]];
+      entry_key      = pool_key[index_r[POOL_W-1:0]];
+      entry_map      = pool_map[index_r[POOL_W-1:0]];
+      entry_nm1      = pool_nm1[index_r[POOL_W-1:0]];
+      entry_served   = pool_served[index_r[POOL_W-1:0]];
+      entry_owner_ok = pool_region[index_r[POOL_W-1:0]] == region_r;
+    end else begin
+      entry_state    = region_state[region_r][index_r];
+      entry_key      = region_key[region_r][index_r];
+      entry_map      = region_map[region_r][index_r];
+      entry_nm1      = region_nm1[region_r][index_r];
+      entry_served   = region_served[region_r][index_r];
+      entry_owner_ok = 1'b1;
+    end
+  end
+
+  always_comb begin
+    states_ok = count_1_r.kind <= CNT_FLUSH && count_2_r.kind <= CNT_FLUSH;
+    keys_ok   = 1'b1;
+    done_ok   = 1'b1;
+    for (int q = 0; q < NREG; q++) begin
+      logic [GROUP-1:0][1:0] state;
+      logic [GROUP-1:0][TS_W-1:0] key;
+      logic [GROUP-1:0] own;
+
+      // Entries of region q and the pool entries it owns
+      for (int a = 0; a < GROUP; a++) begin
+        state[a] = a < REGION_ENTRIES ? region_state[q][a] : pool_state[a-REGION_ENTRIES];
+        key[a]   = a < REGION_ENTRIES ? region_key[q][a] : pool_key[a-REGION_ENTRIES];
+        own[a]   = a < REGION_ENTRIES || pool_region[a-REGION_ENTRIES] == RIDX_W'(q);
+      end
+
+      for (int a = 0; a < GROUP; a++) begin
+        if (state[a] == 2'd3) begin
+          states_ok = 1'b0;
+        end
+        if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
+          states_ok = 1'b0;
+        end
+        if (phase_r == PH_DONE && own[a] && RIDX_W'(q) == region_r && state[a] == ST_TRIG
+            && key[a] == key_r) begin
+          done_ok = 1'b0;
+        end
+        for (int b = a + 1; b < GROUP; b++) begin
+          if (own[a] && own[b] && state[a] != ST_FREE && state[a] == state[b] && key[a] == key[b]) begin
+            keys_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    entry_ok = 1'b1;
+    if (phase_r == PH_WAIT || phase_r == PH_TRIG) begin
+      entry_ok = entry_owner_ok && entry_key == key_r && entry_map[pix_r] &&
+          SIZE_W'($countones(entry_map)) == size_r &&
+          entry_state == (phase_r == PH_WAIT ? ST_WAIT : ST_TRIG);
+    end
+    if (phase_r == PH_TRIG) begin
+      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed_r && entry_served == served_r;
+    end
+  end
+
+  always_comb begin
+    logic [DC_PER_CORE-1:0][5:0] accepted_sum;
+    logic [DC_PER_CORE-1:0][5:0] full_sum;
+    logic [DC_PER_CORE-1:0][6:0] alias_sum;
+    logic [DC_PER_CORE-1:0][6:0] purge_sum;
+    logic [DC_PER_CORE-1:0][8:0] flush_sum;
+    logic [5:0] counted;
+    logic [SLICE_W-1:0] count_1_slice;
+
+    sums_ok = 1'b1;
+    for (int s = 0; s < DC_PER_CORE; s++) begin
+      accepted_sum[s] = '0;
+      full_sum[s]     = '0;
+      alias_sum[s]    = 7'(u_core.pool_cnt_alias[s]);
+      purge_sum[s]    = 7'(u_core.pool_cnt_purge[s]);
+      flush_sum[s]    = 9'(u_core.pool_cnt_flush[s]);
+      for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
+        accepted_sum[s] += 6'(u_core.cnt_accepted[ROWS_PER_CORE*s+rr]);
+        full_sum[s] += 6'(u_core.cnt_full[ROWS_PER_CORE*s+rr]);
+        alias_sum[s] += 7'(u_core.cnt_alias[ROWS_PER_CORE*s+rr]);
+        purge_sum[s] += 7'(u_core.cnt_purge[ROWS_PER_CORE*s+rr]);
+        flush_sum[s] += 9'(u_core.cnt_flush[ROWS_PER_CORE*s+rr]);
+      end
+      sums_ok &= accepted_sum[s] + full_sum[s] <= 6'(NPIX * ROWS_PER_CORE);
+      sums_ok &= alias_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
+      sums_ok &= purge_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
+      sums_ok &= flush_sum[s] <= 9'((REGION_ENTRIES + POOL_ENTRIES) * NPIX * ROWS_PER_CORE);
+    end
+
+    count_1_slice = count_1_r.region[RIDX_W-1:SLICE_W];
+    case (count_1_r.kind)
+      CNT_ACCEPTED: counted = 6'(u_core.cnt_accepted[count_1_r.region]);
+      CNT_FULL: counted = 6'(u_core.cnt_full[count_1_r.region]);
+      CNT_ALIAS:
+      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_alias[count_1_slice])
+                                  : 6'(u_core.cnt_alias[count_1_r.region]);
+      CNT_PURGE:
+      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_purge[count_1_slice])
+                                  : 6'(u_core.cnt_purge[count_1_r.region]);
+      CNT_FLUSH:
+      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_flush[count_1_slice])
+                                  : 6'(u_core.cnt_flush[count_1_r.region]);
+      default: counted = '1;
+    endcase
+    counted_ok = counted >= 6'(count_1_r.size);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    assume (env_ok);
+  end
+
+  // Combinational, so that each check holds in every step of the induction
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (count_ok);
+      assert (req_ok);
+      assert (word_ok);
+      assert (bus_ok);
+      assert (gone_ok);
+      assert (owed_ok);
+      assert (states_ok);
+      assert (keys_ok);
+      assert (entry_ok);
+      assert (done_ok);
+      assert (sums_ok);
+      assert (counted_ok);
+    end
+  end
+`else
+  a_env :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_ok);
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
+  a_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_ok);
+  a_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_ok);
+  a_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bus_ok);
+  a_gone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gone_ok);
+  a_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_ok);
+  a_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) states_ok);
+  a_keys :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_ok);
+  a_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_ok);
+  a_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_ok);
+  a_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sums_ok);
+  a_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counted_ok);
+`endif
+
+endmodule
