@@ -553,6 +553,179 @@ The slice targets are not measured. The 48-column slice builds and passes
 targets, and the run of 50,000 crossings needs about 3.7 hours of
 simulation on this machine, which did not fit the time available.
 
+Core hit proof
+==============
+
+``formal-core_hits`` states the hit property of the specification on one TRIG
+core, and it has not been decided yet (see the runs below). Its harness contains
+erc_core with 16 regions and the 4-entry pool, and the erc_core_bus slices of
+the core's four DCs, connected as erc_matrix connects core row 0, so every
+grant comes from the round robin of a slice and not from the harness. The inputs and the rules
+they follow are listed below. Each rule is one of the interface rules of
+:doc:`region` or :doc:`trigger`, and the read count bound sets the proof
+size of four tags.
+
+===================  ==============================================================
+Input                Rule
+===================  ==============================================================
+discriminators       free on all 64 pixels
+pixel configuration  free
+broadcast            a crossing that is not flushed is decided at the latency L in
+                     force (``dec_ts = i_ts - L``), and L is at least 1 and changes
+                     only in a flush cycle. ``dec_nm1`` is at most 3, and ``purge``
+                     comes with ``sw_abort``. Keys, keep, sweeps, flushes and the
+                     guard fields are free
+bus enable           free per DC
+lower core rows      their request line is free per DC
+matrix reset         asserted in the first cycle, free after it
+tracked hit          a leading edge of one pixel, in a free cycle. The pixel is free
+                     and fixed for the whole trace
+===================  ==============================================================
+
+The harness follows the picked hit through the entry state table of
+:doc:`region`, from the broadcast and the ports. It takes three values from
+nets inside erc_core, because no port of the core shows them: the leading
+edges of the region (``lead``), whether the region is full and the pool takes
+the group (``full``, ``pool_ok``), and the alias check of the decided entry
+(``region_alias``, ``pool_alias``). The checks are listed below. Each is an
+immediate assertion in the proof and a concurrent assertion in simulation.
+
+===========  =====================================================================
+Check        Property
+===========  =====================================================================
+count        the group of the hit is in the ``o_st`` field of its outcome, in the
+             cycle that :doc:`region` gives for it: ``accepted`` or ``drop_full``
+             for the leading edge, ``drop_alias`` for a keep that aliases,
+             ``drop_purge`` for a purge read and ``drop_flush`` for a flush. The
+             field holds at least the hits of the group
+req          in a crossing whose ``sw_key`` is the kept key, ``o_req`` of the region
+             is set exactly when the entry still owes a read and is not served in
+             the current sweep
+word         while it requests, ``o_word`` of the region holds the pixel in its
+             hit map
+bus          a grant of that request puts a valid word with the row of the region
+             and the pixel in its hit map on the DC bus of the slice
+gone         after the last of n reads the region never requests under the key,
+             until a new crossing is kept with it
+owed         a kept entry owes 1 to 4 reads
+===========  =====================================================================
+
+A kept hit therefore requests in every sweep of its key until it has been
+read n times, by the bus or by a purge, and in no sweep after that, unless a
+flush counts it first. A hit that is not kept leaves uncounted, which is the
+rule for a crossing outside every window. The count check is a lower bound,
+because other hits of the slice can add to the same field. It shows that the
+hit is counted in the field of its outcome, but not that it is counted only
+once, because the tracker leaves the entry at its first count and nothing
+checks that a flushed or aliased entry is actually freed.
+
+The induction needs the lemmas below, which read the entry state, key, hit
+map, read count and served bit of every region and pool entry and the
+allocation index of every region by hierarchical names inside erc_core,
+erc_region, erc_pool and erc_entry. A change of these names breaks the
+harness, not the design.
+
+===========  =====================================================================
+Lemma        Property
+===========  =====================================================================
+states       no entry is in the unused state, every waiting entry is 1 to L
+             crossings old, and the expected counts are of a known kind
+keys         no two waiting and no two triggered entries of a region and the pool
+             entries it owns share a key
+entry        the entry of the tracked hit is in the tracked state, owned by its
+             region, with its key, its pixel, the group size, the reads owed and
+             the served bit of the tracker
+done         after the last read, no triggered entry of the region or its pool
+             entries has the key
+sums         the counts of one edge stay within the maxima of :doc:`region`, so
+             the sums of ``o_st`` never overflow
+counted      an expected count is in the count register of its region or pool
+             slice one edge before it reaches ``o_st``
+===========  =====================================================================
+
+The proof keeps the picked pixel for the whole trace, so the lemmas cover the
+four regions of its DC slice and the pool entries they own. The pixel is
+free, so a decided proof would hold for every pixel of the core. In
+simulation the pick moves from pixel to pixel, and the lemmas are checked on
+all 16 regions.
+
+The runs made are listed below. The last three use the committed harness,
+and the row with yices 1-induction is ``make formal-core_hits``. The first
+five used earlier versions of it, without lemmas or with the lemmas on all
+16 regions and the pixel free at every pick. Every run shared the machine with
+other jobs, with at most two solvers at a time, each under a 4.5 GB address
+limit.
+
+=====================================  =====================  ==============================  ===========  ======
+Harness                                Engine                 Result                          Wall time    Memory
+=====================================  =====================  ==============================  ===========  ======
+no lemmas, 16 regions with hits        abc pdr                undecided, stopped              35 min 31 s  0.42 GB
+no lemmas, hits in region 0 only       abc pdr                undecided, stopped              19 min 7 s   0.42 GB
+lemmas on all 16 regions               smtbmc yices,          base case passes, induction     9 min 42 s   0.24 GB
+                                       1-induction            step undecided, stopped
+lemmas on all 16 regions               abc pdr                undecided, stopped              8 min 45 s   0.69 GB
+lemmas on all 16 regions               abc bmc3               no failure in steps 0 to 5,     14 min 3 s   0.69 GB
+                                                              stopped in step 6
+pixel kept, lemmas on its slice        smtbmc yices,          base case passes, induction     41 min 1 s   0.26 GB
+                                       1-induction            step undecided, stopped
+pixel kept, lemmas on its slice        smtbmc bitwuzla,       base case passes, induction     11 min 38 s  0.25 GB
+                                       1-induction            step undecided, stopped
+pixel kept, lemmas on its slice        smtbmc yices, bmc      no failure in steps 0 to 6,     17 min 54 s  0.25 GB
+                                                              stopped in step 7
+=====================================  =====================  ==============================  ===========  ======
+
+No run decided the proof, and no run found a counterexample to the design.
+Runs were stopped to free a solver for the next version of the harness, or
+at the end of the time available, never at a result. Three earlier
+versions of the harness failed the induction on faults of the harness
+itself (checks clocked one edge late, and lemmas missing for the group size
+and the kind of an expected count), and those lemmas are now in place. The
+smallest size, with hits in one region, is no easier for abc pdr, because
+the logic of all 16 regions and the pool stays in the model. The next step
+is to strengthen the induction further, for example with lemmas on the
+read count and served bit of every triggered entry of the slice, or to run
+the 1-induction without a time limit.
+
+Once decided, the proof rests on other proofs for what lies outside one
+core. Cores share
+nothing but the bus of each DC. The harness leaves the request line of the
+lower core rows free, which covers every pattern of grants they can take, and
+in TRIG no core row above takes the bus while this one requests. That every
+request of a sweep is granted within a bound is proved for the slice chain by
+``formal-dcol_bus``, so a hit that requests in every sweep of its key is read
+in each of them. The way from the foot into the end-of-column buffer, with
+the hits of a sweep and its marker, is checked by ``formal-dcol_eoc``, bounded
+at depth 28. That n is the number of windows that contain the crossing is
+proved for the decision logic by ``formal-trig_dec``. That erc_trig decides
+every crossing at the latency in force, or flushes, is the interface rule the
+harness assumes, and it is not proved by any proof. ``formal-region_reads``
+and ``formal-region_keys`` prove the same entry rules on one region with the
+pool.
+
+``make unit-core_hits`` runs the same harness in Verilator with every check
+and lemma as a concurrent assertion. The testbench drives random
+discriminators and pixel configuration, a trigger table with serial keys, n
+from 1 to 4, sweeps that end when the core stops requesting, aborts with
+purge, flushes with a new latency and matrix resets, and in half of the
+crossings it points the pick at a pixel with a leading edge.
+Each run lasts 40,000 crossings and must see picked, kept and read hits, last
+reads and counts of each kind that its settings allow. The six runs are
+listed in ``dv/unit/core_hits/seeds``, and they pass. ``make unit-core_hits``
+took 154 s and 0.39 GB, of which the build was about 150 s and each run
+about 4 s.
+
+To show that the checks can fail, three deliberate test bugs were planted by
+hand in copies of the RTL and run with seeds 1 and 3. They are listed below
+and never enter the design. Each was caught in both runs.
+
+=================================================  ==============================
+Fault in the copy                                  First failing check
+=================================================  ==============================
+erc_entry takes two reads at a time (``nm1 - 2``)  word (seed 1), count (seed 3)
+erc_region counts no purged hits                   count
+erc_entry sets no served bit at a grant            req
+=================================================  ==============================
+
 Mutants
 =======
 

@@ -3,9 +3,11 @@
 # =============================================================================
 [options]
 mode prove
+depth 1
+timeout 3600
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -DFORMAL --top core_hits erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv erc_pool.sv erc_core.sv erc_core_bus.sv core_hits.sv

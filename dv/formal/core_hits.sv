@@ -30,6 +30,15 @@ module core_hits
   localparam int unsigned SLICE_W = $clog2(DC_PER_CORE);
   localparam int unsigned GROUP = REGION_ENTRIES + POOL_ENTRIES;
 
+  // The proof keeps one pixel for the whole trace, so that the lemmas are
+  // needed only for the regions of its DC slice. Simulation moves the pick
+  // from pixel to pixel and checks the lemmas on every region.
+`ifdef FORMAL
+  localparam bit ALL_GROUPS = 1'b0;
+`else
+  localparam bit ALL_GROUPS = 1'b1;
+`endif
+
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
@@ -109,10 +118,16 @@ module core_hits
   // Read counts stay within four tags, and a purge always carries sw_abort.
   logic init_r = 1'b1;
   logic [TS_W-1:0] latency_r;
+  logic [RIDX_W-1:0] choice_region_r;
+  logic [1:0] choice_pix_r;
   logic env_ok;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
+    if (init_r) begin
+      choice_region_r <= i_region;
+      choice_pix_r    <= i_pix;
+    end
     if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
       latency_r <= i_latency;
     end
@@ -128,6 +143,9 @@ module core_hits
     end
     if (i_bcast.trig.purge) begin
       env_ok &= i_bcast.trig.sw_abort;
+    end
+    if (!ALL_GROUPS && !init_r) begin
+      env_ok &= i_region == choice_region_r && i_pix == choice_pix_r;
     end
   end
 
@@ -430,8 +448,13 @@ module core_hits
 
   always_comb begin
     states_ok = count_1_r.kind <= CNT_FLUSH && count_2_r.kind <= CNT_FLUSH;
-    keys_ok   = 1'b1;
-    done_ok   = 1'b1;
+    if (!ALL_GROUPS) begin
+      states_ok &= phase_r == PH_IDLE || region_r == i_region;
+      states_ok &= count_1_r.kind == CNT_NONE || count_1_r.region == i_region;
+      states_ok &= count_2_r.kind == CNT_NONE || count_2_r.region == i_region;
+    end
+    keys_ok = 1'b1;
+    done_ok = 1'b1;
     for (int q = 0; q < NREG; q++) begin
       logic [GROUP-1:0][1:0] state;
       logic [GROUP-1:0][TS_W-1:0] key;
@@ -444,20 +467,22 @@ module core_hits
         own[a]   = a < REGION_ENTRIES || pool_region[a-REGION_ENTRIES] == RIDX_W'(q);
       end
 
-      for (int a = 0; a < GROUP; a++) begin
-        if (state[a] == 2'd3) begin
-          states_ok = 1'b0;
-        end
-        if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
-          states_ok = 1'b0;
-        end
-        if (phase_r == PH_DONE && own[a] && RIDX_W'(q) == region_r && state[a] == ST_TRIG
+      if (ALL_GROUPS || RIDX_W'(q) >> SLICE_W == i_region >> SLICE_W) begin
+        for (int a = 0; a < GROUP; a++) begin
+          if (state[a] == 2'd3) begin
+            states_ok = 1'b0;
+          end
+          if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
+            states_ok = 1'b0;
+          end
+          if (phase_r == PH_DONE && own[a] && RIDX_W'(q) == region_r && state[a] == ST_TRIG
             && key[a] == key_r) begin
-          done_ok = 1'b0;
-        end
-        for (int b = a + 1; b < GROUP; b++) begin
-          if (own[a] && own[b] && state[a] != ST_FREE && state[a] == state[b] && key[a] == key[b]) begin
-            keys_ok = 1'b0;
+            done_ok = 1'b0;
+          end
+          for (int b = a + 1; b < GROUP; b++) begin
+            if (own[a] && own[b] && state[a] != ST_FREE && state[a] == state[b] && key[a] == key[b]) begin
+              keys_ok = 1'b0;
+            end
           end
         end
       end
@@ -499,10 +524,12 @@ module core_hits
         purge_sum[s] += 7'(u_core.cnt_purge[ROWS_PER_CORE*s+rr]);
         flush_sum[s] += 9'(u_core.cnt_flush[ROWS_PER_CORE*s+rr]);
       end
-      sums_ok &= accepted_sum[s] + full_sum[s] <= 6'(NPIX * ROWS_PER_CORE);
-      sums_ok &= alias_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
-      sums_ok &= purge_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
-      sums_ok &= flush_sum[s] <= 9'((REGION_ENTRIES + POOL_ENTRIES) * NPIX * ROWS_PER_CORE);
+      if (ALL_GROUPS || SLICE_W'(s) == i_region[RIDX_W-1:SLICE_W]) begin
+        sums_ok &= accepted_sum[s] + full_sum[s] <= 6'(NPIX * ROWS_PER_CORE);
+        sums_ok &= alias_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
+        sums_ok &= purge_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
+        sums_ok &= flush_sum[s] <= 9'(GROUP * NPIX * ROWS_PER_CORE);
+      end
     end
 
     count_1_slice = count_1_r.region[RIDX_W-1:SLICE_W];

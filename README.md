@@ -259,9 +259,16 @@ already done. It was stopped for good in global routing.
   did not converge in 24 minutes, and k-induction needs invariants of the
   list lengths and of order across the wrap of the count that have not been
   written. The end-of-column buffer proofs are bounded at depth 28, with no
-  completeness threshold stated. The hit proof covers one region and the
-  pool, not a whole core. The decision-count proof runs at four tags, and the
-  eight-tag list at 64 tags is shown only in simulation.
+  completeness threshold stated. The hit proof is complete on one region
+  and the pool only. On a whole core (`make formal-core_hits`, 16 regions,
+  the pool and the bus slices of four DCs) no engine has decided it. The
+  1-induction with lemmas on the slice of the tracked pixel was stopped
+  undecided after 41 minutes, abc pdr without lemmas after 35 minutes, and
+  bmc found no failure in steps 0 to 6. The task stops itself after 60
+  minutes and fails `make formal` until the induction is strengthened. The
+  same checks pass in simulation
+  (`make unit-core_hits`). The decision-count proof runs at four tags, and
+  the eight-tag list at 64 tags is shown only in simulation.
 - A misaligned window that decodes as a command between a nibble slip and
   the move of the lock is reported by a CMD_SLIP error block, but only events
   that have not left by the move carry the cmd_slip flag. An event leaves
