@@ -268,9 +268,20 @@ already done. It was stopped for good in global routing.
   word counts of the end-of-column marker are bounded at depth 28, far below
   the completeness threshold of their harness (`doc/test_plan.rst`), because
   the induction step with the count invariants did not finish. Marker order
-  and the overflow check are proved unbounded. The hit proof covers one
-  region and the pool, not a whole core. The decision-count proof runs at
-  four tags, and the eight-tag list at 64 tags is shown only in simulation.
+  and the overflow check are proved unbounded. The decision-count proof runs
+  at four tags, and the eight-tag list at 64 tags is shown only in
+  simulation.
+- The hit proof is complete on one region and the pool only. On a whole
+  core (`make formal-core_hits`: 16 regions, the pool and the bus slices of
+  four DCs, four tags) no engine has decided it. The 1-induction with lemmas
+  on the slice of the tracked pixel was stopped undecided after 41 minutes,
+  abc pdr without lemmas after 35 minutes, and bmc found no failure in steps
+  0 to 6. The task is listed in `FORMAL_KNOWN_FAIL` of the Makefile, so
+  `make formal` prints it as XFAIL without running it, and
+  `make formal-core_hits` runs it and fails after 60 minutes. The same
+  checks pass in simulation (`make unit-core_hits`, six runs of 40,000
+  crossings), which catches three planted test bugs. Its count check is a
+  lower bound, so a hit counted twice would not be seen.
 - The dropped-hit count of the end-of-column marker is 14 bits wide and
   wraps, so a sweep that dropped exactly 16,384 hits of one tag would report
   none. A double column holds at most 192 x 8 region entries of 4 hits and
