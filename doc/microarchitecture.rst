@@ -131,6 +131,37 @@ The periphery's view of the matrix reset (``mat_rst``) is sampled in clk_per
 from the last flop of the matrix reset synchronizer, ahead of the gate that
 drives every matrix flop, so the crossing runs from one flop to one flop.
 
+Every clk_per flop of the periphery takes its reset as a synchronous data
+input, which one net from the synchronizer could not reach in a 2.5 ns
+period. The reset therefore passes two rows of ``erc_rst_pipe`` flops after
+the synchronizer before it reaches any unit. The rows are listed below.
+
+=====  ===========================================  ===========================================
+Row    Flops                                        Load of each flop
+=====  ===========================================  ===========================================
+sync   ``erc_rst_sync`` in erc_periph               every root flop (6 in erc_periph, and
+                                                    N_GROUP + 2 in erc_top or N_GROUP + 3 in
+                                                    erc_stream_top)
+root   one per unit, one per group of 8             one leaf, or the 8 leaves of its group
+       end-of-column buffers (N_GROUP groups)
+leaf   one per unit, one per end-of-column buffer   the reset of that one unit or buffer
+=====  ===========================================  ===========================================
+
+Every tree flop is also cleared by ``i_rst_per_n`` at once, as the
+synchronizer is, so the periphery is in reset before the first clock edge and
+only the release passes through the rows. Every clk_per unit therefore leaves
+reset on the same edge, two clk_per cycles after the synchronizer releases
+and four clk_per edges after the input rises. The crossing rules of
+:doc:`interface` hold as long as that edge falls before the next clk_bx edge,
+which is the case when ``i_rst_per_n`` rises within 15 ns of a clk_bx edge.
+Two rows are the fewest that separate the 200 buffers
+from one another and from the units. A third row would bound the load inside
+a unit too, and is left out while every leaf meets timing.
+
+The clk_bx resets stay single nets. The periphery reset in clk_bx reaches
+only the strobe toggle, the command, calibration and lane registers, and the
+matrix reset is timed in the 25 ns crossing period.
+
 Broadcast to the matrix
 =======================
 
@@ -283,7 +314,10 @@ buffer and gives ``eoc_item_t`` on a valid and ready output. A
 marker closes every sweep and carries the hits of the sweep that were
 counted and not stored. The sweep in progress is described by
 ``sweep_desc_t`` from erc_trig, whose ``start`` is a one-cycle pulse given
-before the matrix sees ``sw_start``.
+before the matrix sees ``sw_start``. The descriptor is registered once per
+group of 8 buffers in the top, so every buffer sees it on the same edge, one
+clk_per cycle after erc_trig gives it. That edge still comes several clk_per
+cycles before the clk_bx edge at which the matrix takes ``sw_start``.
 
 Event builder
 -------------

@@ -19,7 +19,7 @@ module erc_periph
 
   // Resets and time base
   output logic                         o_rst_bx_n,
-  output logic                         o_rst_per_n,
+  output logic                         o_rst_per_sync_n,
   output logic [TS_W-1:0]              o_ts,
   output logic                         o_bx_stb,
   output logic [BX_W-1:0]              o_bx_count,
@@ -56,7 +56,7 @@ module erc_periph
   // ---------------------------------------------------------------------------
   logic rst_bx_n;
   logic rst_bx_flop_n;
-  logic rst_per_n;
+  logic rst_per_sync_n;
   logic rst_per_bx_n;
   // Only the matrix reset crosses from its synchronizer flop.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,7 +74,7 @@ module erc_periph
   erc_rst_sync u_rst_per (
     .i_clk        (i_clk_per),
     .i_rst_n      (i_rst_per_n),
-    .o_rst_n      (rst_per_n),
+    .o_rst_n      (rst_per_sync_n),
     .o_rst_flop_n (rst_per_flop_n)
   );
 
@@ -85,12 +85,44 @@ module erc_periph
     .o_rst_flop_n (rst_per_bx_flop_n)
   );
 
+  // clk_per reset tree
+  // The periphery reset is a data pin of every clk_per flop, so it passes
+  // two flop rows after the synchronizer to bound the load of each flop.
+  // erc_rst_tree builds the same two rows in each top.
+  localparam int unsigned PERIPH_UNITS = 6;
+
+  logic [PERIPH_UNITS-1:0] rst_root_n;
+  logic                    rst_tbase_n;
+  logic                    rst_cmd_n;
+  logic                    rst_cfg_n;
+  logic                    rst_guard_n;
+  logic                    rst_enc_n;
+  logic                    rst_link_n;
+
+  erc_rst_pipe #(
+    .COPIES (PERIPH_UNITS)
+  ) u_rst_per_root (
+    .i_clk       (i_clk_per),
+    .i_rst_pin_n (i_rst_per_n),
+    .i_rst_n     ({PERIPH_UNITS{rst_per_sync_n}}),
+    .o_rst_n     (rst_root_n)
+  );
+
+  erc_rst_pipe #(
+    .COPIES (PERIPH_UNITS)
+  ) u_rst_per_leaf (
+    .i_clk       (i_clk_per),
+    .i_rst_pin_n (i_rst_per_n),
+    .i_rst_n     (rst_root_n),
+    .o_rst_n     ({rst_tbase_n, rst_cmd_n, rst_cfg_n, rst_guard_n, rst_enc_n, rst_link_n})
+  );
+
   erc_tbase u_tbase (
     .i_clk_bx        (i_clk_bx),
     .i_clk_per       (i_clk_per),
     .i_rst_bx_n      (rst_bx_n),
     .i_rst_bx_flop_n (rst_bx_flop_n),
-    .i_rst_per_n     (rst_per_n),
+    .i_rst_per_n     (rst_tbase_n),
     .i_rst_per_bx_n  (rst_per_bx_n),
     .o_ts            (o_ts),
     .o_bx_stb        (o_bx_stb),
@@ -98,8 +130,8 @@ module erc_periph
     .o_mat_rst       (o_mat_rst)
   );
 
-  assign o_rst_bx_n  = rst_bx_n;
-  assign o_rst_per_n = rst_per_n;
+  assign o_rst_bx_n       = rst_bx_n;
+  assign o_rst_per_sync_n = rst_per_sync_n;
 
   // ---------------------------------------------------------------------------
   // Port registers in clk_bx
@@ -133,7 +165,7 @@ module erc_periph
 
   erc_cmd u_cmd (
     .i_clk       (i_clk_per),
-    .i_rst_n     (rst_per_n),
+    .i_rst_n     (rst_cmd_n),
     .i_bx_stb    (o_bx_stb),
     .i_bx_count  (o_bx_count),
     .i_nibble    (nibble),
@@ -153,7 +185,7 @@ module erc_periph
 
   erc_cfg u_cfg (
     .i_clk        (i_clk_per),
-    .i_rst_n      (rst_per_n),
+    .i_rst_n      (rst_cfg_n),
     .i_bx_stb     (o_bx_stb),
     .i_reg        (reg_req),
     .i_cmd_stat   (cmd_stat),
@@ -181,7 +213,7 @@ module erc_periph
     .N_DC (N_DC)
   ) u_guard (
     .i_clk         (i_clk_per),
-    .i_rst_n       (rst_per_n),
+    .i_rst_n       (rst_guard_n),
     .i_bx_stb      (o_bx_stb),
     .i_bx_count    (o_bx_count),
     .i_status      (i_status),
@@ -210,7 +242,7 @@ module erc_periph
     .STREAM (STREAM)
   ) u_enc (
     .i_clk      (i_clk_per),
-    .i_rst_n    (rst_per_n),
+    .i_rst_n    (rst_enc_n),
     .i_item     (i_item),
     .i_valid    (i_valid),
     .o_ready    (o_ready),
@@ -222,7 +254,7 @@ module erc_periph
 
   erc_link u_link (
     .i_clk           (i_clk_per),
-    .i_rst_n         (rst_per_n),
+    .i_rst_n         (rst_link_n),
     .i_bx_stb        (o_bx_stb),
     .i_chunk         (chunk),
     .i_chunk_valid   (chunk_valid),

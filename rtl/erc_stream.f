@@ -6,6 +6,8 @@ rtl/erc_cmd_pkg.sv
 rtl/erc_enc_pkg.sv
 rtl/erc_sort_pkg.sv
 rtl/erc_rst_sync.sv
+rtl/erc_rst_pipe.sv
+rtl/erc_rst_tree.sv
 rtl/erc_cg_reg.sv
 rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_ram_1r1w.sv

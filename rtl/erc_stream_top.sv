@@ -21,13 +21,14 @@ module erc_stream_top
   output logic [LANES-1:0][LANE_W-1:0]     o_lane
 );
 
-  localparam int unsigned N_DC = 4 * N_CCOL;
+  localparam int unsigned N_DC      = 4 * N_CCOL;
+  localparam int unsigned EOC_GROUP = 8;
 
   // ---------------------------------------------------------------------------
   // Shared periphery
   // ---------------------------------------------------------------------------
   logic                   rst_bx_n;
-  logic                   rst_per_n;
+  logic                   rst_per_sync_n;
   logic [TS_W-1:0]        ts;
   logic                   bx_stb;
   logic [BX_W-1:0]        bx_count;
@@ -68,7 +69,7 @@ module erc_stream_top
     .o_cal         (o_cal),
     .o_lane        (o_lane),
     .o_rst_bx_n    (rst_bx_n),
-    .o_rst_per_n   (rst_per_n),
+    .o_rst_per_sync_n (rst_per_sync_n),
     .o_ts          (ts),
     .o_bx_stb      (bx_stb),
     .o_bx_count    (bx_count),
@@ -92,6 +93,26 @@ module erc_stream_top
     .i_item        (sort_item),
     .i_valid       (sort_valid),
     .o_ready       (sort_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset tree of clk_per
+  // ---------------------------------------------------------------------------
+  logic [N_DC-1:0] rst_eoc_n;
+  logic            rst_ovf_n;
+  logic            rst_dec_n;
+  logic            rst_sort_n;
+
+  erc_rst_tree #(
+    .N_BUF (N_DC),
+    .GROUP (EOC_GROUP),
+    .UNITS (3)
+  ) u_rst_tree (
+    .i_clk        (i_clk_per),
+    .i_rst_pin_n  (i_rst_per_n),
+    .i_rst_n      (rst_per_sync_n),
+    .o_rst_buf_n  (rst_eoc_n),
+    .o_rst_unit_n ({rst_ovf_n, rst_dec_n, rst_sort_n})
   );
 
   // ---------------------------------------------------------------------------
@@ -143,7 +164,7 @@ module erc_stream_top
       .STREAM (1'b1)
     ) u_eoc (
       .i_clk       (i_clk_per),
-      .i_rst_n     (rst_per_n),
+      .i_rst_n     (rst_eoc_n[dc]),
       .i_bx_stb    (bx_stb),
       .i_bx_count  (bx_count),
       .i_foot      (foot[dc]),
@@ -166,7 +187,7 @@ module erc_stream_top
   logic [15:0] eoc_ovf_cnt_r;
 
   always_ff @(posedge i_clk_per) begin
-    if (!rst_per_n) begin
+    if (!rst_ovf_n) begin
       eoc_ovf_any_r <= 1'b0;
       eoc_ovf_cnt_r <= '0;
     end else begin
@@ -184,7 +205,7 @@ module erc_stream_top
   // ---------------------------------------------------------------------------
   erc_guard_dec u_dec (
     .i_clk    (i_clk_per),
-    .i_rst_n  (rst_per_n),
+    .i_rst_n  (rst_dec_n),
     .i_bx_stb (bx_stb),
     .i_xflags (xflags),
     .o_bc     (bc_dec)
@@ -202,7 +223,7 @@ module erc_stream_top
     .N_DC (N_DC)
   ) u_sort (
     .i_clk       (i_clk_per),
-    .i_rst_n     (rst_per_n),
+    .i_rst_n     (rst_sort_n),
     .i_bx_stb    (bx_stb),
     .i_bx_count  (bx_count),
     .i_bcr       (bcr),

@@ -22,13 +22,15 @@ module erc_top
   output logic [LANES-1:0][LANE_W-1:0]     o_lane
 );
 
-  localparam int unsigned N_DC = 4 * N_CCOL;
+  localparam int unsigned N_DC      = 4 * N_CCOL;
+  localparam int unsigned EOC_GROUP = 8;
+  localparam int unsigned N_GROUP   = (N_DC + EOC_GROUP - 1) / EOC_GROUP;
 
   // ---------------------------------------------------------------------------
   // Shared periphery
   // ---------------------------------------------------------------------------
   logic                   rst_bx_n;
-  logic                   rst_per_n;
+  logic                   rst_per_sync_n;
   logic [TS_W-1:0]        ts;
   logic                   bx_stb;
   logic [BX_W-1:0]        bx_count;
@@ -50,7 +52,7 @@ module erc_top
   xflags_t                xflags;
   evb_item_t              evb_item;
   logic                   evb_valid;
-  logic                        evb_ready;
+  logic                   evb_ready;
 
   erc_periph #(
     .N_DC   (N_DC),
@@ -64,7 +66,7 @@ module erc_top
     .o_cal         (o_cal),
     .o_lane        (o_lane),
     .o_rst_bx_n    (rst_bx_n),
-    .o_rst_per_n   (rst_per_n),
+    .o_rst_per_sync_n (rst_per_sync_n),
     .o_ts          (ts),
     .o_bx_stb      (bx_stb),
     .o_bx_count    (bx_count),
@@ -88,6 +90,25 @@ module erc_top
     .i_item        (evb_item),
     .i_valid       (evb_valid),
     .o_ready       (evb_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset tree of clk_per
+  // ---------------------------------------------------------------------------
+  logic [N_DC-1:0] rst_eoc_n;
+  logic            rst_trig_n;
+  logic            rst_evb_n;
+
+  erc_rst_tree #(
+    .N_BUF (N_DC),
+    .GROUP (EOC_GROUP),
+    .UNITS (2)
+  ) u_rst_tree (
+    .i_clk        (i_clk_per),
+    .i_rst_pin_n  (i_rst_per_n),
+    .i_rst_n      (rst_per_sync_n),
+    .o_rst_buf_n  (rst_eoc_n),
+    .o_rst_unit_n ({rst_trig_n, rst_evb_n})
   );
 
   // ---------------------------------------------------------------------------
@@ -132,6 +153,22 @@ module erc_top
   logic      [N_DC-1:0]            eoc_ovf;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Sweep copies
+  // The sweep descriptor is registered once per group of buffers, so its
+  // start flop does not drive every buffer. Keep holds the copies apart.
+  sweep_desc_t [N_GROUP-1:0] sweep_group_r;
+
+  for (genvar group = 0; group < N_GROUP; group++) begin : g_sweep
+    (* keep *)
+    always_ff @(posedge i_clk_per) begin
+      if (!rst_trig_n) begin
+        sweep_group_r[group] <= '0;
+      end else begin
+        sweep_group_r[group] <= sweep;
+      end
+    end
+  end
+
   for (genvar dc = 0; dc < N_DC; dc++) begin : g_eoc
     assign dc_status[dc] = foot[dc].status;
 
@@ -139,11 +176,11 @@ module erc_top
       .STREAM (1'b0)
     ) u_eoc (
       .i_clk       (i_clk_per),
-      .i_rst_n     (rst_per_n),
+      .i_rst_n     (rst_eoc_n[dc]),
       .i_bx_stb    (bx_stb),
       .i_bx_count  (bx_count),
       .i_foot      (foot[dc]),
-      .i_sweep     (sweep),
+      .i_sweep     (sweep_group_r[dc/EOC_GROUP]),
       .i_col_limit (cfg.col_limit),
       .i_cnt_clear (cnt_clear),
       .o_free      (eoc_free[dc]),
@@ -173,7 +210,7 @@ module erc_top
     .TAG_BITS (TAG_BITS)
   ) u_trig (
     .i_clk          (i_clk_per),
-    .i_rst_n        (rst_per_n),
+    .i_rst_n        (rst_trig_n),
     .i_bx_stb       (bx_stb),
     .i_bx_count     (bx_count),
     .i_trig         (trig_cmd),
@@ -204,7 +241,7 @@ module erc_top
     .N_DC (N_DC)
   ) u_evb (
     .i_clk         (i_clk_per),
-    .i_rst_n       (rst_per_n),
+    .i_rst_n       (rst_evb_n),
     .i_bx_stb      (bx_stb),
     .i_eoc_item    (eoc_item),
     .i_eoc_valid   (eoc_valid),
