@@ -112,7 +112,9 @@ Every figure below was measured by the make target named.
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: all six 4-tag seeds and four of the eleven 64-tag seeds (1, 7, 31 and 43) pass, and the other seven were not run. From X in Icarus every control output is known after reset |
 | `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset. The double-column test on the netlist was not run |
 
-The synthesis figures below are from this tree. All are before placement,
+The synthesis figures below are from this tree, except the STREAM periphery
+rows, which come from the tree before the periphery reset tree and the sweep
+copies and have not been rerun (known issues). All are before placement,
 with ideal clocks and data pins only, setup at the slow corner (WC) and hold
 at the fast corner (BC), at clk_per 2.5 ns and clk_bx 25 ns. `make synth`
 (SYNTH_CCOL=1, SYNTH_CROW=48) times erc_core alone and the rest of the column
@@ -137,10 +139,10 @@ in memory. Run times were taken while the machine ran several other jobs.
 | STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
 | STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to hold repair in layout), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
 | STREAM crossings | clk_per to clk_bx 147 paths, 129 through only the capture flop's reset gate and 18 through the load mux of the matrix timestamp, worst +2,330 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=stream` |
-| TRIG periphery at N_DC = 200, matrix a black box | 1,680,931 cells, 244,758 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,749, erc_guard 112,960 and erc_trig 45,482 | `make synth-periph BUILD_KIND=trig`, 54 min in synthesis, 1.5 GB; timing 14 min, 5.8 GB |
-| TRIG setup within clk_per | -4,676 ps on the fan-out of the synchronized periphery reset (known issues). From every other flop -205 ps, the sweep start of erc_trig (`u_sweep.start_r`) into all 200 end-of-column buffers | `make synth-periph BUILD_KIND=trig` |
-| TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable, as in the core column), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=trig` |
-| TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through the load mux of the matrix timestamp, worst +2,322 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=trig` |
+| TRIG periphery at N_DC = 200, matrix a black box | 1,681,932 cells, 244,988 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,968, erc_guard 111,694 and erc_trig 45,521 | `make synth-periph BUILD_KIND=trig`, 66 min in synthesis, 1.5 GB; timing 20 min, 5.9 GB |
+| TRIG setup within clk_per | +347.6 ps from every flop, the reset tree included. The worst path runs from a configuration register of erc_cfg into the buffer flops of all 200 end-of-column buffers. The reset tree (formerly -4,676 ps) and the sweep start (formerly -205 ps) are no longer among the worst ten endpoints and are not reported on their own | `make synth-periph BUILD_KIND=trig` |
+| TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable of erc_trig, driven straight from the `o_xflags` flop of erc_guard, as in the core column), +30.8 ps (clk_bx, reset synchronizer). The figure is before placement and is left to the flow's hold repair | `make synth-periph BUILD_KIND=trig` |
+| TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through more than one cell, worst +2,321.8 ps. clk_bx to clk_per 15 paths, each into one flop, 11 through one cell and 4 through more, worst +2,305.7 ps | `make synth-periph BUILD_KIND=trig` |
 | Full TRIG chip | 119,769,631 cells, 16,538,558 um2: the matrix as 50 times one core column (118,088,700 cells, 16,293,800 um2) and the TRIG periphery | `make synth-chip` |
 | erc_sort alone at N_DC = 200 | 59,602 cells, 10,002 um2. Setup +1,006 ps between flops and +584 ps at `o_ready` (the round-robin pick), hold -2.3 ps at BC (the BCID table macro write enable) | `make synth-sort`, 17 min in synthesis, 0.65 GB |
 
@@ -217,17 +219,24 @@ already done. It was stopped for good in global routing.
   on ASAP7 with the entry banks behind ICG cells, about 2.6 times the area
   budget of about 900 cells per region, so one core column is 2.5 million
   cells. The region's cells have not been broken down by function.
-- The synchronized periphery reset reaches every clk_per flop of the
-  periphery through one gate. Before placement that net is unbuffered, and
-  at N_DC = 200 it fails setup by 1,093 ps in the STREAM periphery and by
-  4,676 ps in the TRIG periphery. No RTL change has been tried.
-- In the TRIG periphery at N_DC = 200 the sweep start flop of erc_trig
-  drives all 200 end-of-column buffers and fails setup by 205 ps at the slow
-  corner before placement. No RTL change has been tried.
+- The STREAM periphery has not been synthesized since the periphery reset
+  became a two-row tree. Its figures above are from the single reset net,
+  which failed setup by 1,093 ps, and the same tree is built in both tops,
+  but `make synth-periph BUILD_KIND=stream` (75 minutes of synthesis) has not
+  been rerun to show that it now meets.
+- Inside a unit the leaf reset flop still drives every reset gate of that
+  unit. The largest such loads are erc_guard and the merge tree of erc_evb,
+  which meet timing in the TRIG periphery as they are. A third row inside a
+  unit has not been built.
+- The top-level tests run at N_CCOL of 1 or 2, so each top holds one group
+  of end-of-column buffers, and the per-group reset and sweep copies are
+  only exercised with several groups by lint, `make elab` and synthesis.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
   corner before placement, each driven straight from a flop, and are left to
-  hold repair in layout.
+  hold repair in layout. The TRIG figure was measured again with the reset
+  tree. No RTL change was made for it, because only a delay cell, which the
+  flow's hold repair places, adds the missing 2.3 ps.
 - The full matrix is not synthesized in one run. At N_CCOL=50 the front end
   does not fit this machine, and at one core column the timing of the whole
   netlist did not either, so `make synth` times erc_core alone and leaves it
