@@ -47,7 +47,8 @@ buffers, erc_trig and erc_evb, and the STREAM top adds the end-of-column
 FIFOs, erc_guard_dec and erc_sort.
 
 Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
-synchronizer, clock gate and RAM. ``erc_ram_1r1w`` maps arrays over 4,096
+synchronizer, clock gate and RAM, and ``erc_rst_pipe`` holds every flop of
+the periphery reset tree. ``erc_ram_1r1w`` maps arrays over 4,096
 bits onto the ASAP7 ``fakeregfile_128x64`` register file, whose behavioural
 model is ``erc_ram_fakeregfile_128x64``.
 
@@ -134,7 +135,9 @@ drives every matrix flop, so the crossing runs from one flop to one flop.
 Every clk_per flop of the periphery takes its reset as a synchronous data
 input, which one net from the synchronizer could not reach in a 2.5 ns
 period. The reset therefore passes two rows of ``erc_rst_pipe`` flops after
-the synchronizer before it reaches any unit. The rows are listed below.
+the synchronizer before it reaches any unit. ``erc_rst_tree`` builds the
+rows in each top, where the buffers form N_GROUP groups of 8 (N_DC / 8
+rounded up, 25 at N_DC = 200). The rows are listed below.
 
 =====  ===========================================  ===========================================
 Row    Flops                                        Load of each flop
@@ -143,7 +146,7 @@ sync   ``erc_rst_sync`` in erc_periph               every root flop (6 in erc_pe
                                                     N_GROUP + 2 in erc_top or N_GROUP + 3 in
                                                     erc_stream_top)
 root   one per unit, one per group of 8             one leaf, or the 8 leaves of its group
-       end-of-column buffers (N_GROUP groups)
+       end-of-column buffers
 leaf   one per unit, one per end-of-column buffer   the reset of that one unit or buffer
 =====  ===========================================  ===========================================
 
@@ -154,9 +157,10 @@ reset on the same edge, two clk_per cycles after the synchronizer releases
 and four clk_per edges after the input rises. The crossing rules of
 :doc:`interface` hold as long as that edge falls before the next clk_bx edge,
 which is the case when ``i_rst_per_n`` rises within 15 ns of a clk_bx edge.
-Two rows are the fewest that separate the 200 buffers
-from one another and from the units. A third row would bound the load inside
-a unit too, and is left out while every leaf meets timing.
+Two rows are the fewest that separate the 200 buffers from one another and
+from the units. A third row would bound the load inside a unit too, and is
+left out while every leaf meets timing. The leaf of erc_trig also resets the
+sweep copies below.
 
 The clk_bx resets stay single nets. The periphery reset in clk_bx reaches
 only the strobe toggle, the command, calibration and lane registers, and the

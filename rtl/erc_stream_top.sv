@@ -99,7 +99,7 @@ module erc_stream_top
   // Reset tree of clk_per
   // ---------------------------------------------------------------------------
   logic [N_DC-1:0] rst_eoc_n;
-  logic            rst_ovf_n;
+  logic            rst_per_n;
   logic            rst_dec_n;
   logic            rst_sort_n;
 
@@ -112,7 +112,7 @@ module erc_stream_top
     .i_rst_pin_n  (i_rst_per_n),
     .i_rst_n      (rst_per_sync_n),
     .o_rst_buf_n  (rst_eoc_n),
-    .o_rst_unit_n ({rst_ovf_n, rst_dec_n, rst_sort_n})
+    .o_rst_unit_n ({rst_per_n, rst_dec_n, rst_sort_n})
   );
 
   // ---------------------------------------------------------------------------
@@ -187,7 +187,7 @@ module erc_stream_top
   logic [15:0] eoc_ovf_cnt_r;
 
   always_ff @(posedge i_clk_per) begin
-    if (!rst_ovf_n) begin
+    if (!rst_per_n) begin
       eoc_ovf_any_r <= 1'b0;
       eoc_ovf_cnt_r <= '0;
     end else begin
