@@ -331,7 +331,8 @@ strobe, every sweep descriptor and sweep form, every event queue entry, the
 flags of every freed tag and the counters at the end. Column responders
 report each sweep done 0 to 6 crossings after its start, and about 6 % of
 sweeps hang until the testbench aborts them. Each run spans 12,000 crossings
-with a count that wraps, segments of 1,500 crossings with new settings,
+with a count that wraps, segments of 1,500 crossings with new settings
+(the first starts on the first crossing after the opening reset),
 dense segments (W = 8, S = 0 or 1, every pattern bit set), stalls of the
 event queue and of tag frees, a BCR every 3,564 crossings, ECRs, a matrix
 reset with a count jump and a periphery reset followed by a trigger in its
@@ -352,12 +353,13 @@ and random initial state.
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
 =================================================  ====  ===========
-seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    121k to 133k
-seeds 4, 5, and 6, 20 with dense windows           4     99k to 103k
-seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    109k to 112k
-seed 33 with BCR bursts (60 %)                     4     96k
-seed 43 with a matrix reset of 150 crossings       64    134k
-seed 45 with a matrix reset of 120 crossings       4     107k
+seeds 1, 2, 3, and 7, 9, 12 with dense windows     64    113k to 138k
+seeds 4, 5, and 6, 20 with dense windows           4     100k to 109k
+seeds 31 and 32 with BCR bursts (30 % and 80 %)    64    123k to 139k
+seed 33 with BCR bursts (60 %)                     4     99k
+seed 43 with a matrix reset of 150 crossings       64    123k
+seed 45 with a matrix reset of 120 crossings       4     106k
+seed 2 over 1,000 crossings                        64    27k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

@@ -90,6 +90,7 @@ module tb_trig_env
   int unsigned crossings;
   int unsigned watchdog;
   int unsigned seg_len;
+  longint      seg_next;
   int unsigned dense_pct;
   int unsigned bcr_pct;
   int unsigned mat_rst_len;
@@ -654,6 +655,7 @@ module tb_trig_env
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
     seg_len     = 1500;
+    seg_next    = 0;
 
     cfg.latency = TS_W'($urandom_range(40, 200));
     cfg.window  = WIN_W'($urandom_range(1, 4));
@@ -933,8 +935,12 @@ module tb_trig_env
 
     // ---- segments and events ----------------------------------------------------
     if ((phase == 1) && traffic) begin
-      if (((abs_c - start_c) % longint'(seg_len)) == 0) begin
+      // The opening reset passes the first crossings, and a periphery reset
+      // can pass a boundary, so a segment starts on the first crossing at or
+      // past its boundary.
+      if ((abs_c - start_c) >= seg_next) begin
         new_segment();
+        seg_next += longint'(seg_len);
       end
       if ((abs_c - start_c) == mat_rst_at) begin
         mat_rst <= 1'b1;

@@ -252,9 +252,11 @@ already done. It was stopped for good in global routing.
 - `make gate-trig` has run four of the eleven 64-tag seeds on the netlist (8
   to 17 minutes each), and `make gate-core` has not run the double-column
   test on the core netlist. Only the reset from X has been run for the core.
-- The trigger testbench run with `+crossings=600` (seed 2) ends on its
-  watchdog at cycle 66,001, on the RTL and on the netlist alike. No line of
-  the seeds file uses so short a run, and the cause has not been looked into.
+- A trigger testbench run much shorter than the default 12,000 crossings
+  can fail its own coverage checks, because it may see no command slip while
+  a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
+  test of erc_trig and none is in the seeds file. The 1,000-crossing run of
+  seed 2 passes.
 - The erc_sort order proof is bounded at 15 cycles on a small sorter. abc pdr
   did not converge in 24 minutes, and k-induction needs invariants of the
   list lengths and of order across the wrap of the count that have not been
