@@ -632,6 +632,7 @@ GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds
 GATE_SEEDS_core    := cat dv/unit/dcol/seeds
 GATE_X_trig64      :=
 GATE_X_core        := -DERC_GATE_CORE
+GATE_PAR           ?= 3
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
 
 .PHONY: gate-trig gate-core
@@ -666,17 +667,30 @@ $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 
-# $(1) netlist name
+# $(1) netlist name. Up to GATE_PAR runs go at once, each under
+# /usr/bin/time. Every run is reported and the target fails if any does.
 define gate_runs
-	@set -e; n=0; start=$$(date +%s); while IFS= read -r args; do \
+	@n=0; start=$$(date +%s); \
+	while IFS= read -r args; do \
 	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
-	  $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args > $(GATE_DIR)/$(1)/run$$n.log 2>&1 \
-	    && grep -q "^PASS" $(GATE_DIR)/$(1)/run$$n.log \
-	    || { tail -20 $(GATE_DIR)/$(1)/run$$n.log; echo "FAIL gate-$(1) run $$n: $$args"; exit 1; }; \
-	  echo "[gate-$(1)] run $$n: $$args: $$(grep -m1 '^PASS' $(GATE_DIR)/$(1)/run$$n.log)"; \
+	  while [ $$(jobs -rp | wc -l) -ge $(GATE_PAR) ]; do wait -n || true; done; \
+	  echo "$$args" > $(GATE_DIR)/$(1)/run$$n.args; \
+	  rm -f $(GATE_DIR)/$(1)/run$$n.log $(GATE_DIR)/$(1)/run$$n.time; \
+	  /usr/bin/time -f "%e %M %x" -o $(GATE_DIR)/$(1)/run$$n.time \
+	    $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args < /dev/null > $(GATE_DIR)/$(1)/run$$n.log 2>&1 & \
 	done < <($(GATE_SEEDS_$(1))); \
+	wait; \
 	[ $$n -gt 0 ] || { echo "FAIL gate-$(1): no runs"; exit 1; }; \
-	echo "PASS gate-$(1) ($$n runs, $$(( $$(date +%s) - start )) s)"
+	fails=0; for i in $$(seq 1 $$n); do \
+	  read -r wall peak status < <(tail -1 $(GATE_DIR)/$(1)/run$$i.time 2>/dev/null) || true; \
+	  used=$$(awk -v w="$$wall" -v m="$$peak" 'BEGIN {if (m != "") printf "%d s, %d MB", w, m / 1024}'); \
+	  if [ "$$status" = 0 ] && grep -q "^PASS" $(GATE_DIR)/$(1)/run$$i.log; then result=PASS; \
+	  else result=FAIL; fails=$$((fails+1)); fi; \
+	  echo "[gate-$(1)] run $$i: $$(cat $(GATE_DIR)/$(1)/run$$i.args): $$result ($${used:-no time record})"; \
+	  [ $$result = PASS ] || tail -5 $(GATE_DIR)/$(1)/run$$i.log; \
+	done; \
+	total="$$n runs, $$fails failed, $$(( $$(date +%s) - start )) s"; \
+	if [ $$fails -eq 0 ]; then echo "PASS gate-$(1) ($$total)"; else echo "FAIL gate-$(1) ($$total)"; exit 1; fi
 endef
 
 # $(1) netlist name
