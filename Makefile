@@ -612,10 +612,12 @@ GATE_DIR      := $(CURDIR)/$(BUILD)/gate
 CELL_DIR      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 # The netlist's C++ is compiled without optimisation, because at -Os one
-# file of a 45,000-cell netlist took more than 20 minutes.
-GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                 --x-assign unique --x-initial unique dv/gate/gate.vlt \
-                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# file of a 45,000-cell netlist took more than 20 minutes. Verilator and the
+# C++ compile run as two steps, because the Verilator front end holds 3 GB on
+# the core netlist and would keep it through the compile.
+GATE_VFLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                 --x-assign unique --x-initial unique dv/gate/gate.vlt
+GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Netlists: the trigger table at the two sizes of its testbench (64 tags on
 # six double columns, four tags on three), and the core
@@ -657,15 +659,17 @@ $(foreach name,trig64 trig4 core,$(eval $(call gate_netlist,$(name))))
 $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv
 	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) $(GATE_TB_trig$*) -Mdir $(@D)/obj -o ../sim \
 	  rtl/erc_pkg.sv rtl/erc_ram_fakeregfile_128x64.sv $< $(CELL_MODELS) \
-	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
+	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_trig_gate.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
 # The core netlist takes the place of erc_core in the double column test
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
 	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
-	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
+	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 
 # $(1) netlist name. Up to GATE_PAR runs go at once, each under
 # /usr/bin/time. Every run is reported and the target fails if any does.
