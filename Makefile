@@ -614,10 +614,12 @@ CELL_MODELS   := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 # The netlist's C++ is compiled without optimisation, because at -Os one
 # file of a 45,000-cell netlist took more than 20 minutes. Verilator and the
 # C++ compile run as two steps, because the Verilator front end holds 3 GB on
-# the core netlist and would keep it through the compile.
+# the core netlist and would keep it through the compile. Each file is
+# compiled alone, because the two combined files of the core took 2 to 3 GB
+# each at -O0.
 GATE_VFLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
                  --x-assign unique --x-initial unique dv/gate/gate.vlt
-GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=1
 
 # Netlists: the trigger table at the two sizes of its testbench (64 tags on
 # six double columns, four tags on three), and the core
@@ -635,6 +637,7 @@ GATE_SEEDS_core    := cat dv/unit/dcol/seeds
 GATE_X_trig64      :=
 GATE_X_core        := -DERC_GATE_CORE
 GATE_PAR           ?= 3
+GATE_ONLY          ?=
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
 
 .PHONY: gate-trig gate-core
@@ -672,27 +675,34 @@ $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 
 # $(1) netlist name. Up to GATE_PAR runs go at once, each under
-# /usr/bin/time. Every run is reported and the target fails if any does.
+# /usr/bin/time, and GATE_ONLY (an extended regular expression) picks lines
+# of the seeds file. Each log is named after its arguments, so that two
+# invocations with different picks can run side by side. Every run is
+# reported and the target fails if any does.
 define gate_runs
-	@n=0; start=$$(date +%s); \
+	@n=0; start=$$(date +%s); rm -f $(GATE_DIR)/$(1)/runs.list; \
 	while IFS= read -r args; do \
 	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
+	  name=$(GATE_DIR)/$(1)/run_$$(echo "$$args" | tr -d '+' | tr ' =' '_-'); \
+	  echo "$$name $$args" >> $(GATE_DIR)/$(1)/runs.list; \
 	  while [ $$(jobs -rp | wc -l) -ge $(GATE_PAR) ]; do wait -n || true; done; \
-	  echo "$$args" > $(GATE_DIR)/$(1)/run$$n.args; \
-	  rm -f $(GATE_DIR)/$(1)/run$$n.log $(GATE_DIR)/$(1)/run$$n.time; \
-	  /usr/bin/time -f "%e %M %x" -o $(GATE_DIR)/$(1)/run$$n.time \
-	    $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args < /dev/null > $(GATE_DIR)/$(1)/run$$n.log 2>&1 & \
-	done < <($(GATE_SEEDS_$(1))); \
+	  rm -f $$name.log $$name.time; \
+	  /usr/bin/time -f "%e %M %x" -o $$name.time \
+	    $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args < /dev/null > $$name.log 2>&1 & \
+	done < <($(GATE_SEEDS_$(1)) | grep -E -e "$(GATE_ONLY)"); \
 	wait; \
-	[ $$n -gt 0 ] || { echo "FAIL gate-$(1): no runs"; exit 1; }; \
-	fails=0; for i in $$(seq 1 $$n); do \
-	  read -r wall peak status < <(tail -1 $(GATE_DIR)/$(1)/run$$i.time 2>/dev/null) || true; \
+	if [ $$n -eq 0 ]; then \
+	  if [ -n "$(GATE_ONLY)" ]; then echo "[gate-$(1)] no line matches GATE_ONLY"; exit 0; fi; \
+	  echo "FAIL gate-$(1): no runs"; exit 1; \
+	fi; \
+	fails=0; while read -r name args; do \
+	  read -r wall peak status < <(tail -1 $$name.time 2>/dev/null) || true; \
 	  used=$$(awk -v w="$$wall" -v m="$$peak" 'BEGIN {if (m != "") printf "%d s, %d MB", w, m / 1024}'); \
-	  if [ "$$status" = 0 ] && grep -q "^PASS" $(GATE_DIR)/$(1)/run$$i.log; then result=PASS; \
+	  if [ "$$status" = 0 ] && grep -q "^PASS" $$name.log; then result=PASS; \
 	  else result=FAIL; fails=$$((fails+1)); fi; \
-	  echo "[gate-$(1)] run $$i: $$(cat $(GATE_DIR)/$(1)/run$$i.args): $$result ($${used:-no time record})"; \
-	  [ $$result = PASS ] || tail -5 $(GATE_DIR)/$(1)/run$$i.log; \
-	done; \
+	  echo "[gate-$(1)] $$args: $$result ($${used:-no time record})"; \
+	  [ $$result = PASS ] || tail -5 $$name.log; \
+	done < $(GATE_DIR)/$(1)/runs.list; \
 	total="$$n runs, $$fails failed, $$(( $$(date +%s) - start )) s"; \
 	if [ $$fails -eq 0 ]; then echo "PASS gate-$(1) ($$total)"; else echo "FAIL gate-$(1) ($$total)"; exit 1; fi
 endef
