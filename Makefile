@@ -618,8 +618,8 @@ CELL_MODELS   := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 # compiled alone, because the two combined files of the core took 2 to 3 GB
 # each at -O0.
 GATE_VFLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                 --x-assign unique --x-initial unique dv/gate/gate.vlt
-GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=1
+                 --x-assign unique --x-initial unique --output-groups 0 dv/gate/gate.vlt
+GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Netlists: the trigger table at the two sizes of its testbench (64 tags on
 # six double columns, four tags on three), and the core
