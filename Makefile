@@ -680,11 +680,11 @@ $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 # invocations with different picks can run side by side. Every run is
 # reported and the target fails if any does.
 define gate_runs
-	@n=0; start=$$(date +%s); rm -f $(GATE_DIR)/$(1)/runs.list; \
+	@n=0; start=$$(date +%s); names=(); picked=(); \
 	while IFS= read -r args; do \
 	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
 	  name=$(GATE_DIR)/$(1)/run_$$(echo "$$args" | tr -d '+' | tr ' =' '_-'); \
-	  echo "$$name $$args" >> $(GATE_DIR)/$(1)/runs.list; \
+	  names+=("$$name"); picked+=("$$args"); \
 	  while [ $$(jobs -rp | wc -l) -ge $(GATE_PAR) ]; do wait -n || true; done; \
 	  rm -f $$name.log $$name.time; \
 	  /usr/bin/time -f "%e %M %x" -o $$name.time \
@@ -695,14 +695,14 @@ define gate_runs
 	  if [ -n "$(GATE_ONLY)" ]; then echo "[gate-$(1)] no line matches GATE_ONLY"; exit 0; fi; \
 	  echo "FAIL gate-$(1): no runs"; exit 1; \
 	fi; \
-	fails=0; while read -r name args; do \
+	fails=0; for i in $$(seq 0 $$((n-1))); do name=$${names[$$i]}; args=$${picked[$$i]}; \
 	  read -r wall peak status < <(tail -1 $$name.time 2>/dev/null) || true; \
 	  used=$$(awk -v w="$$wall" -v m="$$peak" 'BEGIN {if (m != "") printf "%d s, %d MB", w, m / 1024}'); \
 	  if [ "$$status" = 0 ] && grep -q "^PASS" $$name.log; then result=PASS; \
 	  else result=FAIL; fails=$$((fails+1)); fi; \
 	  echo "[gate-$(1)] $$args: $$result ($${used:-no time record})"; \
 	  [ $$result = PASS ] || tail -5 $$name.log; \
-	done < $(GATE_DIR)/$(1)/runs.list; \
+	done; \
 	total="$$n runs, $$fails failed, $$(( $$(date +%s) - start )) s"; \
 	if [ $$fails -eq 0 ]; then echo "PASS gate-$(1) ($$total)"; else echo "FAIL gate-$(1) ($$total)"; exit 1; fi
 endef

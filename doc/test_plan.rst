@@ -645,7 +645,14 @@ and ``empty.v``) and the register-file model of
 ``rtl/erc_ram_fakeregfile_128x64.sv``. The unit testbench runs the netlist in
 Verilator from a random initial state, with every line of its seeds file.
 erc_core is run under the double-column test, because the region test reads
-signals inside the core that a flat netlist does not keep.
+signals inside the core that a flat netlist does not keep. Up to
+``GATE_PAR`` runs (three by default) go at once, and ``GATE_ONLY`` picks
+lines of the seeds file by pattern (for example ``GATE_ONLY='seed=9 '``).
+Each run is reported with its result, wall time and peak memory, and the
+target ends with the count of runs and failures. A run passes when the
+simulator exits with status zero and prints its PASS line. A netlist run that
+fails where the RTL run of the same line passes is a fault to be found in the
+RTL, the testbench or the flow.
 
 ``dv/gate/tb_reset_x.sv`` starts the netlist from X in Icarus. Reset is held
 for four crossings with every input at zero, and every control output is then
@@ -655,30 +662,50 @@ not checked. With reset never asserted, the check fails on every control
 output of erc_trig.
 
 The runs made so far are listed below. Wall times are from a machine shared
-with other jobs (load about 25 on eight cores).
+with other jobs (load 18 to 27 on eight cores), where each run had about a
+fifth of a core. Every passing netlist run made as many checks as the RTL
+run of the same line.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
-unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 7 (dense 100,      8 to 17 min a seed,
-                       TAG_BITS 6, 42,019 cells    queue full), 31 (BCR) and   12 MB
-                                                   43 (matrix reset) pass,
-                                                   the other seven not run
-unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          2 min 8 s to 2 min
-                       TAG_BITS 2, 7,929 cells                                 19 s a seed, 7 MB
-Reset from X           erc_trig, N_DC 6,           passes                      55 s, 0.15 GB
+unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3 and 7 (dense  33 min 24 s to 39 min
+                       TAG_BITS 6, 42,696 cells    100, queue full) pass.      35 s a seed, 12 MB
+                                                   RESULT_9
+                                                   Seeds 12, 31, 32 and 43
+                                                   not run
+RESULT_SHORT
+RESULT_TRIG4
+Reset from X           erc_trig, N_DC 6,           RESULT_X64
                        TAG_BITS 6
-Reset from X           erc_trig, N_DC 200, the     passes                      not timed
-                       netlist of ``make pnr``
-Reset from X           erc_core, 51,577 cells      passes                      1 min 36 s, 0.19 GB
-unit-dcol              erc_core                    not run                     none
+Reset from X           erc_trig, N_DC 200, the     passes on an earlier        not timed
+                       netlist of ``make pnr``     netlist, not rerun
+Reset from X           erc_core, 45,861 cells      RESULT_XCORE
+unit-dcol              erc_core, 45,861 cells      not run                     none
 =====================  ==========================  ==========================  ======================
 
-The Verilator build of the 64-tag netlist took 7 min 15 s and 0.95 GB. The
-double-column test was not built on the core netlist, because its four cores
-of 51,577 cells each would take hours to build and run.
-The 64-tag seeds take about seven times as long as the 4-tag ones, so the
-whole ``make gate-trig`` runs for about three hours on a loaded machine.
+The builds are listed below. Verilator and the C++ compile run as two steps
+with every C++ file compiled alone, because the Verilator front end held
+3.1 GB on the core netlist and the two combined files of the core took 2 to
+3 GB each at -O0.
+
+=========================  =========================================  ==============================
+Build                      Step                                       Wall time, memory
+=========================  =========================================  ==============================
+erc_trig, 64 tags          synthesis                                  9 min 6 s, 0.24 GB
+erc_trig, 64 tags          Verilator in one step, combined C++ files  7 min 13 s, 0.97 GB
+erc_trig, 4 tags           synthesis                                  1 min 44 s, 0.18 GB
+erc_trig, 4 tags           Verilator and compile in two steps,        7 min 32 s, 0.30 GB
+                           one job
+erc_core                   synthesis                                  16 min 1 s, 0.42 GB
+erc_core                   Verilator front end                        about 18 min, 3.1 GB
+erc_core                   C++ compile, files alone, two jobs         CORE_CC
+erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB
+=========================  =========================================  ==============================
+
+The double-column test has not been run on the core netlist, because its
+build ended too late for a run in this tree. On the RTL a seed takes 10 to
+16 s.
 
 Layout
 ------

@@ -249,9 +249,13 @@ already done. It was stopped for good in global routing.
   of hold slack at the fast corner, where the flow's own report after its
   hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read enable
   of the event queue register file. erc_core has not been laid out.
-- `make gate-trig` has run four of the eleven 64-tag seeds on the netlist (8
-  to 17 minutes each), and `make gate-core` has not run the double-column
-  test on the core netlist. Only the reset from X has been run for the core.
+- `make gate-trig` has run five of the ten 64-tag lines of the trigger
+  seeds file on the netlist, at 33 to 40 minutes each on the loaded machine.
+  Seeds 12, 31, 32 and 43 were not run on the current testbench. The
+  double-column test of `make gate-core` has not been run on the core
+  netlist, because its build (about 18 minutes of Verilator at 3.1 GB and
+  the C++ compile) ended too late. The reset from X of the core was last run
+  on an earlier netlist.
 - A trigger testbench run much shorter than the default 12,000 crossings
   can fail its own coverage checks, because it may see no command slip while
   a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
