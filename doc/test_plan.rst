@@ -662,27 +662,41 @@ not checked. With reset never asserted, the check fails on every control
 output of erc_trig.
 
 The runs made so far are listed below. Wall times are from a machine shared
-with other jobs (load 18 to 27 on eight cores), where each run had about a
-fifth of a core. Every passing netlist run made as many checks as the RTL
-run of the same line.
+with other jobs (load 12 to 27 on eight cores), where a run often had a
+fifth of a core. Every passing netlist run made as many checks as the RTL run
+of the same line. Seeds 1, 2, 3 and 7 come from a ``make gate-trig`` that was
+stopped after its fourth run, and the other runs from invocations with
+``GATE_ONLY``.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
-unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3 and 7 (dense  33 min 24 s to 39 min
-                       TAG_BITS 6, 42,696 cells    100, queue full) pass.      35 s a seed, 12 MB
-                                                   RESULT_9
-                                                   Seeds 12, 31, 32 and 43
-                                                   not run
-RESULT_SHORT
-RESULT_TRIG4
-Reset from X           erc_trig, N_DC 6,           RESULT_X64
+unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     33 min 24 s to 39 min
+                       TAG_BITS 6, 42,696 cells    100, queue full) and 9      35 s a seed, 12 to
+                                                   (dense 60) pass, seeds 12,  13 MB
+                                                   31, 32 and 43 not run
+unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5 min 2 s, 11 MB
+1,000 crossings        TAG_BITS 6
+unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
+                       TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
+Reset from X           erc_trig, N_DC 6,           passes                      about 1 min, 0.15 GB
                        TAG_BITS 6
-Reset from X           erc_trig, N_DC 200, the     passes on an earlier        not timed
+Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
-Reset from X           erc_core, 45,861 cells      RESULT_XCORE
-unit-dcol              erc_core, 45,861 cells      not run                     none
+Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
+unit-dcol              erc_core, 45,861 cells      seed 1 fails at cycle 11,   11 s, 43 MB
+                                                   seeds 2 to 5 not run
 =====================  ==========================  ==========================  ======================
+
+The double-column run on the core netlist fails in its first status check
+after reset. The status of double column 0 for cycle 5 counts one accepted
+hit where the testbench expects none, and the RTL run of the same seed
+passes. The failure is the same with every register started at zero and with
+two other random initial states, so it does not come from the initial
+state. The core netlist holds 792 ICG cells and the erc_trig netlist none.
+A race between the gated clocks of the cell models and the testbench is a
+possible cause that has not been checked, and an RTL or flow fault has not
+been ruled out.
 
 The builds are listed below. Verilator and the C++ compile run as two steps
 with every C++ file compiled alone, because the Verilator front end held
@@ -696,16 +710,16 @@ erc_trig, 64 tags          synthesis                                  9 min 6 s,
 erc_trig, 64 tags          Verilator in one step, combined C++ files  7 min 13 s, 0.97 GB
 erc_trig, 4 tags           synthesis                                  1 min 44 s, 0.18 GB
 erc_trig, 4 tags           Verilator and compile in two steps,        7 min 32 s, 0.30 GB
-                           one job
+                           each file alone, one job
 erc_core                   synthesis                                  16 min 1 s, 0.42 GB
 erc_core                   Verilator front end                        about 18 min, 3.1 GB
-erc_core                   C++ compile, files alone, two jobs         CORE_CC
+erc_core                   C++ compile, each file alone, two jobs     41 min 15 s, 1.8 GB
 erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB
 =========================  =========================================  ==============================
 
-The double-column test has not been run on the core netlist, because its
-build ended too late for a run in this tree. On the RTL a seed takes 10 to
-16 s.
+The erc_core front end was timed from the process list, not with
+``/usr/bin/time``, and its C++ compile was started by hand on the generated
+files after the combined build had been stopped.
 
 Layout
 ------
