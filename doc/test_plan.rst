@@ -694,9 +694,11 @@ hit where the testbench expects none, and the RTL run of the same seed
 passes. The failure is the same with every register started at zero and with
 two other random initial states, so it does not come from the initial
 state. The core netlist holds 792 ICG cells and the erc_trig netlist none.
-A race between the gated clocks of the cell models and the testbench is a
-possible cause that has not been checked, and an RTL or flow fault has not
-been ruled out.
+The RTL double-column run built with ``ERC_ASAP7_CG`` (the platform's ICG
+model in ``erc_cg_reg`` in place of the enable flop) and the same seed also
+fails, on the grant bound assertion of erc_matrix at time 223,300, so the
+ICG model changes the behaviour under Verilator. That failure differs from
+the netlist's, and an RTL or flow fault has not been ruled out.
 
 The builds are listed below. Verilator and the C++ compile run as two steps
 with every C++ file compiled alone, because the Verilator front end held

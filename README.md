@@ -253,8 +253,10 @@ already done. It was stopped for good in global routing.
   seed 1) in its first status check after reset, where the RTL passes. The
   netlist counts one accepted hit in double column 0 for cycle 5, and the
   testbench expects none. The failure does not depend on the initial state.
-  Its cause, in the RTL, the flow or the clock gating of the cell models
-  under the testbench, has not been found, and seeds 2 to 5 were not run.
+  The RTL run with the platform's ICG model in the clock-gated banks
+  (`ERC_ASAP7_CG`) fails too, on another check, so the ICG model under
+  Verilator is suspect, but the cause has not been found. Seeds 2 to 5 were
+  not run.
 - `make gate-trig` has not run seeds 12, 31, 32 and 43 of the 64-tag lines
   on the current testbench, because each takes 33 to 40 minutes on the
   loaded machine.
