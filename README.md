@@ -109,7 +109,7 @@ Every figure below was measured by the make target named.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
-| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7 and 9 and the 1,000-crossing run of the 64-tag lines pass (33 to 40 min a seed on the loaded machine, 13 MB), and seeds 12, 31, 32 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
+| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
 | `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB). The double-column test fails on the netlist at cycle 11 (seed 1, known issues), and seeds 2 to 5 were not run |
 
 The synthesis figures below are from this tree. All are before placement,
@@ -257,9 +257,9 @@ already done. It was stopped for good in global routing.
   (`ERC_ASAP7_CG`) fails too, on another check, so the ICG model under
   Verilator is suspect, but the cause has not been found. Seeds 2 to 5 were
   not run.
-- `make gate-trig` has not run seeds 12, 31, 32 and 43 of the 64-tag lines
-  on the current testbench, because each takes 33 to 40 minutes on the
-  loaded machine.
+- `make gate-trig` has not run seeds 31 and 43 of the 64-tag lines on the
+  current testbench, because each takes 14 to 40 minutes on the loaded
+  machine.
 - A trigger testbench run much shorter than the default 12,000 crossings
   can fail its own coverage checks, because it may see no command slip while
   a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
