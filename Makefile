@@ -651,10 +651,14 @@ GATE_DIR      := $(CURDIR)/$(BUILD)/gate
 CELL_DIR      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 # The netlist's C++ is compiled without optimisation, because at -Os one
-# file of a 45,000-cell netlist took more than 20 minutes.
-GATE_VFLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                 --x-assign unique --x-initial unique dv/gate/gate.vlt \
-                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# file of a 45,000-cell netlist took more than 20 minutes. Verilator and the
+# C++ compile run as two steps, because the Verilator front end holds 3 GB on
+# the core netlist and would keep it through the compile. Each file is
+# compiled alone, because the two combined files of the core took 2 to 3 GB
+# each at -O0.
+GATE_VFLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                 --x-assign unique --x-initial unique --output-groups 0 dv/gate/gate.vlt
+GATE_CFLAGS   := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Netlists: the trigger table at the two sizes of its testbench (64 tags on
 # six double columns, four tags on three), and the core
@@ -671,6 +675,8 @@ GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds
 GATE_SEEDS_core    := cat dv/unit/dcol/seeds
 GATE_X_trig64      :=
 GATE_X_core        := -DERC_GATE_CORE
+GATE_PAR           ?= 3
+GATE_ONLY          ?=
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
 
 .PHONY: gate-trig gate-core
@@ -695,27 +701,49 @@ $(foreach name,trig64 trig4 core,$(eval $(call gate_netlist,$(name))))
 $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv
 	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) $(GATE_TB_trig$*) -Mdir $(@D)/obj -o ../sim \
 	  rtl/erc_pkg.sv rtl/erc_ram_fakeregfile_128x64.sv $< $(CELL_MODELS) \
-	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
+	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_trig_gate.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
 # The core netlist takes the place of erc_core in the double column test
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
 	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
-	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
+	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 
-# $(1) netlist name
+# $(1) netlist name. Up to GATE_PAR runs go at once, each under
+# /usr/bin/time, and GATE_ONLY (an extended regular expression) picks lines
+# of the seeds file. Each log is named after its arguments, so that two
+# invocations with different picks can run side by side. Every run is
+# reported and the target fails if any does.
 define gate_runs
-	@set -e; n=0; start=$$(date +%s); while IFS= read -r args; do \
+	@n=0; start=$$(date +%s); names=(); picked=(); \
+	while IFS= read -r args; do \
 	  case "$$args" in ""|"#"*) continue ;; esac; n=$$((n+1)); \
-	  $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args > $(GATE_DIR)/$(1)/run$$n.log 2>&1 \
-	    && grep -q "^PASS" $(GATE_DIR)/$(1)/run$$n.log \
-	    || { tail -20 $(GATE_DIR)/$(1)/run$$n.log; echo "FAIL gate-$(1) run $$n: $$args"; exit 1; }; \
-	  echo "[gate-$(1)] run $$n: $$args: $$(grep -m1 '^PASS' $(GATE_DIR)/$(1)/run$$n.log)"; \
-	done < <($(GATE_SEEDS_$(1))); \
-	[ $$n -gt 0 ] || { echo "FAIL gate-$(1): no runs"; exit 1; }; \
-	echo "PASS gate-$(1) ($$n runs, $$(( $$(date +%s) - start )) s)"
+	  name=$(GATE_DIR)/$(1)/run_$$(echo "$$args" | tr -d '+' | tr ' =' '_-'); \
+	  names+=("$$name"); picked+=("$$args"); \
+	  while [ $$(jobs -rp | wc -l) -ge $(GATE_PAR) ]; do wait -n || true; done; \
+	  rm -f $$name.log $$name.time; \
+	  /usr/bin/time -f "%e %M %x" -o $$name.time \
+	    $(GATE_DIR)/$(1)/sim $(RUNFLAGS) $$args < /dev/null > $$name.log 2>&1 & \
+	done < <($(GATE_SEEDS_$(1)) | grep -E -e "$(GATE_ONLY)"); \
+	wait; \
+	if [ $$n -eq 0 ]; then \
+	  if [ -n "$(GATE_ONLY)" ]; then echo "[gate-$(1)] no line matches GATE_ONLY"; exit 0; fi; \
+	  echo "FAIL gate-$(1): no runs"; exit 1; \
+	fi; \
+	fails=0; for i in $$(seq 0 $$((n-1))); do name=$${names[$$i]}; args=$${picked[$$i]}; \
+	  read -r wall peak status < <(tail -1 $$name.time 2>/dev/null) || true; \
+	  used=$$(awk -v w="$$wall" -v m="$$peak" 'BEGIN {if (m != "") printf "%d s, %d MB", w, m / 1024}'); \
+	  if [ "$$status" = 0 ] && grep -q "^PASS" $$name.log; then result=PASS; \
+	  else result=FAIL; fails=$$((fails+1)); fi; \
+	  echo "[gate-$(1)] $$args: $$result ($${used:-no time record})"; \
+	  [ $$result = PASS ] || tail -5 $$name.log; \
+	done; \
+	total="$$n runs, $$fails failed, $$(( $$(date +%s) - start )) s"; \
+	if [ $$fails -eq 0 ]; then echo "PASS gate-$(1) ($$total)"; else echo "FAIL gate-$(1) ($$total)"; exit 1; fi
 endef
 
 # $(1) netlist name

@@ -1015,7 +1015,14 @@ and ``empty.v``) and the register-file model of
 ``rtl/erc_ram_fakeregfile_128x64.sv``. The unit testbench runs the netlist in
 Verilator from a random initial state, with every line of its seeds file.
 erc_core is run under the double-column test, because the region test reads
-signals inside the core that a flat netlist does not keep.
+signals inside the core that a flat netlist does not keep. Up to
+``GATE_PAR`` runs (three by default) go at once, and ``GATE_ONLY`` picks
+lines of the seeds file by pattern (for example ``GATE_ONLY='seed=9 '``).
+Each run is reported with its result, wall time and peak memory, and the
+target ends with the count of runs and failures. A run passes when the
+simulator exits with status zero and prints its PASS line. A netlist run that
+fails where the RTL run of the same line passes is a fault to be found in the
+RTL, the testbench or the flow.
 
 ``dv/gate/tb_reset_x.sv`` starts the netlist from X in Icarus. Reset is held
 for four crossings with every input at zero, and every control output is then
@@ -1025,30 +1032,66 @@ not checked. With reset never asserted, the check fails on every control
 output of erc_trig.
 
 The runs made so far are listed below. Wall times are from a machine shared
-with other jobs (load about 25 on eight cores).
+with other jobs (load 12 to 27 on eight cores), where a run often had a
+fifth of a core. Every passing netlist run made as many checks as the RTL run
+of the same line. Seeds 1, 2, 3 and 7 come from a ``make gate-trig`` that was
+stopped after its fourth run, and the other runs from invocations with
+``GATE_ONLY``.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
-unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 7 (dense 100,      8 to 17 min a seed,
-                       TAG_BITS 6, 42,019 cells    queue full), 31 (BCR) and   12 MB
-                                                   43 (matrix reset) pass,
-                                                   the other seven not run
-unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          2 min 8 s to 2 min
-                       TAG_BITS 2, 7,929 cells                                 19 s a seed, 7 MB
-Reset from X           erc_trig, N_DC 6,           passes                      55 s, 0.15 GB
+unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
+                       TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
+                                                   and 32 (BCR bursts) pass,
+                                                   seeds 31 and 43 not run
+unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5 min 2 s, 11 MB
+1,000 crossings        TAG_BITS 6
+unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
+                       TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
+Reset from X           erc_trig, N_DC 6,           passes                      about 1 min, 0.15 GB
                        TAG_BITS 6
-Reset from X           erc_trig, N_DC 200, the     passes                      not timed
-                       netlist of ``make pnr``
-Reset from X           erc_core, 51,577 cells      passes                      1 min 36 s, 0.19 GB
-unit-dcol              erc_core                    not run                     none
+Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
+                       netlist of ``make pnr``     netlist, not rerun
+Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
+unit-dcol              erc_core, 45,861 cells      seed 1 fails at cycle 11,   11 s, 43 MB
+                                                   seeds 2 to 5 not run
 =====================  ==========================  ==========================  ======================
 
-The Verilator build of the 64-tag netlist took 7 min 15 s and 0.95 GB. The
-double-column test was not built on the core netlist, because its four cores
-of 51,577 cells each would take hours to build and run.
-The 64-tag seeds take about seven times as long as the 4-tag ones, so the
-whole ``make gate-trig`` runs for about three hours on a loaded machine.
+The double-column run on the core netlist fails in its first status check
+after reset. The status of double column 0 for cycle 5 counts one accepted
+hit where the testbench expects none, and the RTL run of the same seed
+passes. The failure is the same with every register started at zero and with
+two other random initial states, so it does not come from the initial
+state. The core netlist holds 792 ICG cells and the erc_trig netlist none.
+The RTL double-column run built with ``ERC_ASAP7_CG`` (the platform's ICG
+model in ``erc_cg_reg`` in place of the enable flop) and the same seed also
+fails, on the grant bound assertion of erc_matrix at time 223,300, so the
+ICG model changes the behaviour under Verilator. That failure differs from
+the netlist's, and an RTL or flow fault has not been ruled out.
+
+The builds are listed below. Verilator and the C++ compile run as two steps
+with every C++ file compiled alone, because the Verilator front end held
+3.1 GB on the core netlist and the two combined files of the core took 2 to
+3 GB each at -O0.
+
+=========================  =========================================  ==============================
+Build                      Step                                       Wall time, memory
+=========================  =========================================  ==============================
+erc_trig, 64 tags          synthesis                                  9 min 6 s, 0.24 GB
+erc_trig, 64 tags          Verilator in one step, combined C++ files  7 min 13 s, 0.97 GB
+erc_trig, 4 tags           synthesis                                  1 min 44 s, 0.18 GB
+erc_trig, 4 tags           Verilator and compile in two steps,        7 min 32 s, 0.30 GB
+                           each file alone, one job
+erc_core                   synthesis                                  16 min 1 s, 0.42 GB
+erc_core                   Verilator front end                        about 18 min, 3.1 GB
+erc_core                   C++ compile, each file alone, two jobs     41 min 15 s, 1.8 GB
+erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB
+=========================  =========================================  ==============================
+
+The erc_core front end was timed from the process list, not with
+``/usr/bin/time``, and its C++ compile was started by hand on the generated
+files after the combined build had been stopped.
 
 Layout
 ------
