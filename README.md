@@ -110,7 +110,7 @@ Every figure below was measured by the make target named.
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
+| `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in global routing and the core (erc_core, clk_bx at 40 MHz) in detailed routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
 | `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test fails on the netlist at cycle 11 (seed 1, known issues), and seeds 2 to 5 were not run |
 
@@ -153,40 +153,53 @@ in memory. Run times were taken while the machine ran several other jobs.
 
 `make pnr` lays out one block with the stock OpenROAD flow from
 `syn/pnr.mk` and `syn/pnr.sdc`, and `syn/pnr_report.tcl` reads the result
-into a table. The trigger table is laid out flat, at the full chip's 200 DCs,
-with clk_per at 2,500 ps. Each input and output has a maximum delay of 40 %
-and a minimum delay of 5 % of the clock period, and no path is excepted.
-Power uses the tool's default switching activity. The run of
-`make pnr PNR_BLOCK=erc_trig` has not finished, so the figures
-below are those of its clock tree stage, the last one finished, with
-parasitics estimated from placement. They are not a sign-off result.
+into a table. Each block is laid out flat. Each input and output has a
+maximum delay of 40 % and a minimum delay of 5 % of the clock period, and no
+path is excepted. Power uses the tool's default switching activity. Neither
+run has finished, so the figures below are those of the last stage each one
+finished, with parasitics estimated from placement (erc_trig) or from the
+global routes (erc_core), taken by `make pnr-report PNR_STAGE=<stage>`.
+They are not a sign-off result. Both runs spent most of their time in the
+router's pin access, which ran on one thread whatever the thread count: 71
+minutes for erc_core in global routing, and again in detailed routing.
 
-| Item | Figure |
-|---|---|
-| Setup slack, clk_per, slow corner (WC) | +816.4 ps |
-| Setup slack, clk_per, fast corner (BC) | +1,004.5 ps |
-| Hold slack, clk_per, fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) |
-| Hold slack, clk_per, slow corner (WC) | -2.5 ps |
-| Routed nets, router DRC violations | not reached |
-| Standard cells | 48,497 (44,736 after synthesis) |
-| Macros | 3 register files, 128 x 64 |
-| Cell area, macros included | 6,724.6 um2 |
-| Die | 114.08 x 114.08 um |
-| Utilisation of the core | 53.7 % |
-| Power, WC and BC | 12.0 mW and 15.1 mW |
+The trigger table (`make pnr PNR_BLOCK=erc_trig`) is laid out at the full
+chip's 200 DCs with clk_per at 2,500 ps and three 128 x 64 register files,
+on the tree before the periphery reset tree and the region reductions. The
+core (`make pnr PNR_BLOCK=erc_core`) is laid out with clk_bx at 25,000 ps,
+on the tree before the region reductions (47,507 cells in `make synth` then,
+42,621 now).
 
-The flow stages took the times below on four threads of a machine shared
-with other jobs, as the flow logs them for each stage. The run was stopped
-once in macro placement and restarted, and the flow skipped the stages
-already done. It was stopped for good in global routing.
-
-| Stage | Wall time | Peak memory |
+| Item | erc_trig, clock tree stage | erc_core, global routing stage |
 |---|---|---|
-| Synthesis | 14 min 2 s | 0.40 GB |
-| Floorplan, macro placement, power grid | 10 min 36 s | 0.52 GB |
-| Placement | 42 min 19 s | 0.92 GB |
-| Clock tree and hold repair | 10 min 34 s | 0.85 GB |
-| Global routing | stopped after 44 min, in its pin access step | 0.52 GB when stopped |
+| Setup slack at the slow corner (WC) | +816.4 ps | +3,792.8 ps |
+| Setup slack at the fast corner (BC) | +1,004.5 ps | +4,415.0 ps |
+| Hold slack at the fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +45.4 ps |
+| Hold slack at the slow corner (WC) | -2.5 ps | +91.4 ps |
+| Global routing | not reached | 47,879 nets, no overflow, 26.3 % of the tracks of M1 to M7 used |
+| Detailed routing, router DRC violations | not reached | not reached |
+| Standard cells | 48,497 (44,736 after synthesis) | 47,965 |
+| Macros | 3 register files, 128 x 64 | none |
+| Cell area, macros included | 6,724.6 um2 | 7,623.8 um2, 4.8 % of the 400 x 400 um of the 8 x 8 pixels above the core |
+| Die | 114.08 x 114.08 um | 115.48 x 115.48 um |
+| Utilisation of the core | 53.7 % | 59.4 % |
+| Power, WC and BC | 12.0 mW and 15.1 mW | 0.7 mW and 0.8 mW |
+
+The flow stages took the times below on a machine shared with other jobs,
+as the flow logs them for each stage. The erc_trig run used four threads and
+was stopped once in macro placement and restarted, and the flow skipped the
+stages already done. It was stopped for good in global routing. The erc_core
+run used five threads and was still in the pin access of detailed routing
+when these figures were taken.
+
+| Stage | erc_trig wall time, peak memory | erc_core wall time, peak memory |
+|---|---|---|
+| Synthesis | 14 min 2 s, 0.40 GB | 7 min 49 s, 0.42 GB |
+| Floorplan, macro placement, power grid | 10 min 36 s, 0.52 GB | 2 min 27 s, 0.53 GB |
+| Placement | 42 min 19 s, 0.92 GB | 17 min 5 s, 1.04 GB |
+| Clock tree and hold repair | 10 min 34 s, 0.85 GB | 5 min 36 s, 0.93 GB |
+| Global routing | stopped after 44 min, in its pin access step, 0.52 GB | 81 min 51 s (71 min of pin access), 1.55 GB |
+| Detailed routing | not reached | not finished |
 
 ## Known issues
 
@@ -258,12 +271,15 @@ already done. It was stopped for good in global routing.
   target set ERC_KEEP_SIZE. Yosys takes the round-robin pointer of erc_sort
   for a state machine, and its extraction takes most of the 75 minutes of
   STREAM periphery synthesis.
-- `make pnr PNR_BLOCK=erc_trig` has not finished. The run was stopped in
-  global routing, so routing, router DRC and slack on extracted parasitics
-  are not known. At the clock tree stage the report script estimates -2.8 ps
-  of hold slack at the fast corner, where the flow's own report after its
-  hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read enable
-  of the event queue register file. erc_core has not been laid out.
+- No layout has finished. `make pnr PNR_BLOCK=erc_trig` was stopped in
+  global routing and `make pnr PNR_BLOCK=erc_core` in the pin access of
+  detailed routing, so routing, router DRC and slack on extracted parasitics
+  are not known for either block. Neither run was made on this tree. The
+  router's pin access runs on one thread and takes over an hour for each
+  block. At the clock tree stage of erc_trig the report script estimates
+  -2.8 ps of hold slack at the fast corner, where the flow's own report after
+  its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read
+  enable of the event queue register file.
 - The double-column test fails on the erc_core netlist (`make gate-core`,
   seed 1) in its first status check after reset, where the RTL passes. The
   netlist counts one accepted hit in double column 0 for cycle 5, and the
