@@ -146,7 +146,7 @@ in memory. Run times were taken while the machine ran several other jobs.
 | TRIG setup within clk_per | +347.6 ps from every flop, the reset tree included. The worst path runs from a configuration register of erc_cfg into the buffer flops of all 200 end-of-column buffers. The reset tree (formerly -4,676 ps) and the sweep start (formerly -205 ps) are no longer among the worst ten endpoints and are not reported on their own | `make synth-periph BUILD_KIND=trig` |
 | TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable of erc_trig, driven straight from the `o_xflags` flop of erc_guard, as in the core column), +30.8 ps (clk_bx, reset synchronizer). The figure is before placement and is left to the flow's hold repair | `make synth-periph BUILD_KIND=trig` |
 | TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through more than one cell, worst +2,321.8 ps. clk_bx to clk_per 15 paths, each into one flop, 11 through one cell and 4 through more, worst +2,305.7 ps | `make synth-periph BUILD_KIND=trig` |
-| Full TRIG chip | 119,769,631 cells, 16,538,558 um2: the matrix as 50 times one core column (118,088,700 cells, 16,293,800 um2) and the TRIG periphery. Taken on the tree before the region reductions and not run again | `make synth-chip` |
+| Full TRIG chip | 108,044,232 cells, 15,506,938 um2: the matrix as 50 times one core column (106,362,300 cells, 15,261,950 um2) and the TRIG periphery with its reset tree (1,681,932 cells, 244,988 um2). Before the region reductions it was 119,769,631 cells and 16,538,558 um2 | `make synth-chip`, from the cell counts of the `make synth` and `make synth-periph BUILD_KIND=trig` runs above |
 | erc_sort alone at N_DC = 200 | 59,602 cells, 10,002 um2. Setup +1,006 ps between flops and +584 ps at `o_ready` (the round-robin pick), hold -2.3 ps at BC (the BCID table macro write enable) | `make synth-sort`, 17 min in synthesis, 0.65 GB |
 
 ### Layout
