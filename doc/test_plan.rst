@@ -969,12 +969,12 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-sort``         28     9        3            0        0      16
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
-``stream-reset_per``  3      2        0            0        1      0
+``stream-reset_per``  3      2        1            0        0      0
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        0            0        1      3
-Total                 169    107      13           2        2      45
+Total                 169    107      14           2        1      45
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -983,10 +983,17 @@ timed-out event counters with the model. M67 survived ``top-nominal`` and
 through a periphery reset and just after it. M123 and M124 survived
 ``unit-cmd`` and are proved equivalent by ``dv/mutants/M123_M124_equiv.sby``,
 because the lock clears the miss flag and restarts the slot counter before
-either is read. M53 survived ``stream-reset_per`` and is open. It clears
-flush_wait in the reset value of the decision broadcast, but every reader of
-flush_wait also reads flush_all, which stays set in that value. Its proof has
-to follow the broadcast registers of the matrix and has not been written.
+either is read. M53 survived ``stream-reset_per``. It clears flush_wait in
+the reset value of the decision broadcast, but every reader of flush_wait
+also reads flush_all, which stays set in that value.
+``dv/mutants/M53_equiv.sby`` proves it equivalent by k-induction on a region
+of each build behind its broadcast register and the matrix edge register.
+The STREAM register is erc_guard_dec, and its copy takes the reset value from
+the mutated copy of erc_pkg. The TRIG register is written in the proof as
+erc_trig writes it, with a free next value. The broadcast and region resets
+are free inputs and the copies see one clock, so the proof covers every
+order of the two resets. It fails on the STREAM region outputs at step 3 when
+the same text change clears flush_all instead.
 M169 survived ``stream-overload`` and is open. It holds the STREAM
 end-of-column overflow count at 0 outside reset, which is also the design's
 count as long as the foot credit rules every overflow out, and that has not

@@ -2,7 +2,8 @@
 # mutate.awk : copy of one RTL module with one mutant row applied
 # =============================================================================
 # Usage: awk -F '\t' -v id=M19 -v module=erc_entry -f mutate.awk table.tsv erc_entry.sv
-# The copy is renamed <module>_<id> so that it elaborates beside the original.
+# The copy, module or package, is renamed <module>_<id> so that it elaborates
+# beside the original.
 FNR == NR {
   if ($1 == id) {
     file = $2
@@ -45,6 +46,9 @@ END {
   for (i = 1; i <= count; i++) {
     if (text[i] == "module " module) {
       text[i] = "module " module "_" tolower(id)
+      renamed++
+    } else if (text[i] == "package " module ";") {
+      text[i] = "package " module "_" tolower(id) ";"
       renamed++
     }
   }
