@@ -973,8 +973,8 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      0        0            0        1      3
-Total                 169    107      14           2        1      45
+``stream-overload``   4      0        1            0        0      3
+Total                 169    107      15           2        0      45
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -994,10 +994,30 @@ erc_trig writes it, with a free next value. The broadcast and region resets
 are free inputs and the copies see one clock, so the proof covers every
 order of the two resets. It fails on the STREAM region outputs at step 3 when
 the same text change clears flush_all instead.
-M169 survived ``stream-overload`` and is open. It holds the STREAM
-end-of-column overflow count at 0 outside reset, which is also the design's
-count as long as the foot credit rules every overflow out, and that has not
-been proved.
+M169 survived ``stream-overload``. It holds the STREAM end-of-column
+overflow count at 0 outside reset, which is also the design's count as long
+as the foot credit rules every overflow out. ``dv/mutants/M169_equiv.sby``
+proves both by k-induction at depth 12. It runs erc_eoc_fifo with 4 places
+behind the foot credit registers of erc_matrix, written in the proof as the
+matrix writes them, and checks that the FIFO never samples a word while
+full. The count block is cut from erc_stream_top and from its M169 copy, and
+both copies must hold the same flag and count from the cycle after the first
+periphery reset ends. In that first cycle the mutant count still shows its
+power-up value, which the proof leaves out. The matrix, FIFO and periphery
+resets are free inputs, the matrix reset taking effect at clk_bx edges only.
+
+The size generalizes for these reasons:
+
+* The credit compares the free count with at most two words in flight, so a
+  FIFO of 4 places reaches every outcome of that comparison, and the free
+  count is the depth less the words held in every size.
+* A crossing of 4 clk_per cycles keeps the order of the real crossing of 10
+  (edge, strobe with sample and free count, write, next edge), and the extra
+  cycles of a longer crossing can only pop words.
+* Every DC has its own foot and FIFO, so one column stands for all of them.
+
+The same proof fails at step 20 when the bus is enabled with one place less
+subtracted (``>=`` for ``>`` in the credit compare).
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on
