@@ -992,8 +992,9 @@ The STREAM register is erc_guard_dec, and its copy takes the reset value from
 the mutated copy of erc_pkg. The TRIG register is written in the proof as
 erc_trig writes it, with a free next value. The broadcast and region resets
 are free inputs and the copies see one clock, so the proof covers every
-order of the two resets. It fails on the STREAM region outputs at step 3 when
-the same text change clears flush_all instead.
+order of the two resets. When the same text change clears flush_all
+instead, the proof fails at step 1 on the broadcast invariant, and a bounded
+run without that invariant finds the STREAM region outputs apart at step 3.
 M169 survived ``stream-overload``. It holds the STREAM end-of-column
 overflow count at 0 outside reset, which is also the design's count as long
 as the foot credit rules every overflow out. ``dv/mutants/M169_equiv.sby``
