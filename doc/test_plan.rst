@@ -983,7 +983,9 @@ timed-out event counters with the model. M67 survived ``top-nominal`` and
 through a periphery reset and just after it. M123 and M124 survived
 ``unit-cmd`` and are proved equivalent by ``dv/mutants/M123_M124_equiv.sby``,
 because the lock clears the miss flag and restarts the slot counter before
-either is read. M53 survived ``stream-reset_per``. It clears flush_wait in
+either is read.
+
+M53 survived ``stream-reset_per``. It clears flush_wait in
 the reset value of the decision broadcast, but every reader of flush_wait
 also reads flush_all, which stays set in that value.
 ``dv/mutants/M53_equiv.sby`` proves it equivalent by k-induction on a region
@@ -995,6 +997,7 @@ are free inputs and the copies see one clock, so the proof covers every
 order of the two resets. When the same text change clears flush_all
 instead, the proof fails at step 1 on the broadcast invariant, and a bounded
 run without that invariant finds the STREAM region outputs apart at step 3.
+
 M169 survived ``stream-overload``. It holds the STREAM end-of-column
 overflow count at 0 outside reset, which is also the design's count as long
 as the foot credit rules every overflow out. ``dv/mutants/M169_equiv.sby``
@@ -1017,8 +1020,9 @@ The size generalizes for these reasons:
   cycles of a longer crossing can only pop words.
 * Every DC has its own foot and FIFO, so one column stands for all of them.
 
-The same proof fails at step 20 when the bus is enabled with one place less
-subtracted (``>=`` for ``>`` in the credit compare).
+A bounded run of the same harness finds the FIFO overflowing at step 20 when
+the bus is enabled with one place less subtracted (``>=`` for ``>`` in the
+credit compare).
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on
