@@ -340,9 +340,11 @@ already done. It was stopped for good in global routing.
   were run one at a time.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
-  power-up value, and whether a status read can reach it that early was not
-  checked. The proof runs a copy of the
-  foot credit registers of erc_matrix, not the matrix itself.
+  power-up value. A status read should not reach it, because the command
+  decoder leaves the same periphery reset within a few cycles and must lock
+  on sync symbols before it decodes a read, but this was only reasoned from
+  the RTL, not simulated or proved. The proof runs a copy of the foot credit
+  registers of erc_matrix, not the matrix itself.
 - M55 and M133 are waived. Each lets a loop read one bit past the end of a
   vector, which is X in the language, and no proof can call the mutant
   equivalent.
