@@ -989,7 +989,8 @@ M53 survived ``stream-reset_per``. It clears flush_wait in
 the reset value of the decision broadcast, but every reader of flush_wait
 also reads flush_all, which stays set in that value.
 ``dv/mutants/M53_equiv.sby`` proves it equivalent by k-induction on a region
-of each build behind its broadcast register and the matrix edge register.
+of each build and the TRIG spill pool, whose entries read flush_wait as well,
+behind the broadcast register and the matrix edge register.
 The STREAM register is erc_guard_dec, and its copy takes the reset value from
 the mutated copy of erc_pkg. The TRIG register is written in the proof as
 erc_trig writes it, with a free next value. The broadcast and region resets

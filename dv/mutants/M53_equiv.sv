@@ -1,32 +1,41 @@
 // =============================================================================
-// M53_equiv.sv : regions of both builds against M53 broadcasts
+// M53_equiv.sv : regions and spill pool against M53 broadcasts
 // =============================================================================
 `define REGION_SAME(b, r) (u_orig_``b.r == u_mut_``b.r)
 module M53_equiv
   import erc_pkg::*;
 #(
-    localparam int unsigned NPIX   = PIX_PER_REGION,
+    localparam int unsigned NPIX = PIX_PER_REGION,
     localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES),
-    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W
+    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W,
+    localparam int unsigned POOL_REGIONS = REGIONS_PER_CORE,
+    localparam int unsigned POOL_WORD_W = NPIX + NPIX * TOT_W
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_bc_n,
-    input logic                   i_rst_n,
-    input logic                   i_bx_stb,
-    input bc_trig_t               i_bc_nxt,
-    input xflags_t                i_xflags,
-    input bc_guard_t              i_guard,
-    input logic      [  NPIX-1:0] i_disc,
-    input logic      [  TS_W-1:0] i_ts,
-    input logic                   i_cfg_wr,
-    input logic                   i_cfg_clr_auto,
-    input pix_cfg_t               i_cfg_data,
-    input logic                   i_flag_clr,
-    input logic                   i_pool_ok,
-    input logic      [PIDX_W-1:0] i_pool_idx,
-    input logic                   i_pool_alias,
-    input logic      [  NPIX-1:0] i_pool_dec_map,
-    input logic                   i_gnt
+    input logic                                               i_clk,
+    input logic                                               i_rst_bc_n,
+    input logic                                               i_rst_n,
+    input logic                                               i_bx_stb,
+    input bc_trig_t                                           i_bc_nxt,
+    input xflags_t                                            i_xflags,
+    input bc_guard_t                                          i_guard,
+    input logic      [        NPIX-1:0]                       i_disc,
+    input logic      [        TS_W-1:0]                       i_ts,
+    input logic                                               i_cfg_wr,
+    input logic                                               i_cfg_clr_auto,
+    input pix_cfg_t                                           i_cfg_data,
+    input logic                                               i_flag_clr,
+    input logic                                               i_pool_ok,
+    input logic      [      PIDX_W-1:0]                       i_pool_idx,
+    input logic                                               i_pool_alias,
+    input logic      [        NPIX-1:0]                       i_pool_dec_map,
+    input logic                                               i_gnt,
+    input logic      [POOL_REGIONS-1:0][NPIX-1:0]             i_lead,
+    input logic      [POOL_REGIONS-1:0]                       i_full,
+    input logic      [POOL_REGIONS-1:0][NPIX-1:0]             i_tot_wr,
+    input logic      [POOL_REGIONS-1:0][NPIX-1:0][PIDX_W-1:0] i_tot_idx,
+    input logic      [POOL_REGIONS-1:0][NPIX-1:0][ TOT_W-1:0] i_tot,
+    input logic      [POOL_REGIONS-1:0]                       i_region_alias,
+    input logic      [POOL_REGIONS-1:0]                       i_pool_gnt
 );
 
   // ===========================================================================
@@ -153,6 +162,51 @@ module M53_equiv
   `REGION(u_mut_stream, 1'b1, mut_stream_edge_r, mut_stream_out)
 
   // ===========================================================================
+  // TRIG spill pools
+  // ===========================================================================
+  typedef struct packed {
+    logic [POOL_REGIONS-1:0]                  ok;
+    logic [POOL_REGIONS-1:0][PIDX_W-1:0]      idx;
+    logic [POOL_REGIONS-1:0]                  alias_hit;
+    logic [POOL_REGIONS-1:0][NPIX-1:0]        dec_map;
+    logic [POOL_REGIONS-1:0]                  req;
+    logic [POOL_REGIONS-1:0][POOL_WORD_W-1:0] word;
+    logic [DC_PER_CORE-1:0][4:0]              cnt_alias;
+    logic [DC_PER_CORE-1:0][4:0]              cnt_purge;
+    logic [DC_PER_CORE-1:0][4:0]              cnt_flush;
+  } pool_out_t;
+
+  pool_out_t orig_pool_out;
+  pool_out_t mut_pool_out;
+
+  `define POOL(name, bcast, out) \
+  erc_pool name ( \
+    .i_clk         (i_clk), \
+    .i_rst_n       (i_rst_n), \
+    .i_ts          (i_ts), \
+    .i_bcast       (bcast), \
+    .i_lead        (i_lead), \
+    .i_full        (i_full), \
+    .o_ok          (out.ok), \
+    .o_idx         (out.idx), \
+    .i_tot_wr      (i_tot_wr), \
+    .i_tot_idx     (i_tot_idx), \
+    .i_tot         (i_tot), \
+    .i_region_alias(i_region_alias), \
+    .o_alias       (out.alias_hit), \
+    .o_dec_map     (out.dec_map), \
+    .o_req         (out.req), \
+    .i_gnt         (i_pool_gnt), \
+    .o_word        (out.word), \
+    .o_cnt_alias   (out.cnt_alias), \
+    .o_cnt_purge   (out.cnt_purge), \
+    .o_cnt_flush   (out.cnt_flush) \
+  );
+
+  `POOL(u_orig_pool, orig_trig_edge_r, orig_pool_out)
+  `POOL(u_mut_pool, mut_trig_edge_r, mut_pool_out)
+
+  // ===========================================================================
   // State of both copies
   // ===========================================================================
   // Two broadcasts are alike when they differ at most in flush_wait, and only
@@ -166,8 +220,10 @@ module M53_equiv
 
   logic init_r = 1'b1;
   logic trig_same;
+  logic pool_same;
   logic stream_same;
   logic dec_same;
+  logic [5:0] bcast_each;
   logic bcast_alike;
 
   always_ff @(posedge i_clk) begin
@@ -181,56 +237,42 @@ module M53_equiv
       &&
       `REGION_SAME(dec, pend_storm_r);
 
-  assign bcast_alike = alike(
-      orig_trig_bc_r, mut_trig_bc_r
-  ) && alike(
-      orig_stream_bc, mut_stream_bc
-  ) && alike(
-      orig_trig_edge_r.trig, mut_trig_edge_r.trig
-  ) && alike(
-      orig_stream_edge_r.trig, mut_stream_edge_r.trig
-  ) && (orig_trig_edge_r.guard == mut_trig_edge_r.guard) &&
-      (orig_stream_edge_r.guard == mut_stream_edge_r.guard);
+  assign bcast_each[0] = alike(orig_trig_bc_r, mut_trig_bc_r);
+  assign bcast_each[1] = alike(orig_stream_bc, mut_stream_bc);
+  assign bcast_each[2] = alike(orig_trig_edge_r.trig, mut_trig_edge_r.trig);
+  assign bcast_each[3] = alike(orig_stream_edge_r.trig, mut_stream_edge_r.trig);
+  assign bcast_each[4] = orig_trig_edge_r.guard == mut_trig_edge_r.guard;
+  assign bcast_each[5] = orig_stream_edge_r.guard == mut_stream_edge_r.guard;
+  assign bcast_alike = &bcast_each;
 
   logic [REGION_ENTRIES-1:0] trig_entry_same;
   logic [STR_ENTRIES-1:0]    stream_entry_same;
 
+  // Entry state, for the entry i of a region or the pool
+  `define ENTRY_SAME(b) \
+  (`REGION_SAME(b, g_entry[i].u_entry.state_r) && \
+   `REGION_SAME(b, g_entry[i].u_entry.u_key.q_r) && \
+   `REGION_SAME(b, g_entry[i].u_entry.u_info.q_r) && \
+   `REGION_SAME(b, g_entry[i].g_tot[0].u_tot.q_r) && \
+   `REGION_SAME(b, g_entry[i].g_tot[1].u_tot.q_r) && \
+   `REGION_SAME(b, g_entry[i].g_tot[2].u_tot.q_r) && \
+   `REGION_SAME(b, g_entry[i].g_tot[3].u_tot.q_r))
+  `define TRIG_ENTRY_SAME(b) \
+  (`ENTRY_SAME(b) && `REGION_SAME(b, g_entry[i].u_entry.g_trig.nm1_r) && \
+   `REGION_SAME(b, g_entry[i].u_entry.g_trig.served_r))
+
+  logic [POOL_ENTRIES-1:0] pool_entry_same;
+
   for (genvar i = 0; i < REGION_ENTRIES; i++) begin : g_trig_entry
-    assign trig_entry_same[i] =
-        `REGION_SAME(trig, g_entry[i].u_entry.state_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].u_entry.u_key.q_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].u_entry.u_info.q_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].u_entry.g_trig.nm1_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].u_entry.g_trig.served_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].g_tot[0].u_tot.q_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].g_tot[1].u_tot.q_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].g_tot[2].u_tot.q_r)
-        &&
-        `REGION_SAME(trig, g_entry[i].g_tot[3].u_tot.q_r);
+    assign trig_entry_same[i] = `TRIG_ENTRY_SAME(trig);
+  end
+
+  for (genvar i = 0; i < POOL_ENTRIES; i++) begin : g_pool_entry
+    assign pool_entry_same[i] = `TRIG_ENTRY_SAME(pool);
   end
 
   for (genvar i = 0; i < STR_ENTRIES; i++) begin : g_stream_entry
-    assign stream_entry_same[i] =
-        `REGION_SAME(stream, g_entry[i].u_entry.state_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].u_entry.u_key.q_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].u_entry.u_info.q_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].g_tot[0].u_tot.q_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].g_tot[1].u_tot.q_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].g_tot[2].u_tot.q_r)
-        &&
-        `REGION_SAME(stream, g_entry[i].g_tot[3].u_tot.q_r);
+    assign stream_entry_same[i] = `ENTRY_SAME(stream);
   end
 
   `define PIXEL_SAME(b) \
@@ -240,6 +282,9 @@ module M53_equiv
    `REGION_SAME(b, ptr_idx_r) && `REGION_SAME(b, rate_r))
 
   assign trig_same = `PIXEL_SAME(trig) && (&trig_entry_same);
+  assign pool_same = (&pool_entry_same) && (orig_pool_out.cnt_alias == mut_pool_out.cnt_alias) &&
+                     (orig_pool_out.cnt_purge == mut_pool_out.cnt_purge) &&
+                     (orig_pool_out.cnt_flush == mut_pool_out.cnt_flush);
   assign stream_same =
       `PIXEL_SAME(stream)
       &&
@@ -254,7 +299,7 @@ module M53_equiv
   always_comb begin
     if (init_r) begin
       assume (!i_rst_bc_n && !i_rst_n);
-      assume (trig_same && stream_same && dec_same && bcast_alike);
+      assume (trig_same && pool_same && stream_same && dec_same && bcast_alike);
     end
   end
 
@@ -266,8 +311,10 @@ module M53_equiv
       assert (bcast_alike);
       assert (dec_same);
       assert (trig_same);
+      assert (pool_same);
       assert (stream_same);
       assert (orig_trig_out == mut_trig_out);
+      assert (orig_pool_out == mut_pool_out);
       assert (orig_stream_out == mut_stream_out);
     end
   end

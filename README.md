@@ -101,7 +101,7 @@ Every figure below was measured by the make target named.
 | `make test` | 13 unit testbenches (104 seeded runs), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 24 SymbiYosys tasks, none failed: 23 proved (22 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). Table with times in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 929 s on 8 cores. Over the whole table 107 rows are killed, 15 proved equivalent, 2 waived, none open and 45 have no result yet (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 15 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build behind its broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M79, M81 and M95 by unchanged netlists |
+| `make mutant-equiv` | 15 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M79, M81 and M95 by unchanged netlists |
 | `make coverage` | 98.6 % of lines (1,246 of 1,264) and 97.9 % of branches (1,049 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The run of 50,000 crossings on the RTL slice was not finished (known issues) |
@@ -334,8 +334,8 @@ already done. It was stopped for good in global routing.
   66 s to 1,472 s with three at a time on the loaded machine, so its wall
   time at `MUTANT_JOBS=3` is not measured. The CI set was not run again
   either, and its 929 s is the figure from 8 cores. `make mutant-equiv` was
-  not run whole on this tree. Its M53 and M169 proofs (10 s and 1 s, under
-  70 MB), its M123, M124 and M154 proofs (under 5 s each) and the netlist
+  not run whole on this tree. Its M53 and M169 proofs (37 s and 1 s, under
+  110 MB), its M123, M124 and M154 proofs (under 5 s each) and the netlist
   checks of M79, M81 and M95 (10 to 15 minutes each under load, 0.7 GB peak)
   were run one at a time.
 - M169 is proved equal to the design from the cycle after the first
