@@ -1005,7 +1005,11 @@ as the foot credit rules every overflow out. ``dv/mutants/M169_equiv.sby``
 proves both by k-induction at depth 12. It runs erc_eoc_fifo with 4 places
 behind the foot credit registers of erc_matrix, written in the proof as the
 matrix writes them, and checks that the FIFO never samples a word while
-full. The count block is cut from erc_stream_top and from its M169 copy, and
+full. The induction rests on the credit invariant: the words held or sampled
+by the FIFO, the foot word not yet sampled and the credit (free count less
+the two words in flight) never exceed the depth. The sum is signed, because
+a FIFO reset under a granted word leaves the credit at -1 until the next
+clk_bx edge. The count block is cut from erc_stream_top and from its M169 copy, and
 both copies must hold the same flag and count from the cycle after the first
 periphery reset ends. In that first cycle the mutant count still shows its
 power-up value, which the proof leaves out. The matrix, FIFO and periphery

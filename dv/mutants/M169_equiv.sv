@@ -6,7 +6,8 @@ module M169_equiv
 #(
     localparam int unsigned DEPTH  = 4,
     localparam int unsigned PERIOD = 4,
-    localparam int unsigned OCC_W  = $clog2(DEPTH) + 2
+    localparam int unsigned OCC_W  = $clog2(DEPTH) + 2,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input logic            i_clk,
     input logic            i_rst_mat_n,
@@ -127,22 +128,38 @@ module M169_equiv
   // ===========================================================================
   // The mutant count keeps its power-up value through the first periphery
   // reset and clears in the cycle after it, so it is compared from then on.
+  // The credit sum holds once the foot has been reset at a clk_bx edge. The
+  // credit goes negative after a FIFO reset under a granted word, so the sums
+  // are signed. last_sample_r is the word sampled at the latest strobe, which
+  // the free count of that strobe does not hold.
   logic             init_r = 1'b1;
   logic             run_seen_r = 1'b0;
+  logic             foot_reset_r = 1'b0;
+  logic             last_sample_r = 1'b0;
   logic [OCC_W-1:0] occ;
   logic [OCC_W-1:0] unsampled;
   int               credit;
+  int               held;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     if (i_rst_per_n) begin
       run_seen_r <= 1'b1;
     end
+    if (bx_edge && !i_rst_mat_n) begin
+      foot_reset_r <= 1'b1;
+    end
+    if (!i_rst_eoc_n) begin
+      last_sample_r <= 1'b0;
+    end else if (bx_stb) begin
+      last_sample_r <= foot_valid_r;
+    end
   end
 
   assign occ       = u_fifo.occ;
   assign unsampled = OCC_W'(foot_valid_r && (phase_r != 2'd3));
   assign credit    = int'(foot_free_r) - int'(foot_valid_r) - int'(sent_r);
+  assign held      = int'(occ) + int'(u_fifo.sample_valid_r);
 
   // ===========================================================================
   // Environment
@@ -157,9 +174,26 @@ module M169_equiv
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // Buffer counts and the sample in step with the crossing
+  always_comb begin
+    if (!init_r) begin
+      assert (u_fifo.u_buf.occ_r == u_fifo.u_buf.ram_cnt_r + OCC_W'(u_fifo.u_buf.rd_pend_r) +
+              OCC_W'(u_fifo.u_buf.out_cnt_r));
+      assert (u_fifo.u_buf.out_cnt_r + 2'(u_fifo.u_buf.rd_pend_r) <= 2'd2);
+      assert (u_fifo.u_buf.ram_cnt_r <= OCC_W'(DEPTH));
+      assert (ADDR_W'(u_fifo.u_buf.wr_ptr_r - u_fifo.u_buf.rd_ptr_r) ==
+              ADDR_W'(u_fifo.u_buf.ram_cnt_r));
+      assert (!u_fifo.sample_valid_r || (phase_r == 2'd3));
+    end
+  end
+
+  // Credit and count
   always_comb begin
     if (!init_r) begin
       assert (!ovf);
+      assert (!foot_reset_r || (held + int'(unsampled) + credit <= int'(DEPTH)));
+      assert (int'(free) + held <= int'(DEPTH) + int'(last_sample_r));
+      assert ((phase_r != 2'd3) || !last_sample_r || foot_valid_r);
       assert (!run_seen_r || (design_any == mutant_any && design_cnt == mutant_cnt));
     end
   end
