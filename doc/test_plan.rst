@@ -1008,10 +1008,10 @@ matrix writes them, and checks that the FIFO never samples a word while
 full. The induction rests on the credit invariant: the words held or sampled
 by the FIFO, the foot word not yet sampled and the credit (free count less
 the two words in flight) never exceed the depth. The sum is signed, because
-a FIFO reset under a granted word leaves the credit at -1 until the next
-clk_bx edge. The count block is cut from erc_stream_top and from its M169 copy, and
-both copies must hold the same flag and count from the cycle after the first
-periphery reset ends. In that first cycle the mutant count still shows its
+a FIFO reset under a granted word can leave the credit negative for a
+crossing. The count block is cut from erc_stream_top and from its M169 copy,
+and both copies must hold the same flag and count from the cycle after the
+first periphery reset ends. In that first cycle the mutant count still shows its
 power-up value, which the proof leaves out. The matrix, FIFO and periphery
 resets are free inputs, the matrix reset taking effect at clk_bx edges only.
 
