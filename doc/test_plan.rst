@@ -969,12 +969,12 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-sort``         28     9        3            0        0      16
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
-``stream-reset_per``  3      2        0            0        1      0
+``stream-reset_per``  3      2        1            0        0      0
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      0        0            0        1      3
-Total                 169    107      13           2        2      45
+``stream-overload``   4      0        1            0        0      3
+Total                 169    107      15           2        0      45
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -983,14 +983,51 @@ timed-out event counters with the model. M67 survived ``top-nominal`` and
 through a periphery reset and just after it. M123 and M124 survived
 ``unit-cmd`` and are proved equivalent by ``dv/mutants/M123_M124_equiv.sby``,
 because the lock clears the miss flag and restarts the slot counter before
-either is read. M53 survived ``stream-reset_per`` and is open. It clears
-flush_wait in the reset value of the decision broadcast, but every reader of
-flush_wait also reads flush_all, which stays set in that value. Its proof has
-to follow the broadcast registers of the matrix and has not been written.
-M169 survived ``stream-overload`` and is open. It holds the STREAM
-end-of-column overflow count at 0 outside reset, which is also the design's
-count as long as the foot credit rules every overflow out, and that has not
-been proved.
+either is read.
+
+M53 survived ``stream-reset_per``. It clears flush_wait in
+the reset value of the decision broadcast, but every reader of flush_wait
+also reads flush_all, which stays set in that value.
+``dv/mutants/M53_equiv.sby`` proves it equivalent by k-induction on a region
+of each build and the TRIG spill pool, whose entries read flush_wait as well,
+behind the broadcast register and the matrix edge register.
+The STREAM register is erc_guard_dec, and its copy takes the reset value from
+the mutated copy of erc_pkg. The TRIG register is written in the proof as
+erc_trig writes it, with a free next value. The broadcast and region resets
+are free inputs and the copies see one clock, so the proof covers every
+order of the two resets. When the same text change clears flush_all
+instead, the proof fails at step 1 on the broadcast invariant, and a bounded
+run without that invariant finds the STREAM region outputs apart at step 3.
+
+M169 survived ``stream-overload``. It holds the STREAM end-of-column
+overflow count at 0 outside reset, which is also the design's count as long
+as the foot credit rules every overflow out. ``dv/mutants/M169_equiv.sby``
+proves both by k-induction at depth 12. It runs erc_eoc_fifo with 4 places
+behind the foot credit registers of erc_matrix, written in the proof as the
+matrix writes them, and checks that the FIFO never samples a word while
+full. The induction rests on the credit invariant: the words held or sampled
+by the FIFO, the foot word not yet sampled and the credit (free count less
+the two words in flight) never exceed the depth. The sum is signed, because
+a FIFO reset under a granted word can leave the credit negative for a
+crossing. The count block is cut from erc_stream_top and from its M169 copy,
+and both copies must hold the same flag and count from the cycle after the
+first periphery reset ends. In that first cycle the mutant count still shows its
+power-up value, which the proof leaves out. The matrix, FIFO and periphery
+resets are free inputs, the matrix reset taking effect at clk_bx edges only.
+
+The size generalizes for these reasons:
+
+* The credit compares the free count with at most two words in flight, so a
+  FIFO of 4 places reaches every outcome of that comparison, and the free
+  count is the depth less the words held in every size.
+* A crossing of 4 clk_per cycles keeps the order of the real crossing of 10
+  (edge, strobe with sample and free count, write, next edge), and the extra
+  cycles of a longer crossing can only pop words.
+* Every DC has its own foot and FIFO, so one column stands for all of them.
+
+A bounded run of the same harness finds the FIFO overflowing at step 20 when
+the bus is enabled with one place less subtracted (``>=`` for ``>`` in the
+credit compare).
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on
