@@ -798,7 +798,8 @@ done         after the last read, no triggered entry of the region or its pool
              entries has the key
 sums         the counts of one edge stay within the maxima of :doc:`region`, so
              the sums of ``o_st`` never overflow
-counted      an expected count is in the count register of its region or pool
+counted      an expected count is in the registered slice sum of the regions
+             or in the count register of the pool
              slice one edge before it reaches ``o_st``
 ===========  =====================================================================
 

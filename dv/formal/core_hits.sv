@@ -414,7 +414,8 @@ module core_hits
   // triggered entries of a region and its pool entries share a key. The
   // tracked hit sits in the entry it was placed in, with the key, read count
   // and served bit of the tracker. The counts of one edge never overflow the
-  // fields of o_st, and a count the tracker expects is in its register.
+  // fields of o_st, and a count the tracker expects is in its register (the
+  // slice sum of the regions, or the pool's own count).
   logic [1:0] entry_state;
   logic [TS_W-1:0] entry_key;
   logic [NPIX-1:0] entry_map;
@@ -517,13 +518,11 @@ module core_hits
       alias_sum[s]    = 7'(u_core.pool_cnt_alias[s]);
       purge_sum[s]    = 7'(u_core.pool_cnt_purge[s]);
       flush_sum[s]    = 9'(u_core.pool_cnt_flush[s]);
-      for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
-        accepted_sum[s] += 6'(u_core.cnt_accepted[ROWS_PER_CORE*s+rr]);
-        full_sum[s] += 6'(u_core.cnt_full[ROWS_PER_CORE*s+rr]);
-        alias_sum[s] += 7'(u_core.cnt_alias[ROWS_PER_CORE*s+rr]);
-        purge_sum[s] += 7'(u_core.cnt_purge[ROWS_PER_CORE*s+rr]);
-        flush_sum[s] += 9'(u_core.cnt_flush[ROWS_PER_CORE*s+rr]);
-      end
+      accepted_sum[s] += 6'(u_core.region_sum_r[s].accepted);
+      full_sum[s] += 6'(u_core.region_sum_r[s].drop_full);
+      alias_sum[s] += 7'(u_core.region_sum_r[s].drop_alias);
+      purge_sum[s] += 7'(u_core.region_sum_r[s].drop_purge);
+      flush_sum[s] += 9'(u_core.region_sum_r[s].drop_flush);
       if (ALL_GROUPS || SLICE_W'(s) == i_region[RIDX_W-1:SLICE_W]) begin
         sums_ok &= accepted_sum[s] + full_sum[s] <= 6'(NPIX * ROWS_PER_CORE);
         sums_ok &= alias_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
@@ -534,17 +533,17 @@ module core_hits
 
     count_1_slice = count_1_r.region[RIDX_W-1:SLICE_W];
     case (count_1_r.kind)
-      CNT_ACCEPTED: counted = 6'(u_core.cnt_accepted[count_1_r.region]);
-      CNT_FULL: counted = 6'(u_core.cnt_full[count_1_r.region]);
+      CNT_ACCEPTED: counted = 6'(u_core.region_sum_r[count_1_slice].accepted);
+      CNT_FULL: counted = 6'(u_core.region_sum_r[count_1_slice].drop_full);
       CNT_ALIAS:
       counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_alias[count_1_slice])
-                                  : 6'(u_core.cnt_alias[count_1_r.region]);
+                                  : 6'(u_core.region_sum_r[count_1_slice].drop_alias);
       CNT_PURGE:
       counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_purge[count_1_slice])
-                                  : 6'(u_core.cnt_purge[count_1_r.region]);
+                                  : 6'(u_core.region_sum_r[count_1_slice].drop_purge);
       CNT_FLUSH:
       counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_flush[count_1_slice])
-                                  : 6'(u_core.cnt_flush[count_1_r.region]);
+                                  : 6'(u_core.region_sum_r[count_1_slice].drop_flush);
       default: counted = '1;
     endcase
     counted_ok = counted >= 6'(count_1_r.size);
