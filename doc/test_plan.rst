@@ -799,8 +799,8 @@ done         after the last read, no triggered entry of the region or its pool
 sums         the counts of one edge stay within the maxima of :doc:`region`, so
              the sums of ``o_st`` never overflow
 counted      an expected count is in the registered slice sum of the regions
-             or in the count register of the pool
-             slice one edge before it reaches ``o_st``
+             or in the count register of the pool slice, one edge before it
+             reaches ``o_st``
 ===========  =====================================================================
 
 The proof keeps the picked pixel for the whole trace, so the lemmas cover the
