@@ -617,38 +617,46 @@ no engine has decided) is printed as XFAIL and not run by ``make formal``,
 because it would spend an hour of the CI run to fail again.
 ``make formal-core_hits`` runs it.
 
-The tasks are listed below with the results of one ``make -j1 formal`` run
-on this tree, which took 28.8 minutes (1,728 s) with a peak of 394 MB. The
-machine was shared with other jobs. Peak memory is that of the largest
-process of the task.
+The tasks are listed below with the results of the ``make formal`` run
+inside one ``make -j8 ci`` on this tree, on the shared eight-core machine
+beside other jobs. The 24 tasks that ran passed, 22 proved and 2 bounded.
+Peak memory is that of the largest process of the task.
 
-=====================  =====================  ================  =========  ===========
-Task                   Result                 Engine            Wall time  Peak memory
-=====================  =====================  ================  =========  ===========
-cmd_sym                proved                 smtbmc bitwuzla   9 s        38 MB
-dcol_bus               proved                 abc pdr           17 s       50 MB
-dcol_bus_stream        proved                 abc pdr           2 s        41 MB
-dcol_eoc               bounded at 28          smtbmc boolector  14 s       45 MB
-dcol_eoc_credit        bounded at 28          smtbmc boolector  14 s       48 MB
-dcol_eoc_order         proved                 smtbmc yices      24 s       41 MB
-dcol_eoc_order_credit  proved                 smtbmc yices      3 s        40 MB
-evb_node               proved                 abc pdr           122 s      221 MB
-evb_order              proved                 abc pdr           1,061 s    394 MB
-guard_errq             proved                 smtbmc yices      5 s        39 MB
-link_gearbox           proved                 abc pdr           2 s        47 MB
-region_keys            proved                 smtbmc bitwuzla   35 s       64 MB
-region_reads           proved                 abc pdr           34 s       68 MB
-sort_order             bounded at 15          abc bmc3          72 s       57 MB
-sort_reach             proved, 5 of 5 covers  smtbmc yices      7 s        45 MB
-trig_accept            proved                 smtbmc bitwuzla   7 s        49 MB
-trig_dec               proved                 smtbmc bitwuzla   285 s      56 MB
-trig_evq               proved                 abc pdr           5 s        51 MB
-=====================  =====================  ================  =========  ===========
+======================  ======================  =================  ==========  ===========
+Task                    Result                  Engine             Wall time   Peak memory
+======================  ======================  =================  ==========  ===========
+cmd_sym                 proved                  smtbmc bitwuzla    10 s        38 MB
+dcol_bus                proved                  abc pdr            16 s        50 MB
+dcol_bus_stream         proved                  abc pdr            2 s         40 MB
+dcol_eoc                bounded at 28           smtbmc boolector   13 s        45 MB
+dcol_eoc_credit         bounded at 28           smtbmc boolector   13 s        48 MB
+dcol_eoc_order          proved                  smtbmc yices       23 s        41 MB
+dcol_eoc_order_credit   proved                  smtbmc yices       3 s         40 MB
+evb_node                proved                  abc pdr            96 s        179 MB
+evb_order               proved                  abc pdr            417 s       430 MB
+guard_errq              proved                  smtbmc yices       4 s         39 MB
+link_gearbox            proved                  abc pdr            2 s         47 MB
+region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
+region_reads            proved                  abc pdr            21 s        67 MB
+sort_count              proved                  smtbmc yices       4 s         49 MB
+sort_frames             proved                  smtbmc yices       1 s         48 MB
+sort_lists              proved                  smtbmc bitwuzla    9 s         48 MB
+sort_order              proved                  smtbmc bitwuzla    33 s        48 MB
+sort_output             proved                  smtbmc bitwuzla    21 s        45 MB
+sort_reach              proved, 5 of 5 covers   smtbmc yices       4 s         47 MB
+sort_release            proved                  smtbmc yices       10 s        47 MB
+sort_sorter             proved                  smtbmc bitwuzla    22 s        48 MB
+trig_accept             proved                  smtbmc bitwuzla    3 s         49 MB
+trig_dec                proved                  smtbmc bitwuzla    117 s       55 MB
+trig_evq                proved                  abc pdr            4 s         60 MB
+core_hits               XFAIL, not run          smtbmc yices       -           -
+======================  ======================  =================  ==========  ===========
 
 Each proved task is unbounded (abc pdr or k-induction), and sort_reach is a
 cover run whose five cover statements are all reached within 15 cycles. The
 bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
-as shown below. The bound of sort_order is discussed in :doc:`sort`.
+as shown below. The erc_sort tasks are described in the sorter proofs above,
+and core_hits in the core hit proof below.
 
 End-of-column buffer
 --------------------
