@@ -160,8 +160,9 @@ run has finished, so the figures below are those of the last stage each one
 finished, with parasitics estimated from placement (erc_trig) or from the
 global routes (erc_core), taken by `make pnr-report PNR_STAGE=<stage>`.
 They are not a sign-off result. Both runs spent most of their time in the
-router's pin access, which ran on one thread whatever the thread count: 71
-minutes for erc_core in global routing, and again in detailed routing.
+router's pin access. In global routing it ran on one thread whatever the
+thread count, 71 minutes for erc_core, and in detailed routing it took 29
+minutes on about two and a half threads.
 
 The trigger table (`make pnr PNR_BLOCK=erc_trig`) is laid out at the full
 chip's 200 DCs with clk_per at 2,500 ps and three 128 x 64 register files,
@@ -189,8 +190,10 @@ The flow stages took the times below on a machine shared with other jobs,
 as the flow logs them for each stage. The erc_trig run used four threads and
 was stopped once in macro placement and restarted, and the flow skipped the
 stages already done. It was stopped for good in global routing. The erc_core
-run used five threads and was still in the pin access of detailed routing
-when these figures were taken.
+run used five threads. It was stopped in detailed routing after 52 minutes,
+at 20 % of the first iteration with no violation so far and 8.6 GB in use,
+because it could not finish in the time left and its memory was needed by
+other runs.
 
 | Stage | erc_trig wall time, peak memory | erc_core wall time, peak memory |
 |---|---|---|
@@ -199,7 +202,7 @@ when these figures were taken.
 | Placement | 42 min 19 s, 0.92 GB | 17 min 5 s, 1.04 GB |
 | Clock tree and hold repair | 10 min 34 s, 0.85 GB | 5 min 36 s, 0.93 GB |
 | Global routing | stopped after 44 min, in its pin access step, 0.52 GB | 81 min 51 s (71 min of pin access), 1.55 GB |
-| Detailed routing | not reached | not finished |
+| Detailed routing | not reached | stopped after 51 min 41 s (29 min of pin access), 10.9 GB at its peak |
 
 ## Known issues
 
@@ -272,11 +275,11 @@ when these figures were taken.
   for a state machine, and its extraction takes most of the 75 minutes of
   STREAM periphery synthesis.
 - No layout has finished. `make pnr PNR_BLOCK=erc_trig` was stopped in
-  global routing and `make pnr PNR_BLOCK=erc_core` in the pin access of
-  detailed routing, so routing, router DRC and slack on extracted parasitics
-  are not known for either block. Neither run was made on this tree. The
-  router's pin access runs on one thread and takes over an hour for each
-  block. At the clock tree stage of erc_trig the report script estimates
+  global routing and `make pnr PNR_BLOCK=erc_core` at 20 % of the first
+  iteration of detailed routing, so routing, router DRC and slack on
+  extracted parasitics are not known for either block. Neither run was made
+  on this tree. The pin access of global routing runs on one thread and
+  takes over an hour for each block. At the clock tree stage of erc_trig the report script estimates
   -2.8 ps of hold slack at the fast corner, where the flow's own report after
   its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read
   enable of the event queue register file.
