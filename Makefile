@@ -705,9 +705,12 @@ $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv d
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_trig_gate.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
-# The core netlist takes the place of erc_core in the double column test
+# The core netlist takes the place of erc_core in the double column test.
+# The testbench files carry no timescale and would take the cell models' 1 ns
+# unit, which rounds the 1250 ps half period of clk_per to 1 ns and breaks the
+# ten-to-one clock ratio, so they are given 1 ps as in the RTL run.
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
-	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
+	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
 	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
 	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
@@ -760,6 +763,29 @@ gate-trig: $(GATE_DIR)/trig64/sim $(GATE_DIR)/trig4/sim $(GATE_DIR)/trig64/reset
 gate-core: $(GATE_DIR)/core/sim $(GATE_DIR)/core/reset_x.vvp
 	$(call gate_runs,core)
 	$(call gate_reset_x,core)
+
+# One clock-gated bank per clock pairing of the double column, with the
+# platform's ICG model, against an enable flop in Icarus and in Verilator
+GATE_CG_FILES := dv/gate/tb_cg_reg.sv dv/unit/dcol/tb_bx_clocks.sv rtl/erc_cg_reg.sv \
+                 $(CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+
+.PHONY: gate-cg
+
+gate-cg:
+	@mkdir -p $(GATE_DIR)/cg
+	iverilog -g2012 -DERC_ASAP7_CG -s tb_cg_reg -o $(GATE_DIR)/cg/icarus.vvp $(GATE_CG_FILES) \
+	  > $(GATE_DIR)/cg/icarus_build.log 2>&1 || { tail -20 $(GATE_DIR)/cg/icarus_build.log; echo "FAIL gate-cg: Icarus build"; exit 1; }
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
+	  --x-initial unique -DERC_ASAP7_CG -Mdir $(GATE_DIR)/cg/obj -o ../sim $(GATE_CG_FILES) --top-module tb_cg_reg \
+	  > $(GATE_DIR)/cg/build.log 2>&1 || { tail -20 $(GATE_DIR)/cg/build.log; echo "FAIL gate-cg: Verilator build"; exit 1; }
+	@vvp -n $(GATE_DIR)/cg/icarus.vvp > $(GATE_DIR)/cg/icarus.log 2>&1; \
+	  $(GATE_DIR)/cg/sim $(RUNFLAGS) > $(GATE_DIR)/cg/verilator.log 2>&1; \
+	  fails=0; for sim in icarus verilator; do \
+	    line=$$(grep -E "^(PASS|FAIL) tb_cg_reg" $(GATE_DIR)/cg/$$sim.log); \
+	    echo "[gate-cg] $$sim: $${line:-no result line}"; \
+	    case "$$line" in PASS*) ;; *) fails=$$((fails+1)); grep "^FAIL" $(GATE_DIR)/cg/$$sim.log | head -5 ;; esac; \
+	  done; \
+	  if [ $$fails -eq 0 ]; then echo "PASS gate-cg"; else echo "FAIL gate-cg"; exit 1; fi
 
 clean:
 	rm -rf $(BUILD)
