@@ -84,9 +84,9 @@ row, which takes several hours on eight cores. `make synth`,
 `make synth-periph`, `make synth-chip`, `make synth-sort`, `make pnr`,
 `make gate-trig`, `make gate-core`, `make targets`, `make slice-short`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
-each takes an hour or more on this machine. `make synth-region` takes one
-minute but needs the OpenROAD flow's libraries, so it runs outside CI as
-well. Cases that fail on the design and
+each takes an hour or more on this machine. `make synth-region` and
+`make gate-cg` take about a minute but need the OpenROAD flow's libraries or
+cell models, so they run outside CI as well. Cases that fail on the design and
 stay in the suite are listed in `KNOWN_FAIL` of the Makefile and print XFAIL
 (the list is empty).
 
@@ -112,7 +112,8 @@ Every figure below was measured by the make target named.
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
-| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test fails on the netlist at cycle 11 (seed 1, known issues), and seeds 2 to 5 were not run |
+| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test failed on the netlist at cycle 11 (seed 1) with wrong testbench clocks and has not been rerun with the fix (known issues). Seeds 2 to 5 were not run |
+| `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 
 The synthesis figures below are from this tree, except the STREAM periphery
 rows, which come from the tree before the periphery reset tree and the sweep
@@ -264,14 +265,13 @@ already done. It was stopped for good in global routing.
   of hold slack at the fast corner, where the flow's own report after its
   hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read enable
   of the event queue register file. erc_core has not been laid out.
-- The double-column test fails on the erc_core netlist (`make gate-core`,
-  seed 1) in its first status check after reset, where the RTL passes. The
-  netlist counts one accepted hit in double column 0 for cycle 5, and the
-  testbench expects none. The failure does not depend on the initial state.
-  The RTL run with the platform's ICG model in the clock-gated banks
-  (`ERC_ASAP7_CG`) fails too, on another check, so the ICG model under
-  Verilator is suspect, but the cause has not been found. Seeds 2 to 5 were
-  not run.
+- The double-column test on the erc_core netlist (`make gate-core`, seed 1)
+  failed at cycle 11 because the testbench clocks took the cell models' 1 ns
+  unit under Verilator, which made clk_bx 12 clk_per cycles long instead of
+  10. The core build now passes `--timescale 1ps/1ps`, but the netlist has
+  not been rebuilt and rerun with it, so its result is not known, and seeds
+  2 to 5 were not run. The ICG cell model matches an enable flop in both
+  simulators (`make gate-cg`).
 - `make gate-trig` has not run seeds 31 and 43 of the 64-tag lines on the
   current testbench, because each takes 14 to 40 minutes on the loaded
   machine.
