@@ -1067,21 +1067,20 @@ ICG bank               ``make gate-cg``, three     passes in Icarus and in     2
 The double-column run on the core netlist failed in its first status check
 after reset. The status of double column 0 for cycle 5 counted one accepted
 hit where the testbench expected none. The failure comes from the build of
-the testbench. ``tb_bx_clocks.sv`` and
-``tb_dcol.sv`` carry no timescale, and Verilator gave them the 1 ns unit of
-the cell models. The 1250 ps half period of clk_per was then rounded to 1 ns
-and the 12,500 ps half period of clk_bx to 12 ns, so clk_bx ran at 12
-clk_per cycles instead of 10 and the crossing strobe drifted against it. The
-failure times fit this (26,500 and 223,300 in units of 10 ps are rising
-edges of the 24 ns clk_bx), and a probe of ``tb_bx_clocks`` built after the
-cell models gave exactly these periods. The RTL double-column run with
-``ERC_ASAP7_CG`` and the cell models had the same fault, and built again
-with ``--timescale 1ps/1ps`` it passes seed 1 (32,443 checks, 5 min 3 s and
-0.83 GB to build, 29 s to run). That build is made by hand and has no make
-target. The core netlist build now passes ``--timescale 1ps/1ps``, which
-gives every file without a timescale the 1 ps unit of the RTL run and leaves
-the cell models at their own. The netlist has not been rebuilt and rerun
-with it.
+the testbench. ``tb_bx_clocks.sv`` and ``tb_dcol.sv`` carry no timescale,
+and Verilator gave them the 1 ns unit of the cell models. The 1250 ps half
+period of clk_per was then rounded to 1 ns and the 12,500 ps half period of
+clk_bx to 12 ns, so clk_bx ran at 12 clk_per cycles instead of 10 and the
+crossing strobe drifted against it. The failure times fit this (26,500 and
+223,300 in units of 10 ps are rising edges of the 24 ns clk_bx), and a probe
+of ``tb_bx_clocks`` built after the cell models gave exactly these periods.
+The RTL double-column run with ``ERC_ASAP7_CG`` and the cell models had the
+same fault, and built again with ``--timescale 1ps/1ps`` it passes seeds 1
+to 5 (32,032 to 33,475 checks, 5 min 3 s and 0.83 GB to build, 25 s to 32 s
+a seed). That build is made by hand and has no make target. The core netlist
+build now passes ``--timescale 1ps/1ps``, which gives every file without a
+timescale the 1 ps unit of the RTL run and leaves the cell models at their
+own. The netlist has not been rebuilt and rerun with it.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -1096,8 +1095,10 @@ clocks of ``tb_bx_clocks``: clk_per fed from clk_per, clk_bx from clk_bx,
 and clk_bx from clk_per. Each bank is compared with an enable flop on every
 falling edge of clk_per for 2,000 cycles, from its first load. A copy of
 ``erc_cg_reg`` with the scan enable of the cell tied high fails the check in
-both simulators (2,917 and 2,954 mismatches). No fault was found in the
-wrapper, and no RTL was changed.
+both simulators (2,917 and 2,954 mismatches), and so does a copy with the
+cell replaced by an AND of clock and enable without the latch (2,564 and
+2,576), where an enable that rises while the clock is high gives an extra
+edge. No fault was found in the wrapper, and no RTL was changed.
 
 The builds are listed below. Verilator and the C++ compile run as two steps
 with every C++ file compiled alone, because the Verilator front end held

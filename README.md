@@ -271,7 +271,8 @@ already done. It was stopped for good in global routing.
   10. The core build now passes `--timescale 1ps/1ps`, but the netlist has
   not been rebuilt and rerun with it, so its result is not known, and seeds
   2 to 5 were not run. The ICG cell model matches an enable flop in both
-  simulators (`make gate-cg`).
+  simulators (`make gate-cg`), and the RTL double-column run with it passes
+  seeds 1 to 5 once the timescale is set.
 - `make gate-trig` has not run seeds 31 and 43 of the 64-tag lines on the
   current testbench, because each takes 14 to 40 minutes on the loaded
   machine.
