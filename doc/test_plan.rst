@@ -934,7 +934,11 @@ no build reads is shown by ``scripts/mutants_netlist.sh``, which requires the
 flattened and optimized Yosys netlist of every build holding the file to keep
 the same module items at the size of ``make elab``. The items are compared
 after sorting, because Yosys may write the same cells in another order when
-any line of the design changes. At most two rows are waived, each with its
+any line of the design changes. The check also compares the numbers Yosys
+gives its anonymous wires, which a mutant may shift without changing the
+logic. Since the region reductions this makes M79 fail it, so M79 is open
+until an equivalence check that ignores those names (eqy, or the Yosys
+equiv passes) settles it. At most two rows are waived, each with its
 reason in ``dv/mutants/waivers.tsv``. An open row names the test that will
 kill it in ``dv/mutants/open.tsv``.
 
@@ -968,7 +972,7 @@ these rows count as without a result until they run again.
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
-``unit-region``       16     13       3            0        0      0
+``unit-region``       16     13       2            0        1      0
 ``unit-trig``         25     6        0            0        0      19
 ``unit-guard``        13     11       0            1        0      1
 ``unit-cfg``          4      4        0            0        0      0
@@ -983,7 +987,7 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      0        1            0        0      3
-Total                 169    107      15           2        0      45
+Total                 169    107      14           2        1      45
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
