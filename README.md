@@ -139,10 +139,10 @@ in memory. Run times were taken while the machine ran several other jobs.
 | End-of-column buffer | 6,028 cells | `make synth` |
 | Trigger table | 42,489 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files | `make synth` |
 | Column of 48 cores with the periphery | 2,263,193 cells, 323,922 um2 | `make synth` |
-| STREAM periphery at N_DC = 200, matrix a black box | 1,199,689 cells, 174,370 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 114,674 and erc_sort 68,117 | `make synth-periph BUILD_KIND=stream`, 75 min in synthesis (most of it Yosys FSM extraction on the round-robin pointer of erc_sort), 1.4 GB; timing 12 min, 4.2 GB |
-| STREAM setup within clk_per | -1,093 ps on the fan-out of the synchronized periphery reset, which is unbuffered before placement (known issues). Every path from another flop meets, worst +783 ps (the encoder's ready into the calendar head read of erc_sort) | `make synth-periph BUILD_KIND=stream` |
-| STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to hold repair in layout), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
-| STREAM crossings | clk_per to clk_bx 147 paths, 129 through only the capture flop's reset gate and 18 through the load mux of the matrix timestamp, worst +2,330 ps. clk_bx to clk_per 15 paths, each into one flop through its own enable and reset gates, worst +2,306 ps | `make synth-periph BUILD_KIND=stream` |
+| STREAM periphery at N_DC = 200, matrix a black box | 1,198,453 cells, 173,990 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 112,773 and erc_sort 68,551 | `make synth-periph BUILD_KIND=stream`, 84 min in all with timing, 4.2 GB peak in timing |
+| STREAM setup within clk_per | +690.7 ps from every flop, the reset tree included (formerly -1,093 ps on the single reset net). The worst path runs from the encoder into the read data flops of an end-of-column FIFO | `make synth-periph BUILD_KIND=stream` |
+| STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to the flow's hold repair), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
+| STREAM crossings | clk_per to clk_bx 147 paths, 131 through one cell and 16 through more, worst +2,321.8 ps. clk_bx to clk_per 15 paths, each into one flop, 11 through one cell and 4 through more, worst +2,305.7 ps | `make synth-periph BUILD_KIND=stream` |
 | TRIG periphery at N_DC = 200, matrix a black box | 1,681,932 cells, 244,988 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,968, erc_guard 111,694 and erc_trig 45,521 | `make synth-periph BUILD_KIND=trig`, 66 min in synthesis, 1.5 GB; timing 20 min, 5.9 GB |
 | TRIG setup within clk_per | +347.6 ps from every flop, the reset tree included. The worst path runs from a configuration register of erc_cfg into the buffer flops of all 200 end-of-column buffers. The reset tree (formerly -4,676 ps) and the sweep start (formerly -205 ps) are no longer among the worst ten endpoints and are not reported on their own | `make synth-periph BUILD_KIND=trig` |
 | TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable of erc_trig, driven straight from the `o_xflags` flop of erc_guard, as in the core column), +30.8 ps (clk_bx, reset synchronizer). The figure is before placement and is left to the flow's hold repair | `make synth-periph BUILD_KIND=trig` |
@@ -242,11 +242,6 @@ other runs.
   280 flops, 48 ICG cells and two 9-bit comparators each. Going further would
   change what a region holds: ToT kept outside the entries, fewer entries
   with a larger shared pool, or the alias check moved out of the entries.
-- The STREAM periphery has not been synthesized since the periphery reset
-  became a two-row tree. Its figures above are from the single reset net,
-  which failed setup by 1,093 ps, and the same tree is built in both tops,
-  but `make synth-periph BUILD_KIND=stream` (75 minutes of synthesis) has not
-  been rerun to show that it now meets.
 - Inside a unit the leaf reset flop still drives every reset gate of that
   unit. The largest such loads are erc_guard and the merge tree of erc_evb,
   which meet timing in the TRIG periphery as they are. A third row inside a
