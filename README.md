@@ -266,10 +266,8 @@ other runs.
   the DC feet and the periphery are timed only at one core column by
   `make synth`. It runs at N_CROW=2, because the core rows only widen the
   pixel ports of the black box, and at 48 rows the front end passed 13 GB.
-  The STREAM figures come from a run that kept every module, made before the
-  target set ERC_KEEP_SIZE. Yosys takes the round-robin pointer of erc_sort
-  for a state machine, and its extraction takes most of the 75 minutes of
-  STREAM periphery synthesis.
+  Yosys takes the round-robin pointer of erc_sort for a state machine, and
+  its extraction takes most of the STREAM periphery synthesis.
 - No layout has finished. `make pnr PNR_BLOCK=erc_trig` was stopped in
   global routing and `make pnr PNR_BLOCK=erc_core` at 20 % of the first
   iteration of detailed routing, so routing, router DRC and slack on
