@@ -24,6 +24,7 @@ NO_POINTS = {
     "rtl/erc_eoc.sv":      "no procedural block, instantiated by erc_top in every top-level run",
     "rtl/erc_evb_tree.sv": "no procedural block, instantiated by erc_evb in every top-level run",
     "rtl/erc_periph.sv":   "no procedural block, instantiated by both tops in every top-level run",
+    "rtl/erc_rst_tree.sv": "no procedural block, instantiated by both tops in every top-level run",
 }
 
 
