@@ -345,8 +345,8 @@ other runs.
   some of them, but their row ids were not kept). The whole table
   (`make mutants MUTANT_SET=all`) has not been run, because a row took from
   66 s to 1,472 s with three at a time on the loaded machine, so its wall
-  time at `MUTANT_JOBS=3` is not measured. The CI set was not run again
-  either, and its 929 s is the figure from 8 cores. `make mutant-equiv` was
+  time at `MUTANT_JOBS=3` is not measured. The CI set took 944 s within
+  `make ci` on this tree. `make mutant-equiv` was
   not run whole on this tree. Its M53 and M169 proofs (37 s and 1 s, under
   110 MB), its M123, M124 and M154 proofs (under 5 s each) and the netlist
   checks of M79, M81 and M95 (10 to 15 minutes each under load, 0.7 GB peak)
