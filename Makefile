@@ -80,16 +80,29 @@ unit: $(addprefix unit-,$(UNITS))
 # each case in dv/tests/cases, and tb_top plays and compares them.
 # -----------------------------------------------------------------------------
 
-$(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
-	@mkdir -p $(BUILD)/top
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) \
-	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(BUILD)/top/obj -o ../sim \
-	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
+# A case whose file holds "build: {eoc_group: N}" runs on a testbench built
+# with end-of-column groups of N buffers, named sim_gN, and every other case
+# on sim with the default of 8.
+TOP_GROUP := sed -n 's/^build: *{eoc_group: *\([0-9]*\)}.*/\1/p'
+top_sim   = sim$(addprefix _g,$(shell $(TOP_GROUP) dv/tests/cases/$(1).yaml))
 
-$(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/sim
+# $(1) folder, $(2) simulator name, $(3) parameters, $(4) further flags
+top_build = $(VERILATOR) --binary $(VFLAGS) $(4) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) $(3) \
+  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(1)/obj$(patsubst sim%,%,$(2)) -o ../$(2) \
+  > $(1)/build$(patsubst sim%,%,$(2)).log 2>&1 || { tail -40 $(1)/build$(patsubst sim%,%,$(2)).log; exit 1; }
+
+$(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(call top_build,$(@D),sim)
+
+$(BUILD)/top/sim_g%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(call top_build,$(@D),sim_g$*,-GEOC_GROUP=$*)
+
+$(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/$$(call top_sim,$$*)
 	@mkdir -p $(BUILD)/top/$*
 	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.yaml --out $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log
-	@if $(BUILD)/top/sim $(RUNFLAGS) $(call top_args,$(BUILD)/top/$*) > $(BUILD)/top/$*/run.log 2>&1 \
+	@if $< $(RUNFLAGS) $(call top_args,$(BUILD)/top/$*) > $(BUILD)/top/$*/run.log 2>&1 \
 	  && grep "^PASS top" $(BUILD)/top/$*/run.log; then $(call known_pass,top-$*); \
 	else tail -20 $(BUILD)/top/$*/run.log; $(call known_fail,top-$*); fi
 
@@ -422,9 +435,11 @@ $(COV_DIR)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/uni
 
 $(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) \
-	  -f dv/tb/tb_top.f --top-module tb_top -Mdir $(@D)/obj -o ../sim \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(call top_build,$(@D),sim,,$(COV_FLAGS))
+
+$(COV_DIR)/top/sim_g%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(call top_build,$(@D),sim_g$*,-GEOC_GROUP=$*,$(COV_FLAGS))
 
 $(COV_DIR)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(@D)
@@ -447,13 +462,15 @@ coverage:
 	      || echo "unit-$$u run $$n" >> $(COV_DIR)/failed.txt; \
 	  done < dv/unit/$$u/seeds; \
 	done; echo "[coverage] units $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); $(MAKE) --no-print-directory $(COV_DIR)/top/sim > /dev/null \
-	  || echo "top build" >> $(COV_DIR)/failed.txt; \
+	@start=$$(date +%s); for sim in $(sort $(foreach c,$(TOP_CASES),$(call top_sim,$(c)))); do \
+	  $(MAKE) --no-print-directory $(COV_DIR)/top/$$sim > /dev/null || echo "top build $$sim" >> $(COV_DIR)/failed.txt; \
+	done; \
 	for c in $(TOP_CASES); do dir=$(COV_DIR)/top/$$c; mkdir -p $$dir; \
-	  grep -q "^top build" $(COV_DIR)/failed.txt && { echo "top-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
+	  group=$$($(TOP_GROUP) dv/tests/cases/$$c.yaml); name=sim$${group:+_g$$group}; sim=$(COV_DIR)/top/$$name; \
+	  grep -qx "top build $$name" $(COV_DIR)/failed.txt && { echo "top-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
 	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { echo "top-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
-	  $(COV_DIR)/top/sim $(RUNFLAGS) $(call top_args,$$dir) +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat \
+	  $$sim $(RUNFLAGS) $(call top_args,$$dir) +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat \
 	    > $$dir/run.log 2>&1 && grep -q "^PASS top" $$dir/run.log && continue; \
 	  case " $(KNOWN_FAIL) " in *" top-$$c "*) echo "top-$$c" >> $(COV_DIR)/xfail.txt ;; \
 	    *) echo "top-$$c" >> $(COV_DIR)/failed.txt ;; esac; \

@@ -5,11 +5,12 @@
 module erc_top
   import erc_pkg::*;
 #(
-  parameter int unsigned N_CCOL   = 2,
-  parameter int unsigned N_CROW   = 2,
-  parameter int unsigned TAG_BITS = 6,
-  localparam int unsigned N_ROWS  = 8 * N_CROW,
-  localparam int unsigned N_COLS  = 8 * N_CCOL
+  parameter int unsigned N_CCOL    = 2,
+  parameter int unsigned N_CROW    = 2,
+  parameter int unsigned TAG_BITS  = 6,
+  parameter int unsigned EOC_GROUP = 8,
+  localparam int unsigned N_ROWS    = 8 * N_CROW,
+  localparam int unsigned N_COLS    = 8 * N_CCOL
 ) (
   input  logic                             i_clk_per,
   input  logic                             i_clk_bx,
@@ -22,9 +23,8 @@ module erc_top
   output logic [LANES-1:0][LANE_W-1:0]     o_lane
 );
 
-  localparam int unsigned N_DC      = 4 * N_CCOL;
-  localparam int unsigned EOC_GROUP = 8;
-  localparam int unsigned N_GROUP   = (N_DC + EOC_GROUP - 1) / EOC_GROUP;
+  localparam int unsigned N_DC    = 4 * N_CCOL;
+  localparam int unsigned N_GROUP = (N_DC + EOC_GROUP - 1) / EOC_GROUP;
 
   // ---------------------------------------------------------------------------
   // Shared periphery

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module tb_top #(
-    parameter int unsigned N_CCOL   = 2,
-    parameter int unsigned N_CROW   = 2,
-    parameter int unsigned TAG_BITS = 6
+    parameter int unsigned N_CCOL    = 2,
+    parameter int unsigned N_CROW    = 2,
+    parameter int unsigned TAG_BITS  = 6,
+    parameter int unsigned EOC_GROUP = 8
 );
 
   import tb_link_pkg::*;
@@ -81,9 +82,10 @@ module tb_top #(
   );
 
   erc_top #(
-      .N_CCOL  (N_CCOL),
-      .N_CROW  (N_CROW),
-      .TAG_BITS(TAG_BITS)
+      .N_CCOL   (N_CCOL),
+      .N_CROW   (N_CROW),
+      .TAG_BITS (TAG_BITS),
+      .EOC_GROUP(EOC_GROUP)
   ) u_dut (
       .i_clk_per  (clk_per),
       .i_clk_bx   (clk_bx),
