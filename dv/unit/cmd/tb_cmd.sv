@@ -241,6 +241,7 @@ module tb_cmd;
   logic [15:0] m_cal_pending;
   logic [15:0] m_anchor_bx;
   logic [ 4:0] m_acted;
+  int          m_confirm_moves;
 
   task automatic model_reset();
     m_window       = '0;
@@ -336,6 +337,7 @@ module tb_cmd;
       end
     end else if (m_locked && m_miss && confirm && !(at_lock && slot)) begin
       model_move(align, rec);
+      m_confirm_moves++;
     end else if (!m_locked && confirm) begin
       m_locked       = 1;
       m_phase        = align;
@@ -1124,7 +1126,34 @@ module tb_cmd;
       expect_eq("long wipe: lock loss", stat.lock_loss - loss_before, 1);
     end
     wipe_syncs = 0;
-    quiet      = 0;
+
+    // syncs brought forward by whole symbols: the lock misses the first and
+    // moves when the hunter of its own alignment confirms the second
+    while (sym_index % SYMBOLS_PER_SYNC != 1) @(posedge clk);
+    while (tx_q.size() > 0) @(posedge clk);
+    if (sym_index % SYMBOLS_PER_SYNC != 1) fail("shift: sender passed the sync");
+    begin
+      int loss_before;
+      int moves_before;
+      int old_sync;
+      int shift;
+      loss_before  = stat.lock_loss;
+      moves_before = m_confirm_moves;
+      old_sync     = sym_index - 1;
+      shift        = $urandom_range(1, 16);
+      sym_index += shift;
+      wait_symbols(old_sync + shift + SYMBOLS_PER_SYNC + 8);
+      wait_crossings(8);
+      expect_eq("shift: locked after the missed sync", stat.locked, 1);
+      expect_eq("shift: no move before the second sync", stat.lock_loss - loss_before, 0);
+      wait_symbols(old_sync + 2 * SYMBOLS_PER_SYNC + 2);
+      wait_crossings(8);
+      expect_eq("shift: moved by the hunter", m_confirm_moves - moves_before, 1);
+      expect_eq("shift: one move counted", stat.lock_loss - loss_before, 1);
+      expect_eq("shift: locked after the move", stat.locked, 1);
+      $display("shift: syncs %0d symbols early, lock moved at the second", shift);
+    end
+    quiet = 0;
 
     // periphery reset in mid-traffic: the decoder must lock again from scratch
     wait_symbols(sym_index + $urandom_range(3, 40));
