@@ -48,8 +48,9 @@ o_lane         out  4 x 32                             lane words, one per cross
 =============  ===  =================================  ==========================================
 
 Both resets are asserted asynchronously and released synchronously inside,
-through two flops in their own domain. The rising edges of the two clocks
-coincide, and clk_per is exactly ten times clk_bx.
+through two flops in their own domain (Resets in :doc:`microarchitecture`).
+The rising edges of the two clocks coincide, and clk_per is exactly ten times
+clk_bx.
 
 Timing at the ports
 ===================

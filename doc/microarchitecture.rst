@@ -119,6 +119,16 @@ compete.
 Resets
 ------
 
+Only the reset synchronizers and the flops of the reset tree
+(``erc_rst_sync``, ``erc_rst_pipe`` and ``erc_rst_tree``) are cleared
+asynchronously from the reset pin, and all of them release synchronously.
+Every functional flop has the synchronous active-low reset of the house
+style. The asynchronous clear puts a domain in reset at once, also without a
+running clock and before its first edge. A tree flop's data input is still
+low when the pin rises, so its release from the pin is not timed. Functional
+flops take the reset as a data input, timed like any other, so no recovery or
+removal check applies to them.
+
 ``i_rst_bx_n`` and ``i_rst_per_n`` are synchronized by ``erc_rst_sync`` in
 their own domain. While the matrix is in reset its timestamp is loaded every
 crossing from the periphery, so the crossing count runs on unbroken and no
@@ -136,8 +146,10 @@ Every clk_per flop of the periphery takes its reset as a synchronous data
 input, which one net from the synchronizer could not reach in a 2.5 ns
 period. The reset therefore passes two rows of ``erc_rst_pipe`` flops after
 the synchronizer before it reaches any unit. ``erc_rst_tree`` builds the
-rows in each top, where the buffers form N_GROUP groups of 8 (N_DC / 8
-rounded up, 25 at N_DC = 200). The rows are listed below.
+rows in each top, where the buffers form N_GROUP groups of EOC_GROUP
+(N_DC / EOC_GROUP rounded up, 25 at N_DC = 200). EOC_GROUP is 8, a
+parameter of erc_top and a local constant of erc_stream_top. The rows are
+listed below.
 
 =====  ===========================================  ===========================================
 Row    Flops                                        Load of each flop
@@ -145,7 +157,7 @@ Row    Flops                                        Load of each flop
 sync   ``erc_rst_sync`` in erc_periph               every root flop (6 in erc_periph, and
                                                     N_GROUP + 2 in erc_top or N_GROUP + 3 in
                                                     erc_stream_top)
-root   one per unit, one per group of 8             one leaf, or the 8 leaves of its group
+root   one per unit, one per group of EOC_GROUP     one leaf, or the leaves of its group
        end-of-column buffers
 leaf   one per unit, one per end-of-column buffer   the reset of that one unit or buffer
 =====  ===========================================  ===========================================
