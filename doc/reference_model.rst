@@ -236,6 +236,8 @@ reset_per          a 20-crossing periphery reset in mid-traffic, a trigger symbo
                    in the first cycle after it (which does not act), relock, a
                    trigger for a crossing before the reset and a read of
                    LATENCY at its reset value
+reset_per_groups   reset_per with seed 2 at the full hit rate, played on erc_top
+                   built with end-of-column groups of 3
 regs               chip ID, write and read of seven registers, out-of-range
                    values and their limits, a write to CHIP_ID, an unlisted
                    address, the lock bit, a read in the frame after a write, a

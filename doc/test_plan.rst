@@ -14,7 +14,11 @@ Top-level cases
 ===============
 
 The top-level cases run erc_top with N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6
-against the reference model. Each event is compared exactly, or in
+against the reference model. Every case but one uses the default EOC_GROUP of
+8, where the eight end-of-column buffers form one group. reset_per_groups
+runs on a second build with EOC_GROUP = 3, so the reset tree and the sweep
+descriptor copies serve three groups, the last one of two buffers. A case
+file selects that build with the line ``build: {eoc_group: 3}``. Each event is compared exactly, or in
 conservation mode where readout timing decides whether it loses hits, and
 every status and error block and the counter relations of the case are
 checked (:doc:`testbench`). The cases are listed below with their state.
@@ -34,6 +38,8 @@ reset_bx            matrix reset alone in mid-traffic, an access in the first   
                     cycle after it
 reset_per           periphery reset alone in mid-traffic, an access in the      passes
                     first cycle after it
+reset_per_groups    reset_per at the full hit rate on three end-of-column       passes
+                    groups (EOC_GROUP 3)
 latency_change      latency and window written with triggers in flight          passes
 expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
 mask_wait           a pixel masked while its hits wait                          passes
