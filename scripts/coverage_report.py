@@ -11,10 +11,36 @@ from collections import defaultdict
 
 GOAL = 90.0
 
-# File, first and last line, reason. Points inside the range are left out of
-# the figures and listed in the report.
+# File, line of an if, text of that line and reason. The arm taken when the
+# condition holds is left out of the figures and listed in the report, and
+# the other arm still counts. An entry whose line no longer holds its text
+# fails the report, so that a line moved by an edit is never left out in its
+# place.
+FAILS_RUN = "assertion checker, taken only when {} fails, which stops the run"
 EXCLUSIONS = (
+    ("rtl/erc_core.sv", 300, "if (g_pool.u_pool.state_r[e] == TRIG_CODE",
+     FAILS_RUN.format("a_trig_key_unique") + ", and formal-region_keys proves it never does"),
+    ("rtl/erc_pool.sv", 287, "if (states[e] != ST_FREE && 32'(ridx[e]) >= REGIONS)",
+     FAILS_RUN.format("a_ridx_in_range")),
+    ("rtl/erc_pool.sv", 299, "if (states[a] == ST_TRIG && states[b] == ST_TRIG",
+     FAILS_RUN.format("a_trig_key_unique") + ", and formal-region_keys proves it never does"),
+    ("rtl/erc_pool.sv", 312, "if (hits[a] && hits[b] && ridx[a] == ridx[b])",
+     FAILS_RUN.format("a_one_request, a_one_decided or a_alloc_one_each")),
 )
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def stale_exclusions():
+    stale = []
+    for path, line, text, _ in EXCLUSIONS:
+        try:
+            with open(os.path.join(ROOT, path), encoding="latin-1") as f:
+                source = f.read().splitlines()
+        except OSError:
+            source = []
+        if line > len(source) or text not in source[line - 1]:
+            stale.append(f"{path}:{line}")
+    return stale
 
 # Files that hold no point Verilator counts although every passing
 # top-level run instantiates them, with the reason. Any other file without
@@ -59,9 +85,9 @@ def span(text, first):
     return lines
 
 
-def excluded(path, line):
-    for name, low, high, reason in EXCLUSIONS:
-        if path == name and low <= line <= high:
+def excluded(path, line, arm):
+    for name, number, _, reason in EXCLUSIONS:
+        if path == name and line == number and arm == "if":
             return reason
     return None
 
@@ -77,7 +103,7 @@ def code_coverage(points):
         if not path.startswith("rtl/"):
             continue
         first = int(p["l"])
-        reason = excluded(path, first)
+        reason = excluded(path, first, p.get("o") if p.get("t") == "branch" else None)
         if reason:
             waived[(path, reason)].add(first)
             continue
@@ -186,7 +212,7 @@ def main(argv=None):
     if not waived:
         out.append("  none")
     for (path, reason), numbers in sorted(waived.items()):
-        out.append(f"  {path} lines {min(numbers)}-{max(numbers)}: {reason}")
+        out.append(f"  {path} line {', '.join(map(str, sorted(numbers)))}: {reason}")
 
     out.append("")
     out.append("Cover points")
@@ -205,8 +231,10 @@ def main(argv=None):
 
     # A failed run or a missing figure fails the target. A figure below the
     # goal is reported above and does not.
+    stale = stale_exclusions()
     verdicts = [
         ("every coverage run passed" + (f" ({', '.join(failed)} failed)" if failed else ""), not failed),
+        ("every exclusion on its own line" + (f" ({', '.join(stale)} moved)" if stale else ""), not stale),
         ("every rtl file of the source lists measured"
          + (f" ({', '.join(unmeasured)} not)" if unmeasured else ""), not unmeasured),
         (f"line and branch figures for {len(lines)} files", bool(lines) and bool(branches)),
