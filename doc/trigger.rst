@@ -149,7 +149,9 @@ crossing count, so every BCR symbol of a crossing has arrived before its
 entry is written. A trigger reads the entry of its crossing x, which lies
 13 to 503 crossings before the first nibble of its symbol, so the entry has
 been written and not yet overwritten. A forward jump of the count is filled
-in at one crossing per cycle. Entries written before a reset are not used.
+in at one crossing per cycle. The count never moves back, so the writes
+never run more than one crossing ahead of it. Entries written before a reset
+are not used.
 
 Sweep keys
 ==========

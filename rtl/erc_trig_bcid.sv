@@ -34,19 +34,19 @@ module erc_trig_bcid
   // Crossing to write
   // ---------------------------------------------------------------------------
   // w_nxt_r is the crossing the next step writes, kept as a register so
-  // that the BCID subtraction starts from a flop.
+  // that the BCID subtraction starts from a flop. The crossing count only
+  // moves forward, by at most 512 at a time, so the writes catch up with the
+  // target and never pass it by more than one.
   logic            started_r;
   logic [BX_W-1:0] target_r;
   logic [BX_W-1:0] w_nxt_r;
   logic [BX_W-1:0] w_nxt;
   logic [BX_W-1:0] ahead;
   logic            step;
-  logic            restart;
 
-  assign w_nxt   = w_nxt_r;
-  assign ahead   = target_r - w_nxt_r;
-  assign step    = started_r && !ahead[BX_W-1];
-  assign restart = started_r && ahead[BX_W-1] && (ahead != '1);
+  assign w_nxt = w_nxt_r;
+  assign ahead = target_r - w_nxt_r;
+  assign step  = started_r && !ahead[BX_W-1];
 
   // ---------------------------------------------------------------------------
   // Pending BCRs
@@ -118,10 +118,6 @@ module erc_trig_bcid
       if (i_bx_stb && !started_r) begin
         started_r <= 1'b1;
         w_nxt_r   <= i_bx_count - BX_W'(BCID_LAG);
-      end else if (restart) begin
-        w_nxt_r <= target_r;
-        span_r  <= '0;
-        valid_r <= '0;
       end else if (step) begin
         w_nxt_r <= w_nxt_r + 1'b1;
         span_r  <= span_nxt;
@@ -202,6 +198,10 @@ module erc_trig_bcid
   // A trigger never reads a crossing that is written but not yet in the RAM.
   a_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && (valid_r != '0)) |-> !rd_back[BX_W-1]);
+
+  // Writes at most one crossing past the target
+  a_target_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> (!ahead[BX_W-1] || ahead == '1));
 
   a_no_line_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && line_done) |->
