@@ -18,10 +18,10 @@ against the reference model. Every case but one uses the default EOC_GROUP of
 8, where the eight end-of-column buffers form one group. reset_per_groups
 runs on a second build with EOC_GROUP = 3, so the reset tree and the sweep
 descriptor copies serve three groups, the last one of two buffers. A case
-file selects that build with the line ``build: {eoc_group: 3}``. Each event is compared exactly, or in
-conservation mode where readout timing decides whether it loses hits, and
-every status and error block and the counter relations of the case are
-checked (:doc:`testbench`). The cases are listed below with their state.
+file selects that build with the line ``build: {eoc_group: 3}``. Each event
+is compared exactly, or in conservation mode where readout timing decides
+whether it loses hits, and every status and error block and the counter
+relations of the case are checked (:doc:`testbench`). The cases are listed below with their state.
 
 ==================  ==========================================================  ===========
 Case                Contents                                                    State
@@ -570,34 +570,58 @@ shared with the other targets of ``make ci``, the unit part took 1,188 s, the
 TRIG top-level part 275 s and the STREAM part 327 s, and the whole
 ``make ci`` took 37 minutes.
 
-The files below the goal are listed below with the lines and branches
-missed, as the report gives them.
+``make coverage`` has not been run since the holes listed below were
+closed, so the figures above are those of the earlier run, in which these
+five files were below the goal. The table gives the lines and branches that
+run missed, with the line numbers of this tree, and what was done about
+each.
 
 ==================  ===================  ====================================================
-File                Missed               Reason and case that would reach it
+File                Missed               Outcome
 ==================  ===================  ====================================================
-erc_cmd_align       lines 122 to 127     a lock that has missed its sync moves to another
-                                         slot position that a hunter confirms, away from its
-                                         expected slot. A case that shifts the sync slot by
-                                         whole symbols after a missed sync would reach it
-erc_core            branch 294           not known. unit-region and every top-level case ran
-erc_pool            branches 287, 299,   not known. unit-region and every top-level case ran
-                    312
-erc_stream_top      lines 174 and 175,   the end-of-column FIFO overflow count. The feet
-                    branch 176           grant from a credit count, so no legal stimulus
-                                         should overflow a FIFO (formal-dcol_eoc_credit,
+erc_cmd_align       lines 122 to 127     Reached. The shift step of ``unit-cmd`` brings the
+                                         syncs forward by 1 to 16 whole symbols, so the lock
+                                         misses one sync and moves when the hunter of its
+                                         own alignment confirms the next. Every seed takes
+                                         the move once, and the ``unit-cmd`` coverage build
+                                         counts the lines three times over the three seeds.
+erc_core            branch 300           Excluded. The arm sets ``key_clash``, which fails
+                                         ``a_trig_key_unique`` and stops the run.
+                                         ``formal-region_keys`` proves that no two triggered
+                                         entries of a region and its pool share a key.
+erc_pool            branches 287, 299,   Excluded. Each arm returns 0 from the checker
+                    312                  function of ``a_ridx_in_range``,
+                                         ``a_trig_key_unique``, or ``a_one_request``,
+                                         ``a_one_decided`` and ``a_alloc_one_each``, which
+                                         then fails and stops the run. The key rule is also
+                                         proved by ``formal-region_keys``.
+erc_stream_top      lines 174 and 175,   Open. The end-of-column FIFO overflow count. The
+                    branch 176           feet grant from a credit count, so no legal stimulus
+                                         should overflow a FIFO (``formal-dcol_eoc_credit``,
                                          bounded at depth 28)
-erc_trig_bcid       lines 121 to 124     the restart of the BCID table walk. Not reached by
-                                         unit-trig or any top-level case, and the case that
-                                         reaches it has not been found
+erc_trig_bcid       lines 121 to 124     Removed. The restart reloaded the table walk when
+                    (before the change)  the crossing count fell behind the write position.
+                                         erc_tbase moves the count forward by 1 to 512
+                                         crossings at each strobe and never back, and the
+                                         walk writes one crossing per cycle up to one past
+                                         the count, so the restart could not be taken.
+                                         ``a_target_ahead`` asserts this in its place.
 ==================  ===================  ====================================================
+
+An excluded arm is taken only when its assertion fails. The assertions are
+off in reset, but from the first clock edge of a reset every entry is free
+and no excluded arm is taken, and the random state before that edge is no
+stimulus. Each exclusion in ``scripts/coverage_report.py`` names the line of
+its ``if`` and the text of that line, leaves out the arm taken when the
+condition holds and keeps the other, and the report fails when the line no
+longer holds the text. The report lists every exclusion with its reason.
 
 Every cover point bin is hit. The bins missed before (evq_full, evq_ovf,
 budget, errq_ovf, cmd_bit_flips and cmd_slip) are hit by evq_overflow,
 errq_overflow, noisy_stuck_budget, cmd_errors and cmd_slip. The cmd_slip
 flag and error bins, added with the slip report, are hit by cmd_slip and
-cmd_errors. No exclusion is used. Four files (erc_top, erc_periph, erc_eoc
-and erc_evb_tree) hold no point that Verilator counts and are listed in the
+cmd_errors. Five files (erc_top, erc_periph, erc_eoc, erc_evb_tree and
+erc_rst_tree) hold no point that Verilator counts and are listed in the
 report as such.
 
 The slice targets are not measured. The 48-column slice builds and passes

@@ -246,9 +246,11 @@ other runs.
   unit. The largest such loads are erc_guard and the merge tree of erc_evb,
   which meet timing in the TRIG periphery as they are. A third row inside a
   unit has not been built.
-- The top-level tests run at N_CCOL of 1 or 2, so each top holds one group
-  of end-of-column buffers, and the per-group reset and sweep copies are
-  only exercised with several groups by lint, `make elab` and synthesis.
+- The STREAM top-level tests run at N_CCOL of 1 or 2 with groups of 8
+  end-of-column FIFOs, so the per-group reset copies of erc_stream_top run
+  with several groups only in lint, `make elab` and synthesis. In TRIG,
+  `make top-reset_per_groups` runs the reset tree and the sweep copies with
+  three groups.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
   corner before placement, each driven straight from a flop, and are left to
