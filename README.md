@@ -98,7 +98,7 @@ Every figure below was measured by the make target named.
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
+| `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The core hit proof (`make formal-core_hits`) is undecided and listed as XFAIL, not run (known issues). Table with times in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 107 rows are killed, 14 proved equivalent, 2 waived, 1 open (M79) and 45 have no result yet (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | 14 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M81 and M95 by unchanged netlists |
@@ -249,8 +249,8 @@ other runs.
 - The STREAM top-level tests run at N_CCOL of 1 or 2 with groups of 8
   end-of-column FIFOs, so the per-group reset copies of erc_stream_top run
   with several groups only in lint, `make elab` and synthesis. In TRIG,
-  `make top-reset_per_groups` runs the reset tree and the sweep copies with
-  three groups.
+  `make top-reset_per_groups` and `make top-lanes_reset_bx_groups` run the
+  reset tree and the sweep copies with three groups.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
   corner before placement, each driven straight from a flop, and are left to
