@@ -603,12 +603,15 @@ erc_stream_top      lines 174 and 175,   Open. The end-of-column FIFO overflow c
                                          should overflow a FIFO (``formal-dcol_eoc_credit``,
                                          bounded at depth 28)
 erc_trig_bcid       lines 121 to 124     Removed. The restart reloaded the table walk when
-                    (before the change)  the crossing count fell behind the write position.
+                    (before the change)  its target, the crossing count less BCID_LAG, fell
+                                         more than one crossing behind the write position.
                                          erc_tbase moves the count forward by 1 to 512
                                          crossings at each strobe and never back, and the
                                          walk writes one crossing per cycle up to one past
-                                         the count, so the restart could not be taken.
-                                         ``a_target_ahead`` asserts this in its place.
+                                         the target, so the restart could not be taken.
+                                         ``a_target_ahead`` asserts this in its place, and
+                                         the ``unit-trig`` coverage build reaches every line
+                                         and branch of the file.
 ==================  ===================  ====================================================
 
 An excluded arm is taken only when its assertion fails. The assertions are
