@@ -214,95 +214,95 @@ Cases
 The cases are listed below. All use N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6,
 and every one can be generated with another seed through ``--seed``.
 
-=====================  =============================================================
-Case                   Contents
-=====================  =============================================================
-nominal                Poisson clusters at 3 GHz/cm2, 1 MHz Poisson
-                       triggers, window 1, latency 500, BCR every 3,564 crossings,
-                       counters read at the end
-overlap                windows 2 to 8 at latency 120. Per window, W + 1 triggers in
-                       consecutive crossings and one more sharing the last crossing
-                       of the previous, over dense clusters, so shared hits appear
-                       in up to W events
-spacing_capacity       SPACING 4 with ten triggers 1 to 4 crossings apart, then window 8
-                       and 70 triggers in consecutive crossings, whose first eight
-                       crossings fill every region of DC 0. The last 6 are rejected
-                       for capacity
-reset_bx               window 8, latency 200, a 2-crossing matrix reset in
-                       mid-traffic, a trigger in flight across it, a trigger after
-                       it for a crossing before it, and a pulse in the first cycle
-                       after it, which is ignored
-reset_per              a 20-crossing periphery reset in mid-traffic, a trigger symbol
-                       in the first cycle after it (which does not act), relock, a
-                       trigger for a crossing before the reset and a read of
-                       LATENCY at its reset value
-reset_per_groups       reset_per with seed 2 at the full hit rate, played on erc_top
-                       built with end-of-column groups of 3
-regs                   chip ID, write and read of seven registers, out-of-range
-                       values and their limits, a write to CHIP_ID, an unlisted
-                       address, the lock bit, a read in the frame after a write, a
-                       frame with a bad CRC, a stray DATA symbol, a non-codeword,
-                       the error counters and CNT_CLEAR
-pixcfg                 injection enables and their readback, calibration injection
-                       triggered at its crossing, a pixel masked while its hit
-                       waits and then unmasked, a broadcast mask of every pixel,
-                       and calibration with every enable clear
-tot_drop               nominal traffic at window 2 with CTRL.tot_drop set, so HIT
-                       lines carry ``-`` in place of the ToT
-expiry_trigger         latency 24 and 511, windows 1 and 2. Hits in five
-                       consecutive crossings of one region, triggers on the middle
-                       three, the middle one taking each pattern bit in turn, and
-                       a triggered hit of the same region in the crossing that
-                       decides the middle one
-mask_wait              a pixel masked through PIXCFG while two of its hits wait, a
-                       pulse that saturates before the mask can land and stays
-                       high past it, hits while masked and after the unmask, and
-                       a neighbour in the same region that is never masked
-latency_change         LATENCY 120 to 200, 200 to 40, then WINDOW 8 to 3, each
-                       written while a tag with 48 hits in one DC is still being
-                       swept. Crossings flushed while waiting are triggered under
-                       the new settings, followed by crossings after the
-                       history-lost point and Poisson traffic
-storm                  a 20-crossing storm of every pixel (one-crossing pulses in
-                       every other crossing) in Poisson traffic with none in the
-                       latency before it, STORM_THR 128, RATE_THR 32 with a guard
-                       window of 256, triggers on storm, holdoff, drop and
-                       recovered crossings and at 1 MHz
-storm_reset_bx         the storm with a 3-crossing matrix reset in its middle, no
-                       pulse from 9 crossings before to 5 after it, so the storm
-                       restarts after it, and a pulse in the first cycle after it
-storm_reset_per        the storm with a 20-crossing periphery reset in its
-                       holdoff, a trigger symbol in the first cycle after it,
-                       relock, a trigger for a crossing before it and traffic at
-                       the reset value of LATENCY
-sweep_lag              a storm on core column 0 triggered at every crossing with
-                       window 8, whose drain sweeps hold later sweeps back by
-                       about 1,000 crossings, and hits 512 crossings apart in one
-                       region of core column 1, both triggered
-timeout                windows of 4 with five triggers in consecutive crossings
-                       over dense hits and one full DC, in 12 groups with
-                       EVB_TIMEOUT from 2 to 8, written between groups
-truncation             window 2 and HIT_LIMIT 24 over events of up to 16 entries
-                       per crossing, one per DC slice
-col_limit              window 3 and COL_LIMIT 5 over the same kind of events
-noisy_stuck            a pixel firing every 24 crossings until RATE_THR 16 masks
-                       it (GUARD_WINDOW 0), then a pixel held high across two
-                       window strobes of a 64-crossing window, with their
-                       neighbours, error blocks, auto-mask readback and counters
-lanes_reset_bx         window-8 events of about 190 hits, each followed by a
-                       2-crossing matrix reset 5 to 50 crossings after its last
-                       decision, a trigger after each reset for a crossing before
-                       it and a pulse in the first cycle after it
-lanes_reset_bx_groups  lanes_reset_bx with seed 2, played on erc_top built with
-                       end-of-column groups of 3
-cmd_errors             20,000 crossings of bit errors at 1e-4, a lost and a
-                       repeated nibble, a burst over two syncs with triggers in
-                       every other slot around it, a write with a bad CRC and one
-                       with a flipped bit, and every command error counter
-bcr_burst              BCR symbols in 30 % to all free slots around triggered
-                       crossings (at least 12 BCRs within each latency), and BCRs
-                       on triggered crossings
-=====================  =============================================================
+=================  =============================================================
+Case               Contents
+=================  =============================================================
+nominal            Poisson clusters at 3 GHz/cm2, 1 MHz Poisson
+                   triggers, window 1, latency 500, BCR every 3,564 crossings,
+                   counters read at the end
+overlap            windows 2 to 8 at latency 120. Per window, W + 1 triggers in
+                   consecutive crossings and one more sharing the last crossing
+                   of the previous, over dense clusters, so shared hits appear
+                   in up to W events
+spacing_capacity   SPACING 4 with ten triggers 1 to 4 crossings apart, then window 8
+                   and 70 triggers in consecutive crossings, whose first eight
+                   crossings fill every region of DC 0. The last 6 are rejected
+                   for capacity
+reset_bx           window 8, latency 200, a 2-crossing matrix reset in
+                   mid-traffic, a trigger in flight across it, a trigger after
+                   it for a crossing before it, and a pulse in the first cycle
+                   after it, which is ignored
+reset_per          a 20-crossing periphery reset in mid-traffic, a trigger symbol
+                   in the first cycle after it (which does not act), relock, a
+                   trigger for a crossing before the reset and a read of
+                   LATENCY at its reset value
+reset_per_groups   reset_per with seed 2 at the full hit rate, played on erc_top
+                   built with end-of-column groups of 3
+regs               chip ID, write and read of seven registers, out-of-range
+                   values and their limits, a write to CHIP_ID, an unlisted
+                   address, the lock bit, a read in the frame after a write, a
+                   frame with a bad CRC, a stray DATA symbol, a non-codeword,
+                   the error counters and CNT_CLEAR
+pixcfg             injection enables and their readback, calibration injection
+                   triggered at its crossing, a pixel masked while its hit
+                   waits and then unmasked, a broadcast mask of every pixel,
+                   and calibration with every enable clear
+tot_drop           nominal traffic at window 2 with CTRL.tot_drop set, so HIT
+                   lines carry ``-`` in place of the ToT
+expiry_trigger     latency 24 and 511, windows 1 and 2. Hits in five
+                   consecutive crossings of one region, triggers on the middle
+                   three, the middle one taking each pattern bit in turn, and
+                   a triggered hit of the same region in the crossing that
+                   decides the middle one
+mask_wait          a pixel masked through PIXCFG while two of its hits wait, a
+                   pulse that saturates before the mask can land and stays
+                   high past it, hits while masked and after the unmask, and
+                   a neighbour in the same region that is never masked
+latency_change     LATENCY 120 to 200, 200 to 40, then WINDOW 8 to 3, each
+                   written while a tag with 48 hits in one DC is still being
+                   swept. Crossings flushed while waiting are triggered under
+                   the new settings, followed by crossings after the
+                   history-lost point and Poisson traffic
+storm              a 20-crossing storm of every pixel (one-crossing pulses in
+                   every other crossing) in Poisson traffic with none in the
+                   latency before it, STORM_THR 128, RATE_THR 32 with a guard
+                   window of 256, triggers on storm, holdoff, drop and
+                   recovered crossings and at 1 MHz
+storm_reset_bx     the storm with a 3-crossing matrix reset in its middle, no
+                   pulse from 9 crossings before to 5 after it, so the storm
+                   restarts after it, and a pulse in the first cycle after it
+storm_reset_per    the storm with a 20-crossing periphery reset in its
+                   holdoff, a trigger symbol in the first cycle after it,
+                   relock, a trigger for a crossing before it and traffic at
+                   the reset value of LATENCY
+sweep_lag          a storm on core column 0 triggered at every crossing with
+                   window 8, whose drain sweeps hold later sweeps back by
+                   about 1,000 crossings, and hits 512 crossings apart in one
+                   region of core column 1, both triggered
+timeout            windows of 4 with five triggers in consecutive crossings
+                   over dense hits and one full DC, in 12 groups with
+                   EVB_TIMEOUT from 2 to 8, written between groups
+truncation         window 2 and HIT_LIMIT 24 over events of up to 16 entries
+                   per crossing, one per DC slice
+col_limit          window 3 and COL_LIMIT 5 over the same kind of events
+noisy_stuck        a pixel firing every 24 crossings until RATE_THR 16 masks
+                   it (GUARD_WINDOW 0), then a pixel held high across two
+                   window strobes of a 64-crossing window, with their
+                   neighbours, error blocks, auto-mask readback and counters
+lanes_reset_bx     window-8 events of about 190 hits, each followed by a
+                   2-crossing matrix reset 5 to 50 crossings after its last
+                   decision, a trigger after each reset for a crossing before
+                   it and a pulse in the first cycle after it
+lanes_bx_groups    lanes_reset_bx with seed 2, played on erc_top built with
+                   end-of-column groups of 3
+cmd_errors         20,000 crossings of bit errors at 1e-4, a lost and a
+                   repeated nibble, a burst over two syncs with triggers in
+                   every other slot around it, a write with a bad CRC and one
+                   with a flipped bit, and every command error counter
+bcr_burst          BCR symbols in 30 % to all free slots around triggered
+                   crossings (at least 12 BCRs within each latency), and BCRs
+                   on triggered crossings
+=================  =============================================================
 
 The nominal case runs at the full 3 GHz/cm2.
 

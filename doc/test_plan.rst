@@ -16,66 +16,66 @@ Top-level cases
 The top-level cases run erc_top with N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6
 against the reference model. Every case but two uses the default EOC_GROUP of
 8, where the eight end-of-column buffers form one group. reset_per_groups and
-lanes_reset_bx_groups run on a second build with EOC_GROUP = 3, so the reset
-tree and the sweep descriptor copies serve three groups, the last one of two
+lanes_bx_groups run on a second build with EOC_GROUP = 3, so the reset tree
+and the sweep descriptor copies serve three groups, the last one of two
 buffers. A case file selects that build with the line
-``build: {eoc_group: 3}``. Each event
-is compared exactly, or in conservation mode where readout timing decides
-whether it loses hits, and every status and error block and the counter
-relations of the case are checked (:doc:`testbench`). The cases are listed below with their state.
+``build: {eoc_group: 3}``. Each event is compared exactly, or in
+conservation mode where readout timing decides whether it loses hits, and
+every status and error block and the counter relations of the case are
+checked (:doc:`testbench`). The cases are listed below with their state.
 
-======================  ==========================================================  ===========
-Case                    Contents                                                    State
-======================  ==========================================================  ===========
-nominal                 3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      passes
-                        3,564 crossings, timestamp and tag wrap at full load
-overlap                 windows 2 to 8 with spacing 1, shared hits                  passes
-spacing_capacity        triggers too close and beyond the tags in flight            passes
-regs                    register writes and reads through the command input and     passes
-                        the lanes, chip ID
-pixcfg                  mask and injection configuration, calibration injection     passes
-tot_drop                events without ToT                                          passes
-reset_bx                matrix reset alone in mid-traffic, an access in the first   passes
-                        cycle after it
-reset_per               periphery reset alone in mid-traffic, an access in the      passes
-                        first cycle after it
-reset_per_groups        reset_per at the full hit rate on three end-of-column       passes
-                        groups (EOC_GROUP 3)
-latency_change          latency and window written with triggers in flight          passes
-expiry_trigger          a trigger on the crossing where a hit's latency expires     passes
-mask_wait               a pixel masked while its hits wait                          passes
-storm                   20-crossing whole-matrix storm followed by normal           passes
-                        triggers, storm and hits_lost flags, drained events, no
-                        auto-mask, recovery bound of :doc:`guard`
-storm_reset_bx          matrix reset alone during the storm, an access in the       passes
-                        first cycle after it
-storm_reset_per         periphery reset alone during the storm, an access in the    passes
-                        first cycle after it
-sweep_lag               sweeps held back past 512 crossings by a drained storm      passes
-timeout                 event builder timeout with overlapping windows              passes
-truncation              events over the hit limit                                   passes
-col_limit               columns over the column limit                               passes
-noisy_stuck             hot and stuck pixels auto-masked under the budget           passes
-lanes_reset_bx          matrix reset while events are read out and on the lanes     passes
-lanes_reset_bx_groups   lanes_reset_bx with seed 2 on three end-of-column groups    passes
-                        (EOC_GROUP 3)
-cmd_errors              command bit errors, nibble slips and a sync burst, a        passes
-                        CMD_SLIP block for every move and loss of the lock
-bcr_burst               four or more BCRs within one latency                        passes
-evq_overflow            window-8 sweeps hold the event builder while triggers at    passes
-                        every crossing fill the event queue, triggers lost,
-                        EVQ_OVF and ERRQ_OVF blocks
-errq_overflow           a status block in every crossing against CTRL_CAP 15, so    passes
-                        the error queue overflows, ERRQ_OVF blocks
-noisy_stuck_budget      noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
-                        region, BUDGET block
-clear_hold              two hot regions of one DC, the upper one flagged CLR_HOLD   passes
-                        crossings after the lower one is taken
-clear_hold_early        the same, CLR_HOLD - 1 crossings after                      passes
-clear_hold_late         the same, CLR_HOLD + 1 crossings after                      passes
-cmd_slip                a lost nibble makes the misaligned window after a trigger   passes
-                        symbol a trigger, cmd_slip flag and CMD_SLIP block
-======================  ==========================================================  ===========
+==================  ==========================================================  ===========
+Case                Contents                                                    State
+==================  ==========================================================  ===========
+nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      passes
+                    3,564 crossings, timestamp and tag wrap at full load
+overlap             windows 2 to 8 with spacing 1, shared hits                  passes
+spacing_capacity    triggers too close and beyond the tags in flight            passes
+regs                register writes and reads through the command input and     passes
+                    the lanes, chip ID
+pixcfg              mask and injection configuration, calibration injection     passes
+tot_drop            events without ToT                                          passes
+reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
+                    cycle after it
+reset_per           periphery reset alone in mid-traffic, an access in the      passes
+                    first cycle after it
+reset_per_groups    reset_per at the full hit rate on three end-of-column       passes
+                    groups (EOC_GROUP 3)
+latency_change      latency and window written with triggers in flight          passes
+expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
+mask_wait           a pixel masked while its hits wait                          passes
+storm               20-crossing whole-matrix storm followed by normal           passes
+                    triggers, storm and hits_lost flags, drained events, no
+                    auto-mask, recovery bound of :doc:`guard`
+storm_reset_bx      matrix reset alone during the storm, an access in the       passes
+                    first cycle after it
+storm_reset_per     periphery reset alone during the storm, an access in the    passes
+                    first cycle after it
+sweep_lag           sweeps held back past 512 crossings by a drained storm      passes
+timeout             event builder timeout with overlapping windows              passes
+truncation          events over the hit limit                                   passes
+col_limit           columns over the column limit                               passes
+noisy_stuck         hot and stuck pixels auto-masked under the budget           passes
+lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
+lanes_bx_groups     lanes_reset_bx with seed 2 on three end-of-column groups    passes
+                    (EOC_GROUP 3)
+cmd_errors          command bit errors, nibble slips and a sync burst, a        passes
+                    CMD_SLIP block for every move and loss of the lock
+bcr_burst           four or more BCRs within one latency                        passes
+evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
+                    every crossing fill the event queue, triggers lost,
+                    EVQ_OVF and ERRQ_OVF blocks
+errq_overflow       a status block in every crossing against CTRL_CAP 15, so    passes
+                    the error queue overflows, ERRQ_OVF blocks
+noisy_stuck_budget  noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
+                    region, BUDGET block
+clear_hold          two hot regions of one DC, the upper one flagged CLR_HOLD   passes
+                    crossings after the lower one is taken
+clear_hold_early    the same, CLR_HOLD - 1 crossings after                      passes
+clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
+cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
+                    symbol a trigger, cmd_slip flag and CMD_SLIP block
+==================  ==========================================================  ===========
 
 The checks that each bad-input case adds are given below.
 

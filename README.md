@@ -249,7 +249,7 @@ other runs.
 - The STREAM top-level tests run at N_CCOL of 1 or 2 with groups of 8
   end-of-column FIFOs, so the per-group reset copies of erc_stream_top run
   with several groups only in lint, `make elab` and synthesis. In TRIG,
-  `make top-reset_per_groups` and `make top-lanes_reset_bx_groups` run the
+  `make top-reset_per_groups` and `make top-lanes_bx_groups` run the
   reset tree and the sweep copies with three groups.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
