@@ -14,15 +14,21 @@ Top-level cases
 ===============
 
 The top-level cases run erc_top with N_CCOL = 2, N_CROW = 2 and TAG_BITS = 6
-against the reference model. Every case but two uses the default EOC_GROUP of
-8, where the eight end-of-column buffers form one group. reset_per_groups and
-lanes_bx_groups run on a second build with EOC_GROUP = 3, so the reset tree
-and the sweep descriptor copies serve three groups, the last one of two
-buffers. A case file selects that build with the line
-``build: {eoc_group: 3}``. Each event is compared exactly, or in
+against the reference model. Each event is compared exactly, or in
 conservation mode where readout timing decides whether it loses hits, and
 every status and error block and the counter relations of the case are
-checked (:doc:`testbench`). The cases are listed below with their state.
+checked (:doc:`testbench`).
+
+Every case but two uses the default EOC_GROUP of 8, where the eight
+end-of-column buffers form one group. reset_per_groups and lanes_bx_groups
+run on a second build with EOC_GROUP = 3, so the reset tree and the sweep
+descriptor copies serve three groups, the last one of two buffers. A case
+file selects that build with the line ``build: {eoc_group: 3}``. In a copy
+of erc_top whose group count was rounded down, so that DCs 6 and 7 had no
+sweep copy, reset_per_groups failed on ``a_start_closed`` of the
+end-of-column buffer of DC 7.
+
+The cases are listed below with their state.
 
 ==================  ==========================================================  ===========
 Case                Contents                                                    State
