@@ -236,6 +236,8 @@ reset_per          a 20-crossing periphery reset in mid-traffic, a trigger symbo
                    in the first cycle after it (which does not act), relock, a
                    trigger for a crossing before the reset and a read of
                    LATENCY at its reset value
+reset_per_groups   reset_per with seed 2 at the full hit rate, played on erc_top
+                   built with end-of-column groups of 3
 regs               chip ID, write and read of seven registers, out-of-range
                    values and their limits, a write to CHIP_ID, an unlisted
                    address, the lock bit, a read in the frame after a write, a
@@ -291,6 +293,8 @@ lanes_reset_bx     window-8 events of about 190 hits, each followed by a
                    2-crossing matrix reset 5 to 50 crossings after its last
                    decision, a trigger after each reset for a crossing before
                    it and a pulse in the first cycle after it
+lanes_bx_groups    lanes_reset_bx with seed 2, played on erc_top built with
+                   end-of-column groups of 3
 cmd_errors         20,000 crossings of bit errors at 1e-4, a lost and a
                    repeated nibble, a burst over two syncs with triggers in
                    every other slot around it, a write with a bad CRC and one
