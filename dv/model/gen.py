@@ -28,12 +28,13 @@ REG_SETTLE    = 8     # crossings from a frame's last nibble to its effect
 POINT_MARGIN  = 8     # uncertainty of a history-lost point or flush
 QUIET_MARGIN  = 16    # pulse-free edges around a reset or mask change
 
-# The player holds the last nibble after E. Repeated, this one is no
-# codeword, so the held stream cannot act as a trigger.
-PARK_NIBBLE   = 0x3
+# Sync intervals of the kept stream that the decoder model runs past K
+TAIL_INTERVALS = 4
 
-# Crossings a hit may take to reach the chip counters
+# Crossings a hit may take to reach the chip counters, and the edges before
+# the last low edge of a periphery reset whose hits are counted after it
 COUNT_SETTLE  = 32
+RESET_COUNTED = 3
 
 # Crossings from a leading edge to its status word at the column foot, and
 # the hold of a double column after the guard takes one of its regions
@@ -59,15 +60,12 @@ FLAG_STUCK    = 2
 # Command slips are reported once the event format carries their flag
 CMD_SLIP_REPORTS = "cmd_slip" in FLAG_NAMES
 
-# The played stream ends in the parked nibble after a sync, so the decoder
-# loses its lock at the second missed sync slot and reports the loss, with
-# nothing acted since that sync
-PARK_LOSS_SPAN = 2 * params.SYNC_INTERVAL * params.NIBBLES + 1
-
 
 class CaseError(Exception):
     pass
 
+
+RESET_REGS = {"LATENCY": 500, "WINDOW": 1, "SPACING": 1}
 
 WIDTH = {"CTRL": 1, "LATENCY": 9, "WINDOW": 4, "SPACING": 8, "HIT_LIMIT": 16, "COL_LIMIT": 14,
          "EVB_TIMEOUT": 16, "STORM_THR": 16, "STORM_HOLDOFF": 8, "RATE_THR": 8, "GUARD_WINDOW": 16,
@@ -130,6 +128,7 @@ class Builder:
         self.loss_everywhere = ()
         self.drain = case.get("drain", DRAIN)
         self.nibble_override = None
+        self.nibble_shift = 0
         self.decoder_counts = {}
         self.after_run = []
 
@@ -344,20 +343,52 @@ class Builder:
         return end
 
     def reset_per(self, n, length):
+        """Periphery reset at edges n .. n + length - 1. Every entry of a hit
+        sampled before the history-lost point is freed, and hits from it on
+        are recorded."""
         end = n + length
+        first = self.first_recorded(end)
         self.resets.append((n, "per", length))
-        self.wipes.append(Wipe(n, end + params.RESET_SYNC_EDGES + POINT_MARGIN, "reset_per"))
-        self.history.append(HistoryPoint(n, end, end + params.RESET_SYNC_EDGES + POINT_MARGIN))
+        self.wipes.append(Wipe(n, first - 1, "reset_per"))
+        self.history.append(HistoryPoint(n, first, first))
         self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
-        self.quiet.append((n - QUIET_MARGIN, end + QUIET_MARGIN))
         self.reg_log.append((n, end + params.RESET_SYNC_EDGES, "*", None))
-        self.reg_log.append((n, end + params.RESET_SYNC_EDGES, "LATENCY", 500))
-        self.latency_changes.append((n, 500))
+        for name, value in RESET_REGS.items():
+            self.reg_log.append((n, end + params.RESET_SYNC_EDGES, name, value))
+        self.latency_changes.append((n, RESET_REGS["LATENCY"]))
         for name in list(self.regs):
             self.regs[name] = None
-        self.regs["LATENCY"] = 500
+        self.regs.update(RESET_REGS)
         self.per_resets.append((n, end))
         return end
+
+    @staticmethod
+    def first_recorded(end):
+        """First edge whose hits survive a periphery reset that ends at end.
+        The count restarts at edge end + 2 (e + 3), which takes the flush,
+        and the history-lost point lies two crossings later."""
+        return end + params.RESET_SYNC_EDGES + 1 + params.EDGE_PIPE
+
+    def epochs(self):
+        """(first edge, offset) of the crossing count after every periphery
+        reset, C(n) = n + offset."""
+        spans = sorted(self.resets)
+        per = [(n, n + length - 1) for n, domain, length in spans if domain == "per"]
+        bx = [(n, n + length - 1) for n, domain, length in spans if domain == "bx"]
+        epochs = []
+        for start, last in per:
+            both = [b for n, b in bx if n <= last + 2 and b >= start - 1]
+            if not epochs:
+                if not both:
+                    raise CaseError("the first periphery reset must come with a matrix reset")
+                epochs.append((last + 3, -(max(both) + 2)))
+                continue
+            if both:
+                raise CaseError(f"matrix reset with the periphery reset at {start}")
+            before = (last + 3 + epochs[-1][1]) % params.BX_MOD
+            after = (before - 1) % 512 + 1
+            epochs.append((last + 3, after - (last + 3)))
+        return epochs
 
     # -------------------------------------------------------------------------
     # Model
@@ -405,6 +436,7 @@ class Builder:
         model.ecr_edges = self.ecr_edges
         model.latency_changes = self.latency_changes
         model.periphery_resets = self.per_resets
+        model.epochs = self.epochs()
         model.reset_loss = self.case.get("reset_loss", False)
         self.model = model
         events = model.run()
@@ -498,20 +530,43 @@ class Builder:
     # -------------------------------------------------------------------------
     # Files
     # -------------------------------------------------------------------------
+    def sync_end(self):
+        """First sync slot after every placed command."""
+        slot = self.stream.last_slot() + 1
+        return ((slot + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
+
+    def command_records(self):
+        """Nibbles up to a sync slot, then K, from which the player sends SYNC
+        and IDLE to the end of the run. A stream that stopped there would make
+        the decoder declare a loss of its own. A played stream that lost n
+        nibbles net (nibble_shift) reaches that sync slot n edges early."""
+        keep = self.stream.edge(self.sync_end()) - self.nibble_shift
+        nibbles = self.nibble_override or self.stream.nibble_stream(self.sync_end())
+        records = [(edge, 2, f"C {edge} {nibble:x}") for edge, nibble in nibbles if edge < keep]
+        records.append((keep, 2, f"K {keep}"))
+        return records
+
+    def played_nibbles(self, intervals=TAIL_INTERVALS):
+        """Every nibble the player sends from the reset release, with the
+        kept stream for some sync intervals past K, for the decoder model."""
+        records = self.command_records()
+        keep = records[-1][0]
+        played = [(int(text.split()[1]), int(text.split()[2], 16)) for _, _, text in records[:-1]]
+        lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, played[0][0])]
+        tail = []
+        for k in range(intervals * params.SYNC_INTERVAL):
+            symbol = command.SYNC if k % params.SYNC_INTERVAL == 0 else command.IDLE
+            tail += [(keep + params.NIBBLES * k + j, v) for j, v in enumerate(command.nibbles(symbol))]
+        return lead + played + tail, keep
+
     def write_files(self, out, events, tot_drop=False):
         os.makedirs(out, exist_ok=True)
-        last_cmd = self.stream.last_slot() + 1
-        last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
         records = []
         for n, domain, length in self.resets:
             records.append((n, 0, f"R {n} {domain} {length}"))
         for n, col, row, length in sorted(self.pulses):
             records.append((n, 1, f"H {n} {col} {row} {length}"))
-        nibbles = self.nibble_override or self.stream.nibble_stream(last_cmd)
-        for edge, nibble in nibbles:
-            records.append((edge, 2, f"C {edge} {nibble:x}"))
-        park = self.stream.edge(last_cmd + 1)
-        records.append((park, 2, f"C {park} {PARK_NIBBLE:x}"))
+        records += self.command_records()
         last = max(r[0] for r in records)
         last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
         records.append((last, 3, f"E {last}"))
@@ -536,9 +591,6 @@ class Builder:
                     f.write(line + "\n")
 
         blocks = list(self.blocks)
-        if CMD_SLIP_REPORTS:
-            blocks.append(("ERR", ERR_CMD_SLIP << 52 | PARK_LOSS_SPAN << 11 | 1 << 10,
-                           0xF << 52 | 0x1FF << 11 | 0x3F << 5))
         with open(os.path.join(out, "blocks.txt"), "w") as f:
             for kind, value, care in blocks:
                 value = value(self) if callable(value) else value
@@ -625,7 +677,12 @@ def _last_reset(b, edge):
 
 
 def _hits_since_reset(b, edge):
+    """Hits counted since the last periphery reset, which restarts the
+    counters. Hits sampled from three edges before its last low edge on
+    reach them after the restart."""
     begin = _last_reset(b, edge)
+    if begin:
+        begin -= 1 + RESET_COUNTED
     if any(edge - COUNT_SETTLE <= h.crossing <= edge for h in b.model.hits):
         raise CaseError(f"hits near the counter read at edge {edge} may or may not be counted")
     return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
@@ -801,24 +858,40 @@ def case_reset_bx(b):
 
 
 def case_reset_per(b):
+    """Periphery reset alone in mid-traffic. Hits arrive before, during and
+    right after it, and window-1 triggers after the relock cover crossings
+    on both sides of the first recorded edge, before and after the first
+    BCR. LATENCY and WINDOW keep their reset values, because a write of
+    either would flush the hits that wait after the reset."""
     start = preamble(b)
     cfg = b.case
     latency = b.regs["LATENCY"]
     rate = cfg.get("rate_scale", 0.5)
     trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
     length = cfg.get("reset_edges", 20)
+    for name in ("LATENCY", "WINDOW", "SPACING"):
+        if cfg["registers"].get(name, RESET_REGS[name]) != RESET_REGS[name]:
+            raise CaseError(f"{name} must keep its reset value across the periphery reset")
 
     # Traffic before the reset, events out before it starts
     traffic_end = start + cfg.get("traffic", 3000)
-    b.random_hits(start, traffic_end, rate)
     poisson_triggers(b, start + 1, traffic_end - latency, trig_rate)
     n = after_events(b) + 200
-    while (n + length - STREAM_START) % params.NIBBLES:
+    while ((n + length - STREAM_START) % params.NIBBLES
+           or not all(b.trigger_slot_free(x) for x in range(n + length - 1, n + length + 10))):
         n += 1
     end = b.reset_per(n, length)
-    b.random_hits(traffic_end, n - QUIET_MARGIN, rate)
-    x_before = n - 60
-    cluster(b, x_before, 2, 10)
+    first = b.first_recorded(end)
+
+    # Clusters from before the reset to just after its first recorded edge,
+    # a pulse held through the reset and one that starts in it
+    offsets = cfg.get("cluster_offsets", (-60, -4, -1, 0, 2, length - 1, length, length + 1,
+                                          length + 2, length + 3, length + 4, length + 5, length + 8))
+    crossings = [n + offset for offset in offsets]
+    for k, x in enumerate(crossings):
+        cluster(b, x, 2 * (k % 7), 1 + 4 * (k // 7))
+    b.pulse(n - 3, 14, 14, length + 12)
+    b.pulse(n + 5, 15, 13, length + 4)
 
     # A trigger symbol in the first cycle after the reset must not act
     slot = b.stream.slot_at(end)
@@ -826,19 +899,27 @@ def case_reset_per(b):
         raise CaseError("first slot after the periphery reset is a sync slot")
     b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
 
-    # Relock, window, then a trigger for a crossing before the reset
-    b.write(b.lock_edge, "WINDOW", b.case["registers"]["WINDOW"])
-    act = b.write(b.lock_edge, "SPACING", b.case["registers"]["SPACING"])
-    b.trigger(x_before)
-    b.read(act, "LATENCY", 500)
-    edge = b.bcr(act + 8)
-    for name, value in b.case["registers"].items():
-        if name not in ("WINDOW", "SPACING", "LATENCY"):
+    # Triggers after the relock, for the clusters and Poisson crossings up
+    # to the first BCR
+    for x in crossings:
+        b.trigger(x)
+    b.trigger(n - 3)
+    b.trigger(n + 5)
+    taken = {t.crossing for t in b.triggers}
+    for x in stimulus.draw_trigger_crossings(b.rng, first, b.lock_edge, cfg.get("reset_trigger_rate", 0.1)):
+        if x not in taken:
+            b.trigger(x, required=False)
+
+    # Relock, a read at the reset value, BCR, then the case's other registers
+    edge = b.read(b.lock_edge, "LATENCY", RESET_REGS["LATENCY"])
+    edge = b.bcr(b.lock_edge)
+    for name, value in cfg["registers"].items():
+        if name not in RESET_REGS:
             edge = b.write(edge, name, int(value))
 
-    # Traffic after the reset
+    # Traffic through the reset and after it
     after = max(edge, b.bcr_edges[-1]) + 2 * POINT_MARGIN
-    b.random_hits(after, after + cfg.get("traffic", 3000), rate)
+    b.random_hits(start, after + cfg.get("traffic", 3000), rate)
     poisson_triggers(b, after + 1, after + cfg.get("traffic", 3000), trig_rate)
     edge = after_events(b)
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
@@ -1636,9 +1717,7 @@ def case_cmd_errors(b):
                      if name in b.decoder_counts else COUNTERS[name](b, e))
 
     # Corrupt the clean stream
-    last_cmd = b.stream.last_slot() + 1
-    last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
-    clean = list(b.stream.nibble_stream(last_cmd))
+    clean = list(b.stream.nibble_stream(b.sync_end()))
     first_edge = clean[0][0]
     nibbles = list(clean)
     flips = 0
@@ -1674,8 +1753,7 @@ def case_cmd_errors(b):
     b.nibble_override = nibbles
 
     # Decoder model, from the reset release with zero nibbles
-    lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, first_edge)]
-    decoder = command.Decoder().run(lead + nibbles, snapshot_at=reads_from)
+    decoder, keep = run_decoder(b, reads_from)
     b.decoder_counts = {"CMD_INVALID": decoder.snapshot["invalid"], "CMD_CRC": decoder.snapshot["crc"],
                         "CMD_MALFORMED": decoder.snapshot["malformed"],
                         "CMD_LOCK_LOSS": decoder.snapshot["lock_loss"],
@@ -1706,7 +1784,7 @@ def case_cmd_errors(b):
         elif kind == "cal":
             raise CaseError(f"a calibration symbol acts at edge {first}")
 
-    timed = bcid_blocks(decoder)
+    timed = bcid_blocks(decoder, keep)
     mismatches = len(timed)
     timed += slip_reports(b, decoder)
     b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
@@ -1727,10 +1805,21 @@ def case_cmd_errors(b):
     b.triggers = triggers
 
 
-def bcid_blocks(decoder):
+def run_decoder(b, snapshot_at=None):
+    """Decoder model over the played stream. Returns it and the edge of K."""
+    played, keep = b.played_nibbles()
+    decoder = command.Decoder().run(played, snapshot_at=snapshot_at)
+    late = [slip for slip in decoder.slips if slip["edge"] >= keep]
+    if late:
+        raise CaseError(f"the decoder model loses or moves its lock in the kept stream at {late[0]['edge']}")
+    return decoder, keep
+
+
+def bcid_blocks(decoder, keep):
     """BCID check of the guard on the syncs that acted: the phase of the
     first sync after the last BCR, compared at every later sync. Returns the
-    BCID blocks with their time and kind for ordering."""
+    BCID blocks with their time and kind for ordering. A mismatch in the
+    kept stream after K would repeat to the end of the run."""
     bcr, recorded = None, None
     timed = []
     for first, kind, _ in decoder.acted:
@@ -1741,6 +1830,8 @@ def bcid_blocks(decoder):
             if recorded is None:
                 recorded = phase
             elif phase != recorded:
+                if first >= keep:
+                    raise CaseError(f"the kept stream gives a BCID mismatch at every sync from {first}")
                 timed.append((first + params.NIBBLES - 1, ERR_BCID,
                               ("ERR", ERR_BCID << 52 | recorded << 29 | phase << 22, 0xF << 52 | 0x3FFF << 22)))
     return timed
@@ -1825,23 +1916,25 @@ def case_cmd_slip(b):
     b.trigger(after)
     end = after_events(b)
     b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.05))
-    edge = b.read(end, "CMD_LOCK_LOSS", 1)
+
+    # The move shifts the sync phase, so every later sync is a BCID mismatch
+    # until a BCR records the new phase
+    edge = b.bcr(end)
+    edge = b.read(edge + params.SYNC_INTERVAL * params.NIBBLES, "CMD_LOCK_LOSS", 1)
     b.read(edge, "BCID_ERR", lambda b, edge: sum(t < edge - params.NIBBLES for t in b.bcid_times))
 
     # The stream with one nibble lost in the idle stretch before the symbol
-    last_cmd = b.stream.last_slot() + 1
-    last_cmd = ((last_cmd + interval) // interval) * interval
-    clean = list(b.stream.nibble_stream(last_cmd))
+    clean = list(b.stream.nibble_stream(b.sync_end()))
     first_edge = clean[0][0]
     values = [v for _, v in clean]
     index = b.stream.edge(good + cfg.get("drop_after", 8), 1) - first_edge
     del values[index]
     values.append(values[-4])
     b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.nibble_shift = 1
     b.notes.append(f"nibble lost at edge {first_edge + index}")
 
-    lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, first_edge)]
-    decoder = command.Decoder().run(lead + b.nibble_override)
+    decoder, keep = run_decoder(b)
     moves = [s for s in decoder.slips if s["edge"] > b.stream.edge(good)]
     misaligned = [a for a in decoder.acted if a[1] == "trigger" and moves
                   and b.stream.edge(good) < a[0] < moves[0]["edge"]]
@@ -1849,7 +1942,8 @@ def case_cmd_slip(b):
         raise CaseError(f"expected one misaligned trigger and one move, got {misaligned} and {moves}")
     b.notes.append(f"misaligned trigger {misaligned[0]}, move {moves[0]}")
     b.triggers = decoded_triggers(b, decoder)
-    timed = bcid_blocks(decoder)
+    b.bcr_edges = [first for first, kind, _ in decoder.acted if kind == "bcr"]
+    timed = bcid_blocks(decoder, keep)
     b.bcid_times = [t for t, _, _ in timed]
     timed += slip_reports(b, decoder)
     b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]

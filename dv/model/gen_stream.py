@@ -180,27 +180,6 @@ class StreamBuilder(gen.Builder):
             self.regs[name] = None
         return end
 
-    def epochs(self):
-        """(first edge, offset) of the crossing count after every periphery
-        reset, C(n) = n + offset."""
-        spans = sorted(self.resets)
-        per = [(n, n + length - 1) for n, domain, length in spans if domain == "per"]
-        bx = [(n, n + length - 1) for n, domain, length in spans if domain == "bx"]
-        epochs = []
-        for start, last in per:
-            both = [b for n, b in bx if n <= last + 2 and b >= start - 1]
-            if not epochs:
-                if not both:
-                    raise CaseError("the first periphery reset must come with a matrix reset")
-                epochs.append((last + 3, -(max(both) + 2)))
-                continue
-            if both:
-                raise CaseError(f"matrix reset with the periphery reset at {start}")
-            before = (last + 3 + epochs[-1][1]) % fr.BX_MOD
-            after = (before - 1) % 512 + 1
-            epochs.append((last + 3, after - (last + 3)))
-        return epochs
-
     # -------------------------------------------------------------------------
     # Model
     # -------------------------------------------------------------------------
@@ -238,7 +217,7 @@ class StreamBuilder(gen.Builder):
                         hit.fate = WIPE
             for span in self.per_spans:
                 written = latest + SORT_RELEASE + 3 * 16
-                if span.start <= key[0] <= span.end + 2:
+                if span.start <= key[0] <= span.end + 1:
                     for hit in entries[key]:
                         hit.fate = LOST
                 elif key[0] < span.start <= written:
@@ -387,8 +366,6 @@ class StreamBuilder(gen.Builder):
                 f.write(f"RDBK {addr:04x} {data:08x}\n")
 
         errors = list(self.errors)
-        if gen.CMD_SLIP_REPORTS:
-            errors.append(f"ERR CMD_SLIP * {gen.PARK_LOSS_SPAN} 1 00")
         with open(os.path.join(out, "errors.txt"), "w") as f:
             for line in sorted(errors):
                 f.write(line + "\n")
@@ -450,17 +427,12 @@ class StreamBuilder(gen.Builder):
         return out
 
     def _write_stim(self, out):
-        last_cmd = self.stream.last_slot() + 1
-        last_cmd = ((last_cmd + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
         records = []
         for n, domain, length in self.resets:
             records.append((n, 0, f"R {n} {domain} {length}"))
         for n, col, row, length in sorted(self.pulses):
             records.append((n, 1, f"H {n} {col} {row} {length}"))
-        for edge, nibble in self.stream.nibble_stream(last_cmd):
-            records.append((edge, 2, f"C {edge} {nibble:x}"))
-        park = self.stream.edge(last_cmd + 1)
-        records.append((park, 2, f"C {park} {gen.PARK_NIBBLE:x}"))
+        records += self.command_records()
         last = max(r[0] for r in records)
         last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
         records.append((last, 3, f"E {last}"))
@@ -749,6 +721,10 @@ def case_reset_per(b):
         spread_cluster(b, n + offset, 2 + 2 * k, 1 + 2 * k, 2, 2, (2, 5, 9, 3))
     b.random_hits(edge, end + 300, rate)
     b.pulse(end, 5, 5, 2)
+
+    # The last edge whose hits are lost and the first recorded one
+    spread_cluster(b, end + 1, 12, 2, 2, 1, (4, 7))
+    spread_cluster(b, end + 2, 12, 6, 2, 2, (3, 6, 1, 15))
 
     # A read in the first symbol after the reset must not act, the decoder
     # being unlocked

@@ -17,6 +17,7 @@ POOL_ENTRIES     = 4
 TS_W             = 9
 BCID_W           = 12
 BCID_MOD         = 1 << BCID_W
+BX_MOD           = 1 << 16
 TOT_SAT          = 15
 DEC_PIPE         = 8
 EDGE_PIPE        = 1    # crossings of the matrix edge registers, inside DEC_PIPE

@@ -111,11 +111,15 @@ class StreamModel:
 
     def hist_lost_range(self, crossing):
         """(may, must) for the hist_lost flag of a frame of this crossing.
+        The first recorded crossing after a periphery reset carries it.
 
         A frame written before the reset starts cannot know of it, so the flag
         is required only where the slot is released after the start.
         """
         may = must = False
+        for span in self.per_resets:
+            if crossing == span.end + 2:
+                may = must = True
         for span in self.bx_resets:
             if span.start - STR_AGE_MAX <= crossing <= span.end + 1:
                 may = True

@@ -212,10 +212,12 @@ class Cases(unittest.TestCase):
             builder, _, _ = gen_stream.generate(case, out)
         span = builder.per_spans[0]
         for hit in builder.model.hits:
-            if span.start <= hit.crossing <= span.end + 2:
+            if span.start <= hit.crossing <= span.end + 1:
                 self.assertEqual(hit.fate, LOST)
-            if hit.crossing > span.end + 2:
+            if hit.crossing > span.end + 1:
                 self.assertEqual(hit.fate, SENT)
+        self.assertTrue([h for h in builder.model.hits if h.crossing == span.end + 1])
+        self.assertTrue([h for h in builder.model.hits if h.crossing == span.end + 2])
         with open(os.path.join(CASES, "reset_bx.yaml")) as f:
             case = yaml.safe_load(f)
         with tempfile.TemporaryDirectory() as out:

@@ -168,22 +168,32 @@ class TrigModel:
         self.ecr_edges = []
         self.latency_changes = []
         self.periphery_resets = []
+        self.epochs = []
         self.notes = []
 
     # -------------------------------------------------------------------------
     # Labels
     # -------------------------------------------------------------------------
+    def count(self, edge):
+        """16-bit crossing count of an edge, in the epoch that holds it."""
+        found = [e for e in self.epochs if e[0] <= edge]
+        if not found:
+            raise Unpredictable(f"edge {edge} has no crossing count")
+        return (edge + found[-1][1]) % params.BX_MOD
+
     def bcid(self, crossing, arrival=None):
-        starts = [b for b in self.bcr_edges if b <= crossing]
+        """BCID from the latest BCR of the crossing's own periphery-reset
+        epoch, or from count 0 before the first one. A crossing from before
+        a periphery reset that its trigger follows is counted back from
+        the epoch of the trigger."""
+        epochs = self.epochs or [(0, 0)]
+        epoch = max((e for e in epochs if e[0] <= (crossing if arrival is None else arrival)),
+                    default=epochs[0])
+        count = (crossing + epoch[1]) % params.BX_MOD
+        starts = [b for b in self.bcr_edges if epoch[0] <= b <= crossing]
         if not starts:
-            raise Unpredictable(f"crossing {crossing} lies before the first BCR")
-        # A periphery reset loses the BCR history, so the BCID is undefined
-        # until a BCR follows the reset. None stands for "any value".
-        if arrival is not None:
-            for lo, _ in self.periphery_resets:
-                if max(starts) < lo <= arrival:
-                    return None
-        return (crossing - max(starts)) % params.BCID_MOD
+            return count % params.BCID_MOD
+        return (count - (max(starts) + epoch[1])) % params.BCID_MOD
 
     @staticmethod
     def label(trigger):
@@ -357,6 +367,14 @@ class TrigModel:
                 continue
             if kept_decision + self.drain < wipe.lo:
                 continue
+
+            # Every entry up to wipe.hi that is still stored at a periphery
+            # reset is freed. Tags in flight at it are refused by the case.
+            if wipe.kind == "reset_per":
+                if kept_decision >= wipe.lo:
+                    return []
+                raise Unpredictable(f"crossing {crossing} decided at {kept_decision} may be in "
+                                    f"flight at the periphery reset at {wipe.lo}")
             if wipe.kind == "flush_wait" and kept_decision + KEEP_SLACK < wipe.lo:
                 continue
             waiting = kept_decision > wipe.hi + 1
@@ -376,7 +394,7 @@ class TrigModel:
         """held_until: crossing before which the tag is certainly not freed."""
         lost = False
         for point in self.history:
-            if trigger.crossing > point.hi:
+            if trigger.crossing >= point.hi:
                 continue
             if trigger.crossing < point.lo and max(trigger.arrival, last_decision) > point.hi:
                 lost = True
@@ -401,7 +419,7 @@ class TrigModel:
         """Storm and drop flags reach a tag only with a broadcast decision, and
         no decision is broadcast for a crossing before a history-lost point."""
         for point in self.history:
-            if crossing > point.hi or decision < point.start:
+            if crossing >= point.hi or decision < point.start:
                 continue
             if crossing < point.lo and decision > point.hi:
                 return False

@@ -8,6 +8,8 @@
 package tb_cmd_pkg;
 
   localparam bit [15:0] SYM_SYNC = 16'h04BF;
+  localparam bit [15:0] SYM_IDLE = 16'h0213;
+  localparam int SYNC_EDGES = 128;
 
   // Check-bit column of each data bit
   localparam bit [3:0] COLUMN[11] = '{

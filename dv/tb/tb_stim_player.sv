@@ -33,6 +33,7 @@ module tb_stim_player
   int    pulse_end  [ROWS][COLS];
   int    rst_per_end;
   int    rst_bx_end;
+  int    keep_from;
 
   // ---------------------------------------------------------------------------
   // Line reader
@@ -82,9 +83,11 @@ module tb_stim_player
   // Record actions
   // ---------------------------------------------------------------------------
   task automatic apply(input int edge_index);
-    int col;
-    int row;
-    int len;
+    int        col;
+    int        row;
+    int        len;
+    int        phase;
+    bit [15:0] symbol;
     while (have_pending && pending_edge <= edge_index) begin
       if (pending_edge < edge_index)
         fail($sformatf("record for edge %0d out of order", pending_edge));
@@ -107,7 +110,12 @@ module tb_stim_player
         end
         "C": begin
           if (pending.size() != 3) fail("C needs 2 fields");
+          if (keep_from >= 0) fail("C after K");
           o_cmd = 4'(pending[2].atohex());
+        end
+        "K": begin
+          if (pending.size() != 2) fail("K needs 1 field");
+          keep_from = edge_index;
         end
         "R": begin
           if (pending.size() != 4) fail("R needs 3 fields");
@@ -123,7 +131,7 @@ module tb_stim_player
         end
         "E": begin
           o_last_edge = edge_index;
-          if (o_cmd != '0 && is_codeword({4{o_cmd}})) begin
+          if (keep_from < 0 && o_cmd != '0 && is_codeword({4{o_cmd}})) begin
             $display("WARNING stim %s: the held nibble %h repeats as codeword %h after edge %0d",
                      path, o_cmd, {4{o_cmd}}, edge_index);
           end
@@ -131,6 +139,13 @@ module tb_stim_player
         default: fail($sformatf("unknown record '%s'", pending[0]));
       endcase
       read_record();
+    end
+
+    // Kept stream: SYNC every SYNC_EDGES edges from K, IDLE between
+    if (keep_from >= 0) begin
+      phase  = (edge_index - keep_from) % SYNC_EDGES;
+      symbol = (phase < 4) ? SYM_SYNC : SYM_IDLE;
+      o_cmd  = symbol[15-4*(phase%4)-:4];
     end
 
     o_rst_per_n = !(edge_index <= rst_per_end);
@@ -156,6 +171,7 @@ module tb_stim_player
     o_done      = 1'b0;
     rst_per_end = -1;
     rst_bx_end  = -1;
+    keep_from   = -1;
     line_number = 0;
     for (int r = 0; r < ROWS; r++) begin
       for (int c = 0; c < COLS; c++) begin
