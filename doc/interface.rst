@@ -94,8 +94,46 @@ is reported in the next event.
 The BCID of crossing x is (x - b) mod 4096, where b is the edge that sampled
 the first nibble of the latest BCR symbol at or before x. The rule holds
 however many BCR symbols arrive within one latency. A matrix reset does not
-disturb BCIDs. After a periphery reset the BCID is not defined until the
-next BCR, so a BCR must follow every periphery reset.
+disturb BCIDs. A periphery reset clears the BCR history, so until the first
+BCR after it the BCID of crossing x is C(x) mod 4096, where C is the
+crossing count given below. A crossing before the edge e + 3 from which C is
+defined again takes the count C(x) = C(e + 3) - (e + 3 - x). The same rule
+gives the BCID after the reset at power-up.
+
+Crossing count
+--------------
+
+Both builds keep a 16-bit crossing count C(n) of edge n. STREAM sends it
+with every frame, and TRIG shows it only through the BCID. Edge numbers
+here only enter as differences, so any fixed numbering of the i_clk_bx edges
+can be used. C is tied to the edges by the rules below.
+
+* C(n + 1) = C(n) + 1 modulo 65536 at every edge at which C is defined.
+* A matrix reset alone never changes C.
+* After a periphery reset, C is defined from edge e + 3, where e is the
+  last edge at which ``i_rst_per_n`` is sampled low.
+* If ``i_rst_bx_n`` is sampled low at edge e + 2 or later, C(e + 3) is 1.
+  Otherwise C(e + 3) is the number from 1 to 512 that equals M(e + 3)
+  modulo 512.
+
+M(n) is the 9-bit matrix timestamp of edge n. It also counts one per edge
+modulo 512, and only a matrix reset sets it. When the last edge at which
+``i_rst_bx_n`` is sampled low is b, M(b + 2) is C(b + 2) modulo 512 if C is
+defined at edge b + 1, and 0 if it is not.
+
+The cases that follow from these rules are listed below.
+
+=========================================  =====================================================
+Reset                                      Crossing count afterwards
+=========================================  =====================================================
+Both resets, last sampled low at edge R    C(n) = n - R - 2, so C(R + 3) = 1
+Both resets, periphery last low at e and   C(n) = n - b - 2
+matrix at b < e, e - b below 512
+Matrix reset alone                         unchanged
+Periphery reset alone, last low at e       C(n) = C'(n) - 512 k from edge e + 3, where C' is the
+                                           count without the reset and k is chosen so that
+                                           C(e + 3) lies in 1 to 512
+=========================================  =====================================================
 
 Calibration
 -----------
@@ -145,10 +183,19 @@ i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
                    and every region frees its entries while the reset lasts.
                    No command is accepted and the lanes carry 0. Events in
                    flight are lost. After the reset the command decoder
-                   must lock again, the registers hold their reset values,
-                   and every event whose window starts before the crossing
-                   at which the reset ended carries the history-lost flag.
+                   must lock again and the registers hold their reset
+                   values. Pixel hits sampled at edges up to e + 4 are
+                   freed, where e is the last edge at which the input is
+                   sampled low, and hits from edge e + 5 are recorded. Every
+                   event whose window starts before edge e + 5 carries the
+                   history-lost flag and holds only the hits of its
+                   crossings from e + 5 on.
 =================  ===========================================================
+
+The periphery restarts with a flush at the first counted crossing, edge
+e + 3, and its history-lost point lies two crossings later (:doc:`trigger`),
+which gives edge e + 5. HITS_ACCEPTED restarts with the reset and counts
+every pixel hit sampled from edge e - 3 on, the freed ones included.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 command symbol that can act after a periphery reset is the first symbol
@@ -206,39 +253,9 @@ Its ports are those of ``erc_top``, with the same names, widths and timing:
 Crossing count
 --------------
 
-Every frame carries the 16-bit crossing count C(n) of the edge n at which
-its pixel hits were sampled. Edge numbers here only enter as differences, so
-any fixed numbering of the i_clk_bx edges can be used. C is tied to the
-edges by the rules below.
-
-* C(n + 1) = C(n) + 1 modulo 65536 at every edge at which C is defined.
-* A matrix reset alone never changes C.
-* After a periphery reset, C is defined from edge e + 3, where e is the
-  last edge at which ``i_rst_per_n`` is sampled low.
-* If ``i_rst_bx_n`` is sampled low at edge e + 2 or later, C(e + 3) is 1.
-  Otherwise C(e + 3) is the number from 1 to 512 that equals M(e + 3)
-  modulo 512.
-
-M(n) is the 9-bit matrix timestamp of edge n. It also counts one per edge
-modulo 512, and only a matrix reset sets it. When the last edge at which
-``i_rst_bx_n`` is sampled low is b, M(b + 2) is C(b + 2) modulo 512 if C is
-defined at edge b + 1, and 0 if it is not.
-
-The cases that follow from these rules are listed below.
-
-=========================================  =====================================================
-Reset                                      Crossing count afterwards
-=========================================  =====================================================
-Both resets, last sampled low at edge R    C(n) = n - R - 2, so C(R + 3) = 1
-Both resets, periphery last low at e and   C(n) = n - b - 2
-matrix at b < e, e - b below 512
-Matrix reset alone                         unchanged
-Periphery reset alone, last low at e       C(n) = C'(n) - 512 k from edge e + 3, where C' is the
-                                           count without the reset and k is chosen so that
-                                           C(e + 3) lies in 1 to 512
-=========================================  =====================================================
-
-A hit sampled at edge n is in the frame with crossing C(n). Frames leave in
+Every frame carries the crossing count C(n) of the edge n at which its pixel
+hits were sampled, so a hit sampled at edge n is in the frame with crossing
+C(n). Frames leave in
 the order of C, and late frames (:doc:`event_format`) are the only frames
 out of that order.
 
@@ -249,7 +266,7 @@ The BCID of a frame is (C - C\ :sub:`b`) mod 4096, where C is the frame's
 crossing count and C\ :sub:`b` is the crossing count of the edge that
 sampled the first nibble of the latest BCR symbol whose C\ :sub:`b` is at or
 before C. Before the first BCR after a periphery reset, C\ :sub:`b` is 0, so
-the BCID is C mod 4096. A matrix reset does not disturb BCIDs.
+the BCID is C mod 4096, as in TRIG. A matrix reset does not disturb BCIDs.
 
 Commands
 --------

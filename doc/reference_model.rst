@@ -110,9 +110,14 @@ Matrix reset               A kept entry that the reset may wipe before its
                            sweep, or a tag that may be in flight at it, is
                            refused, except in cases with ``reset_loss``, where
                            the event may lose hits to hist_lost.
+Periphery reset            Predicted. Hits sampled before the history-lost
+                           point, edge e + 5 with e the last low edge, are
+                           freed, later ones are recorded, and a window that
+                           starts before the point carries hist_lost. A tag
+                           that may be in flight at the reset is refused.
 Event queue                Fewer than 128 events may be waiting at any trigger.
-History lost               A trigger whose window starts near a reset end or a
-                           latency or window write, or whose event may be in
+History lost               A trigger whose window starts near a matrix reset
+                           end or a latency or window write, or whose event may be in
                            flight at that point, is refused. A tag whose sweep
                            bound ends after the latest point of a latency or
                            window write is certainly in flight at the flush.
@@ -156,9 +161,11 @@ HIT_LIMIT and COL_LIMIT. A case that writes one of them twice gets the
 tightest value and is refused if that value acts.
 
 The BCID follows the interface rule in edges, so a matrix reset does not
-change the BCID of a crossing. A periphery reset loses the BCR history, and
-the BCID of a trigger that arrives after it and before the next BCR is left
-open (section 6).
+change the BCID of a crossing. A periphery reset loses the BCR history, so
+until the next BCR the BCID is the crossing count of the interface document
+modulo 4096, with the count taken from the reset edges. A crossing from
+before the reset is counted back from the first edge after it that has a
+count.
 
 Stimulus
 ========
@@ -199,9 +206,11 @@ command is sent after three syncs, so the decoder has locked even if it
 missed the first one. A trigger for crossing x is placed in the slot and bit
 whose nibble edge is x + LATENCY - 8, and triggers of one slot share a
 symbol. Random triggers whose slot holds a sync or another command are left
-out. Trigger IDs count up modulo 64 per trigger symbol. The stream ends at a
-sync boundary followed by nibble 0x3, which the player holds after the last
-edge. Repeated, it forms no codeword, so the held stream never acts.
+out. Trigger IDs count up modulo 64 per trigger symbol. After the last command
+the stream runs up to a sync slot, where a K record hands it to the player.
+The player then sends SYNC in every 32nd slot and IDLE between until the run
+ends, so the decoder keeps its lock and no case ends with a loss of its own
+making.
 
 Every case starts with the same preamble. It locks the decoder, sends a BCR
 and writes the registers listed in the case file. Hits and triggered
@@ -232,10 +241,14 @@ reset_bx           window 8, latency 200, a 2-crossing matrix reset in
                    mid-traffic, a trigger in flight across it, a trigger after
                    it for a crossing before it, and a pulse in the first cycle
                    after it, which is ignored
-reset_per          a 20-crossing periphery reset in mid-traffic, a trigger symbol
-                   in the first cycle after it (which does not act), relock, a
-                   trigger for a crossing before the reset and a read of
-                   LATENCY at its reset value
+reset_per          a 20-crossing periphery reset in Poisson traffic that runs
+                   through it, clusters from 60 crossings before it to 8
+                   after it, a pulse held through it and one that starts in
+                   it, a trigger symbol in the first cycle after it (which
+                   does not act), relock, window-1 triggers for every
+                   cluster and Poisson triggers up to the first BCR, a read
+                   of LATENCY at its reset value, and no write of LATENCY or
+                   WINDOW, which would flush the hits that wait
 regs               chip ID, write and read of seven registers, out-of-range
                    values and their limits, a write to CHIP_ID, an unlisted
                    address, the lock bit, a read in the frame after a write, a
@@ -416,9 +429,7 @@ Cases                                      every case generates all its files,
 =========================================  =====================================
 
 Where the specification leaves a field open, the model writes ``*`` in its
-place and the testbench accepts any value there. This applies to the BCID of
-an event whose trigger arrives after a periphery reset and before the next
-BCR.
+place and the testbench accepts any value there.
 
 STREAM model
 ============
@@ -476,9 +487,10 @@ of a crossing from STR_AGE_MAX crossings before the reset to two crossings
 after it, but frames of the older crossings have already left the chip
 when the reset starts. The model therefore allows the flag on that whole
 range and requires it only from SORT_RELEASE - RELEASE_SLACK crossings
-before the reset on. Around a periphery reset the hits sampled up to three
-edges after its last low edge are lost, and earlier hits whose frames may
-still be in the chip may be wiped.
+before the reset on. Around a periphery reset the hits sampled up to two
+edges after its last low edge are lost, the frame of the third carries
+hist_lost, and earlier hits whose frames may still be in the chip may be
+wiped.
 
 A case is exact when every hit is certain to be sent on time. The model
 then writes every expected frame, and refuses the case with the reason when
@@ -515,7 +527,9 @@ late64            2 x 4     conservation   a saturated hit in every region of co
 reset_bx          2 x 2     conservation   a 4-crossing matrix reset in traffic with
                                            clusters up to one crossing before it
 reset_per         2 x 2     conservation   a 20-crossing periphery reset in traffic, a
-                                           read frame in the first symbol after it
+                                           read frame in the first symbol after it,
+                                           clusters on the last lost and the first
+                                           recorded edge
 wrap              1 x 2     exact          70,000 crossings of traffic
 noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
                                            guard window at RATE_THR 8, a pixel held

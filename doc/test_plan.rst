@@ -32,8 +32,9 @@ pixcfg              mask and injection configuration, calibration injection     
 tot_drop            events without ToT                                          passes
 reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
                     cycle after it
-reset_per           periphery reset alone in mid-traffic, an access in the      passes
-                    first cycle after it
+reset_per           periphery reset alone in traffic that runs through it,      passes
+                    hits before, during and right after it, an access in the
+                    first cycle after it, BCIDs before the first BCR after it
 latency_change      latency and window written with triggers in flight          passes
 expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
 mask_wait           a pixel masked while its hits wait                          passes
@@ -123,10 +124,25 @@ cmd_slip              The CMD_SLIP block with span 129, the move flag clear and 
                       trigger kind set, the cmd_slip flag on both events of the
                       misaligned trigger (certain, because the move is declared
                       before either event can be built), none on the trigger after
-                      the move, and CMD_LOCK_LOSS 1. In cmd_errors the flag is
+                      the move, and CMD_LOCK_LOSS 1. The move shifts the sync phase,
+                      so a BCID block comes at every sync until a BCR after the
+                      move records the new phase, and BCID_ERR counts them. In cmd_errors the flag is
                       required where it is certain in the same way and free on other
                       events of an interval that ends in a move or loss.
+reset_per             The events of window-1 triggers for crossings from 60 before the
+                      reset to 8 after its last low edge e, sent after the relock.
+                      Every crossing before edge e + 5 gives an event with hist_lost
+                      and no hits, and every later one an exact event with no flag.
+                      A pulse held through the reset and one that starts in it give
+                      no hit. Until the first BCR after the reset every BCID is the
+                      crossing count modulo 4096, and a crossing before the reset is
+                      counted back from edge e + 3. HITS_ACCEPTED counts the hits
+                      from edge e - 3 on, with clusters at e - 4 and e - 3.
 ====================  ==================================================================
+
+Every case runs its command stream to the end of the run in SYNC and IDLE
+symbols (:doc:`testbench`), so a CMD_SLIP block is expected only where the
+case moves or loses the lock itself.
 
 STREAM cases
 ============
@@ -161,7 +177,9 @@ reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  pa
 reset_bx_1 to     reset_bx with matrix resets of 1, 2, 3, 5, 6 and 7          passes
 reset_bx_7        crossings
 reset_per         periphery reset alone in mid-traffic, a hit and a read in   passes
-                  the first cycle after it, relock and the new count
+                  the first cycle after it, relock and the new count, hits
+                  on edge e + 2 (lost) and e + 3 (sent with hist_lost), BCIDs
+                  from count 0 until the first BCR
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared

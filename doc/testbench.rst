@@ -86,9 +86,11 @@ File            Lines
 ==============  ==============================================================
 stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS>`` first, then ``H <n> <col>
                 <row> <len>`` (pixel high at edges n to n + len - 1),
-                ``C <n> <nibble>`` (i_cmd from edge n on), ``R <n> bx|per
-                <len>`` (reset low at edges n to n + len - 1) and ``E <n>``
-                (last stimulus edge), sorted by n
+                ``C <n> <nibble>`` (i_cmd from edge n on), ``K <n>`` (SYNC
+                from edge n and every 128 edges after it, IDLE between, to
+                the end of the run), ``R <n> bx|per <len>`` (reset low at
+                edges n to n + len - 1) and ``E <n>`` (last stimulus edge),
+                sorted by n
 events.txt      expected EVENT, FRAME, HIT and END lines of the event format,
                 each event optionally preceded by ``LOSS``, ``DRAIN`` and
                 ``OPTIONAL`` lines (section 4)
@@ -102,8 +104,8 @@ lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
                 per crossing, read only by ``tb_lanes``
 ==============  ==============================================================
 
-The P record must match the testbench parameters, and records out of order
-or after E fail the run. A pulse that overlaps an earlier pulse of the same
+The P record must match the testbench parameters, and records out of order,
+after E or a C record after K fail the run. A pulse that overlaps an earlier pulse of the same
 pixel extends it. The testbench reads ``blocks.txt`` and ``relations.txt``
 from the folder of ``+exp_events``, and a missing file fails the run.
 
@@ -199,10 +201,9 @@ the matrix timestamp of a STORM block and the sync crossing count of a
 CMD_SLIP block out of the mask, because the ports do not fix them. Blocks
 seen after the last expected one fail the run.
 
-The played command stream ends with a sync and then holds a nibble that is
-no codeword, so the decoder loses its lock at the second missed sync slot.
-Every case therefore ends with the CMD_SLIP block of that loss (span 257,
-no command kind), which the model expects in both builds.
+The command stream of every case runs on in SYNC and IDLE symbols from its
+K record to the end of the run, so the decoder keeps its lock. A CMD_SLIP
+block is expected only where the case itself moves or loses the lock.
 
 Relations
 ---------

@@ -885,11 +885,12 @@ def case_reset_per(b):
 
     # Clusters from before the reset to just after its first recorded edge,
     # a pulse held through the reset and one that starts in it
-    offsets = cfg.get("cluster_offsets", (-60, -4, -1, 0, 2, length - 1, length, length + 1,
-                                          length + 2, length + 3, length + 4, length + 5, length + 8))
+    offsets = cfg.get("cluster_offsets", (-60, -4, -1, 0, 2, length - 5, length - 4, length - 1, length,
+                                          length + 1, length + 2, length + 3, length + 4, length + 5,
+                                          length + 8))
     crossings = [n + offset for offset in offsets]
     for k, x in enumerate(crossings):
-        cluster(b, x, 2 * (k % 7), 1 + 4 * (k // 7))
+        cluster(b, x, 2 * (k % 7), 1 + 5 * (k // 7))
     b.pulse(n - 3, 14, 14, length + 12)
     b.pulse(n + 5, 15, 13, length + 4)
 
