@@ -96,9 +96,10 @@ the first nibble of the latest BCR symbol at or before x. The rule holds
 however many BCR symbols arrive within one latency. A matrix reset does not
 disturb BCIDs. A periphery reset clears the BCR history, so until the first
 BCR after it the BCID of crossing x is C(x) mod 4096, where C is the
-crossing count given below. A crossing before the edge e + 3 from which C is
-defined again takes the count C(x) = C(e + 3) - (e + 3 - x). The same rule
-gives the BCID after the reset at power-up.
+crossing count given below. An event for a crossing x from before a
+periphery reset whose last low edge is e takes the count
+C(x) = C(e + 3) - (e + 3 - x), counted back from the first edge at which C
+is defined again. The same rules give the BCID after the reset at power-up.
 
 Crossing count
 --------------

@@ -178,8 +178,8 @@ reset_bx_1 to     reset_bx with matrix resets of 1, 2, 3, 5, 6 and 7          pa
 reset_bx_7        crossings
 reset_per         periphery reset alone in mid-traffic, a hit and a read in   passes
                   the first cycle after it, relock and the new count, hits
-                  on edge e + 2 (lost) and e + 3 (sent with hist_lost), BCIDs
-                  from count 0 until the first BCR
+                  on edge e + 2 (lost) and e + 3 (sent with hist_lost),
+                  BCIDs from count 0 until the first BCR
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared

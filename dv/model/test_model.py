@@ -371,6 +371,41 @@ class Cases(unittest.TestCase):
                 self.assertEqual(edges, sorted(edges))
                 self.assertEqual(lines[-1][0], "E")
 
+    def test_stream_runs_to_the_end(self):
+        for name in ("nominal", "cmd_slip"):
+            with self.subTest(case=name):
+                builder, _, out = self._generate(name)
+                with open(os.path.join(out, "stim.txt")) as f:
+                    records = [line.split() for line in f if not line.startswith("#")]
+                keep = [int(r[1]) for r in records if r[0] == "K"]
+                self.assertEqual(len(keep), 1)
+                self.assertFalse([r for r in records if r[0] == "C" and int(r[1]) >= keep[0]])
+                self.assertEqual((keep[0] + builder.nibble_shift - gen.STREAM_START)
+                                 % (params.SYNC_INTERVAL * params.NIBBLES), 0)
+                with open(os.path.join(out, "blocks.txt")) as f:
+                    values = [int(line.split()[1], 16) for line in f if line.startswith("ERR ")]
+                losses = [v for v in values if v >> 52 == gen.ERR_CMD_SLIP and v >> 10 & 1]
+                self.assertEqual(losses, [])
+
+    def test_periphery_reset_outcome(self):
+        builder, events, out = self._generate("reset_per")
+        n, end = builder.per_resets[0]
+        first = builder.first_recorded(end)
+        epoch = builder.epochs()[-1]
+        self.assertEqual(first, end + 4)
+        seen = set()
+        for trig, event in builder.pairs:
+            if not n - 100 <= trig.crossing < builder.lock_edge:
+                continue
+            seen.add(trig.crossing >= first)
+            self.assertEqual(event.flags["hist_lost"], trig.crossing < first, trig.crossing)
+            if trig.crossing < first:
+                self.assertEqual(event.hits, 0)
+            self.assertEqual(event.bcid, (trig.crossing + epoch[1]) % params.BCID_MOD)
+        self.assertEqual(seen, {False, True})
+        self.assertTrue([h for h in builder.model.hits if n <= h.crossing < first])
+        self.assertTrue([h for h in builder.model.hits if h.crossing in (first, first + 1)])
+
     def test_nominal_triggers_decode_to_their_crossings(self):
         builder, events, out = self._generate("nominal")
         latency = builder.regs["LATENCY"]
