@@ -283,9 +283,10 @@ storm_reset_bx     the storm with a 3-crossing matrix reset in its middle, no
                    pulse from 9 crossings before to 5 after it, so the storm
                    restarts after it, and a pulse in the first cycle after it
 storm_reset_per    the storm with a 20-crossing periphery reset in its
-                   holdoff, a trigger symbol in the first cycle after it,
-                   relock, a trigger for a crossing before it and traffic at
-                   the reset value of LATENCY
+                   holdoff, Poisson hits through it and pulses in it and
+                   just after it, a trigger symbol in the first cycle after
+                   it, relock, a trigger for a crossing before it and traffic
+                   at the reset value of LATENCY
 sweep_lag          a storm on core column 0 triggered at every crossing with
                    window 8, whose drain sweeps hold later sweeps back by
                    about 1,000 crossings, and hits 512 crossings apart in one

@@ -1334,8 +1334,9 @@ def case_storm(b):
             if name not in ("WINDOW", "SPACING", "LATENCY"):
                 edge = b.write(edge, name, int(value))
         after = max(edge, b.bcr_edges[-1]) + 2 * POINT_MARGIN
-        b.random_hits(start, n - QUIET_MARGIN, rate)
-        b.random_hits(after, after + span // 2, rate)
+        for k, x in enumerate((n + 3, end - 1, end + 1, end + 4, end + 6)):
+            b.pulse(x, 1 + 3 * k, 2 + 2 * k, 2 + k)
+        b.random_hits(start, after + span // 2, rate)
         poisson_triggers(b, after + 1, after + span // 2, cfg.get("trigger_rate", params.TRIGGER_RATE))
     else:
         b.random_hits(start, start + span, rate)

@@ -335,6 +335,13 @@ other runs.
   and the counters.
 - The STREAM periphery reset outcome of `doc/interface.rst` holds for resets
   of 8 or more crossings, and shorter ones were not simulated.
+- After a periphery reset TRIG records pixel hits from the fifth edge after
+  the last low edge and STREAM from the third, so a TRIG event loses two
+  crossings more. `doc/interface.rst` states both, TRIG from the flush rule
+  of `doc/trigger.rst`, and `top-reset_per` and `stream-reset_per` check
+  them. The TRIG edge was written into the interface document after a probe
+  run of the RTL had shown it. DROP_FLUSH around a TRIG periphery reset is
+  not specified and not checked.
 - Five files are below the coverage goal of 90 % (`make coverage`):
   erc_cmd_align (86.7 % of lines), erc_trig_bcid (66.7 % of lines),
   erc_stream_top (66.7 % of lines, 75 % of branches), erc_core (87.5 % of
