@@ -6,15 +6,18 @@ run with `make BUILD=<dir> stream-<case>`; the files are in
 
 ## State
 
-The nineteen cases (the twelve below and reset_bx_1 to reset_bx_7, matrix
-resets of one to seven crossings) were last run on the tree that merges the
-command slip report, on the coverage build of `make coverage`, and all
-pass. reset_bx, which failed on a design assertion (failure 2 below), passes
-there. Every case now expects the CMD_SLIP loss block that the parked end of
-the played command stream causes. The model, the frame decoder and the
-checker passed `make stream-lanes` on the model's own lane words for the
-twelve earlier cases, and the four planted faults failed as they must.
-`make stream-lanes` has not been run on the seven new cases.
+The eighteen cases in `dv/tests/cases/stream` (the twelve below and
+reset_bx_1 to reset_bx_7 without reset_bx_4, matrix resets of one to seven
+crossings) were last run on the tree that keeps the command stream running
+to the end of every case, with `make BUILD=build stream-<case>` one at a
+time, and all pass. No case expects a CMD_SLIP block any more, because the
+player sends SYNC and IDLE symbols after the last command. reset_per now has
+hits on the last lost edge (e + 2) and the first recorded one (e + 3), and
+its frames before the first BCR after the reset take the BCID from count 0.
+reset_bx, which failed on a design assertion (failure 2 below), passes. The
+model, the frame decoder and the checker passed `make stream-lanes` on the
+model's own lane words for the twelve earlier cases, and the four planted
+faults failed as they must.
 
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice

@@ -29,6 +29,22 @@ went with blocks dropped at the full error queue, which ERRQ_OVF counts.
 This meets the specification, but the EVQ_OVF blocks are no count of the
 lost triggers under a burst.
 
+### reset_per: two crossings more lost after a periphery reset than in STREAM
+
+Stimulus: i_rst_per_n low at edges 4332 to 4351 (e = 4351) in Poisson
+traffic, 2 x 2 clusters at every edge from e - 4 to e + 6, and window-1
+triggers for each of them sent after the relock.
+
+Expected by the STREAM rule of the interface document (hits from edge e + 3
+recorded): events for e + 3 and e + 4 with their four hits each.
+
+Seen: the events for e + 3 and e + 4 carry hist_lost and no hits, and the
+events from e + 5 on hold every hit with no flag. This follows from the
+flush rule of the trigger document, whose history-lost point lies two
+crossings after the flush at the first counted crossing (edge e + 3). The
+interface document now states e + 5 for TRIG, so the case passes, but the
+two builds differ.
+
 ## Resolved
 
 ### lanes_reset_bx: in-flight event lost hits with no hist_lost flag
