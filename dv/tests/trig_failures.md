@@ -32,8 +32,8 @@ lost triggers under a burst.
 ### reset_per: two crossings more lost after a periphery reset than in STREAM
 
 Stimulus: i_rst_per_n low at edges 4332 to 4351 (e = 4351) in Poisson
-traffic, 2 x 2 clusters at every edge from e - 4 to e + 6, and window-1
-triggers for each of them sent after the relock.
+traffic, 2 x 2 clusters at edges e - 4, e - 3, e to e + 6 and e + 9, and
+window-1 triggers for each of them sent after the relock (`top-reset_per`).
 
 Expected by the STREAM rule of the interface document (hits from edge e + 3
 recorded): events for e + 3 and e + 4 with their four hits each.
