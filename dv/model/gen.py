@@ -535,23 +535,24 @@ class Builder:
         slot = self.stream.last_slot() + 1
         return ((slot + params.SYNC_INTERVAL) // params.SYNC_INTERVAL) * params.SYNC_INTERVAL
 
-    def command_records(self):
-        """Nibbles up to a sync slot, then K, from which the player sends SYNC
-        and IDLE to the end of the run. A stream that stopped there would make
-        the decoder declare a loss of its own. A played stream that lost n
-        nibbles net (nibble_shift) reaches that sync slot n edges early."""
+    def played_stream(self):
+        """Nibbles up to a sync slot and the edge of K, from which the player
+        sends SYNC and IDLE to the end of the run. A stream that stopped
+        there would make the decoder declare a loss of its own. A played
+        stream that lost n nibbles net (nibble_shift) reaches that sync slot
+        n edges early."""
         keep = self.stream.edge(self.sync_end()) - self.nibble_shift
         nibbles = self.nibble_override or self.stream.nibble_stream(self.sync_end())
-        records = [(edge, 2, f"C {edge} {nibble:x}") for edge, nibble in nibbles if edge < keep]
-        records.append((keep, 2, f"K {keep}"))
-        return records
+        return [(edge, nibble) for edge, nibble in nibbles if edge < keep], keep
+
+    def command_records(self):
+        nibbles, keep = self.played_stream()
+        return [(edge, 2, f"C {edge} {nibble:x}") for edge, nibble in nibbles] + [(keep, 2, f"K {keep}")]
 
     def played_nibbles(self, intervals=TAIL_INTERVALS):
         """Every nibble the player sends from the reset release, with the
         kept stream for some sync intervals past K, for the decoder model."""
-        records = self.command_records()
-        keep = records[-1][0]
-        played = [(int(text.split()[1]), int(text.split()[2], 16)) for _, _, text in records[:-1]]
+        played, keep = self.played_stream()
         lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, played[0][0])]
         tail = []
         for k in range(intervals * params.SYNC_INTERVAL):
