@@ -13,7 +13,6 @@ module tb_targets_cover #(
 
   localparam int unsigned ROWS = 8 * N_CROW;
   localparam int unsigned COLS = 8 * N_CCOL;
-  localparam bit [15:0] SYM_IDLE = 16'h0213;
   localparam bit [15:0] SYM_BCR = 16'h0816;
   localparam bit [15:0] SYM_WRITE = 16'h0C03;
   localparam bit [15:0] ADDR_PIXCFG = 16'h0010;
