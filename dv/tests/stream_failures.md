@@ -14,10 +14,11 @@ time, and all pass. No case expects a CMD_SLIP block any more, because the
 player sends SYNC and IDLE symbols after the last command. reset_per now has
 hits on the last lost edge (e + 2) and the first recorded one (e + 3), and
 its frames before the first BCR after the reset take the BCID from count 0.
-reset_bx, which failed on a design assertion (failure 2 below), passes. The
-model, the frame decoder and the checker passed `make stream-lanes` on the
-model's own lane words for the twelve earlier cases, and the four planted
-faults failed as they must.
+reset_bx, which failed on a design assertion (failure 2 below), passes. On
+the same tree the model, the frame decoder and the checker passed
+`make stream-lanes` on the model's own lane words for all eighteen cases,
+and the four planted faults in cluster_regions and reset_bx failed as they
+must.
 
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
