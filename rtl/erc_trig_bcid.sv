@@ -36,17 +36,21 @@ module erc_trig_bcid
   // w_nxt_r is the crossing the next step writes, kept as a register so
   // that the BCID subtraction starts from a flop. The crossing count only
   // moves forward, by at most 512 at a time, so the writes catch up with the
-  // target and never pass it by more than one.
+  // target and never pass it by more than one. Only an upset of w_nxt_r or
+  // target_r puts the walk further ahead, and the restart then rebuilds the
+  // table from the target.
   logic            started_r;
   logic [BX_W-1:0] target_r;
   logic [BX_W-1:0] w_nxt_r;
   logic [BX_W-1:0] w_nxt;
   logic [BX_W-1:0] ahead;
   logic            step;
+  logic            restart;
 
-  assign w_nxt = w_nxt_r;
-  assign ahead = target_r - w_nxt_r;
-  assign step  = started_r && !ahead[BX_W-1];
+  assign w_nxt   = w_nxt_r;
+  assign ahead   = target_r - w_nxt_r;
+  assign step    = started_r && !ahead[BX_W-1];
+  assign restart = started_r && ahead[BX_W-1] && (ahead != '1);
 
   // ---------------------------------------------------------------------------
   // Pending BCRs
@@ -118,6 +122,10 @@ module erc_trig_bcid
       if (i_bx_stb && !started_r) begin
         started_r <= 1'b1;
         w_nxt_r   <= i_bx_count - BX_W'(BCID_LAG);
+      end else if (restart) begin
+        w_nxt_r <= target_r;
+        span_r  <= '0;
+        valid_r <= '0;
       end else if (step) begin
         w_nxt_r <= w_nxt_r + 1'b1;
         span_r  <= span_nxt;
@@ -199,9 +207,14 @@ module erc_trig_bcid
   a_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && (valid_r != '0)) |-> !rd_back[BX_W-1]);
 
-  // Writes at most one crossing past the target
+  // Writes at most one crossing past the target. A testbench that upsets
+  // the walk sets upset_window for the cycle of the upset, because Verilator
+  // turns off every assertion on $assertoff of one.
+  bit upset_window = 1'b0;
+
   a_target_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r |-> (!ahead[BX_W-1] || ahead == '1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || upset_window) started_r |->
+    (!ahead[BX_W-1] || ahead == '1));
 
   a_no_line_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && line_done) |->

@@ -21,6 +21,7 @@ module tb_trig_env
   localparam int unsigned QUIET = 16;
   localparam int unsigned BCR_PERIOD = 3564;
   localparam int unsigned HANG_ABORT = 15;
+  localparam int unsigned BCID_LAG = 8;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -98,6 +99,8 @@ module tb_trig_env
   longint      mat_rst_at;
   longint      per_rst_at;
   longint      clear_at;
+  int unsigned upsets;
+  longint      upset_next;
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -123,6 +126,10 @@ module tb_trig_env
   int unsigned n_slip_busy;
   int unsigned n_slip_flagged;
   int unsigned n_slip_spared;
+  int unsigned n_upsets;
+  int unsigned n_restarts;
+  int unsigned n_upset_plain;
+  int unsigned n_upset_right;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -182,6 +189,8 @@ module tb_trig_env
   int               stb_since_reset;
   longint           abs_c;
   longint           c_prev;
+  bit               upset_seen;
+  longint           upset_from;
   int               exp_seq;
 
   longint           st_received;
@@ -256,6 +265,8 @@ module tb_trig_env
     lat_model       = LATENCY_MIN;
     stb_since_reset = 0;
     exp_seq         = 1;
+    upset_seen      = 0;
+    upset_from      = 0;
     st_received     = 0;
     st_accepted     = 0;
     st_rej_sp       = 0;
@@ -306,6 +317,15 @@ module tb_trig_env
       e          = '0;
       e.label    = {id, 2'(k)};
       e.bcid     = BCID_W'(bcid_of(x));
+      // Reads behind the restart of an upset walk miss the table
+      if (upset_seen && (x < upset_from)) begin
+        if (e.bcid != BCID_W'(x % 4096)) begin
+          n_upset_plain++;
+        end
+        e.bcid = BCID_W'(x % 4096);
+      end else if (upset_seen && (x < upset_from + 512) && (e.bcid != BCID_W'(x % 4096))) begin
+        n_upset_right++;
+      end
       if (bcrs_after(x) >= 4) begin
         n_bcr_burst++;
       end
@@ -651,6 +671,9 @@ module tb_trig_env
     if (!$value$plusargs("mat_rst_len=%d", mat_rst_len)) begin
       mat_rst_len = 0;
     end
+    if (!$value$plusargs("upset=%d", upsets)) begin
+      upsets = 0;
+    end
     need_full = $test$plusargs("need_full");
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
@@ -666,6 +689,9 @@ module tb_trig_env
     mat_rst_at  = longint'($urandom_range(crossings / 5, crossings / 3));
     per_rst_at  = longint'($urandom_range(crossings / 2, 2 * crossings / 3));
     clear_at    = longint'($urandom_range(crossings / 4, 3 * crossings / 4));
+    if (upsets > 0) begin
+      upset_next = longint'($urandom_range(crossings / 8, crossings / 4));
+    end
     model_reset();
     cyc             = 0;
     checks          = 0;
@@ -688,6 +714,10 @@ module tb_trig_env
     n_slip_flagged  = 0;
     n_slip_spared   = 0;
     n_ovf_pulse     = 0;
+    n_upsets        = 0;
+    n_restarts      = 0;
+    n_upset_plain   = 0;
+    n_upset_right   = 0;
     clear_done      = 0;
     per_rst_done    = 0;
     first_after_rst = 0;
@@ -720,6 +750,58 @@ module tb_trig_env
       edge_step();
     end
   end
+
+  always @(negedge i_clk) begin
+    if (running) begin
+      upset_step();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Upset of the BCID table walk
+  // ---------------------------------------------------------------------------
+  // +upset=N flips one bit of the walk's write position N times, away from
+  // symbols and BCRs, so that the walk lies more than one crossing past its
+  // target. The next edge must restart the walk at the target.
+  task automatic upset_step();
+    logic [BX_W-1:0] target;
+    logic [BX_W-1:0] position;
+    logic [BX_W-1:0] ahead;
+    logic [BX_W-1:0] restart_at;
+    int              bit_index;
+
+    if (u_dut.u_bcid.upset_window) begin
+      restart_at = upset_from[BX_W-1:0];
+      check(u_dut.u_bcid.w_nxt_r == restart_at && u_dut.u_bcid.valid_r == '0 && u_dut.u_bcid.span_r == '0,
+            $sformatf("walk not restarted after the upset: position %0d valid %0d, expected %0d",
+                      u_dut.u_bcid.w_nxt_r, u_dut.u_bcid.valid_r, restart_at));
+      u_dut.u_bcid.upset_window = 1'b0;
+      n_restarts++;
+      return;
+    end
+    if ((n_upsets >= upsets) || !rst_n || !traffic || (phase != 5) || bcr.valid || trig.valid
+        || (cyc - last_trig_cyc <= longint'(QUIET)) || ((abs_c - start_c) < upset_next) || !u_dut.u_bcid.started_r) begin
+      return;
+    end
+
+    target   = u_dut.u_bcid.target_r;
+    position = u_dut.u_bcid.w_nxt_r;
+    check(target == BX_W'(abs_c - BCID_LAG), $sformatf("walk target %0d at crossing %0d", target, abs_c));
+    bit_index = $urandom_range(1, 14);
+    if (position[bit_index]) begin
+      return;
+    end
+    position[bit_index] = 1'b1;
+    ahead = target - position;
+    check(ahead[BX_W-1] && (ahead != '1), $sformatf("upset of bit %0d leaves the walk %0d ahead", bit_index, ahead));
+
+    u_dut.u_bcid.w_nxt_r      = position;
+    u_dut.u_bcid.upset_window = 1'b1;
+    upset_seen                = 1;
+    upset_from                = abs_c - longint'(BCID_LAG);
+    upset_next                = (abs_c - start_c) + longint'($urandom_range(crossings / 8, crossings / 4));
+    n_upsets++;
+  endtask
 
   task automatic new_segment();
     cfg_t next;
@@ -1055,6 +1137,12 @@ module tb_trig_env
     if (mat_rst_len > 0) begin
       check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
     end
+    if (upsets > 0) begin
+      check((n_upsets == upsets) && (n_restarts == upsets), $sformatf("%0d upsets and %0d restarts of %0d", n_upsets,
+            n_restarts, upsets));
+      check((n_upset_plain > 0) && (n_upset_right > 0), $sformatf(
+            "after an upset %0d events read behind the restart, %0d past it", n_upset_plain, n_upset_right));
+    end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
     check((n_slip_busy > 0) && (n_slip_flagged > 0) && (n_slip_spared > 0), $sformatf(
           "command slips: %0d during a symbol, %0d tags flagged, %0d spared", n_slip_busy, n_slip_flagged,
@@ -1072,6 +1160,9 @@ module tb_trig_env
              n_free_mat_rst);
     $display("command slips %0d, %0d during a symbol, tags flagged %0d, tags in flight spared %0d", n_slips,
              n_slip_busy, n_slip_flagged, n_slip_spared);
+    if (upsets > 0) begin
+      $display("walk upsets %0d, events behind the restart %0d, past it %0d", n_upsets, n_upset_plain, n_upset_right);
+    end
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
   endtask
