@@ -685,10 +685,10 @@ GATE_BLOCK_core    := erc_core
 GATE_PARAMS_trig64 := N_DC 6 TAG_BITS 6
 GATE_PARAMS_trig4  := N_DC 3 TAG_BITS 2
 GATE_PARAMS_core   := STREAM 0
-GATE_TB_trig64     := -GTAG_BITS=6 -GN_DC=6
-GATE_TB_trig4      := -GTAG_BITS=2 -GN_DC=3
-GATE_SEEDS_trig64  := grep -v "+tags=4" dv/unit/trig/seeds
-GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds
+GATE_TB_trig64     := -GTAG_BITS=6 -GN_DC=6 -DERC_GATE_TRIG
+GATE_TB_trig4      := -GTAG_BITS=2 -GN_DC=3 -DERC_GATE_TRIG
+GATE_SEEDS_trig64  := grep -v -e "+tags=4" -e "+upset" dv/unit/trig/seeds
+GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds | grep -v "+upset"
 GATE_SEEDS_core    := cat dv/unit/dcol/seeds
 GATE_X_trig64      :=
 GATE_X_core        := -DERC_GATE_CORE

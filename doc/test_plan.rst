@@ -608,16 +608,17 @@ erc_stream_top      lines 174 and 175,   Open. The end-of-column FIFO overflow c
                     branch 176           feet grant from a credit count, so no legal stimulus
                                          should overflow a FIFO (``formal-dcol_eoc_credit``,
                                          bounded at depth 28)
-erc_trig_bcid       lines 121 to 124     Removed. The restart reloaded the table walk when
-                    (before the change)  its target, the crossing count less BCID_LAG, fell
-                                         more than one crossing behind the write position.
-                                         erc_tbase moves the count forward by 1 to 512
-                                         crossings at each strobe and never back, and the
-                                         walk writes one crossing per cycle up to one past
-                                         the target, so the restart could not be taken.
-                                         ``a_target_ahead`` asserts this in its place, and
-                                         the ``unit-trig`` coverage build reaches every line
-                                         and branch of the file.
+erc_trig_bcid       lines 125 to 128     Reached. The restart reloads the table walk when it
+                                         lies more than one crossing past its target. The
+                                         count never moves back, so only an upset of the
+                                         write position or the target takes it. The
+                                         ``+upset`` runs of ``unit-trig`` (seeds 51 and 52)
+                                         flip a bit of the write position three times each,
+                                         and ``a_target_ahead`` holds outside the cycle of
+                                         each upset. Over the 18 runs the ``unit-trig``
+                                         coverage build reaches 13 of 13 lines and 24 of 24
+                                         branches of the file, and without the two upset runs
+                                         it misses these four lines.
 ==================  ===================  ====================================================
 
 An excluded arm is taken only when its assertion fails. The assertions are
@@ -1105,8 +1106,10 @@ flow's own synthesis and ``syn/pnr.mk``, at the size of its unit testbench,
 and simulate the netlist with the platform's ASAP7 cell models (the RVT files
 and ``empty.v``) and the register-file model of
 ``rtl/erc_ram_fakeregfile_128x64.sv``. The unit testbench runs the netlist in
-Verilator from a random initial state, with every line of its seeds file.
-erc_core is run under the double-column test, because the region test reads
+Verilator from a random initial state, with every line of its seeds file
+but the ``+upset`` runs of ``unit-trig``. Those write the BCID table walk by
+its RTL name, which the netlist does not keep, so the gate build defines
+``ERC_GATE_TRIG`` and a run given ``+upset`` there fails at once. erc_core is run under the double-column test, because the region test reads
 signals inside the core that a flat netlist does not keep. Up to
 ``GATE_PAR`` runs (three by default) go at once, and ``GATE_ONLY`` picks
 lines of the seeds file by pattern (for example ``GATE_ONLY='seed=9 '``).

@@ -153,6 +153,18 @@ in at one crossing per cycle. The count never moves back, so the writes
 never run more than one crossing ahead of it. Entries written before a reset
 are not used.
 
+An upset of the walk's write position or target can leave the writes more
+than one crossing ahead of the target. In the next cycle the walk restarts
+at the target, the crossing count less BCID_LAG, and the table is treated
+as empty, as after a reset. Every crossing from the target on is written
+with its right BCID. A trigger of an earlier crossing reads x mod 4096, as
+it would before the first write after a reset, and carries no flag. Such
+triggers can arrive for up to 503 crossings after the upset. An upset that
+moves the write position back is not recovered. The walk then rewrites the
+crossings from there up to its target at one per cycle with the latest BCR,
+and a BCID read meanwhile, or one of a crossing before that BCR, can be
+wrong.
+
 Sweep keys
 ==========
 
@@ -343,11 +355,17 @@ first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
 send a BCR in P % of the symbol slots as well, and must see triggers with
 four or more BCRs between their crossing and their symbol. Runs with
 ``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
-while it is held. Every run raises ``i_cmd_anchor`` in every 32nd symbol slot
-and ``i_cmd_slip`` in about one crossing in 500, often one crossing after a
-trigger symbol, and checks the cmd_slip flag of every freed tag. A run fails
-unless it sees a slip while a symbol is being taken, a flagged tag and a tag
-in flight that a slip spares.
+while it is held. Runs with ``+upset=N`` flip one bit of the walk's write
+position N times, at a crossing with no symbol being taken, so that the walk
+lies at least two crossings past its target. One cycle later the walk must
+stand at the target with an empty table, and every later event must carry
+x mod 4096 for a crossing before the target and the right BCID from the
+target on. Such a run fails unless both kinds of event are seen with a value
+that differs from the other rule. Every run raises ``i_cmd_anchor`` in every
+32nd symbol slot and ``i_cmd_slip`` in about one crossing in 500, often one
+crossing after a trigger symbol, and checks the cmd_slip flag of every freed
+tag. A run fails unless it sees a slip while a symbol is being taken, a
+flagged tag and a tag in flight that a slip spares.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state.
@@ -362,6 +380,8 @@ seed 33 with BCR bursts (60 %)                     4     99k
 seed 43 with a matrix reset of 150 crossings       64    123k
 seed 45 with a matrix reset of 120 crossings       4     106k
 seed 2 over 1,000 crossings                        64    27k
+seed 51 with three upsets of the walk              64    130k
+seed 52 with three upsets and BCR bursts (20 %)    4     107k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

@@ -751,18 +751,27 @@ module tb_trig_env
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Upset of the BCID table walk
+  // ---------------------------------------------------------------------------
+  // +upset=N flips one bit of the walk's write position N times, away from
+  // symbols and BCRs, so that the walk lies more than one crossing past its
+  // target. The next edge must restart the walk at the target. The netlist
+  // of the gate-level run has no erc_trig_bcid hierarchy to upset.
+`ifdef ERC_GATE_TRIG
+  initial begin
+    if ($test$plusargs("upset=")) begin
+      $display("FAIL +upset needs the RTL hierarchy of erc_trig_bcid");
+      $fatal(1);
+    end
+  end
+`else
   always @(negedge i_clk) begin
     if (running) begin
       upset_step();
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Upset of the BCID table walk
-  // ---------------------------------------------------------------------------
-  // +upset=N flips one bit of the walk's write position N times, away from
-  // symbols and BCRs, so that the walk lies more than one crossing past its
-  // target. The next edge must restart the walk at the target.
   task automatic upset_step();
     logic [BX_W-1:0] target;
     logic [BX_W-1:0] position;
@@ -802,6 +811,7 @@ module tb_trig_env
     upset_next                = (abs_c - start_c) + longint'($urandom_range(crossings / 8, crossings / 4));
     n_upsets++;
   endtask
+`endif
 
   task automatic new_segment();
     cfg_t next;

@@ -102,7 +102,7 @@ Every figure below was measured by the make target named.
 | `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The core hit proof (`make formal-core_hits`) is undecided and listed as XFAIL, not run (known issues). Table with times in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 107 rows are killed, 14 proved equivalent, 2 waived, 1 open (M79) and 45 have no result yet (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | 14 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M81 and M95 by unchanged netlists |
-| `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid was dead and is removed (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
+| `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid, taken only after an upset of its table walk, is reached by the `+upset` runs of `unit-trig` (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The run of 50,000 crossings on the RTL slice was not finished (known issues) |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 21.2 min of simulation. Too short to stand for the targets |
@@ -337,6 +337,14 @@ other runs.
   and the counters.
 - The STREAM periphery reset outcome of `doc/interface.rst` holds for resets
   of 8 or more crossings, and shorter ones were not simulated.
+- The BCID table walk recovers from an upset that puts it ahead of its
+  target, which `unit-trig` simulates with flips of the write position. For
+  up to 503 crossings after such an upset, triggers of crossings before the
+  restart carry x mod 4096 as their BCID, with no flag. An upset that moves
+  the write position or the target back is not recovered. Two probe runs on
+  a copy of the testbench that cleared a bit of the write position (seeds 51
+  and 52) failed, one on `a_read_written` and one on an event's BCID. Upsets
+  of the target were not simulated.
 - Five files are below the coverage goal of 90 % (`make coverage`):
   erc_cmd_align (86.7 % of lines), erc_trig_bcid (66.7 % of lines),
   erc_stream_top (66.7 % of lines, 75 % of branches), erc_core (87.5 % of
