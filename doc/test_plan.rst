@@ -608,8 +608,8 @@ erc_stream_top      lines 174 and 175,   Open. The end-of-column FIFO overflow c
                     branch 176           feet grant from a credit count, so no legal stimulus
                                          should overflow a FIFO (``formal-dcol_eoc_credit``,
                                          bounded at depth 28)
-erc_trig_bcid       lines 125 to 128     Reached. The restart reloads the table walk when it
-                                         lies more than one crossing past its target. The
+erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it
+                    to 126               lies more than one crossing past its target. The
                                          count never moves back, so only an upset of the
                                          write position or the target takes it. The
                                          ``+upset`` runs of ``unit-trig`` (seeds 51 and 52)
@@ -618,7 +618,11 @@ erc_trig_bcid       lines 125 to 128     Reached. The restart reloads the table 
                                          each upset. Over the 18 runs the ``unit-trig``
                                          coverage build reaches 13 of 13 lines and 24 of 24
                                          branches of the file, and without the two upset runs
-                                         it misses these four lines.
+                                         it misses these four lines. Both upset runs fail on
+                                         a copy without the restart and on a copy whose
+                                         restart keeps the table, the latter also with the
+                                         restart check of the testbench taken out, on an
+                                         event's BCID.
 ==================  ===================  ====================================================
 
 An excluded arm is taken only when its assertion fails. The assertions are

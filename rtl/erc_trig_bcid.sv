@@ -34,11 +34,7 @@ module erc_trig_bcid
   // Crossing to write
   // ---------------------------------------------------------------------------
   // w_nxt_r is the crossing the next step writes, kept as a register so
-  // that the BCID subtraction starts from a flop. The crossing count only
-  // moves forward, by at most 512 at a time, so the writes catch up with the
-  // target and never pass it by more than one. Only an upset of w_nxt_r or
-  // target_r puts the walk further ahead, and the restart then rebuilds the
-  // table from the target.
+  // that the BCID subtraction starts from a flop.
   logic            started_r;
   logic [BX_W-1:0] target_r;
   logic [BX_W-1:0] w_nxt_r;
@@ -123,6 +119,8 @@ module erc_trig_bcid
         started_r <= 1'b1;
         w_nxt_r   <= i_bx_count - BX_W'(BCID_LAG);
       end else if (restart) begin
+        // The count only moves forward, so only an upset of w_nxt_r or
+        // target_r gets here. The table is rebuilt from the target.
         w_nxt_r <= target_r;
         span_r  <= '0;
         valid_r <= '0;
