@@ -302,11 +302,20 @@ synth-region:
 # grows with the square of the column height (9 s at 16 core rows, 97 s at 48).
 SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
 SLICE_THREADS   ?= 2
-SLICE_CROSSINGS ?= 50000
 SLICE_SHORT     ?= 2000
 SLICE_SEED      ?= 1
+# make targets: seeds side by side, each with its own warm-up that is not
+# measured, whose measured crossings add to 50,000
+SLICE_SEEDS     ?= 1 2 3 4
+SLICE_CROSSINGS ?= 12500
+SLICE_WARMUP    ?= 1500
+SLICE_PAR       ?= 4
+SLICE_OUT       ?= $(BUILD)/slice/targets
+# A prebuilt slice binary can be named here, and is then not rebuilt
+SLICE_SIM       ?= $(BUILD)/slice/sim
 # SLICE_RECORD=1 writes the events without the testbench's own comparison,
-# so that the figures come out even where an event does not match
+# so that the figures come out even where an event does not match.
+# make targets always records, and targets.py compares every event.
 SLICE_RECORD    ?=
 SLICE_CORE_ONLY := rtl/erc_entry.sv rtl/erc_region.sv rtl/erc_pool.sv rtl/erc_core.sv
 SLICE_CORE_SRCS := rtl/erc_pkg.sv rtl/erc_cg_reg.sv $(SLICE_CORE_ONLY)
@@ -335,24 +344,37 @@ $(BUILD)/slice/sim: $(SLICE_CORE)/liberc_core.a $(BUILD)/slice/tb_top.f $(wildca
 	  --top-module tb_top -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
 
-# $(1) folder, $(2) crossings with hits, $(3) name of the run
+# $(1) folder, $(2) measured crossings, $(3) name of the run, $(4) seed,
+# $(5) warm-up crossings, $(6) plusargs of the run, $(7) options of the check
 define slice_run
-	@mkdir -p $(1)
-	$(PYTHON) dv/model/targets.py generate --crossings $(2) --seed $(SLICE_SEED) --out $(1) \
+	@mkdir -p $(1); rm -f $(1)/run.log $(1)/time.txt $(1)/figures.json $(1)/results.txt
+	$(PYTHON) dv/model/targets.py generate --crossings $(2) --warmup $(5) --seed $(4) --out $(1) \
 	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; echo "FAIL $(3): model"; exit 1; }
-	@start=$$(date +%s); $(BUILD)/slice/sim $(RUNFLAGS) $(if $(SLICE_RECORD),+record_events) \
+	@start=$$(date +%s); /usr/bin/time -v -o $(1)/time.txt $(SLICE_SIM) $(RUNFLAGS) $(6) \
 	  +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1) \
-	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "simulation wall time $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log' \
-	  && echo "PASS $(3)" || { echo "FAIL $(3): see $(1)/results.txt and $(1)/run.log"; exit 1; }
+	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "[$(3)] simulation wall time $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log' $(7) \
+	  > $(1)/check.log 2>&1 && { cat $(1)/check.log; echo "PASS $(3)"; } \
+	  || { cat $(1)/check.log; echo "FAIL $(3): see $(1)/results.txt and $(1)/run.log"; exit 1; }
 endef
 
-slice-short: $(BUILD)/slice/sim unit-cmd
-	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short)
+.PHONY: FORCE
+FORCE:
 
-targets: $(BUILD)/slice/sim unit-cmd
+slice-short: $(SLICE_SIM) unit-cmd
+	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short,$(SLICE_SEED),0,$(if $(SLICE_RECORD),+record_events))
+
+# One seed of make targets
+slice-seed-%: FORCE
+	$(call slice_run,$(SLICE_OUT)/seed$*,$(SLICE_CROSSINGS),seed $*,$*,$(SLICE_WARMUP),+record_events,--part)
+
+# A seed that fails leaves no figures, which fails the combination
+targets: $(SLICE_SIM) unit-cmd
 	$(PYTHON) dv/model/targets.py model
-	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS),targets)
+	-$(MAKE) --no-print-directory -k -j $(SLICE_PAR) $(addprefix slice-seed-,$(SLICE_SEEDS))
+	@$(PYTHON) dv/model/targets.py combine --out $(SLICE_OUT) --runs $(addprefix $(SLICE_OUT)/seed,$(SLICE_SEEDS)) \
+	  --cmd-logs '$(BUILD)/unit/cmd/run*.log' && echo "PASS targets" \
+	  || { echo "FAIL targets: see $(SLICE_OUT)/combined.txt"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it

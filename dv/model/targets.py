@@ -6,10 +6,12 @@
 import argparse
 import glob
 import json
+import math
 import os
 import re
 import sys
 from collections import defaultdict
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -28,10 +30,14 @@ BITS_PER_HIT_MAX   = 14.0
 INEFFICIENCY_MAX   = 0.1     # percent of pixel hits
 LATENCY_P999_MAX   = 25.0    # us
 RELOCK_MAX         = 2 * params.SYNC_INTERVAL * params.NIBBLES
+TARGET_CROSSINGS   = 50000
+CROSSING_US        = 0.025
 
 SLICE              = {"n_ccol": 6, "n_crow": 48, "tag_bits": 6}
 REGISTERS          = {"LATENCY": 500, "WINDOW": 1, "SPACING": 1}
 LINK_PAYLOAD       = params.LANES * params.LANE_W * 64 / 66
+# Warm-up of each seed of a combined run
+LATENCY_WARMUP     = REGISTERS["LATENCY"] + 1000
 
 # Read back at the end of the run. The values are measured, so ctrl.txt
 # carries '*' in their data field and the check compares them afterwards.
@@ -114,14 +120,14 @@ def model_main(args):
 # =============================================================================
 # Slice case for the RTL
 # =============================================================================
-def build_slice(crossings, seed, geometry=SLICE):
+def build_slice(crossings, seed, geometry=SLICE, warmup=0):
     case = {"name": f"slice_{crossings}", "seed": seed, "geometry": geometry,
             "registers": dict(REGISTERS)}
     builder = gen.Builder(case)
     start = gen.preamble(builder)
     window = REGISTERS["WINDOW"]
     latency = REGISTERS["LATENCY"]
-    last_hit = start + crossings - 1
+    last_hit = start + warmup + crossings - 1
 
     gen.periodic_bcr(builder, start, last_hit + latency)
     builder.random_hits(start, last_hit, 1.0)
@@ -136,30 +142,46 @@ def build_slice(crossings, seed, geometry=SLICE):
     return builder, start, last_hit
 
 
+def command_edge(trigger):
+    """Edge of the last nibble of the trigger symbol, where the testbench
+    starts the latency of its event."""
+    if (trigger.arrival - gen.STREAM_START) % params.NIBBLES != trigger.bit:
+        raise gen.CaseError(f"trigger of crossing {trigger.crossing} is not in nibble {trigger.bit}")
+    return trigger.arrival - trigger.bit + params.NIBBLES - 1
+
+
 def generate_main(args):
     try:
         geometry = dict(SLICE, n_ccol=args.core_cols, n_crow=args.core_rows)
-        builder, start, last_hit = build_slice(args.crossings, args.seed, geometry)
+        builder, start, last_hit = build_slice(args.crossings, args.seed, geometry, args.warmup)
         events = builder.run_model()
         last = builder.write_files(args.out, events)
+        measured_from = start + args.warmup
+        by_crossing = builder.model.by_crossing
+        rows = []
+        for trigger, event in builder.pairs:
+            hits = sum(len(by_crossing.get(trigger.crossing + k, ())) for k in range(trigger.window))
+            rows.append(f"{event.trig_cnt} {trigger.crossing} {trigger.window} {hits} {event.label} "
+                        f"{command_edge(trigger)} {int(trigger.crossing >= measured_from)}")
     except (gen.CaseError, Unpredictable) as error:
         print(f"FAIL slice case: {error}", file=sys.stderr)
         return 1
 
-    by_crossing = builder.model.by_crossing
     with open(os.path.join(args.out, "windows.txt"), "w") as f:
-        f.write("# trig_cnt crossing window hits\n")
-        for trigger, event in builder.pairs:
-            hits = sum(len(by_crossing.get(trigger.crossing + k, ())) for k in range(trigger.window))
-            f.write(f"{event.trig_cnt} {trigger.crossing} {trigger.window} {hits}\n")
+        f.write("# trig_cnt crossing window hits label command_edge measured\n")
+        f.write("\n".join(rows) + "\n")
 
-    info = {"crossings": args.crossings, "seed": args.seed, "first_hit": start,
-            "last_hit": last_hit, "last_edge": last, "pixel_hits": len(builder.model.hits),
-            "triggers": len(builder.triggers), "notes": builder.model.notes + builder.notes}
+    measured = sum(row.endswith(" 1") for row in rows)
+    info = {"crossings": args.crossings, "warmup": args.warmup, "seed": args.seed,
+            "first_hit": start, "measured_from": measured_from, "last_hit": last_hit,
+            "last_edge": last, "pixel_hits": len(builder.model.hits),
+            "triggers": len(builder.triggers), "measured_triggers": measured,
+            "notes": builder.model.notes + builder.notes}
     with open(os.path.join(args.out, "slice.json"), "w") as f:
         json.dump(info, f, indent=1)
-    print(f"slice case: {args.crossings} crossings from edge {start}, {info['pixel_hits']} pixel "
-          f"hits, {info['triggers']} triggers, last edge {last}, files in {args.out}")
+    print(f"slice case: {args.warmup} warm-up and {args.crossings} measured crossings from edge "
+          f"{start}, {info['pixel_hits']} pixel hits, {info['triggers']} triggers ({measured} "
+          f"measured), last edge {last}, files in {args.out}")
     for note in info["notes"]:
         print(f"  note: {note}")
     return 0
@@ -173,7 +195,7 @@ def read_events(path):
     with open(path) as f:
         for raw in f:
             line = raw.strip()
-            if not line or line.startswith(("#", "LOSS", "DRAIN")):
+            if not line or line.startswith(("#", "LOSS", "DRAIN", "OPTIONAL")):
                 continue
             word = line.split()
             if word[0] == "EVENT":
@@ -202,23 +224,65 @@ def read_counters(path):
     return values
 
 
+def read_times(path):
+    with open(path) as f:
+        return [tuple(map(int, line.split())) for line in f if line.strip()]
+
+
+def read_time_report(path):
+    """Wall time in seconds and peak memory in kB from /usr/bin/time -v."""
+    wall = memory = None
+    if not os.path.exists(path):
+        return wall, memory
+    with open(path) as f:
+        for line in f:
+            if "Elapsed (wall clock)" in line:
+                parts = [float(p) for p in line.rsplit(" ", 1)[1].strip().split(":")]
+                wall = sum(p * 60 ** k for k, p in enumerate(reversed(parts)))
+            elif "Maximum resident set size" in line:
+                memory = int(line.split(":")[1])
+    return wall, memory
+
+
 def flags_of(word):
     return {name for name, bit in FLAG_BIT.items() if word >> bit & 1}
+
+
+def encoded_length(event):
+    """Bits of a decoded event from its start bit to the end of its trailer."""
+    tot_drop = any(hit[2] == "-" for frame in event["frames"] for hit in frame)
+    frames = [[SimpleNamespace(col=c, row=r, tot=0 if tot == "-" else int(tot)) for c, r, tot in frame]
+              for frame in event["frames"]]
+    hits, dropped, evq_lost, word = event["end"]
+    item = SimpleNamespace(label=event["label"], bcid=int(event["bcid"]), trig_cnt=event["trig_cnt"],
+                           frames=frames, flags={name: name in flags_of(word) for name in FLAG_NAMES},
+                           dropped=dropped, evq_lost=evq_lost, drain=None)
+    return len(ev.encode(item, tot_drop))
+
+
+def percentile(samples, fraction=0.999):
+    """Nearest rank, as the testbench takes it."""
+    if not samples:
+        return None
+    ordered = sorted(samples)
+    return ordered[max(0, math.ceil(fraction * len(ordered)) - 1)]
 
 
 class SliceCheck:
     def __init__(self, folder):
         self.errors = []
         self.lost = defaultdict(int)
+        self.lost_all = defaultdict(int)
         self.folder = folder
         with open(os.path.join(folder, "slice.json")) as f:
             self.info = json.load(f)
-        self.window_hits = {}
+        self.windows = {}
         with open(os.path.join(folder, "windows.txt")) as f:
             for line in f:
                 if not line.startswith("#"):
-                    trig_cnt, _, _, hits = map(int, line.split())
-                    self.window_hits[trig_cnt] = hits
+                    trig_cnt, crossing, window, hits, label, edge, measured = map(int, line.split())
+                    self.windows[trig_cnt] = {"crossing": crossing, "hits": hits, "label": label,
+                                              "edge": edge, "measured": bool(measured)}
         self.expected = read_events(os.path.join(folder, "events.txt"))
         self.seen = read_events(os.path.join(folder, "got_events.txt"))
         self.counters = read_counters(os.path.join(folder, "got_ctrl.txt"))
@@ -227,6 +291,14 @@ class SliceCheck:
         if len(self.errors) < 20:
             print(f"ERROR {text}")
         self.errors.append(text)
+
+    def measured(self, trig_cnt):
+        return trig_cnt in self.windows and self.windows[trig_cnt]["measured"]
+
+    def lose(self, trig_cnt, kind, hits):
+        self.lost_all[kind] += hits
+        if self.measured(trig_cnt):
+            self.lost[kind] += hits
 
     # -------------------------------------------------------------------------
     # Events against the model
@@ -240,13 +312,15 @@ class SliceCheck:
         expected_counts = {event["trig_cnt"] for event in self.expected}
         for count in sorted(set(seen) - expected_counts):
             self.error(f"event with trigger count {count} not expected")
+        if set(self.windows) != expected_counts:
+            self.error("trigger windows and expected events name different trigger counts")
 
         missing_events = 0
         for event in self.expected:
             got = seen.get(event["trig_cnt"])
             if got is None:
                 missing_events += 1
-                self.lost["dead time"] += self.window_hits[event["trig_cnt"]]
+                self.lose(event["trig_cnt"], "dead time", self.windows[event["trig_cnt"]]["hits"])
                 continue
             self.event(event, got)
         evq_lost = sum(event["end"][2] for event in self.seen if "end" in event)
@@ -269,7 +343,7 @@ class SliceCheck:
         if extra - allowed or want - have:
             self.error(f"{where}: flags {sorted(have)}, expected {sorted(want)}")
         if want & set(REJECTED):
-            self.lost["dead time"] += self.window_hits[expected["trig_cnt"]]
+            self.lose(expected["trig_cnt"], "dead time", self.windows[expected["trig_cnt"]]["hits"])
             if got["lines"] != expected["lines"]:
                 self.error(f"{where}: rejected event differs, {got['lines']}")
             return
@@ -294,7 +368,7 @@ class SliceCheck:
             if kind is None:
                 self.error(f"{where}: {missing} hits missing and no flag set")
                 kind = "unflagged"
-            self.lost[kind] += missing
+            self.lose(expected["trig_cnt"], kind, missing)
         elif not extra and got["lines"] != expected["lines"]:
             self.error(f"{where}: hit order differs from the model")
 
@@ -334,9 +408,39 @@ class SliceCheck:
             if c[name] != value:
                 self.error(f"{name} reads {c[name]}, expected {value}")
 
-    def run(self):
+    # -------------------------------------------------------------------------
+    # Encoded length and latency of each event against the testbench totals
+    # -------------------------------------------------------------------------
+    def lengths(self, run):
+        self.bits = [encoded_length(event) if "end" in event else 0 for event in self.seen]
+        if sum(self.bits) != run["event bits"]:
+            self.error(f"decoded events encode to {sum(self.bits)} bits, the testbench counted "
+                       f"{run['event bits']}")
+
+    def latencies(self, run):
+        times = read_times(os.path.join(self.folder, "got_times.txt"))
+        self.latency = []
+        if len(times) != len(self.seen):
+            self.error(f"{len(times)} event times for {len(self.seen)} events")
+            return
+        for event, (label, crossing) in zip(self.seen, times):
+            window = self.windows.get(event["trig_cnt"])
+            if window is None or label != event["label"] or label != window["label"]:
+                self.error(f"event time with label {label} does not match event {event['trig_cnt']}")
+                continue
+            self.latency.append(crossing - window["edge"])
+        p999 = percentile(self.latency)
+        worst = max(self.latency, default=None)
+        if p999 is None or (f"{p999 * CROSSING_US:.3f}", f"{worst * CROSSING_US:.3f}") != (
+                f"{run['p999']:.3f}", f"{run['latency max']:.3f}"):
+            self.error(f"event times give p99.9 {p999} and max {worst} crossings, the testbench "
+                       f"printed {run['p999']:.3f} and {run['latency max']:.3f} us")
+
+    def run(self, figures):
         self.events()
         self.registers()
+        self.lengths(figures)
+        self.latencies(figures)
 
 
 def parse_run_log(path):
@@ -377,8 +481,18 @@ def parse_relock(paths):
     return worst, symbols, len(paths)
 
 
-def check_main(args):
-    folder = args.out
+# -----------------------------------------------------------------------------
+# Figures of one run, and their table
+# -----------------------------------------------------------------------------
+LOSS_ROWS = (("overflow", "hits_lost"), ("column limit", "col_ovf"), ("truncation", "trunc"),
+             ("timeout", "timeout"), ("dead time", None), ("unflagged", None))
+DROP_ROWS = (("DROP_FULL", "region and pool full"), ("DROP_ALIAS", "region age limit"),
+             ("DROP_PURGE", "storm purge"), ("DROP_FLUSH", "flush"))
+COUNTER_ROWS = ("TRUNCATED", "TIMEOUTS", "STORMS", "TRIG_REJ_SPACE", "TRIG_REJ_CAP", "TRIG_EVQ_OVF")
+
+
+def run_figures(folder):
+    """Figures of one finished run, or a list of reasons it has none."""
     run = parse_run_log(os.path.join(folder, "run.log"))
     failures = []
     if not run["passed"]:
@@ -387,19 +501,10 @@ def check_main(args):
         if needed not in run:
             failures.append(f"run.log has no {needed} figure")
     if failures:
-        for text in failures:
-            print(f"FAIL targets: {text}")
-        return 1
+        return None, failures
 
     check = SliceCheck(folder)
-    check.run()
-    c = check.counters
-    window_hits = sum(check.window_hits.values())
-    lost_events = sum(check.lost.values())
-    ineff_events = 100.0 * lost_events / window_hits if window_hits else float("inf")
-    matrix_lost = sum(c.get(name, 0) for name in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE",
-                                                   "DROP_FLUSH"))
-    ineff_matrix = 100.0 * matrix_lost / check.info["pixel_hits"]
+    check.run(run)
     sent_hits = sum(len(frame) for event in check.seen for frame in event["frames"])
     if run["hits"] != sent_hits:
         check.error(f"testbench counted {run['hits']} hits, got_events.txt holds {sent_hits}")
@@ -408,59 +513,178 @@ def check_main(args):
     if run["unmatched"] or run["latency samples"] != len(check.seen):
         check.error(f"{run['latency samples']} latency samples and {run['unmatched']} unmatched "
                     f"for {len(check.seen)} events")
-    bits_per_hit = run["event bits"] / run["hits"] if run["hits"] else float("inf")
-    relock, symbols, logs = parse_relock(args.cmd_logs)
 
+    measured = [index for index, event in enumerate(check.seen) if check.measured(event["trig_cnt"])]
+    latency = check.latency if len(check.latency) == len(check.seen) else []
+    wall, memory = read_time_report(os.path.join(folder, "time.txt"))
+    c = check.counters
+    figures = {
+        "seed":            check.info["seed"],
+        "crossings":       check.info["crossings"],
+        "warmup":          check.info.get("warmup", 0),
+        "pixel hits":      check.info["pixel_hits"],
+        "triggers":        sum(w["measured"] for w in check.windows.values()),
+        "events":          len(measured),
+        "window hits":     sum(w["hits"] for w in check.windows.values() if w["measured"]),
+        "sent hits":       sum(len(f) for i in measured for f in check.seen[i]["frames"]),
+        "event bits":      sum(check.bits[i] for i in measured),
+        "latency":         [latency[i] for i in measured] if latency else [],
+        "lost":            dict(check.lost),
+        "counters":        {name: c.get(name) for name, _ in DROP_ROWS} | {n: c.get(n) for n in COUNTER_ROWS},
+        "data blocks":     run.get("data blocks", 0),
+        "all blocks":      run.get("all blocks", 0),
+        "all events":      len(check.seen),
+        "all hits sent":   sent_hits,
+        "all event bits":  run["event bits"],
+        "all p999":        run["p999"],
+        "wall s":          wall,
+        "peak kB":         memory,
+        "errors":          check.errors,
+    }
+    with open(os.path.join(folder, "figures.json"), "w") as f:
+        json.dump(figures, f, indent=1)
+    return figures, []
+
+
+def total(runs):
+    """Sums of several runs' figures."""
+    out = {"runs": len(runs), "lost": defaultdict(int), "counters": defaultdict(int), "latency": []}
+    for key in ("crossings", "warmup", "pixel hits", "triggers", "events", "window hits", "sent hits",
+                "event bits", "data blocks", "all blocks"):
+        out[key] = sum(run[key] for run in runs)
+    for run in runs:
+        out["latency"] += run["latency"]
+        for kind, hits in run["lost"].items():
+            out["lost"][kind] += hits
+        for name, value in run["counters"].items():
+            out["counters"][name] += value or 0
+        if any(value is None for value in run["counters"].values()):
+            out["counters missing"] = True
+    out["errors"] = sum(len(run["errors"]) for run in runs)
+    return out
+
+
+def table(t, relock, symbols):
+    lost = sum(t["lost"].values())
+    ineff_events = 100.0 * lost / t["window hits"] if t["window hits"] else float("inf")
+    matrix_lost = sum(t["counters"][name] for name, _ in DROP_ROWS)
+    ineff_matrix = 100.0 * matrix_lost / t["pixel hits"] if t["pixel hits"] else float("inf")
+    bits_per_hit = t["event bits"] / t["sent hits"] if t["sent hits"] else float("inf")
+    p999 = percentile(t["latency"])
+    worst = max(t["latency"], default=None)
     rows = [
-        ("Crossings with hits", f"{check.info['crossings']:,}"),
-        ("Pixel hits", f"{check.info['pixel_hits']:,}"),
-        ("Triggers (events)", f"{len(check.expected):,} ({len(check.seen):,})"),
-        ("Pixel hits in triggered windows", f"{window_hits:,}"),
-        ("Pixel hits sent", f"{sent_hits:,}"),
+        ("Measured crossings (warm-up)", f"{t['crossings']:,} ({t['warmup']:,})"),
+        ("Triggers measured (events)", f"{t['triggers']:,} ({t['events']:,})"),
+        ("Pixel hits in measured windows", f"{t['window hits']:,}"),
+        ("Pixel hits sent in them", f"{t['sent hits']:,}"),
     ]
-    # Lost hits by cause. The chip counts a hit lost to a full region and a
-    # full pool in one counter, and flags the end-of-column overflow and the
-    # column limit with one flag, so each pair is one row.
-    for kind, flag in (("overflow", "hits_lost"), ("column limit", "col_ovf"),
-                       ("truncation", "trunc"), ("timeout", "timeout"), ("dead time", None),
-                       ("unflagged", None)):
-        label = f"Lost in events, {kind}" + (f" ({flag})" if flag else "")
-        rows.append((label, f"{check.lost.get(kind, 0):,}"))
-    for name, text in (("DROP_FULL", "region and pool full"), ("DROP_ALIAS", "region age limit"),
-                       ("DROP_PURGE", "storm purge"), ("DROP_FLUSH", "flush")):
-        rows.append((f"Matrix drops, {text} ({name})", f"{c[name]:,}" if name in c else "-"))
-    for name in ("TRUNCATED", "TIMEOUTS", "STORMS", "TRIG_REJ_SPACE", "TRIG_REJ_CAP", "TRIG_EVQ_OVF"):
-        rows.append((f"Counter {name}", f"{c.get(name, '-')}"))
+    # The chip counts a hit lost to a full region and a full pool in one
+    # counter, and flags the end-of-column overflow and the column limit with
+    # one flag, so each pair is one row
+    for kind, flag in LOSS_ROWS:
+        label = f"Lost in measured events, {kind}" + (f" ({flag})" if flag else "")
+        rows.append((label, f"{t['lost'].get(kind, 0):,}"))
+    rows.append(("Pixel hits of the whole run", f"{t['pixel hits']:,}"))
+    for name, text in DROP_ROWS:
+        rows.append((f"Matrix drops, {text} ({name})", f"{t['counters'][name]:,}"))
+    for name in COUNTER_ROWS:
+        rows.append((f"Counter {name}", f"{t['counters'][name]:,}"))
     rows += [
-        ("Inefficiency from events", f"{ineff_events:.4f} %"),
-        ("Inefficiency from counters", f"{ineff_matrix:.4f} %"),
+        ("Inefficiency, measured events", f"{ineff_events:.4f} %"),
+        ("Inefficiency, whole-run counters", f"{ineff_matrix:.4f} %"),
         ("Encoded bits per pixel hit", f"{bits_per_hit:.2f}"),
-        ("Data blocks of all blocks", f"{100.0 * run['data blocks'] / run['all blocks']:.1f} %"
-         if run.get("all blocks") else "-"),
-        ("Latency 99.9th percentile, max", f"{run['p999']:.3f} us, {run['latency max']:.3f} us"),
-        ("Latency samples, skipped, unmatched",
-         f"{run['latency samples']}, {run['skipped']}, {run['unmatched']}"),
+        ("Data blocks of all blocks", f"{100.0 * t['data blocks'] / t['all blocks']:.1f} %"
+         if t["all blocks"] else "-"),
+        ("Latency 99.9th percentile, max", f"{p999 * CROSSING_US:.3f} us, {worst * CROSSING_US:.3f} us"
+         if p999 is not None else "no sample"),
+        ("Latency samples", f"{len(t['latency']):,}"),
         ("Command relock, worst", f"{relock} crossings over {symbols:,} symbols" if relock is not None
          else "no figure"),
-        ("Event and counter mismatches", f"{len(check.errors)}"),
+        ("Event and counter mismatches", f"{t['errors']}"),
     ]
-    width = max(len(name) for name, _ in rows)
-    lines = [f"{name:<{width}}  {value}" for name, value in rows]
-
     verdicts = [
-        ("events and counters match the model", not check.errors),
+        ("events and counters match the model", t["errors"] == 0 and not t.get("counters missing")),
         (f"digital inefficiency below {INEFFICIENCY_MAX} %",
          ineff_events < INEFFICIENCY_MAX and ineff_matrix < INEFFICIENCY_MAX),
         (f"bits per pixel hit at most {BITS_PER_HIT_MAX:g}", bits_per_hit <= BITS_PER_HIT_MAX),
-        (f"99.9th percentile latency under {LATENCY_P999_MAX:g} us", run["p999"] < LATENCY_P999_MAX),
-        (f"command relock within {RELOCK_MAX} crossings",
-         relock is not None and relock <= RELOCK_MAX and logs > 0),
+        (f"99.9th percentile latency under {LATENCY_P999_MAX:g} us",
+         p999 is not None and p999 * CROSSING_US < LATENCY_P999_MAX),
+        (f"command relock within {RELOCK_MAX} crossings", relock is not None and relock <= RELOCK_MAX),
     ]
+    return rows, verdicts
+
+
+def print_table(rows, verdicts, path):
+    width = max(len(name) for name, _ in rows)
+    lines = [f"{name:<{width}}  {value}" for name, value in rows]
     lines += [("PASS " if ok else "FAIL ") + text for text, ok in verdicts]
-    with open(os.path.join(folder, "results.txt"), "w") as f:
+    with open(path, "w") as f:
         f.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0 if all(ok for _, ok in verdicts) else 1
+
+
+def check_main(args):
+    figures, failures = run_figures(args.out)
+    if failures:
+        for text in failures:
+            print(f"FAIL targets: {text}")
+        return 1
+    relock, symbols, logs = parse_relock(args.cmd_logs)
+    if not logs:
+        relock = None
+    rows, verdicts = table(total([figures]), relock, symbols)
+    # A part of a combined run is judged on its events only. The targets are
+    # judged by combine over all parts.
+    if args.part:
+        verdicts = verdicts[:1]
+    return print_table(rows, verdicts, os.path.join(args.out, "results.txt"))
+
+
+# =============================================================================
+# Combined figures of several seeds
+# =============================================================================
+def combine_main(args):
+    runs = []
+    failed = False
+    for folder in args.runs:
+        path = os.path.join(folder, "figures.json")
+        if not os.path.exists(path):
+            print(f"FAIL targets: {folder} has no figures")
+            failed = True
+            continue
+        with open(path) as f:
+            runs.append(json.load(f))
+    if not runs:
+        print("FAIL targets: no run has figures")
+        return 1
+
+    print(f"{'Seed':>4}  {'Warm-up':>7}  {'Measured':>8}  {'Events':>6}  {'Window hits':>11}  "
+          f"{'Lost':>5}  {'Bits/hit':>8}  {'p99.9 us':>8}  {'Wall':>9}  {'Peak GB':>7}")
+    for run in runs:
+        wall = f"{run['wall s'] / 60:.1f} min" if run["wall s"] is not None else "-"
+        memory = f"{run['peak kB'] / 1e6:.2f}" if run["peak kB"] is not None else "-"
+        p999 = percentile(run["latency"])
+        print(f"{run['seed']:>4}  {run['warmup']:>7,}  {run['crossings']:>8,}  {run['events']:>6,}  "
+              f"{run['window hits']:>11,}  {sum(run['lost'].values()):>5,}  "
+              f"{run['event bits'] / max(1, run['sent hits']):>8.2f}  "
+              f"{p999 * CROSSING_US if p999 is not None else float('nan'):>8.3f}  {wall:>9}  {memory:>7}")
+
+    relock, symbols, logs = parse_relock(args.cmd_logs)
+    if not logs:
+        relock = None
+    t = total(runs)
+    rows, verdicts = table(t, relock, symbols)
+    seeds = [run["seed"] for run in runs]
+    warmup = LATENCY_WARMUP if len(runs) > 1 else 0
+    verdicts = [
+        ("every run checked", not failed),
+        (f"measured crossings add to at least {TARGET_CROSSINGS:,}", t["crossings"] >= TARGET_CROSSINGS),
+        (f"every seed distinct and after a warm-up of at least {warmup:,} crossings",
+         len(set(seeds)) == len(seeds) and all(run["warmup"] >= warmup for run in runs)),
+    ] + verdicts
+    os.makedirs(args.out, exist_ok=True)
+    return print_table(rows, verdicts, os.path.join(args.out, "combined.txt"))
 
 
 # =============================================================================
@@ -473,7 +697,8 @@ def main(argv=None):
     model.add_argument("--crossings", type=int, default=50000)
     model.add_argument("--seed", type=int, default=1)
     generate = sub.add_parser("generate", help="stimulus and expected files of the slice run")
-    generate.add_argument("--crossings", type=int, default=50000)
+    generate.add_argument("--crossings", type=int, default=50000, help="measured crossings")
+    generate.add_argument("--warmup", type=int, default=0, help="crossings before the measured ones")
     generate.add_argument("--seed", type=int, default=1)
     generate.add_argument("--out", required=True)
     generate.add_argument("--core-cols", type=int, default=SLICE["n_ccol"])
@@ -481,10 +706,16 @@ def main(argv=None):
     check = sub.add_parser("check", help="figures and checks of a finished slice run")
     check.add_argument("--out", required=True)
     check.add_argument("--cmd-logs", nargs="*", default=[])
+    check.add_argument("--part", action="store_true", help="one seed of a combined run")
+    combine = sub.add_parser("combine", help="figures of several checked runs together")
+    combine.add_argument("--out", required=True)
+    combine.add_argument("--runs", nargs="+", required=True)
+    combine.add_argument("--cmd-logs", nargs="*", default=[])
     args = parser.parse_args(argv)
-    if args.step == "check" and args.cmd_logs:
+    if args.step in ("check", "combine") and args.cmd_logs:
         args.cmd_logs = sorted(p for pattern in args.cmd_logs for p in glob.glob(pattern))
-    return {"model": model_main, "generate": generate_main, "check": check_main}[args.step](args)
+    steps = {"model": model_main, "generate": generate_main, "check": check_main, "combine": combine_main}
+    return steps[args.step](args)
 
 
 if __name__ == "__main__":
