@@ -383,9 +383,16 @@ targets: $(SLICE_SIM) unit-cmd
 # block in the final run of a parameterized hierarchical block and elaborates
 # the whole matrix again unless a parameter file is named, so an empty one is.
 STREAM_SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48
-STREAM_SLICE_CROSSINGS ?= 50000
 STREAM_SLICE_SHORT     ?= 3000
 STREAM_SLICE_CASES     := rated double
+# make stream-slice: seeds of each case side by side, each with a warm-up
+# that is not measured, whose measured crossings add to at least 20,000
+STREAM_SLICE_SEEDS     ?= 1 2 3 4
+STREAM_SLICE_CROSSINGS ?= 5000
+STREAM_SLICE_WARMUP    ?= 1000
+STREAM_SLICE_PAR       ?= 4
+STREAM_SLICE_OUT       ?= $(BUILD)/stream_slice/full
+STREAM_SLICE_SIM       ?= $(BUILD)/stream_slice/sim
 # Cases that fail, each with its entry in dv/tests/stream_failures.md
 STREAM_SLICE_KNOWN     :=
 
@@ -408,7 +415,7 @@ define stream_slice_run
 	  sed -n 's/^\(hits per crossing\|hit rate\|model link load\)/[stream-slice] '"$$c"' &/p' \
 	    $$dir/summary.txt; \
 	  start=$$(date +%s); rc=0; \
-	  $(BUILD)/stream_slice/sim $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
+	  $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
 	    +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt +exp_errors=$$dir/errors.txt +out=$$dir \
 	    +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
 	  echo "[stream-slice] $$c simulation wall time $$(( $$(date +%s) - start )) s"; \
@@ -423,11 +430,41 @@ define stream_slice_run
 endef
 
 # The model's full-chip load comes first, for comparison with the LOAD lines
-stream-slice-short: $(BUILD)/stream_slice/sim stream-load
+stream-slice-short: $(STREAM_SLICE_SIM) stream-load
 	$(call stream_slice_run,$(BUILD)/stream_slice/short,$(STREAM_SLICE_SHORT))
 
-stream-slice: $(BUILD)/stream_slice/sim stream-load
-	$(call stream_slice_run,$(BUILD)/stream_slice/full,$(STREAM_SLICE_CROSSINGS))
+# One seed of one case, named stream-seed-<case>-<seed>
+stream-seed-%: FORCE
+	@c=$(word 1,$(subst -, ,$*)); s=$(word 2,$(subst -, ,$*)); dir=$(STREAM_SLICE_OUT)/$$c/seed$$s; \
+	mkdir -p $$dir; rm -f $$dir/run.log $$dir/results.txt $$dir/time.txt; \
+	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --seed $$s \
+	  --crossings $(STREAM_SLICE_CROSSINGS) --warmup $(STREAM_SLICE_WARMUP) --out $$dir \
+	  > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c seed $$s: model"; exit 1; }; \
+	start=$$(date +%s); rc=0; \
+	/usr/bin/time -v -o $$dir/time.txt $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt \
+	  +exp_frames=$$dir/frames.txt +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt \
+	  +exp_errors=$$dir/errors.txt +out=$$dir +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
+	echo "[stream-slice] $$c seed $$s simulation wall time $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS stream" $$dir/run.log; then \
+	  grep -E "^(PASS|LOAD|LAG|WORDS)" $$dir/run.log; \
+	else \
+	  tail -20 $$dir/run.log; echo "FAIL stream-slice $$c seed $$s"; exit 1; \
+	fi
+
+# A seed that fails fails its case in the figures step
+stream-slice: $(STREAM_SLICE_SIM) stream-load
+	-$(MAKE) --no-print-directory -k -j $(STREAM_SLICE_PAR) \
+	  $(foreach c,$(STREAM_SLICE_CASES),$(addprefix stream-seed-$(c)-,$(STREAM_SLICE_SEEDS)))
+	@set -e; for c in $(STREAM_SLICE_CASES); do \
+	  if $(PYTHON) dv/model/targets.py stream --case $$c --crossings $(STREAM_SLICE_CROSSINGS) \
+	       --out $(STREAM_SLICE_OUT) --runs $(addprefix $(STREAM_SLICE_OUT)/$$c/seed,$(STREAM_SLICE_SEEDS)); then \
+	    echo "PASS stream-slice $$c"; \
+	  elif case " $(STREAM_SLICE_KNOWN) " in *" $$c "*) true ;; *) false ;; esac; then \
+	    echo "KNOWN FAIL stream-slice $$c, listed in dv/tests/stream_failures.md"; \
+	  else \
+	    echo "FAIL stream-slice $$c: see $(STREAM_SLICE_OUT)/stream_$$c.txt"; exit 1; \
+	  fi; \
+	done
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points over the unit, TRIG and STREAM tests

@@ -645,13 +645,16 @@ def case_overload(b):
 def case_slice(b):
     edge = start(b)
     span = b.case.get("crossings", 50000)
+    warmup = b.case.get("warmup", 0)
     first = edge
-    last_hit = first + span
+    last_hit = first + warmup + span
     periodic_bcr(b, edge, last_hit)
     flow = CHIP_HITS_PER_CROSSING * b.case.get("chip_factor", 1.0)
     b.flow_hits(first, last_hit, flow)
     b.results.append(("hits per crossing", f"{flow:.2f}"))
     b.results.append(("hit rate", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
+    b.results.append(("warm-up crossings", warmup))
+    b.results.append(("measured from edge", first + warmup))
     if not b.exact:
         b.fate(first, last_hit + DRAIN_LOAD, DROP)
         b.guard_exempt.append((first, last_hit))
@@ -909,6 +912,7 @@ def main(argv=None):
     parser.add_argument("--out")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--crossings", type=int, help="crossings of traffic, for cases that take it")
+    parser.add_argument("--warmup", type=int, help="crossings of traffic ahead of them, not measured")
     parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
     parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
     parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
@@ -931,6 +935,8 @@ def main(argv=None):
         case["seed"] = args.seed
     if args.crossings is not None:
         case["crossings"] = args.crossings
+    if args.warmup is not None:
+        case["warmup"] = args.warmup
     try:
         builder, frames, last = generate(case, args.out, args.lanes, args.faults)
     except (CaseError, Unpredictable) as error:

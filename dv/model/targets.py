@@ -16,9 +16,11 @@ from types import SimpleNamespace
 import numpy as np
 
 import event as ev
+import frame as fr
 import gen
 import params
 import stimulus
+from gen_stream import STREAM_ADDRESS
 from link import LinkModel
 from registers import ADDRESS, CHIP_ID_VALUE
 from trig import DRAIN, FLAG_NAMES, Event, Unpredictable, pixel_hits
@@ -688,6 +690,175 @@ def combine_main(args):
 
 
 # =============================================================================
+# STREAM slice figures of several seeds
+# =============================================================================
+STREAM_WARMUP    = 1000
+STREAM_CROSSINGS = 20000
+STREAM_COUNTERS  = ("HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH", "EOC_OVF",
+                    "SORT_FRAMES", "SORT_LATE", "SORT_DROP_AGE", "SORT_STALLS")
+
+
+def read_fields(path):
+    """Name and value columns of a summary or results file."""
+    fields = {}
+    with open(path) as f:
+        for line in f:
+            found = re.match(r"(\S.*?)\s{2,}(\S.*)$", line.rstrip())
+            if found:
+                fields[found[1]] = found[2]
+    return fields
+
+
+def number(text):
+    return float(text.split()[0].replace(",", ""))
+
+
+def stream_run(folder):
+    """Figures of one STREAM slice seed, or a list of reasons it has none."""
+    missing = [name for name in ("stim.txt", "summary.txt", "hits.txt", "run.log", "results.txt",
+                                 "got_frames.txt", "got_ctrl.txt") if not os.path.exists(os.path.join(folder, name))]
+    if missing:
+        return None, [f"{folder} has no {', '.join(missing)}"]
+    with open(os.path.join(folder, "run.log")) as f:
+        log = f.read()
+    if not re.search(r"^PASS stream ", log, re.M):
+        failure = next((line for line in log.splitlines() if line.startswith("FAIL")), "no PASS line")
+        return None, [f"{folder}: testbench run did not pass: {failure}"]
+
+    summary = read_fields(os.path.join(folder, "summary.txt"))
+    results = read_fields(os.path.join(folder, "results.txt"))
+    errors = []
+    first = int(summary["measured from edge"])
+    epochs = []
+    stimulus_hits = measured_hits = 0
+    with open(os.path.join(folder, "hits.txt")) as f:
+        for line in f:
+            word = line.split()
+            if word and word[0] == "EPOCH":
+                epochs.append(int(word[2]))
+            elif word and word[0] == "HIT":
+                stimulus_hits += 1
+                measured_hits += int(word[1]) >= first
+    if len(epochs) != 1:
+        return None, [f"{folder}: {len(epochs)} crossing count epochs, the slice run has one"]
+    first_count = first + epochs[0]
+    if int(summary["last edge"]) + epochs[0] >= fr.BX_MOD:
+        return None, [f"{folder}: the crossing count wraps within the run"]
+
+    frames = late = sent = 0
+    measured = {"frames": 0, "late": 0, "sent": 0}
+    inside = False
+    with open(os.path.join(folder, "got_frames.txt")) as f:
+        for line in f:
+            word = line.split()
+            if word and word[0] == "FRAME":
+                inside = int(word[1]) >= first_count
+                is_late = bool(int(word[3], 16) & fr.LATE)
+                frames += 1
+                late += is_late
+                measured["frames"] += inside
+                measured["late"] += inside and is_late
+            elif word and word[0] == "HIT":
+                sent += 1
+                measured["sent"] += inside
+    for name, value in (("frames", frames), ("late frames", late), ("pixel hits sent", sent)):
+        if int(results[name]) != value:
+            errors.append(f"{folder}: got_frames.txt holds {value} {name}, the testbench counted {results[name]}")
+    if stimulus_hits != int(summary["pixel hits"]):
+        errors.append(f"{folder}: hits.txt holds {stimulus_hits} hits, the summary {summary['pixel hits']}")
+
+    names = {address: name for name, address in STREAM_ADDRESS.items()}
+    counters = {}
+    with open(os.path.join(folder, "got_ctrl.txt")) as f:
+        for line in f:
+            word = line.split()
+            if len(word) == 3 and word[0] == "RDBK" and int(word[1], 16) in names:
+                counters[names[int(word[1], 16)]] = int(word[2], 16)
+    absent = [name for name in STREAM_COUNTERS if name not in counters]
+    if absent:
+        errors.append(f"{folder}: counters not read back: {absent}")
+
+    wall, memory = read_time_report(os.path.join(folder, "time.txt"))
+    with open(os.path.join(folder, "stim.txt")) as f:
+        seed = re.search(r"seed (\d+)", f.readline())
+    return {
+        "seed": int(seed[1]) if seed else None,
+        "mode": summary["mode"],
+        "warmup": int(summary["warm-up crossings"]),
+        "stimulus hits": stimulus_hits,
+        "measured stimulus hits": measured_hits,
+        "frames": frames, "late": late, "sent": sent,
+        "measured": measured,
+        "payload bits": int(results["payload bits"]),
+        "span": int(results["crossings"]),
+        "data words": int(results["data words"]),
+        "lag": int(number(results["largest lag"])),
+        "counters": counters,
+        "wall s": wall, "peak kB": memory,
+        "errors": errors,
+    }, errors
+
+
+def stream_main(args):
+    runs = []
+    failures = []
+    for folder in args.runs:
+        run, errors = stream_run(folder)
+        failures += errors
+        if run is not None:
+            runs.append(run)
+    for text in failures:
+        print(f"ERROR {text}")
+    if not runs:
+        print(f"FAIL stream-slice {args.case}: no run has figures")
+        return 1
+
+    def total(key):
+        return sum(run[key] for run in runs)
+
+    def counter(name):
+        return sum(run["counters"].get(name, 0) for run in runs)
+
+    walls = [run["wall s"] for run in runs if run["wall s"] is not None]
+    memories = [run["peak kB"] for run in runs if run["peak kB"] is not None]
+    measured = {key: sum(run["measured"][key] for run in runs) for key in ("frames", "late", "sent")}
+    crossings = args.crossings * len(runs)
+    span = total("span")
+    rows = [
+        ("Seeds", " ".join(str(run["seed"]) for run in runs)),
+        ("Measured crossings (warm-up)", f"{crossings:,} ({total('warmup'):,})"),
+        ("Pixel hits, measured crossings", f"{total('measured stimulus hits'):,}"),
+        ("Pixel hits sent, measured crossings", f"{measured['sent']:,}"),
+        ("Frames (late), measured crossings", f"{measured['frames']:,} ({measured['late']:,})"),
+        ("Pixel hits, whole runs", f"{total('stimulus hits'):,}"),
+        ("Pixel hits sent, whole runs", f"{total('sent'):,}"),
+        ("Frames (late), whole runs", f"{total('frames'):,} ({total('late'):,})"),
+        ("Link load, first frame to last", f"{100.0 * total('payload bits') / (span * LINK_PAYLOAD):.2f} % "
+                                           f"of {span:,} crossings" if span else "-"),
+        ("Pixel hits per link word", f"{total('sent') / total('data words'):.3f}" if total("data words") else "-"),
+        ("Largest lag to the last bit", f"{max(run['lag'] for run in runs)} crossings"),
+    ]
+    rows += [(name, f"{counter(name):,}") for name in STREAM_COUNTERS]
+    rows += [
+        ("Simulation wall time, longest seed", f"{max(walls) / 60:.1f} min" if walls else "not recorded"),
+        ("Simulation time, all seeds", f"{sum(walls) / 60:.1f} min" if walls else "not recorded"),
+        ("Peak memory, largest seed", f"{max(memories) / 1e6:.2f} GB" if memories else "not recorded"),
+    ]
+    seeds = [run["seed"] for run in runs]
+    verdicts = [
+        ("every seed passed the testbench and its files agree", not failures and len(runs) == len(args.runs)),
+        (f"measured crossings add to at least {STREAM_CROSSINGS:,}", crossings >= STREAM_CROSSINGS),
+        (f"every seed distinct and after a warm-up of at least {STREAM_WARMUP:,} crossings",
+         len(set(seeds)) == len(seeds) and all(run["warmup"] >= STREAM_WARMUP for run in runs)),
+    ]
+    if all(run["mode"] == "exact" for run in runs):
+        verdicts.append(("every hit of the measured crossings sent",
+                         measured["sent"] == total("measured stimulus hits")))
+    os.makedirs(args.out, exist_ok=True)
+    return print_table(rows, verdicts, os.path.join(args.out, f"stream_{args.case}.txt"))
+
+
+# =============================================================================
 # Command line
 # =============================================================================
 def main(argv=None):
@@ -711,10 +882,16 @@ def main(argv=None):
     combine.add_argument("--out", required=True)
     combine.add_argument("--runs", nargs="+", required=True)
     combine.add_argument("--cmd-logs", nargs="*", default=[])
+    stream = sub.add_parser("stream", help="STREAM slice figures of several checked seeds")
+    stream.add_argument("--case", required=True)
+    stream.add_argument("--crossings", type=int, required=True, help="measured crossings of each seed")
+    stream.add_argument("--out", required=True)
+    stream.add_argument("--runs", nargs="+", required=True)
     args = parser.parse_args(argv)
     if args.step in ("check", "combine") and args.cmd_logs:
         args.cmd_logs = sorted(p for pattern in args.cmd_logs for p in glob.glob(pattern))
-    steps = {"model": model_main, "generate": generate_main, "check": check_main, "combine": combine_main}
+    steps = {"model": model_main, "generate": generate_main, "check": check_main, "combine": combine_main,
+             "stream": stream_main}
     return steps[args.step](args)
 
 
