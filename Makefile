@@ -389,7 +389,7 @@ STREAM_SLICE_CASES     := rated double
 # that is not measured, whose measured crossings add to at least 20,000
 STREAM_SLICE_SEEDS     ?= 1 2 3 4
 STREAM_SLICE_CROSSINGS ?= 5000
-STREAM_SLICE_WARMUP    ?= 1000
+STREAM_SLICE_WARMUP    ?= 1500
 STREAM_SLICE_PAR       ?= 4
 STREAM_SLICE_OUT       ?= $(BUILD)/stream_slice/full
 STREAM_SLICE_SIM       ?= $(BUILD)/stream_slice/sim

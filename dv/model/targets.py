@@ -692,7 +692,8 @@ def combine_main(args):
 # =============================================================================
 # STREAM slice figures of several seeds
 # =============================================================================
-STREAM_WARMUP    = 1000
+# The STREAM build has no trigger latency, so its seeds take the TRIG warm-up
+STREAM_WARMUP    = LATENCY_WARMUP
 STREAM_CROSSINGS = 20000
 STREAM_COUNTERS  = ("HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH", "EOC_OVF",
                     "SORT_FRAMES", "SORT_LATE", "SORT_DROP_AGE", "SORT_STALLS")
