@@ -373,7 +373,9 @@ Same, chains whole, optimizer off           2.6 min              0.55 GB
 =======================  ====================================================
 Setting                  Value
 =======================  ====================================================
-Crossings with hits      50,000, seed 1
+Measured crossings       50,000, as seeds 1 to 4 of 12,500 each, run side
+                         by side (``make targets``)
+Warm-up                  1,500 crossings ahead of each seed, not measured
 Hit rate                 3 GHz/cm2, 34.6 pixel hits per crossing
 Clusters                 Poisson, mean size 4 pixels, shapes of the
                          reference model
@@ -396,6 +398,17 @@ comparing them line by line, and reads every drop, trigger and event
 counter through the register path after the last event. ``targets.py
 check`` then compares the run with the model as given below, and every
 mismatch fails the target.
+
+Each seed is a run of its own. Hits and triggers start with the warm-up, and
+a trigger is measured when its window begins at or after the end of the
+warm-up, which is the latency plus 1,000 crossings. Every figure is taken
+over the measured triggers only, except the inefficiency from the matrix
+drop counters. The counters are cumulative, so that figure covers the whole
+run of each seed, warm-up included. ``targets.py combine`` adds the figures
+of the seeds, takes the percentile over the union of their latency samples
+and gives the verdicts. It fails when a seed has no figures, when the
+measured crossings add to less than 50,000 or when a seed's warm-up is
+shorter than 1,500 crossings.
 
 ==========================  =====================================================
 Item                        Check
@@ -459,10 +472,16 @@ The figures are defined as follows.
 * Encoded bits per pixel hit are the bits of every event from its start bit
   to the end of its trailer, over the pixel hits sent. Fill bits, sync
   headers, markers and control blocks are not counted, and the share of data
-  blocks in all blocks is given beside it.
+  blocks in all blocks is given beside it. ``targets.py`` encodes each
+  decoded event again with the reference model's encoder, and the sum over
+  all events of a run must equal the testbench's BITS total.
 * Latency runs from the edge of the last nibble of a trigger symbol to the
   crossing of the lane word that holds the last bit of the event, at 25 ns
   per crossing. The 99.9th percentile is taken by nearest rank.
+  ``targets.py`` takes each event's crossing from the testbench's event times
+  (``got_times.txt``) and the trigger's edge from the stimulus, and over all
+  events of a run the percentile and the maximum must equal the testbench's
+  LATENCY line.
 * The command decoder figure is the worst relock of the three seeds of
   ``unit-cmd``, each 100,000 symbols at a bit-error rate of 1e-4 with bursts
   and slips, against two sync intervals (256 crossings).

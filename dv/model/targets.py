@@ -834,15 +834,15 @@ def stream_main(args):
         ("Pixel hits, whole runs", f"{total('stimulus hits'):,}"),
         ("Pixel hits sent, whole runs", f"{total('sent'):,}"),
         ("Frames (late), whole runs", f"{total('frames'):,} ({total('late'):,})"),
-        ("Link load, first frame to last", f"{100.0 * total('payload bits') / (span * LINK_PAYLOAD):.2f} % "
+        ("Link load, whole runs, first frame to last", f"{100.0 * total('payload bits') / (span * LINK_PAYLOAD):.2f} % "
                                            f"of {span:,} crossings" if span else "-"),
-        ("Pixel hits per link word", f"{total('sent') / total('data words'):.3f}" if total("data words") else "-"),
-        ("Largest lag to the last bit", f"{max(run['lag'] for run in runs)} crossings"),
+        ("Pixel hits per link word, whole runs", f"{total('sent') / total('data words'):.3f}" if total("data words") else "-"),
+        ("Largest lag to the last bit, whole runs", f"{max(run['lag'] for run in runs)} crossings"),
     ]
-    rows += [(name, f"{counter(name):,}") for name in STREAM_COUNTERS]
+    rows += [(f"{name}, whole runs", f"{counter(name):,}") for name in STREAM_COUNTERS]
     rows += [
         ("Simulation wall time, longest seed", f"{max(walls) / 60:.1f} min" if walls else "not recorded"),
-        ("Simulation time, all seeds", f"{sum(walls) / 60:.1f} min" if walls else "not recorded"),
+        ("Simulation wall time, sum over seeds", f"{sum(walls) / 60:.1f} min" if walls else "not recorded"),
         ("Peak memory, largest seed", f"{max(memories) / 1e6:.2f} GB" if memories else "not recorded"),
     ]
     seeds = [run["seed"] for run in runs]
