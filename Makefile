@@ -33,7 +33,7 @@ stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hit
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
 .PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
-.PHONY: slice-short coverage
+.PHONY: slice-short targets-figures stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -368,13 +368,21 @@ slice-short: $(SLICE_SIM) unit-cmd
 slice-seed-%: FORCE
 	$(call slice_run,$(SLICE_OUT)/seed$*,$(SLICE_CROSSINGS),seed $*,$*,$(SLICE_WARMUP),+record_events,--part)
 
+define slice_figures
+	@$(PYTHON) dv/model/targets.py combine --out $(SLICE_OUT) --runs $(addprefix $(SLICE_OUT)/seed,$(SLICE_SEEDS)) \
+	  --cmd-logs '$(BUILD)/unit/cmd/run*.log' && echo "PASS targets" \
+	  || { echo "FAIL targets: see $(SLICE_OUT)/combined.txt"; exit 1; }
+endef
+
 # A seed that fails leaves no figures, which fails the combination
 targets: $(SLICE_SIM) unit-cmd
 	$(PYTHON) dv/model/targets.py model
 	-$(MAKE) --no-print-directory -k -j $(SLICE_PAR) $(addprefix slice-seed-,$(SLICE_SEEDS))
-	@$(PYTHON) dv/model/targets.py combine --out $(SLICE_OUT) --runs $(addprefix $(SLICE_OUT)/seed,$(SLICE_SEEDS)) \
-	  --cmd-logs '$(BUILD)/unit/cmd/run*.log' && echo "PASS targets" \
-	  || { echo "FAIL targets: see $(SLICE_OUT)/combined.txt"; exit 1; }
+	$(slice_figures)
+
+# Figures of seeds already run, without simulating again
+targets-figures:
+	$(slice_figures)
 
 # -----------------------------------------------------------------------------
 # STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it
@@ -451,10 +459,7 @@ stream-seed-%: FORCE
 	  tail -20 $$dir/run.log; echo "FAIL stream-slice $$c seed $$s"; exit 1; \
 	fi
 
-# A seed that fails fails its case in the figures step
-stream-slice: $(STREAM_SLICE_SIM) stream-load
-	-$(MAKE) --no-print-directory -k -j $(STREAM_SLICE_PAR) \
-	  $(foreach c,$(STREAM_SLICE_CASES),$(addprefix stream-seed-$(c)-,$(STREAM_SLICE_SEEDS)))
+define stream_slice_figures
 	@set -e; for c in $(STREAM_SLICE_CASES); do \
 	  if $(PYTHON) dv/model/targets.py stream --case $$c --crossings $(STREAM_SLICE_CROSSINGS) \
 	       --out $(STREAM_SLICE_OUT) --runs $(addprefix $(STREAM_SLICE_OUT)/$$c/seed,$(STREAM_SLICE_SEEDS)); then \
@@ -465,6 +470,17 @@ stream-slice: $(STREAM_SLICE_SIM) stream-load
 	    echo "FAIL stream-slice $$c: see $(STREAM_SLICE_OUT)/stream_$$c.txt"; exit 1; \
 	  fi; \
 	done
+endef
+
+# A seed that fails fails its case in the figures step
+stream-slice: $(STREAM_SLICE_SIM) stream-load
+	-$(MAKE) --no-print-directory -k -j $(STREAM_SLICE_PAR) \
+	  $(foreach c,$(STREAM_SLICE_CASES),$(addprefix stream-seed-$(c)-,$(STREAM_SLICE_SEEDS)))
+	$(stream_slice_figures)
+
+# Figures of seeds already run, without simulating again
+stream-slice-figures:
+	$(stream_slice_figures)
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points over the unit, TRIG and STREAM tests

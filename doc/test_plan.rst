@@ -187,8 +187,10 @@ listed below.
 =======================  ====================================================
 Setting                  Value
 =======================  ====================================================
-Crossings of traffic     50,000 (``make stream-slice``) or 3,000
-                         (``make stream-slice-short``)
+Crossings of traffic     seeds side by side (``make stream-slice``), by
+                         default seeds 1 to 4 of each case with 5,000
+                         measured crossings after 1,500 of warm-up, or one
+                         run of 3,000 (``make stream-slice-short``)
 Hit flow, case rated     7.68 pixel hits per crossing, the full chip at
                          80 MHz/cm2, which is 667 MHz/cm2 on the slice
 Hit flow, case double    15.36 pixel hits per crossing
@@ -196,7 +198,8 @@ Clusters                 Poisson, mean size 4 pixels, shapes and ToT of the
                          reference model
 Registers                STORM_THR 0xFFFF, hot-pixel masking off, BCR every
                          3,564 crossings
-Seeds                    1 (rated), 2 (double)
+Seeds                    ``STREAM_SLICE_SEEDS``, and for
+                         ``make stream-slice-short`` 1 (rated) and 2 (double)
 =======================  ====================================================
 
 The rated case is exact. Every hit must be sent in the frame of its own
@@ -209,6 +212,18 @@ SORT_FRAMES must equal the late and all frames decoded, and the run must
 finish before the cycle watchdog. The link load and the pixel hits sent per
 32-bit link word are printed for both cases beside the model's full-chip
 load of ``make stream-load``.
+
+The testbench checks every hit of a seed, warm-up included. ``targets.py
+stream`` then adds the seeds of a case. It counts the stimulus hits, the
+hits sent and the frames of the measured crossings from ``hits.txt`` and the
+decoded frames, and requires the decoded frames to agree with the
+testbench's own totals. The link load, the hits per link word, the lag and
+the counters are whole-run figures, because the testbench measures the load
+from the first frame to the last and the counters are cumulative. The step
+fails when a seed did not pass, when the measured crossings of a case add to
+less than 20,000 or when a seed's warm-up is shorter than 1,500 crossings.
+``make stream-slice-figures`` repeats that step on seeds already run, and
+``make targets-figures`` does the same for the TRIG seeds.
 
 The core (erc_core) is verilated once as a hierarchical block
 (``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The

@@ -654,6 +654,7 @@ def case_slice(b):
     b.results.append(("hits per crossing", f"{flow:.2f}"))
     b.results.append(("hit rate", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
     b.results.append(("warm-up crossings", warmup))
+    b.results.append(("measured crossings", span))
     b.results.append(("measured from edge", first + warmup))
     if not b.exact:
         b.fate(first, last_hit + DRAIN_LOAD, DROP)

@@ -714,7 +714,7 @@ def number(text):
     return float(text.split()[0].replace(",", ""))
 
 
-def stream_run(folder):
+def stream_run(folder, crossings):
     """Figures of one STREAM slice seed, or a list of reasons it has none."""
     missing = [name for name in ("stim.txt", "summary.txt", "hits.txt", "run.log", "results.txt",
                                  "got_frames.txt", "got_ctrl.txt") if not os.path.exists(os.path.join(folder, name))]
@@ -785,6 +785,7 @@ def stream_run(folder):
     return {
         "seed": int(seed[1]) if seed else None,
         "mode": summary["mode"],
+        "crossings": int(summary.get("measured crossings", crossings)),
         "warmup": int(summary["warm-up crossings"]),
         "stimulus hits": stimulus_hits,
         "measured stimulus hits": measured_hits,
@@ -804,7 +805,7 @@ def stream_main(args):
     runs = []
     failures = []
     for folder in args.runs:
-        run, errors = stream_run(folder)
+        run, errors = stream_run(folder, args.crossings)
         failures += errors
         if run is not None:
             runs.append(run)
@@ -823,7 +824,7 @@ def stream_main(args):
     walls = [run["wall s"] for run in runs if run["wall s"] is not None]
     memories = [run["peak kB"] for run in runs if run["peak kB"] is not None]
     measured = {key: sum(run["measured"][key] for run in runs) for key in ("frames", "late", "sent")}
-    crossings = args.crossings * len(runs)
+    crossings = total("crossings")
     span = total("span")
     rows = [
         ("Seeds", " ".join(str(run["seed"]) for run in runs)),
