@@ -455,16 +455,61 @@ Core library, C++                             2.0 min    1.1 min       not recor
 Slice, Verilator                              8.5 min    3.8 min       0.66 GB
 Slice, C++                                    38.5 min   18.9 min      1.39 GB
 Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
+Slice build on this tree, ``JOBS=3``          23.7 min   26.9 min      1.16 GB
+Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB
+17,283 crossings, four side by side           43.3 min   30.6 min
 ============================================  =========  ============  ============
 
 Most of the Verilator time of the slice (320 s of 507 s) is spent in the
 scheduler, because each core wrapper passes the grant to the library and
 reads the request back in one combinational call. The grant and request
 therefore form one loop through every core of a DC, which the simulator
-also settles by iteration on every evaluation. At 0.25 s per crossing, the
-53,116 crossings of the 50,000-crossing run take about 3.7 hours on this
-machine. That run was started and stopped after 9 minutes, so the targets
-have no RTL figure yet (see Measured results).
+also settles by iteration on every evaluation. A seed of ``make targets``
+simulates 17,283 crossings (preamble, 1,500 of warm-up, 12,500 measured,
+latency, drain, readback and the testbench's margin) at about 7 crossings
+per second. The four seeds ran side by side at a machine load of 30 to 40 on
+8 cores, and ``make targets`` took 48 minutes in all.
+
+Results
+-------
+
+``make targets`` was run on this tree with its defaults (seeds 1 to 4,
+12,500 measured crossings each after 1,500 of warm-up) on a prebuilt slice
+(``SLICE_SIM``). Every seed's events, readbacks and counters matched the
+model, and the BITS and LATENCY lines of every run were reproduced from the
+decoded events and their times. The seeds gave the figures below.
+
+====  ======  ===========  ====  ===============  ============  =========
+Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
+              windows            hit              p99.9
+====  ======  ===========  ====  ===============  ============  =========
+1     279     9,718        0     12.14            1.025 us      42.8 min
+2     303     10,238       0     12.19            0.925 us      42.1 min
+3     266     8,811        0     12.29            0.975 us      41.5 min
+4     298     10,098       0     12.15            0.900 us      43.3 min
+====  ======  ===========  ====  ===============  ============  =========
+
+The combined figures are listed below against the targets. All three
+targets are met. No hit of a measured window was lost, so the drop
+breakdown by cause is zero in every row (overflow, column limit,
+truncation, timeout, dead time). The matrix counters recorded 9 hits lost
+to a full region and pool (DROP_FULL) over the whole runs, warm-up
+included, and none of them fell in a triggered window.
+
+=====================================  ====================================  ==========
+Figure                                 Result over 50,000 measured           Target
+                                       crossings
+=====================================  ====================================  ==========
+Triggers measured (events sent)        1,146 (1,146), none rejected or lost
+Pixel hits in measured windows, sent   38,865, 38,865
+Inefficiency, measured events          0.0000 % (0 hits lost)                below 0.1 %
+Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
+                                       of the whole runs, all DROP_FULL)
+Encoded bits per pixel hit             12.19                                 at most 14
+Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
+                                       1,146 events
+Command relock                         134 crossings (``make unit-cmd``)     256 crossings
+=====================================  ====================================  ==========
 
 Figures
 -------
@@ -587,8 +632,11 @@ Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make s
                                0.875 us at the 99.9th percentile, all
                                49 events and 21 readbacks as the model
                                (3 in conservation mode, none short)
-Inefficiency, bits per hit     not measured over 50,000 crossings       ``make targets``
-and latency on the RTL slice
+Inefficiency, bits per hit     0 of 38,865 hits in measured windows     ``make targets``,
+and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 to 4
+                               counters), 12.19 bits per pixel hit,
+                               0.975 us at the 99.9th percentile, over
+                               4 x 12,500 measured crossings
 =============================  =======================================  =====================
 
 The coverage figures come from one run of ``make coverage`` inside

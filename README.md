@@ -104,7 +104,7 @@ Every figure below was measured by the make target named.
 | `make mutant-equiv` | 14 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M81 and M95 by unchanged netlists |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds (the figures the report prints on this tree), and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
-| `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The run of 50,000 crossings on the RTL slice was not finished (known issues) |
+| `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). 42 to 43 min and 0.03 GB a seed, 48 min in all. On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 21.2 min of simulation. Too short to stand for the targets |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
@@ -207,18 +207,14 @@ other runs.
 
 ## Known issues
 
-- The three targets are not measured over 50,000 crossings on the RTL. The
-  48-column slice (4,608 regions) builds with the core verilated once into
-  a library (about 47 minutes on a loaded machine, 1.4 GB), and
-  `make slice-short` passes over 2,000 crossings with no hit lost,
-  12.27 bits per pixel hit and 0.875 us at the 99.9th percentile, which are
-  the best RTL figures and too short to stand for the targets. The slice
-  simulates at 0.25 s per crossing, so `make targets` needs about 3.7 hours
-  of simulation and was stopped. Each core wrapper passes the grant into the
+- The targets are measured as four seeds of 12,500 crossings rather than
+  one run of 50,000, because the slice simulates at about 7 crossings per
+  second on a loaded machine. Each core wrapper passes the grant into the
   library and reads the request back in one call, which makes a loop through
-  every core of a DC that the simulator settles by iteration.
-  `make slice-short` stays outside `make test`, because its build takes
-  about 24 processor minutes and its run 21 minutes.
+  every core of a DC that the simulator settles by iteration. The slice
+  build takes about 24 minutes and 1.2 GB. `make slice-short` stays outside
+  `make test`, because its build takes about 24 processor minutes and its
+  run 21 minutes.
 - `make stream-slice` (50,000 crossings) has not been run to completion. The
   STREAM slice simulates at 3 to 6 crossings per second, so one case takes
   three to five hours, and its build took 66 minutes on two cores and about
