@@ -229,41 +229,52 @@ The core (erc_core) is verilated once as a hierarchical block
 (``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The
 model is built on two cores.
 
-Both cases pass ``make stream-slice-short``. The results are listed below,
-with the full chip's load on the reference model (``make stream-load``,
-4,000 crossings) for comparison.
+Both cases pass ``make stream-slice`` on this tree, which holds the late
+buffer of erc_sort. The run took seeds 1 to 4 of each case, each with 5,000
+measured crossings after 1,500 of warm-up, on a prebuilt slice
+(``STREAM_SLICE_SIM``). Seeds 1 and 2 ran first, four seeds side by side,
+and seeds 3 and 4 after them, and ``make stream-slice-figures`` combined all
+four. The figures are listed below, with the full chip's load on the
+reference model (``make stream-load``, 4,000 crossings) for comparison.
 
-==============================  ===================  ===================
-Item                            rated                double
-==============================  ===================  ===================
-Pixel hits in the stimulus      22,967               45,597
-Pixel hits sent                 22,967               14,448
-Frames (late frames)            2,553 (0)            5,909 (5,481)
-Link load, first frame to last  78.9 % of 3,107      97.0 % of 3,522
-                                crossings            crossings
-Pixel hits per link word        2.415                1.090
-Largest lag to the last bit     80 crossings         491 crossings
-DROP_FULL, DROP_ALIAS           0, 0                 129, 28,365
-SORT_DROP_AGE (entries)         0                    1,510
-SORT_STALLS                     0                    144
-Simulation wall time            1,030 s              1,157 s
-==============================  ===================  ===================
+======================================  ===================  ===================
+Item                                    rated                double
+======================================  ===================  ===================
+Measured crossings (warm-up)            20,000 (6,000)       20,000 (6,000)
+Pixel hits of the measured crossings    152,529              305,567
+Sent of them                            152,529              70,475
+Frames of them (late)                   17,068 (0)           39,175 (39,175)
+Pixel hits, whole runs                  198,072              396,868
+Pixel hits sent, whole runs             198,072              105,579
+Link load, whole runs, first frame to   80.10 % of 26,428    98.41 % of 28,078
+last                                    crossings            crossings
+Pixel hits per link word, whole runs    2.410                0.985
+Frame bits per pixel hit sent           13.27                32.48
+Largest lag to the last bit             83 crossings         492 crossings
+DROP_FULL, DROP_ALIAS                   0, 0                 1,525, 266,301
+SORT_DROP_AGE (entries)                 0                    13,049
+SORT_LATE, SORT_STALLS                  0, 0                 48,819, 518
+Simulation wall time of a seed          13.7 to 25.0 min     13.8 to 26.5 min
+Peak memory of a seed                   0.04 GB              0.04 GB
+======================================  ===================  ===================
 
-The rated case uses 81.7 % of the link over its 3,000 crossings of traffic,
-against 82.5 % for the full chip on the reference model, and its frames
-take 13.2 bits per pixel hit against 13.4 on the model. A link word is one
-of the two 32-bit words of a data block.
+The rated case uses 80.1 % of the link, against 82.5 % for the full chip on
+the reference model, and its frames take 13.3 bits per pixel hit against
+13.4 on the model. Every hit was sent in the frame of its own crossing, and
+no counter moved. A link word is one of the two 32-bit words of a data
+block. The slice build took 30.4 minutes and 2.6 GB with three jobs.
 
-At twice the flow the link is full and most entries reach erc_sort after
-their slot was released. Each such entry is sent as a late frame of its own,
-so the slice sends fewer hits than at the rated flow, and the rest age out
-in the regions and in erc_sort, where they are counted. These figures were
-taken before the late buffer of erc_sort was merged, and the slice has not
-been built since. On the overload case (``make stream-overload``, 2 x 4
-cores, 45 % of the link) the late buffer changed 2,622 late frames and
-1.409 pixel hits per link word into 2,483 and 1.435. ``make stream-slice``
-(50,000 crossings) has not been run to completion, because the slice
-simulates at 3 to 6 crossings per second.
+At twice the flow the link is full, and from the end of the warm-up on every
+frame is late. Each late entry reaches erc_sort after its slot was released
+and leaves as a late frame of about two hits, so the slice sends 23 % of the
+hits of the measured crossings, fewer than at the rated flow, and the rest
+age out in the regions (DROP_ALIAS) and in erc_sort (SORT_DROP_AGE), where
+they are counted. Every hit was sent once or counted once, frames not
+flagged late kept crossing order and no run hung, so the case passes. These
+runs show no gain from the late buffer at this flow. The earlier
+``make stream-slice-short`` run without it gave 1.090 pixel hits per link
+word over 3,000 crossings, against 0.985 here, but the two runs differ in
+length and seeds and were not compared on the same stimulus.
 
 Guard decision unit test
 ========================

@@ -107,6 +107,7 @@ Every figure below was measured by the make target named.
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). 42 to 43 min and 0.03 GB a seed, 48 min in all. On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 21.2 min of simulation. Too short to stand for the targets |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
+| `make stream-slice` | STREAM RTL, 48 x 384 pixels, with the late buffer of erc_sort, seeds 1 to 4 of each case with 5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2): every one of 198,072 hits sent in its own crossing's frame, 22,141 frames in order, none late, no counter moved, 80.10 % of the link and 2.410 pixel hits per 32-bit link word. At twice that flow: each of 396,868 hits sent once or counted once (105,579 sent, DROP_ALIAS 266,301, DROP_FULL 1,525, SORT_DROP_AGE 13,049 entries), frames not flagged late in order, no hang, 98.41 % of the link, 0.985 pixel hits per link word, and every frame of the measured crossings late (known issues). 14 to 27 min and 0.04 GB a seed |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
@@ -215,16 +216,16 @@ other runs.
   build takes about 24 minutes and 1.2 GB. `make slice-short` stays outside
   `make test`, because its build takes about 24 processor minutes and its
   run 21 minutes.
-- `make stream-slice` (50,000 crossings) has not been run to completion. The
-  STREAM slice simulates at 3 to 6 crossings per second, so one case takes
-  three to five hours, and its build took 66 minutes on two cores and about
-  6.8 GB at its peak. The figures above come from `make stream-slice-short`
-  (3,000 crossings), taken before the late buffer of erc_sort, and the slice
-  has not been rebuilt since.
+- `make stream-slice` is measured as four seeds of 5,000 crossings per case
+  rather than one long run, because the STREAM slice simulates at 4 to 8
+  crossings per second. Its build took 30 minutes and 2.6 GB with three
+  jobs. The `make stream-slice-short` figures above were taken before the
+  late buffer of erc_sort and have not been taken again.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
-  rated flow (4.8 against 7.7 pixel hits per crossing). The link is full,
-  93 % of the frames are late frames of one entry, and a link word carries
-  1.09 hits instead of 2.42. Late entries of one crossing that arrive one
+  rated flow (3.5 against 7.6 pixel hits per measured crossing in
+  `make stream-slice`, with the late buffer). The link is full, every frame
+  after the warm-up is a late frame of about two hits, and a link word
+  carries 0.985 hits instead of 2.410. Late entries of one crossing that arrive one
   after another now share a late frame, which on the 2 x 4 overload case
   (`make stream-overload`) changed 2,622 late frames and 1.409 hits per link
   word into 2,483 and 1.435. Late entries of alternating crossings still cost
