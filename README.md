@@ -217,7 +217,7 @@ other runs.
   `make test`, because its build takes about 24 processor minutes and its
   run 21 minutes.
 - `make stream-slice` is measured as four seeds of 5,000 crossings per case
-  rather than one long run, because the STREAM slice simulates at 4 to 8
+  rather than one long run, because the STREAM slice simulates at 6 to 12
   crossings per second. Its build took 30 minutes and 2.6 GB with three
   jobs. The `make stream-slice-short` figures above were taken before the
   late buffer of erc_sort and have not been taken again.
