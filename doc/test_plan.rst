@@ -270,8 +270,9 @@ and leaves as a late frame of about two hits, so the slice sends 23 % of the
 hits of the measured crossings, fewer than at the rated flow, and the rest
 age out in the regions (DROP_ALIAS) and in erc_sort (SORT_DROP_AGE), where
 they are counted. Every hit was sent once or counted once, frames not
-flagged late kept crossing order and no run hung, so the case passes. These
-runs show no gain from the late buffer at this flow. The earlier
+flagged late kept crossing order and no run hung, so the case passes.
+Because every measured frame is late, that order check acts only on the
+frames of the first crossings of each seed. These runs show no gain from the late buffer at this flow. The earlier
 ``make stream-slice-short`` run without it gave 1.090 pixel hits per link
 word over 3,000 crossings, against 0.985 here, but the two runs differ in
 length and seeds and were not compared on the same stimulus.
