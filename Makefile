@@ -33,7 +33,7 @@ stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hit
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
 .PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
-.PHONY: slice-short coverage
+.PHONY: slice-short targets-figures stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -315,11 +315,20 @@ synth-region:
 # grows with the square of the column height (9 s at 16 core rows, 97 s at 48).
 SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
 SLICE_THREADS   ?= 2
-SLICE_CROSSINGS ?= 50000
 SLICE_SHORT     ?= 2000
 SLICE_SEED      ?= 1
+# make targets: seeds side by side, each with its own warm-up that is not
+# measured, whose measured crossings add to 50,000
+SLICE_SEEDS     ?= 1 2 3 4
+SLICE_CROSSINGS ?= 12500
+SLICE_WARMUP    ?= 1500
+SLICE_PAR       ?= 4
+SLICE_OUT       ?= $(BUILD)/slice/targets
+# A prebuilt slice binary can be named here, and is then not rebuilt
+SLICE_SIM       ?= $(BUILD)/slice/sim
 # SLICE_RECORD=1 writes the events without the testbench's own comparison,
-# so that the figures come out even where an event does not match
+# so that the figures come out even where an event does not match.
+# make targets always records, and targets.py compares every event.
 SLICE_RECORD    ?=
 SLICE_CORE_ONLY := rtl/erc_entry.sv rtl/erc_region.sv rtl/erc_pool.sv rtl/erc_core.sv
 SLICE_CORE_SRCS := rtl/erc_pkg.sv rtl/erc_cg_reg.sv $(SLICE_CORE_ONLY)
@@ -348,24 +357,45 @@ $(BUILD)/slice/sim: $(SLICE_CORE)/liberc_core.a $(BUILD)/slice/tb_top.f $(wildca
 	  --top-module tb_top -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
 
-# $(1) folder, $(2) crossings with hits, $(3) name of the run
+# $(1) folder, $(2) measured crossings, $(3) name of the run, $(4) seed,
+# $(5) warm-up crossings, $(6) plusargs of the run, $(7) options of the check
 define slice_run
-	@mkdir -p $(1)
-	$(PYTHON) dv/model/targets.py generate --crossings $(2) --seed $(SLICE_SEED) --out $(1) \
+	@mkdir -p $(1); rm -f $(1)/run.log $(1)/time.txt $(1)/figures.json $(1)/results.txt
+	$(PYTHON) dv/model/targets.py generate --crossings $(2) --warmup $(5) --seed $(4) --out $(1) \
 	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; echo "FAIL $(3): model"; exit 1; }
-	@start=$$(date +%s); $(BUILD)/slice/sim $(RUNFLAGS) $(if $(SLICE_RECORD),+record_events) \
+	@start=$$(date +%s); /usr/bin/time -v -o $(1)/time.txt $(SLICE_SIM) $(RUNFLAGS) $(6) \
 	  +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1) \
-	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "simulation wall time $$(( $$(date +%s) - start )) s"
-	@$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log' \
-	  && echo "PASS $(3)" || { echo "FAIL $(3): see $(1)/results.txt and $(1)/run.log"; exit 1; }
+	  +case=slice_$(2) > $(1)/run.log 2>&1; echo "[$(3)] simulation wall time $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) dv/model/targets.py check --out $(1) --cmd-logs '$(BUILD)/unit/cmd/run*.log' $(7) \
+	  > $(1)/check.log 2>&1 && { cat $(1)/check.log; echo "PASS $(3)"; } \
+	  || { cat $(1)/check.log; echo "FAIL $(3): see $(1)/results.txt and $(1)/run.log"; exit 1; }
 endef
 
-slice-short: $(BUILD)/slice/sim unit-cmd
-	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short)
+.PHONY: FORCE
+FORCE:
 
-targets: $(BUILD)/slice/sim unit-cmd
+slice-short: $(SLICE_SIM) unit-cmd
+	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short,$(SLICE_SEED),0,$(if $(SLICE_RECORD),+record_events))
+
+# One seed of make targets
+slice-seed-%: FORCE
+	$(call slice_run,$(SLICE_OUT)/seed$*,$(SLICE_CROSSINGS),seed $*,$*,$(SLICE_WARMUP),+record_events,--part)
+
+define slice_figures
+	@$(PYTHON) dv/model/targets.py combine --out $(SLICE_OUT) --runs $(addprefix $(SLICE_OUT)/seed,$(SLICE_SEEDS)) \
+	  --cmd-logs '$(BUILD)/unit/cmd/run*.log' && echo "PASS targets" \
+	  || { echo "FAIL targets: see $(SLICE_OUT)/combined.txt"; exit 1; }
+endef
+
+# A seed that fails leaves no figures, which fails the combination
+targets: $(SLICE_SIM) unit-cmd
 	$(PYTHON) dv/model/targets.py model
-	$(call slice_run,$(BUILD)/slice/full,$(SLICE_CROSSINGS),targets)
+	-$(MAKE) --no-print-directory -k -j $(SLICE_PAR) $(addprefix slice-seed-,$(SLICE_SEEDS))
+	$(slice_figures)
+
+# Figures of seeds already run, without simulating again
+targets-figures:
+	$(slice_figures)
 
 # -----------------------------------------------------------------------------
 # STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it
@@ -374,9 +404,16 @@ targets: $(BUILD)/slice/sim unit-cmd
 # block in the final run of a parameterized hierarchical block and elaborates
 # the whole matrix again unless a parameter file is named, so an empty one is.
 STREAM_SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48
-STREAM_SLICE_CROSSINGS ?= 50000
 STREAM_SLICE_SHORT     ?= 3000
 STREAM_SLICE_CASES     := rated double
+# make stream-slice: seeds of each case side by side, each with a warm-up
+# that is not measured, whose measured crossings add to at least 20,000
+STREAM_SLICE_SEEDS     ?= 1 2 3 4
+STREAM_SLICE_CROSSINGS ?= 5000
+STREAM_SLICE_WARMUP    ?= 1500
+STREAM_SLICE_PAR       ?= 4
+STREAM_SLICE_OUT       ?= $(BUILD)/stream_slice/full
+STREAM_SLICE_SIM       ?= $(BUILD)/stream_slice/sim
 # Cases that fail, each with its entry in dv/tests/stream_failures.md
 STREAM_SLICE_KNOWN     :=
 
@@ -399,7 +436,7 @@ define stream_slice_run
 	  sed -n 's/^\(hits per crossing\|hit rate\|model link load\)/[stream-slice] '"$$c"' &/p' \
 	    $$dir/summary.txt; \
 	  start=$$(date +%s); rc=0; \
-	  $(BUILD)/stream_slice/sim $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
+	  $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
 	    +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt +exp_errors=$$dir/errors.txt +out=$$dir \
 	    +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
 	  echo "[stream-slice] $$c simulation wall time $$(( $$(date +%s) - start )) s"; \
@@ -414,11 +451,49 @@ define stream_slice_run
 endef
 
 # The model's full-chip load comes first, for comparison with the LOAD lines
-stream-slice-short: $(BUILD)/stream_slice/sim stream-load
+stream-slice-short: $(STREAM_SLICE_SIM) stream-load
 	$(call stream_slice_run,$(BUILD)/stream_slice/short,$(STREAM_SLICE_SHORT))
 
-stream-slice: $(BUILD)/stream_slice/sim stream-load
-	$(call stream_slice_run,$(BUILD)/stream_slice/full,$(STREAM_SLICE_CROSSINGS))
+# One seed of one case, named stream-seed-<case>-<seed>
+stream-seed-%: FORCE
+	@c=$(word 1,$(subst -, ,$*)); s=$(word 2,$(subst -, ,$*)); dir=$(STREAM_SLICE_OUT)/$$c/seed$$s; \
+	mkdir -p $$dir; rm -f $$dir/run.log $$dir/results.txt $$dir/time.txt; \
+	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --seed $$s \
+	  --crossings $(STREAM_SLICE_CROSSINGS) --warmup $(STREAM_SLICE_WARMUP) --out $$dir \
+	  > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c seed $$s: model"; exit 1; }; \
+	start=$$(date +%s); rc=0; \
+	/usr/bin/time -v -o $$dir/time.txt $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt \
+	  +exp_frames=$$dir/frames.txt +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt \
+	  +exp_errors=$$dir/errors.txt +out=$$dir +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
+	echo "[stream-slice] $$c seed $$s simulation wall time $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 0 ] && grep -q "^PASS stream" $$dir/run.log; then \
+	  grep -E "^(PASS|LOAD|LAG|WORDS)" $$dir/run.log; \
+	else \
+	  tail -20 $$dir/run.log; echo "FAIL stream-slice $$c seed $$s"; exit 1; \
+	fi
+
+define stream_slice_figures
+	@set -e; for c in $(STREAM_SLICE_CASES); do \
+	  if $(PYTHON) dv/model/targets.py stream --case $$c --crossings $(STREAM_SLICE_CROSSINGS) \
+	       --out $(STREAM_SLICE_OUT) --runs $(addprefix $(STREAM_SLICE_OUT)/$$c/seed,$(STREAM_SLICE_SEEDS)); then \
+	    echo "PASS stream-slice $$c"; \
+	  elif case " $(STREAM_SLICE_KNOWN) " in *" $$c "*) true ;; *) false ;; esac; then \
+	    echo "KNOWN FAIL stream-slice $$c, listed in dv/tests/stream_failures.md"; \
+	  else \
+	    echo "FAIL stream-slice $$c: see $(STREAM_SLICE_OUT)/stream_$$c.txt"; exit 1; \
+	  fi; \
+	done
+endef
+
+# A seed that fails fails its case in the figures step
+stream-slice: $(STREAM_SLICE_SIM) stream-load
+	-$(MAKE) --no-print-directory -k -j $(STREAM_SLICE_PAR) \
+	  $(foreach c,$(STREAM_SLICE_CASES),$(addprefix stream-seed-$(c)-,$(STREAM_SLICE_SEEDS)))
+	$(stream_slice_figures)
+
+# Figures of seeds already run, without simulating again
+stream-slice-figures:
+	$(stream_slice_figures)
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points over the unit, TRIG and STREAM tests

@@ -220,8 +220,10 @@ listed below.
 =======================  ====================================================
 Setting                  Value
 =======================  ====================================================
-Crossings of traffic     50,000 (``make stream-slice``) or 3,000
-                         (``make stream-slice-short``)
+Crossings of traffic     seeds side by side (``make stream-slice``), by
+                         default seeds 1 to 4 of each case with 5,000
+                         measured crossings after 1,500 of warm-up, or one
+                         run of 3,000 (``make stream-slice-short``)
 Hit flow, case rated     7.68 pixel hits per crossing, the full chip at
                          80 MHz/cm2, which is 667 MHz/cm2 on the slice
 Hit flow, case double    15.36 pixel hits per crossing
@@ -229,7 +231,8 @@ Clusters                 Poisson, mean size 4 pixels, shapes and ToT of the
                          reference model
 Registers                STORM_THR 0xFFFF, hot-pixel masking off, BCR every
                          3,564 crossings
-Seeds                    1 (rated), 2 (double)
+Seeds                    ``STREAM_SLICE_SEEDS``, and for
+                         ``make stream-slice-short`` 1 (rated) and 2 (double)
 =======================  ====================================================
 
 The rated case is exact. Every hit must be sent in the frame of its own
@@ -243,45 +246,69 @@ finish before the cycle watchdog. The link load and the pixel hits sent per
 32-bit link word are printed for both cases beside the model's full-chip
 load of ``make stream-load``.
 
+The testbench checks every hit of a seed, warm-up included. ``targets.py
+stream`` then adds the seeds of a case. It counts the stimulus hits, the
+hits sent and the frames of the measured crossings from ``hits.txt`` and the
+decoded frames, and requires the decoded frames to agree with the
+testbench's own totals. The link load, the hits per link word, the lag and
+the counters are whole-run figures, because the testbench measures the load
+from the first frame to the last and the counters are cumulative. The step
+fails when a seed did not pass, when the measured crossings of a case add to
+less than 20,000 or when a seed's warm-up is shorter than 1,500 crossings.
+``make stream-slice-figures`` repeats that step on seeds already run, and
+``make targets-figures`` does the same for the TRIG seeds.
+
 The core (erc_core) is verilated once as a hierarchical block
 (``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The
 model is built on two cores.
 
-Both cases pass ``make stream-slice-short``. The results are listed below,
-with the full chip's load on the reference model (``make stream-load``,
-4,000 crossings) for comparison.
+Both cases pass ``make stream-slice`` on this tree, which holds the late
+buffer of erc_sort. The run took seeds 1 to 4 of each case, each with 5,000
+measured crossings after 1,500 of warm-up, on a prebuilt slice
+(``STREAM_SLICE_SIM``). Seeds 1 and 2 ran first, four seeds side by side,
+and seeds 3 and 4 after them, and ``make stream-slice-figures`` combined all
+four. The figures are listed below, with the full chip's load on the
+reference model (``make stream-load``, 4,000 crossings) for comparison.
 
-==============================  ===================  ===================
-Item                            rated                double
-==============================  ===================  ===================
-Pixel hits in the stimulus      22,967               45,597
-Pixel hits sent                 22,967               14,448
-Frames (late frames)            2,553 (0)            5,909 (5,481)
-Link load, first frame to last  78.9 % of 3,107      97.0 % of 3,522
-                                crossings            crossings
-Pixel hits per link word        2.415                1.090
-Largest lag to the last bit     80 crossings         491 crossings
-DROP_FULL, DROP_ALIAS           0, 0                 129, 28,365
-SORT_DROP_AGE (entries)         0                    1,510
-SORT_STALLS                     0                    144
-Simulation wall time            1,030 s              1,157 s
-==============================  ===================  ===================
+======================================  ===================  ===================
+Item                                    rated                double
+======================================  ===================  ===================
+Measured crossings (warm-up)            20,000 (6,000)       20,000 (6,000)
+Pixel hits of the measured crossings    152,529              305,567
+Sent of them                            152,529              70,475
+Frames of them (late)                   17,068 (0)           39,175 (39,175)
+Pixel hits, whole runs                  198,072              396,868
+Pixel hits sent, whole runs             198,072              105,579
+Link load, whole runs, first frame to   80.10 % of 26,428    98.41 % of 28,078
+last                                    crossings            crossings
+Pixel hits per link word, whole runs    2.410                0.985
+Frame bits per pixel hit sent           13.27                32.48
+Largest lag to the last bit             83 crossings         492 crossings
+DROP_FULL, DROP_ALIAS                   0, 0                 1,525, 266,301
+SORT_DROP_AGE (entries)                 0                    13,049
+SORT_LATE, SORT_STALLS                  0, 0                 48,819, 518
+Simulation wall time of a seed          13.7 to 25.0 min     13.8 to 26.5 min
+Peak memory of a seed                   0.04 GB              0.04 GB
+======================================  ===================  ===================
 
-The rated case uses 81.7 % of the link over its 3,000 crossings of traffic,
-against 82.5 % for the full chip on the reference model, and its frames
-take 13.2 bits per pixel hit against 13.4 on the model. A link word is one
-of the two 32-bit words of a data block.
+The rated case uses 80.1 % of the link, against 82.5 % for the full chip on
+the reference model, and its frames take 13.3 bits per pixel hit against
+13.4 on the model. Every hit was sent in the frame of its own crossing, and
+no counter moved. A link word is one of the two 32-bit words of a data
+block. The slice build took 30.4 minutes and 2.6 GB with three jobs.
 
-At twice the flow the link is full and most entries reach erc_sort after
-their slot was released. Each such entry is sent as a late frame of its own,
-so the slice sends fewer hits than at the rated flow, and the rest age out
-in the regions and in erc_sort, where they are counted. These figures were
-taken before the late buffer of erc_sort was merged, and the slice has not
-been built since. On the overload case (``make stream-overload``, 2 x 4
-cores, 45 % of the link) the late buffer changed 2,622 late frames and
-1.409 pixel hits per link word into 2,483 and 1.435. ``make stream-slice``
-(50,000 crossings) has not been run to completion, because the slice
-simulates at 3 to 6 crossings per second.
+At twice the flow the link is full, and from the end of the warm-up on every
+frame is late. Each late entry reaches erc_sort after its slot was released
+and leaves as a late frame of about two hits, so the slice sends 23 % of the
+hits of the measured crossings, fewer than at the rated flow, and the rest
+age out in the regions (DROP_ALIAS) and in erc_sort (SORT_DROP_AGE), where
+they are counted. Every hit was sent once or counted once, frames not
+flagged late kept crossing order and no run hung, so the case passes.
+Because every measured frame is late, that order check acts only on the
+frames of the first crossings of each seed. These runs show no gain from the late buffer at this flow. The earlier
+``make stream-slice-short`` run without it gave 1.090 pixel hits per link
+word over 3,000 crossings, against 0.985 here, but the two runs differ in
+length and seeds and were not compared on the same stimulus.
 
 Guard decision unit test
 ========================
@@ -406,7 +433,9 @@ Same, chains whole, optimizer off           2.6 min              0.55 GB
 =======================  ====================================================
 Setting                  Value
 =======================  ====================================================
-Crossings with hits      50,000, seed 1
+Measured crossings       50,000, as seeds 1 to 4 of 12,500 each, run side
+                         by side (``make targets``)
+Warm-up                  1,500 crossings ahead of each seed, not measured
 Hit rate                 3 GHz/cm2, 34.6 pixel hits per crossing
 Clusters                 Poisson, mean size 4 pixels, shapes of the
                          reference model
@@ -429,6 +458,17 @@ comparing them line by line, and reads every drop, trigger and event
 counter through the register path after the last event. ``targets.py
 check`` then compares the run with the model as given below, and every
 mismatch fails the target.
+
+Each seed is a run of its own. Hits and triggers start with the warm-up, and
+a trigger is measured when its window begins at or after the end of the
+warm-up, which is the latency plus 1,000 crossings. Every figure is taken
+over the measured triggers only, except the inefficiency from the matrix
+drop counters. The counters are cumulative, so that figure covers the whole
+run of each seed, warm-up included. ``targets.py combine`` adds the figures
+of the seeds, takes the percentile over the union of their latency samples
+and gives the verdicts. It fails when a seed has no figures, when the
+measured crossings add to less than 50,000 or when a seed's warm-up is
+shorter than 1,500 crossings.
 
 ==========================  =====================================================
 Item                        Check
@@ -460,16 +500,61 @@ Core library, C++                             2.0 min    1.1 min       not recor
 Slice, Verilator                              8.5 min    3.8 min       0.66 GB
 Slice, C++                                    38.5 min   18.9 min      1.39 GB
 Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
+Slice build on this tree, ``JOBS=3``          23.7 min   26.9 min      1.16 GB
+Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB
+17,283 crossings, four side by side           43.3 min   30.6 min
 ============================================  =========  ============  ============
 
 Most of the Verilator time of the slice (320 s of 507 s) is spent in the
 scheduler, because each core wrapper passes the grant to the library and
 reads the request back in one combinational call. The grant and request
 therefore form one loop through every core of a DC, which the simulator
-also settles by iteration on every evaluation. At 0.25 s per crossing, the
-53,116 crossings of the 50,000-crossing run take about 3.7 hours on this
-machine. That run was started and stopped after 9 minutes, so the targets
-have no RTL figure yet (see Measured results).
+also settles by iteration on every evaluation. A seed of ``make targets``
+simulates 17,283 crossings (preamble, 1,500 of warm-up, 12,500 measured,
+latency, drain, readback and the testbench's margin) at about 7 crossings
+per second. The four seeds ran side by side at a machine load of 30 to 40 on
+8 cores, and ``make targets`` took 48 minutes in all.
+
+Results
+-------
+
+``make targets`` was run on this tree with its defaults (seeds 1 to 4,
+12,500 measured crossings each after 1,500 of warm-up) on a prebuilt slice
+(``SLICE_SIM``). Every seed's events, readbacks and counters matched the
+model, and the BITS and LATENCY lines of every run were reproduced from the
+decoded events and their times. The seeds gave the figures below.
+
+====  ======  ===========  ====  ===============  ============  =========
+Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
+              windows            hit              p99.9
+====  ======  ===========  ====  ===============  ============  =========
+1     279     9,718        0     12.14            1.025 us      42.8 min
+2     303     10,238       0     12.19            0.925 us      42.1 min
+3     266     8,811        0     12.29            0.975 us      41.5 min
+4     298     10,098       0     12.15            0.900 us      43.3 min
+====  ======  ===========  ====  ===============  ============  =========
+
+The combined figures are listed below against the targets. All three
+targets are met. No hit of a measured window was lost, so the drop
+breakdown by cause is zero in every row (overflow, column limit,
+truncation, timeout, dead time). The matrix counters recorded 9 hits lost
+to a full region and pool (DROP_FULL) over the whole runs, warm-up
+included, and none of them fell in a triggered window.
+
+=====================================  ====================================  ==========
+Figure                                 Result over 50,000 measured           Target
+                                       crossings
+=====================================  ====================================  ==========
+Triggers measured (events sent)        1,146 (1,146), none rejected or lost
+Pixel hits in measured windows, sent   38,865, 38,865
+Inefficiency, measured events          0.0000 % (0 hits lost)                below 0.1 %
+Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
+                                       of the whole runs, all DROP_FULL)
+Encoded bits per pixel hit             12.19                                 at most 14
+Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
+                                       1,146 events
+Command relock                         134 crossings (``make unit-cmd``)     256 crossings
+=====================================  ====================================  ==========
 
 Figures
 -------
@@ -492,10 +577,16 @@ The figures are defined as follows.
 * Encoded bits per pixel hit are the bits of every event from its start bit
   to the end of its trailer, over the pixel hits sent. Fill bits, sync
   headers, markers and control blocks are not counted, and the share of data
-  blocks in all blocks is given beside it.
+  blocks in all blocks is given beside it. ``targets.py`` encodes each
+  decoded event again with the reference model's encoder, and the sum over
+  all events of a run must equal the testbench's BITS total.
 * Latency runs from the edge of the last nibble of a trigger symbol to the
   crossing of the lane word that holds the last bit of the event, at 25 ns
   per crossing. The 99.9th percentile is taken by nearest rank.
+  ``targets.py`` takes each event's crossing from the testbench's event times
+  (``got_times.txt``) and the trigger's edge from the stimulus, and over all
+  events of a run the percentile and the maximum must equal the testbench's
+  LATENCY line.
 * The command decoder figure is the worst relock of the three seeds of
   ``unit-cmd``, each 100,000 symbols at a bit-error rate of 1e-4 with bursts
   and slips, against two sync intervals (256 crossings).
@@ -586,8 +677,11 @@ Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make s
                                0.875 us at the 99.9th percentile, all
                                49 events and 21 readbacks as the model
                                (3 in conservation mode, none short)
-Inefficiency, bits per hit     not measured over 50,000 crossings       ``make targets``
-and latency on the RTL slice
+Inefficiency, bits per hit     0 of 38,865 hits in measured windows     ``make targets``,
+and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 to 4
+                               counters), 12.19 bits per pixel hit,
+                               0.975 us at the 99.9th percentile, over
+                               4 x 12,500 measured crossings
 =============================  =======================================  =====================
 
 The coverage figures come from one run of ``make coverage`` inside
