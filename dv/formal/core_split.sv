@@ -1,0 +1,762 @@
+// =============================================================================
+// core_split.sv : one concrete region in a core of free regions
+// =============================================================================
+
+module core_split
+  import erc_pkg::*;
+(
+    input logic                                      i_clk,
+    input logic                                      i_rst_n,
+    input logic      [   CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
+    input bcast_t                                    i_bcast,
+    input pcfg_req_t                                 i_pcfg,
+    input logic      [DC_PER_CORE-1:0]               i_en,
+    input logic      [DC_PER_CORE-1:0]               i_req_below,
+    input logic                                      i_pick,
+    input logic      [     RIDX_W-1:0]               i_region,
+    input logic      [            1:0]               i_pix,
+    input logic      [       TS_W-1:0]               i_latency
+);
+
+  localparam int unsigned NREG = REGIONS_PER_CORE;
+  localparam int unsigned NPIX = PIX_PER_REGION;
+  localparam int unsigned NENT = REGION_ENTRIES;
+  localparam int unsigned PENT = POOL_ENTRIES;
+  localparam int unsigned SIZE_W = $clog2(NPIX + 1);
+  localparam int unsigned READS_W = NREAD_W;
+  localparam int unsigned READS_MAX = 4;
+  localparam int unsigned ENTRY_W = $clog2(NENT);
+  localparam int unsigned POOL_W = $clog2(PENT);
+  localparam int unsigned SLICE_W = $clog2(DC_PER_CORE);
+  localparam int unsigned GROUP = NENT + PENT;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic [TS_W-1:0] ts_r;
+  logic [NREG-1:0] req;
+  logic [NREG-1:0] gnt;
+  logic [NREG-1:0][CORE_WORD_W-1:0] word;
+  core_st_t [DC_PER_CORE-1:0] st;
+  bus_word_t [DC_PER_CORE-1:0] bus;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_r <= '0;
+    end else begin
+      ts_r <= ts_r + 1'b1;
+    end
+  end
+
+  // The task file cuts the outputs of the 16 regions inside erc_core, so
+  // they reach the pool, the bus and the count sums as free values.
+  erc_core #(
+      .STREAM(1'b0)
+  ) u_core (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ccol    (CCOL_W'(0)),
+      .i_crow    (CROW_W'(0)),
+      .i_disc    (i_disc),
+      .o_inj     (),
+      .i_ts      (ts_r),
+      .i_bcast   (i_bcast),
+      .i_pcfg    (i_pcfg),
+      .o_pcfg_rsp(),
+      .o_req     (req),
+      .i_gnt     (gnt),
+      .o_word    (word),
+      .o_st      (st),
+      .o_hot     (),
+      .o_stuck   ()
+  );
+
+  // Core row 0 of a DC whose lower rows request at will
+  for (genvar s = 0; s < DC_PER_CORE; s++) begin : g_bus
+    erc_core_bus #(
+        .STREAM(1'b0)
+    ) u_bus (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_crow       (CROW_W'(0)),
+        .i_en         (i_en[s]),
+        .i_req_below  (i_req_below[s]),
+        .o_req_below  (),
+        .i_req_any    (1'b0),
+        .i_ahead_below(1'b0),
+        .o_ahead_below(),
+        .i_ahead_any  (1'b0),
+        .i_req        (req[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .i_word       (word[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .o_gnt        (gnt[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
+        .i_bus        ('0),
+        .o_bus        (bus[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chosen region and pixel
+  // ---------------------------------------------------------------------------
+  // Both are picked once, at the first cycle, and stay for the whole trace.
+  logic init_r = 1'b1;
+  logic [RIDX_W-1:0] sel_r;
+  logic [1:0] pix_r;
+  logic [SLICE_W-1:0] slice;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (init_r) begin
+      sel_r <= i_region;
+      pix_r <= i_pix;
+    end
+  end
+
+  assign slice = sel_r[RIDX_W-1:SLICE_W];
+
+  // ---------------------------------------------------------------------------
+  // Concrete region
+  // ---------------------------------------------------------------------------
+  // It takes the inputs that erc_core gives region sel_r, and its outputs
+  // are tied to the cut nets of that region below.
+  logic [NPIX-1:0] own_disc;
+  logic [NPIX-1:0] own_lead;
+  logic own_full;
+  logic [NPIX-1:0] own_tot_wr;
+  logic [NPIX-1:0][POOL_W-1:0] own_tot_idx;
+  logic [NPIX-1:0][TOT_W-1:0] own_tot;
+  logic own_alias;
+  logic own_req;
+  logic [CORE_WORD_W-1:0] own_word;
+  logic [2:0] own_accepted;
+  logic [2:0] own_full_cnt;
+  logic [2:0] own_alias_cnt;
+  logic [2:0] own_purge_cnt;
+  logic [5:0] own_flush_cnt;
+
+  always_comb begin
+    for (int p = 0; p < NPIX; p++) begin
+      own_disc[p] = i_disc[2*sel_r[1:0]+p/2][2*sel_r[3:2]+p%2];
+    end
+  end
+
+  erc_region #(
+      .STREAM(1'b0)
+  ) u_region (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_disc        (own_disc),
+      .o_inj         (),
+      .i_ts          (ts_r),
+      .i_bcast       (i_bcast),
+      .i_cfg_wr      (u_core.cfg_wr[sel_r]),
+      .i_cfg_clr_auto(u_core.cfg_clr_auto[sel_r]),
+      .i_cfg_data    (i_pcfg.data),
+      .i_flag_clr    (u_core.flag_clr[sel_r]),
+      .o_cfg         (),
+      .o_automask    (),
+      .o_hot         (),
+      .o_stuck       (),
+      .o_lead        (own_lead),
+      .o_full        (own_full),
+      .i_pool_ok     (u_core.pool_ok[sel_r]),
+      .i_pool_idx    (u_core.pool_idx[sel_r]),
+      .o_pool_tot_wr (own_tot_wr),
+      .o_pool_tot_idx(own_tot_idx),
+      .o_pool_tot    (own_tot),
+      .o_alias       (own_alias),
+      .i_pool_alias  (u_core.pool_alias[sel_r]),
+      .i_pool_dec_map(u_core.pool_dec_map[sel_r]),
+      .o_req         (own_req),
+      .i_gnt         (gnt[sel_r] & own_req),
+      .o_word        (own_word),
+      .o_cnt_accepted(own_accepted),
+      .o_cnt_full    (own_full_cnt),
+      .o_cnt_alias   (own_alias_cnt),
+      .o_cnt_purge   (own_purge_cnt),
+      .o_cnt_flush   (own_flush_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Region outputs as erc_core sees them
+  // ---------------------------------------------------------------------------
+  logic tie_ok;
+  logic [NREG-1:0] rules_ok;
+
+  always_comb begin
+    tie_ok = u_core.lead[sel_r] == own_lead && u_core.full[sel_r] == own_full
+             && u_core.pool_tot_wr[sel_r] == own_tot_wr && u_core.pool_tot_idx[sel_r] == own_tot_idx
+             && u_core.pool_tot[sel_r] == own_tot && u_core.region_alias[sel_r] == own_alias
+             && u_core.region_req[sel_r] == own_req && u_core.region_word[sel_r] == own_word
+             && u_core.cnt_accepted[sel_r] == own_accepted && u_core.cnt_full[sel_r] == own_full_cnt
+             && u_core.cnt_alias[sel_r] == own_alias_cnt && u_core.cnt_purge[sel_r] == own_purge_cnt
+             && u_core.cnt_flush[sel_r] == own_flush_cnt;
+  end
+
+  // The other regions keep the rules proved by region_contract.
+  for (genvar r = 0; r < NREG; r++) begin : g_rules
+    logic req_ok;
+    logic word_ok;
+    logic count_ok;
+
+    region_rules u_rules (
+        .i_trig        (i_bcast.trig),
+        .i_lead        (u_core.lead[r]),
+        .i_full        (u_core.full[r]),
+        .i_pool_ok     (u_core.pool_ok[r]),
+        .i_req         (u_core.region_req[r]),
+        .i_word        (u_core.region_word[r]),
+        .i_cnt_accepted(u_core.cnt_accepted[r]),
+        .i_cnt_full    (u_core.cnt_full[r]),
+        .i_cnt_alias   (u_core.cnt_alias[r]),
+        .i_cnt_purge   (u_core.cnt_purge[r]),
+        .i_cnt_flush   (u_core.cnt_flush[r]),
+        .o_req_ok      (req_ok),
+        .o_word_ok     (word_ok),
+        .o_count_ok    (count_ok)
+    );
+
+    assign rules_ok[r] = req_ok && word_ok && count_ok;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // Decisions follow the latency in force, which changes only with a flush.
+  // Read counts stay within four tags, and a purge always carries sw_abort.
+  logic [TS_W-1:0] latency_r;
+  logic env_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
+      latency_r <= i_latency;
+    end
+  end
+
+  always_comb begin
+    env_ok = latency_r != '0;
+    if (!i_bcast.trig.flush_wait && !i_bcast.trig.flush_all) begin
+      env_ok &= i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == ts_r - latency_r;
+    end
+    if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep) begin
+      env_ok &= 32'(i_bcast.trig.dec_nm1) < READS_MAX;
+    end
+    if (i_bcast.trig.purge) begin
+      env_ok &= i_bcast.trig.sw_abort;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry view
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_WAIT = 2'd1;
+  localparam logic [1:0] ST_TRIG = 2'd2;
+
+  logic [NENT-1:0][NREAD_W-1:0] own_nm1;
+  logic [NENT-1:0] own_served;
+  logic [PENT-1:0][1:0] pool_state;
+  logic [PENT-1:0][TS_W-1:0] pool_key;
+  logic [PENT-1:0][NPIX-1:0] pool_map;
+  logic [PENT-1:0][RIDX_W-1:0] pool_region;
+  logic [PENT-1:0][NREAD_W-1:0] pool_nm1;
+  logic [PENT-1:0] pool_served;
+
+  for (genvar i = 0; i < NENT; i++) begin : g_own_view
+    assign own_nm1[i]    = u_region.g_entry[i].u_entry.g_trig.nm1_r;
+    assign own_served[i] = u_region.g_entry[i].u_entry.g_trig.served_r;
+  end
+
+  assign pool_state  = u_core.g_pool.u_pool.state_r;
+  assign pool_key    = u_core.g_pool.u_pool.key_q;
+  assign pool_map    = u_core.g_pool.u_pool.map_q;
+  assign pool_region = u_core.g_pool.u_pool.ridx_q;
+
+  for (genvar e = 0; e < PENT; e++) begin : g_pool_view
+    assign pool_nm1[e]    = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.nm1_r;
+    assign pool_served[e] = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.served_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hit tracker
+  // ---------------------------------------------------------------------------
+  // A hit of the chosen pixel is picked at its leading edge, and its entry
+  // is followed through the state table of the latency buffer.
+  typedef enum logic [1:0] {
+    PH_IDLE = 2'd0,
+    PH_WAIT = 2'd1,
+    PH_TRIG = 2'd2,
+    PH_DONE = 2'd3
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    CNT_NONE     = 3'd0,
+    CNT_ACCEPTED = 3'd1,
+    CNT_FULL     = 3'd2,
+    CNT_ALIAS    = 3'd3,
+    CNT_PURGE    = 3'd4,
+    CNT_FLUSH    = 3'd5
+  } count_e;
+
+  typedef struct packed {
+    count_e            kind;
+    logic              in_pool;
+    logic [SIZE_W-1:0] size;
+  } count_t;
+
+  logic alias_hit;
+
+  assign alias_hit = own_alias | u_core.pool_alias[sel_r];
+
+  phase_e phase_r;
+  logic [TS_W-1:0] key_r;
+  logic in_pool_r;
+  logic [ENTRY_W-1:0] index_r;
+  logic [READS_W-1:0] owed_r;
+  logic served_r;
+  logic [SIZE_W-1:0] size_r;
+  logic left_r;
+  count_t count_1_r;
+  count_t count_2_r;
+
+  logic pick;
+  logic accept;
+  logic [SIZE_W-1:0] pick_size;
+  logic match;
+  logic request;
+  logic granted;
+  logic purged;
+  logic flushed;
+  logic aliased;
+  logic leave;
+  logic [ENTRY_W-1:0] pick_index;
+  count_t count_nxt;
+
+  assign pick = i_pick && own_lead[pix_r] && (phase_r == PH_IDLE || phase_r == PH_DONE);
+  assign accept = !own_full || u_core.pool_ok[sel_r];
+  assign pick_size = SIZE_W'($countones(own_lead));
+  assign pick_index = own_full ? ENTRY_W'(u_core.pool_idx[sel_r]) : u_region.alloc_idx;
+
+  assign match = i_bcast.trig.sw_key == key_r && (!served_r || i_bcast.trig.sw_start);
+  assign request = phase_r == PH_TRIG && match && i_bcast.trig.sw_en
+                   && !i_bcast.trig.sw_abort && !i_bcast.trig.flush_all;
+  assign granted = request && gnt[sel_r];
+  assign purged = phase_r == PH_TRIG && match && i_bcast.trig.purge && !i_bcast.trig.flush_all;
+  assign flushed = (phase_r == PH_WAIT && (i_bcast.trig.flush_all || i_bcast.trig.flush_wait))
+                   || (phase_r == PH_TRIG && i_bcast.trig.flush_all);
+  assign aliased = phase_r == PH_WAIT && !flushed && i_bcast.trig.dec_valid
+                   && i_bcast.trig.dec_ts == key_r && i_bcast.trig.dec_keep && alias_hit;
+
+  always_comb begin
+    count_nxt = '{kind: CNT_NONE, in_pool: in_pool_r, size: size_r};
+    if (pick) begin
+      count_nxt.kind    = accept ? CNT_ACCEPTED : CNT_FULL;
+      count_nxt.in_pool = 1'b0;
+      count_nxt.size    = pick_size;
+    end else if (flushed) begin
+      count_nxt.kind = CNT_FLUSH;
+    end else if (aliased) begin
+      count_nxt.kind = CNT_ALIAS;
+    end else if (purged) begin
+      count_nxt.kind = CNT_PURGE;
+    end
+  end
+
+  always_comb begin
+    leave = 1'b0;
+    case (phase_r)
+      PH_WAIT: leave = flushed || (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r
+                                   && (!i_bcast.trig.dec_keep || alias_hit));
+      PH_TRIG: leave = flushed || ((granted || purged) && owed_r == READS_W'(1));
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r   <= PH_IDLE;
+      in_pool_r <= 1'b0;
+      index_r   <= '0;
+      key_r     <= '0;
+      owed_r    <= '0;
+      served_r  <= 1'b0;
+      size_r    <= '0;
+      left_r    <= 1'b0;
+      count_1_r <= '{kind: CNT_NONE, default: '0};
+      count_2_r <= '{kind: CNT_NONE, default: '0};
+    end else begin
+      count_1_r <= count_nxt;
+      count_2_r <= count_1_r;
+      left_r    <= leave;
+
+      if (pick) begin
+        phase_r   <= accept ? PH_WAIT : PH_IDLE;
+        in_pool_r <= own_full;
+        index_r   <= pick_index;
+        key_r     <= ts_r;
+        size_r    <= pick_size;
+      end else begin
+        case (phase_r)
+          PH_WAIT: begin
+            if (leave) begin
+              phase_r <= PH_IDLE;
+            end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r) begin
+              phase_r  <= PH_TRIG;
+              key_r    <= i_bcast.trig.dec_key;
+              owed_r   <= READS_W'(i_bcast.trig.dec_nm1) + 1'b1;
+              served_r <= 1'b0;
+            end
+          end
+
+          PH_TRIG: begin
+            if (flushed) begin
+              phase_r <= PH_IDLE;
+            end else begin
+              if (granted || purged) begin
+                owed_r <= owed_r - 1'b1;
+              end
+              if (leave) begin
+                phase_r <= PH_DONE;
+              end
+              if (granted) begin
+                served_r <= 1'b1;
+              end else if (i_bcast.trig.sw_start) begin
+                served_r <= 1'b0;
+              end
+            end
+          end
+
+          // The key is free again once a new crossing is kept under it
+          PH_DONE: begin
+            if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep
+                && i_bcast.trig.dec_key == key_r) begin
+              phase_r <= PH_IDLE;
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracked entry
+  // ---------------------------------------------------------------------------
+  logic [1:0] entry_state;
+  logic [TS_W-1:0] entry_key;
+  logic [NPIX-1:0] entry_map;
+  logic [NREAD_W-1:0] entry_nm1;
+  logic entry_served;
+  logic entry_owner_ok;
+  logic entry_req;
+  logic entry_flushed;
+  logic entry_aliased;
+  logic entry_purged;
+
+  always_comb begin
+    if (in_pool_r) begin
+      entry_state    = pool_state[index_r[POOL_W-1:0]];
+      entry_key      = pool_key[index_r[POOL_W-1:0]];
+      entry_map      = pool_map[index_r[POOL_W-1:0]];
+      entry_nm1      = pool_nm1[index_r[POOL_W-1:0]];
+      entry_served   = pool_served[index_r[POOL_W-1:0]];
+      entry_owner_ok = pool_region[index_r[POOL_W-1:0]] == sel_r;
+      entry_req      = u_core.g_pool.u_pool.req[index_r[POOL_W-1:0]];
+      entry_flushed  = u_core.g_pool.u_pool.flushed[index_r[POOL_W-1:0]];
+      entry_aliased  = u_core.g_pool.u_pool.aliased[index_r[POOL_W-1:0]];
+      entry_purged   = u_core.g_pool.u_pool.purged[index_r[POOL_W-1:0]];
+    end else begin
+      entry_state    = u_region.state_r[index_r];
+      entry_key      = u_region.key_q[index_r];
+      entry_map      = u_region.map_q[index_r];
+      entry_nm1      = own_nm1[index_r];
+      entry_served   = own_served[index_r];
+      entry_owner_ok = 1'b1;
+      entry_req      = u_region.req[index_r];
+      entry_flushed  = u_region.flushed[index_r];
+      entry_aliased  = u_region.aliased[index_r];
+      entry_purged   = u_region.purged[index_r];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic [NPIX-1:0] word_map;
+  logic [7:0] count_seen;
+  logic count_ok;
+  logic outcome_ok;
+  logic freed_ok;
+  logic req_ok;
+  logic word_ok;
+  logic bus_ok;
+  logic gone_ok;
+  logic owed_ok;
+
+  assign word_map = word[sel_r][NPIX*TOT_W+:NPIX];
+
+  always_comb begin
+    case (count_2_r.kind)
+      CNT_ACCEPTED: count_seen = 8'(st[slice].accepted);
+      CNT_FULL:     count_seen = 8'(st[slice].drop_full);
+      CNT_ALIAS:    count_seen = 8'(st[slice].drop_alias);
+      CNT_PURGE:    count_seen = 8'(st[slice].drop_purge);
+      CNT_FLUSH:    count_seen = st[slice].drop_flush;
+      default:      count_seen = '0;
+    endcase
+  end
+
+  // The hits of the group are in the field of their outcome, two edges later
+  assign count_ok = count_2_r.kind == CNT_NONE || count_seen >= 8'(count_2_r.size);
+
+  // The entry raises exactly the count or read that the tracker expects, and
+  // it is free in the cycle after the tracker leaves it.
+  assign outcome_ok = !(phase_r == PH_WAIT || phase_r == PH_TRIG)
+                      || (entry_flushed == flushed && entry_aliased == aliased
+                          && entry_purged == purged && (entry_req && gnt[sel_r]) == granted);
+  assign freed_ok = !left_r || entry_state == ST_FREE;
+
+  // A kept entry requests in exactly the sweeps it owes, and no entry of its
+  // region and pool answers its key after the last read
+  assign req_ok = phase_r != PH_TRIG || i_bcast.trig.sw_key != key_r || req[sel_r] == request;
+  assign word_ok = !request || word_map[pix_r];
+  assign bus_ok = !granted || (bus[slice].valid && bus[slice].row == ROW_W'(sel_r[1:0])
+                               && bus[slice].hitmap[pix_r]);
+  assign gone_ok = phase_r != PH_DONE || i_bcast.trig.sw_key != key_r || !req[sel_r];
+  assign owed_ok = phase_r != PH_TRIG || (owed_r != '0 && 32'(owed_r) <= READS_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Tally of the tracked slice
+  // ---------------------------------------------------------------------------
+  // Every count field of the slice is rebuilt from the entry flags: the
+  // counts of the chosen region in the cycle, the pool's counts one edge
+  // later, and the slice sum and o_st from the registers before them. An
+  // entry with one flag therefore adds its hits to exactly one field, once.
+  typedef struct packed {
+    logic [8:0] accepted;
+    logic [8:0] drop_full;
+    logic [8:0] drop_alias;
+    logic [8:0] drop_purge;
+    logic [8:0] drop_flush;
+  } tally_t;
+
+  tally_t own_tally;
+  tally_t pool_tally;
+  tally_t sum_tally;
+  tally_t st_tally;
+  tally_t pool_tally_r;
+  tally_t sum_tally_r;
+  tally_t st_tally_r;
+  logic tally_ok;
+
+  always_comb begin
+    logic [8:0] lead_hits;
+    logic dropped;
+
+    lead_hits = 9'($countones(own_lead));
+    dropped   = own_full && !u_core.pool_ok[sel_r];
+    own_tally = '0;
+    own_tally.accepted  = dropped ? '0 : lead_hits;
+    own_tally.drop_full = dropped ? lead_hits : '0;
+    for (int i = 0; i < NENT; i++) begin
+      if (u_region.aliased[i]) begin
+        own_tally.drop_alias += 9'($countones(u_region.map_q[i]));
+      end
+      if (u_region.purged[i]) begin
+        own_tally.drop_purge += 9'($countones(u_region.map_q[i]));
+      end
+      if (u_region.flushed[i]) begin
+        own_tally.drop_flush += 9'($countones(u_region.map_q[i]));
+      end
+    end
+
+    pool_tally = '0;
+    for (int e = 0; e < PENT; e++) begin
+      if (pool_region[e][RIDX_W-1:SLICE_W] == slice) begin
+        if (u_core.g_pool.u_pool.aliased[e]) begin
+          pool_tally.drop_alias += 9'($countones(pool_map[e]));
+        end
+        if (u_core.g_pool.u_pool.purged[e]) begin
+          pool_tally.drop_purge += 9'($countones(pool_map[e]));
+        end
+        if (u_core.g_pool.u_pool.flushed[e]) begin
+          pool_tally.drop_flush += 9'($countones(pool_map[e]));
+        end
+      end
+    end
+
+    sum_tally = '0;
+    for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
+      sum_tally.accepted += 9'(u_core.cnt_accepted[{slice, 2'(rr)}]);
+      sum_tally.drop_full += 9'(u_core.cnt_full[{slice, 2'(rr)}]);
+      sum_tally.drop_alias += 9'(u_core.cnt_alias[{slice, 2'(rr)}]);
+      sum_tally.drop_purge += 9'(u_core.cnt_purge[{slice, 2'(rr)}]);
+      sum_tally.drop_flush += 9'(u_core.cnt_flush[{slice, 2'(rr)}]);
+    end
+
+    st_tally.accepted   = 9'(u_core.region_sum_r[slice].accepted);
+    st_tally.drop_full  = 9'(u_core.region_sum_r[slice].drop_full);
+    st_tally.drop_alias = 9'(u_core.region_sum_r[slice].drop_alias) + 9'(u_core.pool_cnt_alias[slice]);
+    st_tally.drop_purge = 9'(u_core.region_sum_r[slice].drop_purge) + 9'(u_core.pool_cnt_purge[slice]);
+    st_tally.drop_flush = 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_tally_r <= '0;
+      sum_tally_r  <= '0;
+      st_tally_r   <= '0;
+    end else begin
+      pool_tally_r <= pool_tally;
+      sum_tally_r  <= sum_tally;
+      st_tally_r   <= st_tally;
+    end
+  end
+
+  always_comb begin
+    tally_ok = own_tally.accepted == 9'(own_accepted) && own_tally.drop_full == 9'(own_full_cnt)
+               && own_tally.drop_alias == 9'(own_alias_cnt)
+               && own_tally.drop_purge == 9'(own_purge_cnt)
+               && own_tally.drop_flush == 9'(own_flush_cnt);
+    tally_ok &= pool_tally_r.drop_alias == 9'(u_core.pool_cnt_alias[slice])
+                && pool_tally_r.drop_purge == 9'(u_core.pool_cnt_purge[slice])
+                && pool_tally_r.drop_flush == 9'(u_core.pool_cnt_flush[slice]);
+    tally_ok &= sum_tally_r.accepted == 9'(u_core.region_sum_r[slice].accepted)
+                && sum_tally_r.drop_full == 9'(u_core.region_sum_r[slice].drop_full)
+                && sum_tally_r.drop_alias == 9'(u_core.region_sum_r[slice].drop_alias)
+                && sum_tally_r.drop_purge == 9'(u_core.region_sum_r[slice].drop_purge)
+                && sum_tally_r.drop_flush == 9'(u_core.region_sum_r[slice].drop_flush);
+    tally_ok &= st_tally_r.accepted == 9'(st[slice].accepted)
+                && st_tally_r.drop_full == 9'(st[slice].drop_full)
+                && st_tally_r.drop_alias == 9'(st[slice].drop_alias)
+                && st_tally_r.drop_purge == 9'(st[slice].drop_purge)
+                && st_tally_r.drop_flush == 9'(st[slice].drop_flush);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lemmas
+  // ---------------------------------------------------------------------------
+  // Waiting entries are 1 to L crossings old. No two waiting and no two
+  // triggered entries share a key among the pool entries of one owner, nor
+  // among the entries of the chosen region and its pool entries. The tracked
+  // hit sits in its entry with the tracker's key, reads and served bit. The
+  // slice sums never wrap, and an expected count is in its register.
+  logic states_ok;
+  logic keys_ok;
+  logic entry_ok;
+  logic done_ok;
+  logic sums_ok;
+  logic counted_ok;
+
+  always_comb begin
+    logic [GROUP-1:0][1:0] state;
+    logic [GROUP-1:0][TS_W-1:0] key;
+    logic [GROUP-1:0][RIDX_W:0] owner;
+
+    // Entries of the chosen region carry the owner code 16.
+    for (int a = 0; a < GROUP; a++) begin
+      state[a] = a < NENT ? u_region.state_r[a] : pool_state[a-NENT];
+      key[a]   = a < NENT ? u_region.key_q[a] : pool_key[a-NENT];
+      owner[a] = a < NENT ? (RIDX_W + 1)'(NREG) : {1'b0, pool_region[a-NENT]};
+    end
+
+    states_ok = count_1_r.kind <= CNT_FLUSH && count_2_r.kind <= CNT_FLUSH;
+    keys_ok   = 1'b1;
+    done_ok   = 1'b1;
+    for (int a = 0; a < GROUP; a++) begin
+      if (state[a] == 2'd3) begin
+        states_ok = 1'b0;
+      end
+      if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
+        states_ok = 1'b0;
+      end
+      if (phase_r == PH_DONE && (a < NENT || pool_region[a-NENT] == sel_r)
+          && state[a] == ST_TRIG && key[a] == key_r) begin
+        done_ok = 1'b0;
+      end
+      for (int b = a + 1; b < GROUP; b++) begin
+        if (state[a] != ST_FREE && state[a] == state[b] && key[a] == key[b]
+            && (owner[a] == owner[b]
+                || (owner[a] == (RIDX_W + 1)'(NREG) && owner[b] == {1'b0, sel_r}))) begin
+          keys_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    entry_ok = 1'b1;
+    if (phase_r == PH_WAIT || phase_r == PH_TRIG) begin
+      entry_ok = entry_owner_ok && entry_key == key_r && entry_map[pix_r]
+                 && SIZE_W'($countones(entry_map)) == size_r
+                 && entry_state == (phase_r == PH_WAIT ? ST_WAIT : ST_TRIG);
+    end
+    if (phase_r == PH_TRIG) begin
+      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed_r && entry_served == served_r;
+    end
+  end
+
+  always_comb begin
+    logic [7:0] counted;
+
+    // In other slices all four regions are free, and their sums may wrap.
+    sums_ok = 6'(u_core.region_sum_r[slice].accepted) + 6'(u_core.region_sum_r[slice].drop_full)
+              <= 6'(NPIX * ROWS_PER_CORE);
+    sums_ok &= 6'(u_core.region_sum_r[slice].drop_alias) + 6'(u_core.pool_cnt_alias[slice]) < 6'd32;
+    sums_ok &= 6'(u_core.region_sum_r[slice].drop_purge) + 6'(u_core.pool_cnt_purge[slice]) < 6'd32;
+    sums_ok &= 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]) < 9'd256;
+
+    case (count_1_r.kind)
+      CNT_ACCEPTED: counted = 8'(u_core.region_sum_r[slice].accepted);
+      CNT_FULL: counted = 8'(u_core.region_sum_r[slice].drop_full);
+      CNT_ALIAS:
+      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_alias[slice])
+                                  : 8'(u_core.region_sum_r[slice].drop_alias);
+      CNT_PURGE:
+      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_purge[slice])
+                                  : 8'(u_core.region_sum_r[slice].drop_purge);
+      CNT_FLUSH:
+      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_flush[slice])
+                                  : u_core.region_sum_r[slice].drop_flush;
+      default: counted = '1;
+    endcase
+    counted_ok = counted >= 8'(count_1_r.size);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    assume (env_ok);
+    assume (tie_ok);
+    for (int r = 0; r < NREG; r++) begin
+      if (RIDX_W'(r) != sel_r) begin
+        assume (rules_ok[r]);
+      end
+    end
+  end
+
+  // Combinational, so that each check holds in every step of the induction
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (count_ok);
+      assert (outcome_ok);
+      assert (freed_ok);
+      assert (tally_ok);
+      assert (req_ok);
+      assert (word_ok);
+      assert (bus_ok);
+      assert (gone_ok);
+      assert (owed_ok);
+      assert (states_ok);
+      assert (keys_ok);
+      assert (entry_ok);
+      assert (done_ok);
+      assert (sums_ok);
+      assert (counted_ok);
+    end
+  end
+`endif
+
+endmodule
