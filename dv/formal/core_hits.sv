@@ -4,6 +4,7 @@
 
 module core_hits
   import erc_pkg::*;
+  import hit_pkg::*;
 #(
     parameter int unsigned ACTIVE = REGIONS_PER_CORE
 ) (
@@ -22,10 +23,9 @@ module core_hits
 
   localparam int unsigned NREG = REGIONS_PER_CORE;
   localparam int unsigned NPIX = PIX_PER_REGION;
-  localparam int unsigned SIZE_W = $clog2(NPIX + 1);
   localparam int unsigned READS_W = NREAD_W;
   localparam int unsigned READS_MAX = 4;
-  localparam int unsigned ENTRY_W = $clog2(REGION_ENTRIES);
+  localparam int unsigned ENTRY_W = INDEX_W;
   localparam int unsigned POOL_W = $clog2(POOL_ENTRIES);
   localparam int unsigned SLICE_W = $clog2(DC_PER_CORE);
   localparam int unsigned GROUP = REGION_ENTRIES + POOL_ENTRIES;
@@ -114,12 +114,11 @@ module core_hits
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Decisions follow the latency in force, which changes only with a flush.
-  // Read counts stay within four tags, and a purge always carries sw_abort.
   logic init_r = 1'b1;
   logic [TS_W-1:0] latency_r;
   logic [RIDX_W-1:0] choice_region_r;
   logic [1:0] choice_pix_r;
+  logic rules_ok;
   logic env_ok;
 
   always_ff @(posedge i_clk) begin
@@ -128,22 +127,20 @@ module core_hits
       choice_region_r <= i_region;
       choice_pix_r    <= i_pix;
     end
-    if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
-      latency_r <= i_latency;
-    end
   end
 
+  bcast_rules u_bcast (
+      .i_clk    (i_clk),
+      .i_init   (init_r),
+      .i_trig   (i_bcast.trig),
+      .i_ts     (ts_r),
+      .i_latency(i_latency),
+      .o_latency(latency_r),
+      .o_ok     (rules_ok)
+  );
+
   always_comb begin
-    env_ok = latency_r != '0;
-    if (!i_bcast.trig.flush_wait && !i_bcast.trig.flush_all) begin
-      env_ok &= i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == ts_r - latency_r;
-    end
-    if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep) begin
-      env_ok &= 32'(i_bcast.trig.dec_nm1) < READS_MAX;
-    end
-    if (i_bcast.trig.purge) begin
-      env_ok &= i_bcast.trig.sw_abort;
-    end
+    env_ok = rules_ok;
     if (!ALL_GROUPS && !init_r) begin
       env_ok &= i_region == choice_region_r && i_pix == choice_pix_r;
     end
@@ -164,6 +161,10 @@ module core_hits
   logic [NREG-1:0][REGION_ENTRIES-1:0][NPIX-1:0] region_map;
   logic [NREG-1:0][REGION_ENTRIES-1:0][NREAD_W-1:0] region_nm1;
   logic [NREG-1:0][REGION_ENTRIES-1:0] region_served;
+  logic [NREG-1:0][REGION_ENTRIES-1:0] region_req_flag;
+  logic [NREG-1:0][REGION_ENTRIES-1:0] region_flushed;
+  logic [NREG-1:0][REGION_ENTRIES-1:0] region_aliased;
+  logic [NREG-1:0][REGION_ENTRIES-1:0] region_purged;
   logic [NREG-1:0][ENTRY_W-1:0] alloc_index;
   logic [POOL_ENTRIES-1:0][1:0] pool_state;
   logic [POOL_ENTRIES-1:0][TS_W-1:0] pool_key;
@@ -174,9 +175,13 @@ module core_hits
 
   for (genvar q = 0; q < NREG; q++) begin : g_region_view
     assign region_state[q] = u_core.g_region[q].u_region.state_r;
-    assign region_key[q]   = u_core.g_region[q].u_region.key_q;
-    assign region_map[q]   = u_core.g_region[q].u_region.map_q;
-    assign alloc_index[q]  = u_core.g_region[q].u_region.alloc_idx;
+    assign region_key[q] = u_core.g_region[q].u_region.key_q;
+    assign region_map[q] = u_core.g_region[q].u_region.map_q;
+    assign alloc_index[q] = u_core.g_region[q].u_region.alloc_idx;
+    assign region_req_flag[q] = u_core.g_region[q].u_region.req;
+    assign region_flushed[q] = u_core.g_region[q].u_region.flushed;
+    assign region_aliased[q] = u_core.g_region[q].u_region.aliased;
+    assign region_purged[q] = u_core.g_region[q].u_region.purged;
     for (genvar i = 0; i < REGION_ENTRIES; i++) begin : g_entry
       assign region_nm1[q][i]    = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.nm1_r;
       assign region_served[q][i] = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.served_r;
@@ -197,32 +202,9 @@ module core_hits
   // Hit tracker
   // ---------------------------------------------------------------------------
   // A hit of pixel i_pix in region i_region is picked at its leading edge.
-  // Its entry is followed through the state table of the latency buffer. The
-  // group size and the alias outcome are read from the nets of erc_core that
-  // join the region and pool ports, because erc_core has no port for them.
-  typedef enum logic [1:0] {
-    PH_IDLE = 2'd0,
-    PH_WAIT = 2'd1,
-    PH_TRIG = 2'd2,
-    PH_DONE = 2'd3
-  } phase_e;
-
-  typedef enum logic [2:0] {
-    CNT_NONE     = 3'd0,
-    CNT_ACCEPTED = 3'd1,
-    CNT_FULL     = 3'd2,
-    CNT_ALIAS    = 3'd3,
-    CNT_PURGE    = 3'd4,
-    CNT_FLUSH    = 3'd5
-  } count_e;
-
-  typedef struct packed {
-    count_e            kind;
-    logic [RIDX_W-1:0] region;
-    logic              in_pool;
-    logic [SIZE_W-1:0] size;
-  } count_t;
-
+  // The group size and the alias outcome are read from the nets of erc_core
+  // that join the region and pool ports, because erc_core has no port for
+  // them.
   logic [NREG-1:0][NPIX-1:0] lead;
   logic [NREG-1:0] full;
   logic [NREG-1:0] pool_ok;
@@ -233,138 +215,76 @@ module core_hits
   assign pool_ok   = u_core.pool_ok;
   assign alias_hit = u_core.region_alias | u_core.pool_alias;
 
-  phase_e phase_r;
-  logic [RIDX_W-1:0] region_r;
-  logic [1:0] pix_r;
-  logic [TS_W-1:0] key_r;
-  logic in_pool_r;
-  logic [ENTRY_W-1:0] index_r;
-  logic [READS_W-1:0] owed_r;
-  logic served_r;
-  logic [SIZE_W-1:0] size_r;
-  count_t count_1_r;
-  count_t count_2_r;
-
   logic pick;
-  logic accept;
-  logic [SIZE_W-1:0] pick_size;
-  logic match;
   logic request;
   logic granted;
   logic purged;
+  logic flushed;
+  logic aliased;
+  phase_e phase;
+  logic [TS_W-1:0] hit_key;
+  logic in_pool;
+  logic [ENTRY_W-1:0] index;
+  logic [READS_W-1:0] owed;
+  logic served;
+  logic [SIZE_W-1:0] size;
+  logic left;
+  count_t count_1;
+  count_t count_2;
+  logic [RIDX_W-1:0] region_r;
+  logic [1:0] pix_r;
+  logic [RIDX_W-1:0] count_region_1_r;
+  logic [RIDX_W-1:0] count_region_2_r;
   logic [SLICE_W-1:0] slice;
-  logic [ENTRY_W-1:0] pick_index;
-  count_t count_nxt;
 
-  assign slice = region_r[RIDX_W-1:SLICE_W];
-  assign pick = i_pick && 32'(i_region) < ACTIVE && lead[i_region][i_pix]
-                && (phase_r == PH_IDLE || phase_r == PH_DONE);
-  assign accept = !full[i_region] || pool_ok[i_region];
-  assign pick_size = SIZE_W'($countones(lead[i_region]));
-  assign pick_index = full[i_region] ? ENTRY_W'(u_core.pool_idx[i_region]) : alloc_index[i_region];
+  hit_tracker u_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trig   (i_bcast.trig),
+      .i_ts     (ts_r),
+      .i_edge   (i_pick && 32'(i_region) < ACTIVE && lead[i_region][i_pix]),
+      .i_accept (!full[i_region] || pool_ok[i_region]),
+      .i_full   (full[i_region]),
+      .i_size   (SIZE_W'($countones(lead[i_region]))),
+      .i_index  (full[i_region] ? ENTRY_W'(u_core.pool_idx[i_region]) : alloc_index[i_region]),
+      .i_alias  (alias_hit[region_r]),
+      .i_gnt    (gnt[region_r]),
+      .o_pick   (pick),
+      .o_request(request),
+      .o_granted(granted),
+      .o_purged (purged),
+      .o_flushed(flushed),
+      .o_aliased(aliased),
+      .o_phase  (phase),
+      .o_key    (hit_key),
+      .o_in_pool(in_pool),
+      .o_index  (index),
+      .o_owed   (owed),
+      .o_served (served),
+      .o_size   (size),
+      .o_left   (left),
+      .o_count_1(count_1),
+      .o_count_2(count_2)
+  );
 
-  assign match = i_bcast.trig.sw_key == key_r && (!served_r || i_bcast.trig.sw_start);
-  assign request = phase_r == PH_TRIG && match && i_bcast.trig.sw_en
-                   && !i_bcast.trig.sw_abort && !i_bcast.trig.flush_all;
-  assign granted = request && gnt[region_r];
-  assign purged = phase_r == PH_TRIG && match && i_bcast.trig.purge && !i_bcast.trig.flush_all;
-
-  always_comb begin
-    count_nxt = '{kind: CNT_NONE, region: region_r, in_pool: in_pool_r, size: size_r};
-    if (pick) begin
-      count_nxt.kind    = accept ? CNT_ACCEPTED : CNT_FULL;
-      count_nxt.region  = i_region;
-      count_nxt.in_pool = 1'b0;
-      count_nxt.size    = pick_size;
-    end else if (phase_r == PH_WAIT) begin
-      if (i_bcast.trig.flush_all || i_bcast.trig.flush_wait) begin
-        count_nxt.kind = CNT_FLUSH;
-      end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r
-                   && i_bcast.trig.dec_keep && alias_hit[region_r]) begin
-        count_nxt.kind = CNT_ALIAS;
-      end
-    end else if (phase_r == PH_TRIG) begin
-      if (i_bcast.trig.flush_all) begin
-        count_nxt.kind = CNT_FLUSH;
-      end else if (purged) begin
-        count_nxt.kind = CNT_PURGE;
-      end
-    end
-  end
-
+  // Region and pixel of the tracked hit, and the region of each count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r   <= PH_IDLE;
-      region_r  <= '0;
-      pix_r     <= '0;
-      in_pool_r <= 1'b0;
-      index_r   <= '0;
-      key_r     <= '0;
-      owed_r    <= '0;
-      served_r  <= 1'b0;
-      size_r    <= '0;
-      count_1_r <= '{kind: CNT_NONE, default: '0};
-      count_2_r <= '{kind: CNT_NONE, default: '0};
+      region_r         <= '0;
+      pix_r            <= '0;
+      count_region_1_r <= '0;
+      count_region_2_r <= '0;
     end else begin
-      count_1_r <= count_nxt;
-      count_2_r <= count_1_r;
-
       if (pick) begin
-        phase_r  <= accept ? PH_WAIT : PH_IDLE;
         region_r <= i_region;
         pix_r    <= i_pix;
-        in_pool_r <= full[i_region];
-        index_r  <= pick_index;
-        key_r    <= ts_r;
-        size_r   <= pick_size;
-      end else begin
-        case (phase_r)
-          PH_WAIT: begin
-            if (i_bcast.trig.flush_all || i_bcast.trig.flush_wait) begin
-              phase_r <= PH_IDLE;
-            end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r) begin
-              if (i_bcast.trig.dec_keep && !alias_hit[region_r]) begin
-                phase_r  <= PH_TRIG;
-                key_r    <= i_bcast.trig.dec_key;
-                owed_r   <= READS_W'(i_bcast.trig.dec_nm1) + 1'b1;
-                served_r <= 1'b0;
-              end else begin
-                phase_r <= PH_IDLE;
-              end
-            end
-          end
-
-          PH_TRIG: begin
-            if (i_bcast.trig.flush_all) begin
-              phase_r <= PH_IDLE;
-            end else begin
-              if (granted || purged) begin
-                owed_r <= owed_r - 1'b1;
-                if (owed_r == READS_W'(1)) begin
-                  phase_r <= PH_DONE;
-                end
-              end
-              if (granted) begin
-                served_r <= 1'b1;
-              end else if (i_bcast.trig.sw_start) begin
-                served_r <= 1'b0;
-              end
-            end
-          end
-
-          // The key is free again once a new crossing is kept under it
-          PH_DONE: begin
-            if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep
-                && i_bcast.trig.dec_key == key_r) begin
-              phase_r <= PH_IDLE;
-            end
-          end
-
-          default: ;
-        endcase
       end
+      count_region_1_r <= pick ? i_region : region_r;
+      count_region_2_r <= count_region_1_r;
     end
   end
+
+  assign slice = region_r[RIDX_W-1:SLICE_W];
 
   // ---------------------------------------------------------------------------
   // Properties
@@ -381,10 +301,10 @@ module core_hits
   logic [SLICE_W-1:0] count_2_slice;
 
   assign word_map = word[region_r][NPIX*TOT_W+:NPIX];
-  assign count_2_slice = count_2_r.region[RIDX_W-1:SLICE_W];
+  assign count_2_slice = count_region_2_r[RIDX_W-1:SLICE_W];
 
   always_comb begin
-    case (count_2_r.kind)
+    case (count_2.kind)
       CNT_ACCEPTED: count_seen = DC_CNT_W'(st[count_2_slice].accepted);
       CNT_FULL:     count_seen = DC_CNT_W'(st[count_2_slice].drop_full);
       CNT_ALIAS:    count_seen = DC_CNT_W'(st[count_2_slice].drop_alias);
@@ -395,16 +315,16 @@ module core_hits
   end
 
   // The hits of the group are in the field of their outcome, two edges later
-  assign count_ok = count_2_r.kind == CNT_NONE || count_seen >= DC_CNT_W'(count_2_r.size);
+  assign count_ok = count_2.kind == CNT_NONE || count_seen >= DC_CNT_W'(count_2.size);
 
   // A kept entry requests in exactly the sweeps it owes, and no entry of its
   // region and pool answers its key after the last read
-  assign req_ok = phase_r != PH_TRIG || i_bcast.trig.sw_key != key_r || req[region_r] == request;
+  assign req_ok = phase != PH_TRIG || i_bcast.trig.sw_key != hit_key || req[region_r] == request;
   assign word_ok = !request || word_map[pix_r];
   assign bus_ok = !granted || (bus[slice].valid && bus[slice].row == ROW_W'(region_r[1:0])
                                && bus[slice].hitmap[pix_r]);
-  assign gone_ok = phase_r != PH_DONE || i_bcast.trig.sw_key != key_r || !req[region_r];
-  assign owed_ok = phase_r != PH_TRIG || (owed_r != '0 && 32'(owed_r) <= READS_MAX);
+  assign gone_ok = phase != PH_DONE || i_bcast.trig.sw_key != hit_key || !req[region_r];
+  assign owed_ok = phase != PH_TRIG || (owed != '0 && 32'(owed) <= READS_MAX);
 
 
   // ---------------------------------------------------------------------------
@@ -422,6 +342,12 @@ module core_hits
   logic [NREAD_W-1:0] entry_nm1;
   logic entry_served;
   logic entry_owner_ok;
+  logic entry_req;
+  logic entry_flushed;
+  logic entry_aliased;
+  logic entry_purged;
+  logic outcome_ok;
+  logic freed_ok;
   logic states_ok;
   logic keys_ok;
   logic entry_ok;
@@ -430,29 +356,44 @@ module core_hits
   logic counted_ok;
 
   always_comb begin
-    if (in_pool_r) begin
-      entry_state    = pool_state[index_r[POOL_W-1:0]];
-      entry_key      = pool_key[index_r[POOL_W-1:0]];
-      entry_map      = pool_map[index_r[POOL_W-1:0]];
-      entry_nm1      = pool_nm1[index_r[POOL_W-1:0]];
-      entry_served   = pool_served[index_r[POOL_W-1:0]];
-      entry_owner_ok = pool_region[index_r[POOL_W-1:0]] == region_r;
+    if (in_pool) begin
+      entry_state    = pool_state[index[POOL_W-1:0]];
+      entry_key      = pool_key[index[POOL_W-1:0]];
+      entry_map      = pool_map[index[POOL_W-1:0]];
+      entry_nm1      = pool_nm1[index[POOL_W-1:0]];
+      entry_served   = pool_served[index[POOL_W-1:0]];
+      entry_owner_ok = pool_region[index[POOL_W-1:0]] == region_r;
+      entry_req      = u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
+      entry_flushed  = u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
+      entry_aliased  = u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
+      entry_purged   = u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
     end else begin
-      entry_state    = region_state[region_r][index_r];
-      entry_key      = region_key[region_r][index_r];
-      entry_map      = region_map[region_r][index_r];
-      entry_nm1      = region_nm1[region_r][index_r];
-      entry_served   = region_served[region_r][index_r];
+      entry_state    = region_state[region_r][index];
+      entry_key      = region_key[region_r][index];
+      entry_map      = region_map[region_r][index];
+      entry_nm1      = region_nm1[region_r][index];
+      entry_served   = region_served[region_r][index];
       entry_owner_ok = 1'b1;
+      entry_req      = region_req_flag[region_r][index];
+      entry_flushed  = region_flushed[region_r][index];
+      entry_aliased  = region_aliased[region_r][index];
+      entry_purged   = region_purged[region_r][index];
     end
   end
 
+  // The entry raises exactly the count or read that the tracker expects, and
+  // it is free in the cycle after the tracker leaves it.
+  assign outcome_ok = !(phase == PH_WAIT || phase == PH_TRIG)
+                      || (entry_flushed == flushed && entry_aliased == aliased
+                          && entry_purged == purged && (entry_req && gnt[region_r]) == granted);
+  assign freed_ok = !left || entry_state == ST_FREE;
+
   always_comb begin
-    states_ok = count_1_r.kind <= CNT_FLUSH && count_2_r.kind <= CNT_FLUSH;
+    states_ok = count_1.kind <= CNT_FLUSH && count_2.kind <= CNT_FLUSH;
     if (!ALL_GROUPS) begin
-      states_ok &= phase_r == PH_IDLE || region_r == i_region;
-      states_ok &= count_1_r.kind == CNT_NONE || count_1_r.region == i_region;
-      states_ok &= count_2_r.kind == CNT_NONE || count_2_r.region == i_region;
+      states_ok &= phase == PH_IDLE || region_r == i_region;
+      states_ok &= count_1.kind == CNT_NONE || count_region_1_r == i_region;
+      states_ok &= count_2.kind == CNT_NONE || count_region_2_r == i_region;
     end
     keys_ok = 1'b1;
     done_ok = 1'b1;
@@ -476,8 +417,8 @@ module core_hits
           if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
             states_ok = 1'b0;
           end
-          if (phase_r == PH_DONE && own[a] && RIDX_W'(q) == region_r && state[a] == ST_TRIG
-            && key[a] == key_r) begin
+          if (phase == PH_DONE && own[a] && RIDX_W'(q) == region_r && state[a] == ST_TRIG
+            && key[a] == hit_key) begin
             done_ok = 1'b0;
           end
           for (int b = a + 1; b < GROUP; b++) begin
@@ -492,13 +433,12 @@ module core_hits
 
   always_comb begin
     entry_ok = 1'b1;
-    if (phase_r == PH_WAIT || phase_r == PH_TRIG) begin
-      entry_ok = entry_owner_ok && entry_key == key_r && entry_map[pix_r] &&
-          SIZE_W'($countones(entry_map)) == size_r &&
-          entry_state == (phase_r == PH_WAIT ? ST_WAIT : ST_TRIG);
+    if (phase == PH_WAIT || phase == PH_TRIG) begin
+      entry_ok = entry_owner_ok && entry_key == hit_key && entry_map[pix_r] && SIZE_W
+          '($countones(entry_map)) == size && entry_state == (phase == PH_WAIT ? ST_WAIT : ST_TRIG);
     end
-    if (phase_r == PH_TRIG) begin
-      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed_r && entry_served == served_r;
+    if (phase == PH_TRIG) begin
+      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed && entry_served == served;
     end
   end
 
@@ -531,22 +471,22 @@ module core_hits
       end
     end
 
-    count_1_slice = count_1_r.region[RIDX_W-1:SLICE_W];
-    case (count_1_r.kind)
+    count_1_slice = count_region_1_r[RIDX_W-1:SLICE_W];
+    case (count_1.kind)
       CNT_ACCEPTED: counted = 6'(u_core.region_sum_r[count_1_slice].accepted);
       CNT_FULL: counted = 6'(u_core.region_sum_r[count_1_slice].drop_full);
       CNT_ALIAS:
-      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_alias[count_1_slice])
+      counted = count_1.in_pool ? 6'(u_core.pool_cnt_alias[count_1_slice])
                                   : 6'(u_core.region_sum_r[count_1_slice].drop_alias);
       CNT_PURGE:
-      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_purge[count_1_slice])
+      counted = count_1.in_pool ? 6'(u_core.pool_cnt_purge[count_1_slice])
                                   : 6'(u_core.region_sum_r[count_1_slice].drop_purge);
       CNT_FLUSH:
-      counted = count_1_r.in_pool ? 6'(u_core.pool_cnt_flush[count_1_slice])
+      counted = count_1.in_pool ? 6'(u_core.pool_cnt_flush[count_1_slice])
                                   : 6'(u_core.region_sum_r[count_1_slice].drop_flush);
       default: counted = '1;
     endcase
-    counted_ok = counted >= 6'(count_1_r.size);
+    counted_ok = counted >= 6'(count_1.size);
   end
 
 `ifdef FORMAL
@@ -566,6 +506,8 @@ module core_hits
       assert (bus_ok);
       assert (gone_ok);
       assert (owed_ok);
+      assert (outcome_ok);
+      assert (freed_ok);
       assert (states_ok);
       assert (keys_ok);
       assert (entry_ok);
@@ -589,6 +531,10 @@ module core_hits
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gone_ok);
   a_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_ok);
+  a_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome_ok);
+  a_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) freed_ok);
   a_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) states_ok);
   a_keys :

@@ -9,7 +9,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top core_split erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv erc_pool.sv erc_core.sv erc_core_bus.sv region_rules.sv core_split.sv
+read_slang -DFORMAL --top core_split erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv erc_pool.sv erc_core.sv erc_core_bus.sv region_rules.sv bcast_rules.sv hit_pkg.sv hit_tracker.sv core_split.sv
 prep -top core_split
 # Outputs of the 16 regions inside erc_core become free inputs
 cutpoint w:u_core.region_req w:u_core.region_word w:u_core.lead w:u_core.full
@@ -28,4 +28,7 @@ stat
 ../../rtl/erc_core.sv
 ../../rtl/erc_core_bus.sv
 region_rules.sv
+bcast_rules.sv
+hit_pkg.sv
+hit_tracker.sv
 core_split.sv

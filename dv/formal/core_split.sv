@@ -4,6 +4,7 @@
 
 module core_split
   import erc_pkg::*;
+  import hit_pkg::*;
 (
     input logic                                      i_clk,
     input logic                                      i_rst_n,
@@ -22,10 +23,9 @@ module core_split
   localparam int unsigned NPIX = PIX_PER_REGION;
   localparam int unsigned NENT = REGION_ENTRIES;
   localparam int unsigned PENT = POOL_ENTRIES;
-  localparam int unsigned SIZE_W = $clog2(NPIX + 1);
   localparam int unsigned READS_W = NREAD_W;
   localparam int unsigned READS_MAX = 4;
-  localparam int unsigned ENTRY_W = $clog2(NENT);
+  localparam int unsigned ENTRY_W = INDEX_W;
   localparam int unsigned POOL_W = $clog2(PENT);
   localparam int unsigned SLICE_W = $clog2(DC_PER_CORE);
   localparam int unsigned GROUP = NENT + PENT;
@@ -221,29 +221,18 @@ module core_split
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Decisions follow the latency in force, which changes only with a flush.
-  // Read counts stay within four tags, and a purge always carries sw_abort.
   logic [TS_W-1:0] latency_r;
   logic env_ok;
 
-  always_ff @(posedge i_clk) begin
-    if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
-      latency_r <= i_latency;
-    end
-  end
-
-  always_comb begin
-    env_ok = latency_r != '0;
-    if (!i_bcast.trig.flush_wait && !i_bcast.trig.flush_all) begin
-      env_ok &= i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == ts_r - latency_r;
-    end
-    if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep) begin
-      env_ok &= 32'(i_bcast.trig.dec_nm1) < READS_MAX;
-    end
-    if (i_bcast.trig.purge) begin
-      env_ok &= i_bcast.trig.sw_abort;
-    end
-  end
+  bcast_rules u_bcast (
+      .i_clk    (i_clk),
+      .i_init   (init_r),
+      .i_trig   (i_bcast.trig),
+      .i_ts     (ts_r),
+      .i_latency(i_latency),
+      .o_latency(latency_r),
+      .o_ok     (env_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // Entry view
@@ -279,165 +268,57 @@ module core_split
   // ---------------------------------------------------------------------------
   // Hit tracker
   // ---------------------------------------------------------------------------
-  // A hit of the chosen pixel is picked at its leading edge, and its entry
-  // is followed through the state table of the latency buffer.
-  typedef enum logic [1:0] {
-    PH_IDLE = 2'd0,
-    PH_WAIT = 2'd1,
-    PH_TRIG = 2'd2,
-    PH_DONE = 2'd3
-  } phase_e;
-
-  typedef enum logic [2:0] {
-    CNT_NONE     = 3'd0,
-    CNT_ACCEPTED = 3'd1,
-    CNT_FULL     = 3'd2,
-    CNT_ALIAS    = 3'd3,
-    CNT_PURGE    = 3'd4,
-    CNT_FLUSH    = 3'd5
-  } count_e;
-
-  typedef struct packed {
-    count_e            kind;
-    logic              in_pool;
-    logic [SIZE_W-1:0] size;
-  } count_t;
-
   logic alias_hit;
-
-  assign alias_hit = own_alias | u_core.pool_alias[sel_r];
-
-  phase_e phase_r;
-  logic [TS_W-1:0] key_r;
-  logic in_pool_r;
-  logic [ENTRY_W-1:0] index_r;
-  logic [READS_W-1:0] owed_r;
-  logic served_r;
-  logic [SIZE_W-1:0] size_r;
-  logic left_r;
-  count_t count_1_r;
-  count_t count_2_r;
-
   logic pick;
   logic accept;
-  logic [SIZE_W-1:0] pick_size;
-  logic match;
   logic request;
   logic granted;
   logic purged;
   logic flushed;
   logic aliased;
-  logic leave;
-  logic [ENTRY_W-1:0] pick_index;
-  count_t count_nxt;
+  phase_e phase;
+  logic [TS_W-1:0] hit_key;
+  logic in_pool;
+  logic [ENTRY_W-1:0] index;
+  logic [READS_W-1:0] owed;
+  logic served;
+  logic [SIZE_W-1:0] size;
+  logic left;
+  count_t count_1;
+  count_t count_2;
 
-  assign pick = i_pick && own_lead[pix_r] && (phase_r == PH_IDLE || phase_r == PH_DONE);
-  assign accept = !own_full || u_core.pool_ok[sel_r];
-  assign pick_size = SIZE_W'($countones(own_lead));
-  assign pick_index = own_full ? ENTRY_W'(u_core.pool_idx[sel_r]) : u_region.alloc_idx;
+  assign alias_hit = own_alias | u_core.pool_alias[sel_r];
+  assign accept    = !own_full || u_core.pool_ok[sel_r];
 
-  assign match = i_bcast.trig.sw_key == key_r && (!served_r || i_bcast.trig.sw_start);
-  assign request = phase_r == PH_TRIG && match && i_bcast.trig.sw_en
-                   && !i_bcast.trig.sw_abort && !i_bcast.trig.flush_all;
-  assign granted = request && gnt[sel_r];
-  assign purged = phase_r == PH_TRIG && match && i_bcast.trig.purge && !i_bcast.trig.flush_all;
-  assign flushed = (phase_r == PH_WAIT && (i_bcast.trig.flush_all || i_bcast.trig.flush_wait))
-                   || (phase_r == PH_TRIG && i_bcast.trig.flush_all);
-  assign aliased = phase_r == PH_WAIT && !flushed && i_bcast.trig.dec_valid
-                   && i_bcast.trig.dec_ts == key_r && i_bcast.trig.dec_keep && alias_hit;
-
-  always_comb begin
-    count_nxt = '{kind: CNT_NONE, in_pool: in_pool_r, size: size_r};
-    if (pick) begin
-      count_nxt.kind    = accept ? CNT_ACCEPTED : CNT_FULL;
-      count_nxt.in_pool = 1'b0;
-      count_nxt.size    = pick_size;
-    end else if (flushed) begin
-      count_nxt.kind = CNT_FLUSH;
-    end else if (aliased) begin
-      count_nxt.kind = CNT_ALIAS;
-    end else if (purged) begin
-      count_nxt.kind = CNT_PURGE;
-    end
-  end
-
-  always_comb begin
-    leave = 1'b0;
-    case (phase_r)
-      PH_WAIT: leave = flushed || (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r
-                                   && (!i_bcast.trig.dec_keep || alias_hit));
-      PH_TRIG: leave = flushed || ((granted || purged) && owed_r == READS_W'(1));
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      phase_r   <= PH_IDLE;
-      in_pool_r <= 1'b0;
-      index_r   <= '0;
-      key_r     <= '0;
-      owed_r    <= '0;
-      served_r  <= 1'b0;
-      size_r    <= '0;
-      left_r    <= 1'b0;
-      count_1_r <= '{kind: CNT_NONE, default: '0};
-      count_2_r <= '{kind: CNT_NONE, default: '0};
-    end else begin
-      count_1_r <= count_nxt;
-      count_2_r <= count_1_r;
-      left_r    <= leave;
-
-      if (pick) begin
-        phase_r   <= accept ? PH_WAIT : PH_IDLE;
-        in_pool_r <= own_full;
-        index_r   <= pick_index;
-        key_r     <= ts_r;
-        size_r    <= pick_size;
-      end else begin
-        case (phase_r)
-          PH_WAIT: begin
-            if (leave) begin
-              phase_r <= PH_IDLE;
-            end else if (i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == key_r) begin
-              phase_r  <= PH_TRIG;
-              key_r    <= i_bcast.trig.dec_key;
-              owed_r   <= READS_W'(i_bcast.trig.dec_nm1) + 1'b1;
-              served_r <= 1'b0;
-            end
-          end
-
-          PH_TRIG: begin
-            if (flushed) begin
-              phase_r <= PH_IDLE;
-            end else begin
-              if (granted || purged) begin
-                owed_r <= owed_r - 1'b1;
-              end
-              if (leave) begin
-                phase_r <= PH_DONE;
-              end
-              if (granted) begin
-                served_r <= 1'b1;
-              end else if (i_bcast.trig.sw_start) begin
-                served_r <= 1'b0;
-              end
-            end
-          end
-
-          // The key is free again once a new crossing is kept under it
-          PH_DONE: begin
-            if (i_bcast.trig.dec_valid && i_bcast.trig.dec_keep
-                && i_bcast.trig.dec_key == key_r) begin
-              phase_r <= PH_IDLE;
-            end
-          end
-
-          default: ;
-        endcase
-      end
-    end
-  end
+  hit_tracker u_track (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trig   (i_bcast.trig),
+      .i_ts     (ts_r),
+      .i_edge   (i_pick && own_lead[pix_r]),
+      .i_accept (accept),
+      .i_full   (own_full),
+      .i_size   (SIZE_W'($countones(own_lead))),
+      .i_index  (own_full ? ENTRY_W'(u_core.pool_idx[sel_r]) : u_region.alloc_idx),
+      .i_alias  (alias_hit),
+      .i_gnt    (gnt[sel_r]),
+      .o_pick   (pick),
+      .o_request(request),
+      .o_granted(granted),
+      .o_purged (purged),
+      .o_flushed(flushed),
+      .o_aliased(aliased),
+      .o_phase  (phase),
+      .o_key    (hit_key),
+      .o_in_pool(in_pool),
+      .o_index  (index),
+      .o_owed   (owed),
+      .o_served (served),
+      .o_size   (size),
+      .o_left   (left),
+      .o_count_1(count_1),
+      .o_count_2(count_2)
+  );
 
   // ---------------------------------------------------------------------------
   // Tracked entry
@@ -454,28 +335,28 @@ module core_split
   logic entry_purged;
 
   always_comb begin
-    if (in_pool_r) begin
-      entry_state    = pool_state[index_r[POOL_W-1:0]];
-      entry_key      = pool_key[index_r[POOL_W-1:0]];
-      entry_map      = pool_map[index_r[POOL_W-1:0]];
-      entry_nm1      = pool_nm1[index_r[POOL_W-1:0]];
-      entry_served   = pool_served[index_r[POOL_W-1:0]];
-      entry_owner_ok = pool_region[index_r[POOL_W-1:0]] == sel_r;
-      entry_req      = u_core.g_pool.u_pool.req[index_r[POOL_W-1:0]];
-      entry_flushed  = u_core.g_pool.u_pool.flushed[index_r[POOL_W-1:0]];
-      entry_aliased  = u_core.g_pool.u_pool.aliased[index_r[POOL_W-1:0]];
-      entry_purged   = u_core.g_pool.u_pool.purged[index_r[POOL_W-1:0]];
+    if (in_pool) begin
+      entry_state    = pool_state[index[POOL_W-1:0]];
+      entry_key      = pool_key[index[POOL_W-1:0]];
+      entry_map      = pool_map[index[POOL_W-1:0]];
+      entry_nm1      = pool_nm1[index[POOL_W-1:0]];
+      entry_served   = pool_served[index[POOL_W-1:0]];
+      entry_owner_ok = pool_region[index[POOL_W-1:0]] == sel_r;
+      entry_req      = u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
+      entry_flushed  = u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
+      entry_aliased  = u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
+      entry_purged   = u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
     end else begin
-      entry_state    = u_region.state_r[index_r];
-      entry_key      = u_region.key_q[index_r];
-      entry_map      = u_region.map_q[index_r];
-      entry_nm1      = own_nm1[index_r];
-      entry_served   = own_served[index_r];
+      entry_state    = u_region.state_r[index];
+      entry_key      = u_region.key_q[index];
+      entry_map      = u_region.map_q[index];
+      entry_nm1      = own_nm1[index];
+      entry_served   = own_served[index];
       entry_owner_ok = 1'b1;
-      entry_req      = u_region.req[index_r];
-      entry_flushed  = u_region.flushed[index_r];
-      entry_aliased  = u_region.aliased[index_r];
-      entry_purged   = u_region.purged[index_r];
+      entry_req      = u_region.req[index];
+      entry_flushed  = u_region.flushed[index];
+      entry_aliased  = u_region.aliased[index];
+      entry_purged   = u_region.purged[index];
     end
   end
 
@@ -496,7 +377,7 @@ module core_split
   assign word_map = word[sel_r][NPIX*TOT_W+:NPIX];
 
   always_comb begin
-    case (count_2_r.kind)
+    case (count_2.kind)
       CNT_ACCEPTED: count_seen = 8'(st[slice].accepted);
       CNT_FULL:     count_seen = 8'(st[slice].drop_full);
       CNT_ALIAS:    count_seen = 8'(st[slice].drop_alias);
@@ -507,23 +388,23 @@ module core_split
   end
 
   // The hits of the group are in the field of their outcome, two edges later
-  assign count_ok = count_2_r.kind == CNT_NONE || count_seen >= 8'(count_2_r.size);
+  assign count_ok = count_2.kind == CNT_NONE || count_seen >= 8'(count_2.size);
 
   // The entry raises exactly the count or read that the tracker expects, and
   // it is free in the cycle after the tracker leaves it.
-  assign outcome_ok = !(phase_r == PH_WAIT || phase_r == PH_TRIG)
+  assign outcome_ok = !(phase == PH_WAIT || phase == PH_TRIG)
                       || (entry_flushed == flushed && entry_aliased == aliased
                           && entry_purged == purged && (entry_req && gnt[sel_r]) == granted);
-  assign freed_ok = !left_r || entry_state == ST_FREE;
+  assign freed_ok = !left || entry_state == ST_FREE;
 
   // A kept entry requests in exactly the sweeps it owes, and no entry of its
   // region and pool answers its key after the last read
-  assign req_ok = phase_r != PH_TRIG || i_bcast.trig.sw_key != key_r || req[sel_r] == request;
+  assign req_ok = phase != PH_TRIG || i_bcast.trig.sw_key != hit_key || req[sel_r] == request;
   assign word_ok = !request || word_map[pix_r];
   assign bus_ok = !granted || (bus[slice].valid && bus[slice].row == ROW_W'(sel_r[1:0])
                                && bus[slice].hitmap[pix_r]);
-  assign gone_ok = phase_r != PH_DONE || i_bcast.trig.sw_key != key_r || !req[sel_r];
-  assign owed_ok = phase_r != PH_TRIG || (owed_r != '0 && 32'(owed_r) <= READS_MAX);
+  assign gone_ok = phase != PH_DONE || i_bcast.trig.sw_key != hit_key || !req[sel_r];
+  assign owed_ok = phase != PH_TRIG || (owed != '0 && 32'(owed) <= READS_MAX);
 
   // ---------------------------------------------------------------------------
   // Tally of the tracked slice
@@ -547,16 +428,16 @@ module core_split
   tally_t pool_tally_r;
   tally_t sum_tally_r;
   tally_t st_tally_r;
-  logic tally_ok;
+  logic   tally_ok;
 
   always_comb begin
     logic [8:0] lead_hits;
     logic dropped;
 
     lead_hits = 9'($countones(own_lead));
-    dropped   = own_full && !u_core.pool_ok[sel_r];
+    dropped = own_full && !u_core.pool_ok[sel_r];
     own_tally = '0;
-    own_tally.accepted  = dropped ? '0 : lead_hits;
+    own_tally.accepted = dropped ? '0 : lead_hits;
     own_tally.drop_full = dropped ? lead_hits : '0;
     for (int i = 0; i < NENT; i++) begin
       if (u_region.aliased[i]) begin
@@ -594,8 +475,8 @@ module core_split
       sum_tally.drop_flush += 9'(u_core.cnt_flush[{slice, 2'(rr)}]);
     end
 
-    st_tally.accepted   = 9'(u_core.region_sum_r[slice].accepted);
-    st_tally.drop_full  = 9'(u_core.region_sum_r[slice].drop_full);
+    st_tally.accepted = 9'(u_core.region_sum_r[slice].accepted);
+    st_tally.drop_full = 9'(u_core.region_sum_r[slice].drop_full);
     st_tally.drop_alias = 9'(u_core.region_sum_r[slice].drop_alias) + 9'(u_core.pool_cnt_alias[slice]);
     st_tally.drop_purge = 9'(u_core.region_sum_r[slice].drop_purge) + 9'(u_core.pool_cnt_purge[slice]);
     st_tally.drop_flush = 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]);
@@ -660,7 +541,7 @@ module core_split
       owner[a] = a < NENT ? (RIDX_W + 1)'(NREG) : {1'b0, pool_region[a-NENT]};
     end
 
-    states_ok = count_1_r.kind <= CNT_FLUSH && count_2_r.kind <= CNT_FLUSH;
+    states_ok = count_1.kind <= CNT_FLUSH && count_2.kind <= CNT_FLUSH;
     keys_ok   = 1'b1;
     done_ok   = 1'b1;
     for (int a = 0; a < GROUP; a++) begin
@@ -670,8 +551,8 @@ module core_split
       if (state[a] == ST_WAIT && (ts_r - key[a] == '0 || ts_r - key[a] > latency_r)) begin
         states_ok = 1'b0;
       end
-      if (phase_r == PH_DONE && (a < NENT || pool_region[a-NENT] == sel_r)
-          && state[a] == ST_TRIG && key[a] == key_r) begin
+      if (phase == PH_DONE && (a < NENT || pool_region[a-NENT] == sel_r)
+          && state[a] == ST_TRIG && key[a] == hit_key) begin
         done_ok = 1'b0;
       end
       for (int b = a + 1; b < GROUP; b++) begin
@@ -686,13 +567,12 @@ module core_split
 
   always_comb begin
     entry_ok = 1'b1;
-    if (phase_r == PH_WAIT || phase_r == PH_TRIG) begin
-      entry_ok = entry_owner_ok && entry_key == key_r && entry_map[pix_r]
-                 && SIZE_W'($countones(entry_map)) == size_r
-                 && entry_state == (phase_r == PH_WAIT ? ST_WAIT : ST_TRIG);
+    if (phase == PH_WAIT || phase == PH_TRIG) begin
+      entry_ok = entry_owner_ok && entry_key == hit_key && entry_map[pix_r] && SIZE_W
+          '($countones(entry_map)) == size && entry_state == (phase == PH_WAIT ? ST_WAIT : ST_TRIG);
     end
-    if (phase_r == PH_TRIG) begin
-      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed_r && entry_served == served_r;
+    if (phase == PH_TRIG) begin
+      entry_ok &= READS_W'(entry_nm1) + 1'b1 == owed && entry_served == served;
     end
   end
 
@@ -706,21 +586,21 @@ module core_split
     sums_ok &= 6'(u_core.region_sum_r[slice].drop_purge) + 6'(u_core.pool_cnt_purge[slice]) < 6'd32;
     sums_ok &= 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]) < 9'd256;
 
-    case (count_1_r.kind)
+    case (count_1.kind)
       CNT_ACCEPTED: counted = 8'(u_core.region_sum_r[slice].accepted);
       CNT_FULL: counted = 8'(u_core.region_sum_r[slice].drop_full);
       CNT_ALIAS:
-      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_alias[slice])
+      counted = count_1.in_pool ? 8'(u_core.pool_cnt_alias[slice])
                                   : 8'(u_core.region_sum_r[slice].drop_alias);
       CNT_PURGE:
-      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_purge[slice])
+      counted = count_1.in_pool ? 8'(u_core.pool_cnt_purge[slice])
                                   : 8'(u_core.region_sum_r[slice].drop_purge);
       CNT_FLUSH:
-      counted = count_1_r.in_pool ? 8'(u_core.pool_cnt_flush[slice])
+      counted = count_1.in_pool ? 8'(u_core.pool_cnt_flush[slice])
                                   : u_core.region_sum_r[slice].drop_flush;
       default: counted = '1;
     endcase
-    counted_ok = counted >= 8'(count_1_r.size);
+    counted_ok = counted >= 8'(count_1.size);
   end
 
 `ifdef FORMAL
@@ -730,8 +610,12 @@ module core_split
     end
     assume (env_ok);
     assume (tie_ok);
+
+    // The rules are proved out of reset only. In a reset cycle the region
+    // outputs reach only flops that reset at the same edge, and the banks of
+    // free pool entries, which no check reads.
     for (int r = 0; r < NREG; r++) begin
-      if (RIDX_W'(r) != sel_r) begin
+      if (!init_r && i_rst_n && RIDX_W'(r) != sel_r) begin
         assume (rules_ok[r]);
       end
     end
@@ -755,6 +639,22 @@ module core_split
       assert (done_ok);
       assert (sums_ok);
       assert (counted_ok);
+    end
+  end
+
+  // Reach of the tracker, run by core_split_reach
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      cover (pick && accept && !own_full);
+      cover (pick && accept && own_full);
+      cover (pick && !accept);
+      cover (granted && !in_pool);
+      cover (granted && in_pool);
+      cover (phase == PH_DONE);
+      cover (count_2.kind == CNT_FULL);
+      cover (count_2.kind == CNT_ALIAS);
+      cover (count_2.kind == CNT_PURGE);
+      cover (count_2.kind == CNT_FLUSH);
     end
   end
 `endif

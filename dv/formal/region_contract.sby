@@ -9,7 +9,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top region_contract erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv region_rules.sv region_contract.sv
+read_slang -DFORMAL --top region_contract erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv region_rules.sv bcast_rules.sv region_contract.sv
 prep -top region_contract
 
 [files]
@@ -18,4 +18,5 @@ prep -top region_contract
 ../../rtl/erc_entry.sv
 ../../rtl/erc_region.sv
 region_rules.sv
+bcast_rules.sv
 region_contract.sv

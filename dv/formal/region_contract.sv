@@ -5,20 +5,20 @@
 module region_contract
   import erc_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic   [PIX_PER_REGION-1:0] i_disc,
-    input bcast_t                      i_bcast,
-    input logic                        i_cfg_wr,
-    input logic                        i_cfg_clr_auto,
-    input pix_cfg_t                    i_cfg_data,
-    input logic                        i_flag_clr,
-    input logic                        i_pool_ok,
-    input logic   [               1:0] i_pool_idx,
-    input logic                        i_pool_alias,
-    input logic   [PIX_PER_REGION-1:0] i_pool_dec_map,
-    input logic                        i_gnt,
-    input logic   [          TS_W-1:0] i_latency
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic     [PIX_PER_REGION-1:0] i_disc,
+    input bcast_t                        i_bcast,
+    input logic                          i_cfg_wr,
+    input logic                          i_cfg_clr_auto,
+    input pix_cfg_t                      i_cfg_data,
+    input logic                          i_flag_clr,
+    input logic                          i_pool_ok,
+    input logic     [               1:0] i_pool_idx,
+    input logic                          i_pool_alias,
+    input logic     [PIX_PER_REGION-1:0] i_pool_dec_map,
+    input logic                          i_gnt,
+    input logic     [          TS_W-1:0] i_latency
 );
 
   localparam int unsigned NPIX = PIX_PER_REGION;
@@ -108,7 +108,6 @@ module region_contract
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
-  // Decisions follow the latency in force, which changes only with a flush.
   // The pool ports and the grant are free.
   logic init_r = 1'b1;
   logic [TS_W-1:0] latency_r;
@@ -116,17 +115,17 @@ module region_contract
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
-    if (init_r || i_bcast.trig.flush_wait || i_bcast.trig.flush_all) begin
-      latency_r <= i_latency;
-    end
   end
 
-  always_comb begin
-    env_ok = latency_r != '0;
-    if (!i_bcast.trig.flush_wait && !i_bcast.trig.flush_all) begin
-      env_ok &= i_bcast.trig.dec_valid && i_bcast.trig.dec_ts == ts_r - latency_r;
-    end
-  end
+  bcast_rules u_bcast (
+      .i_clk    (i_clk),
+      .i_init   (init_r),
+      .i_trig   (i_bcast.trig),
+      .i_ts     (ts_r),
+      .i_latency(i_latency),
+      .o_latency(latency_r),
+      .o_ok     (env_ok)
+  );
 
   // ---------------------------------------------------------------------------
   // One entry offered

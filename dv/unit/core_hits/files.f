@@ -8,5 +8,8 @@ rtl/erc_region.sv
 rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
+dv/formal/bcast_rules.sv
+dv/formal/hit_pkg.sv
+dv/formal/hit_tracker.sv
 dv/formal/core_hits.sv
 dv/unit/core_hits/tb_core_hits.sv

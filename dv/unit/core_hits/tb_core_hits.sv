@@ -219,13 +219,13 @@ module tb_core_hits;
   always @(posedge clk) begin
     if (rst_n) begin
       picks += int'(u_hits.pick);
-      kept += int'(u_hits.phase_r == PHASE_WAIT && !bc.trig.flush_all && !bc.trig.flush_wait
-                   && bc.trig.dec_valid && bc.trig.dec_ts == u_hits.key_r && bc.trig.dec_keep
+      kept += int'(u_hits.phase == PHASE_WAIT && !bc.trig.flush_all && !bc.trig.flush_wait
+                   && bc.trig.dec_valid && bc.trig.dec_ts == u_hits.hit_key && bc.trig.dec_keep
                    && !u_hits.alias_hit[u_hits.region_r]);
       reads += int'(u_hits.granted);
-      done += int'(u_hits.phase_r == PHASE_TRIG && !bc.trig.flush_all
-                   && (u_hits.granted || u_hits.purged) && u_hits.owed_r == NREAD_W'(1));
-      counted[u_hits.count_2_r.kind] += 1;
+      done += int'(u_hits.phase == PHASE_TRIG && !bc.trig.flush_all
+                   && (u_hits.granted || u_hits.purged) && u_hits.owed == NREAD_W'(1));
+      counted[u_hits.count_2.kind] += 1;
     end
   end
 
