@@ -88,7 +88,8 @@ def judge(options, log):
             return "FAIL", "", "prove task without an induction or pdr pass"
         return "PROVED", "", "unbounded"
     if mode == "cover":
-        reached = len(re.findall(r"summary:\s+reached cover statement", log))
+        # The summary lists five traces at most, so count the engine's own lines.
+        reached = len(set(re.findall(r"Reached cover statement in step \d+ at .*\((\S+)\)", log)))
         unreached = re.search(r"unreached cover statement", log)
         if unreached or reached == 0:
             return "FAIL", "", "cover statement not reached"
