@@ -408,24 +408,29 @@ stream_guard  hot regions, stuck pixels, storm crossings, flag clear
 ============  ===============================================================
 
 Two SymbiYosys proofs run one region with the pool, with the other regions
-of the pool idle. Both are complete proofs, not bounded ones.
+of the pool idle, and a third runs one region with its pool ports and grant
+free. All three are complete proofs, not bounded ones.
 
-=============  ===========  ====================================================
-Proof          Engine       Property
-=============  ===========  ====================================================
-region_reads   abc pdr      A chosen pixel hit is either counted as dropped, or
-                            stays in its entry, is read at most once per sweep,
-                            requests in every sweep of its key until granted,
-                            and leaves only after its last read or through a
-                            counted flush or alias. The broadcast is free apart
-                            from grants, which go only to a requesting region.
-region_keys    1-induction  No two TRIG entries of the region and its pool
-                            entries share a key. Decisions follow the latency in
-                            force, which changes only at a flush. The lemmas
-                            that a waiting entry is 1 to L crossings old and
-                            that no two waiting entries share a timestamp are
-                            proved with it.
-=============  ===========  ====================================================
+===============  ===========  ====================================================
+Proof            Engine       Property
+===============  ===========  ====================================================
+region_reads     abc pdr      A chosen pixel hit is either counted as dropped, or
+                              stays in its entry, is read at most once per sweep,
+                              requests in every sweep of its key until granted,
+                              and leaves only after its last read or through a
+                              counted flush or alias. The broadcast is free apart
+                              from grants, which go only to a requesting region.
+region_keys      1-induction  No two TRIG entries of the region and its pool
+                              entries share a key. Decisions follow the latency in
+                              force, which changes only at a flush. The lemmas
+                              that a waiting entry is 1 to L crossings old and
+                              that no two waiting entries share a timestamp are
+                              proved with it.
+region_contract  1-induction  The request, word and count outputs follow the port
+                              rules that the core hit proof assumes of every
+                              region, whatever the pool and the grant do, and at
+                              most one entry requests.
+===============  ===========  ====================================================
 
 The same rules run as assertions in the testbench: keys unique per region
 and pool, at most one requesting and one decided entry per region, grants

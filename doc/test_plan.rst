@@ -612,20 +612,27 @@ assertion, an UNKNOWN or TIMEOUT status, a solver error, a log without its
 closing status line and a run longer than ``FORMAL_TIMEOUT`` (3,600 s) are
 failures. ``make formal`` runs every task, prints a table of task, result,
 depth, engine, wall time and peak memory, and exits non-zero if any task
-failed. A task of ``FORMAL_KNOWN_FAIL`` in the Makefile (``core_hits``, which
-no engine has decided) is printed as XFAIL and not run by ``make formal``,
-because it would spend an hour of the CI run to fail again.
+failed. A task of ``FORMAL_KNOWN_FAIL`` in the Makefile is printed as XFAIL
+and not run by ``make formal``, and the list is empty. ``core_hits``, the
+whole-core hit proof that no engine has decided, is listed in
+``FORMAL_OUTSIDE`` instead, because ``core_split`` and ``region_contract``
+prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
 The tasks are listed below with the results of the ``make formal`` run
 inside one ``make -j8 ci`` on this tree, on the shared eight-core machine
 beside other jobs. The 24 tasks that ran passed, 22 proved and 2 bounded.
-Peak memory is that of the largest process of the task.
+``core_split``, ``core_split_reach`` and ``region_contract`` were added after
+that run, and their rows give ``make formal-<task>`` run alone on the same
+shared machine at a load average of 15 to 35. Peak memory is that of the
+largest process of the task.
 
 ======================  ======================  =================  ==========  ===========
 Task                    Result                  Engine             Wall time   Peak memory
 ======================  ======================  =================  ==========  ===========
 cmd_sym                 proved                  smtbmc bitwuzla    10 s        38 MB
+core_split              proved                  smtbmc bitwuzla    99 s        223 MB
+core_split_reach        proved, 10 of 10        smtbmc yices       94 s        225 MB
 dcol_bus                proved                  abc pdr            16 s        50 MB
 dcol_bus_stream         proved                  abc pdr            2 s         40 MB
 dcol_eoc                bounded at 28           smtbmc boolector   13 s        45 MB
@@ -636,6 +643,7 @@ evb_node                proved                  abc pdr            96 s        1
 evb_order               proved                  abc pdr            417 s       430 MB
 guard_errq              proved                  smtbmc yices       4 s         39 MB
 link_gearbox            proved                  abc pdr            2 s         47 MB
+region_contract         proved                  smtbmc bitwuzla    13 s        47 MB
 region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
 region_reads            proved                  abc pdr            21 s        67 MB
 sort_count              proved                  smtbmc yices       4 s         49 MB
@@ -643,20 +651,25 @@ sort_frames             proved                  smtbmc yices       1 s         4
 sort_lists              proved                  smtbmc bitwuzla    9 s         48 MB
 sort_order              proved                  smtbmc bitwuzla    33 s        48 MB
 sort_output             proved                  smtbmc bitwuzla    21 s        45 MB
-sort_reach              proved, 5 of 5 covers   smtbmc yices       4 s         47 MB
+sort_reach              proved, 6 of 6 covers   smtbmc yices       4 s         47 MB
 sort_release            proved                  smtbmc yices       10 s        47 MB
 sort_sorter             proved                  smtbmc bitwuzla    22 s        48 MB
 trig_accept             proved                  smtbmc bitwuzla    3 s         49 MB
 trig_dec                proved                  smtbmc bitwuzla    117 s       55 MB
 trig_evq                proved                  abc pdr            4 s         60 MB
-core_hits               XFAIL, not run          smtbmc yices       -           -
+core_hits               outside, not run        smtbmc yices       -           -
 ======================  ======================  =================  ==========  ===========
 
-Each proved task is unbounded (abc pdr or k-induction), and sort_reach is a
-cover run whose five cover statements are all reached within 15 cycles. The
+Each proved task is unbounded (abc pdr or k-induction), and sort_reach and
+core_split_reach are cover runs whose cover statements are all reached,
+within 15 and 12 cycles. The report of the CI run printed five of five for
+sort_reach, which has six, because the SymbiYosys summary lists five traces
+at most. ``scripts/formal_report.py`` now counts the engine's own lines, and
+``make formal-sort_reach`` run alone reports all six reached. The
 bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
 as shown below. The erc_sort tasks are described in the sorter proofs above,
-and core_hits in the core hit proof below.
+and core_split, core_split_reach, region_contract and core_hits in the core
+hit proof below.
 
 End-of-column buffer
 --------------------
@@ -723,8 +736,22 @@ a credit that forgets the word sent at the edge before.
 Core hit proof
 ==============
 
-``formal-core_hits`` states the hit property of the specification on one TRIG
-core, and it has not been decided yet (see the runs below). Its harness contains
+The hit property of the specification is proved on one TRIG core by two
+tasks that split the core at the ports of its regions.
+``formal-region_contract`` proves a set of port rules on one region whose
+pool ports and grant are free, and ``formal-core_split`` proves the hit
+checks on a core in which one region is concrete and the other 15 are free
+apart from those rules. Both are unbounded proofs by 1-induction. The
+whole-core harness ``core_hits`` is described first, because both tasks take
+its inputs, tracker and checks. No engine has decided it, and it runs outside
+``make formal``. The tracker (``dv/formal/hit_tracker.sv``) and the broadcast
+rules (``dv/formal/bcast_rules.sv``) are shared by the harnesses.
+
+Whole-core harness
+------------------
+
+``formal-core_hits`` states the hit property on one TRIG core in a single
+harness, and it has not been decided (see the runs below). Its harness contains
 erc_core with 16 regions and the 4-entry pool, and the erc_core_bus slices of
 the core's four DCs, connected as erc_matrix connects core row 0, so every
 grant comes from the round robin of a slice and not from the harness. The inputs and the rules
@@ -775,16 +802,22 @@ bus          a grant of that request puts a valid word with the row of the regio
 gone         after the last of n reads the region never requests under the key,
              until a new crossing is kept with it
 owed         a kept entry owes 1 to 4 reads
+outcome      while the tracked entry waits or is triggered, it raises exactly the
+             flush, alias or purge flag and takes exactly the grant that the
+             tracker expects from the broadcast
+freed        in the cycle after the tracker leaves the entry (flush, alias, no
+             keep or last read), the entry is free
 ===========  =====================================================================
 
 A kept hit therefore requests in every sweep of its key until it has been
 read n times, by the bus or by a purge, and in no sweep after that, unless a
 flush counts it first. A hit that is not kept leaves uncounted, which is the
 rule for a crossing outside every window. The count check is a lower bound,
-because other hits of the slice can add to the same field. It shows that the
-hit is counted in the field of its outcome, but not that it is counted only
-once, because the tracker leaves the entry at its first count and nothing
-checks that a flushed or aliased entry is actually freed.
+because other hits of the slice can add to the same field. The outcome and
+freed checks show that the entry raises one count flag for each count and is
+freed after a flush or an alias, so it is never read after it. That the count
+fields add each flag exactly once is shown by the tally check of the proof by
+parts.
 
 The induction needs the lemmas below, which read the entry state, key, hit
 map, read count and served bit of every region and pool entry and the
@@ -849,12 +882,166 @@ versions of the harness failed the induction on faults of the harness
 itself (checks clocked one edge late, and lemmas missing for the group size
 and the kind of an expected count), and those lemmas are now in place. The
 smallest size, with hits in one region, is no easier for abc pdr, because
-the logic of all 16 regions and the pool stays in the model. The next step
-is to strengthen the induction further, for example with lemmas on the
-read count and served bit of every triggered entry of the slice, or to run
-the 1-induction without a time limit.
+the logic of all 16 regions and the pool stays in the model. The proof by
+parts below decides the property instead.
 
-Once decided, the proof rests on other proofs for what lies outside one
+Proof by parts
+--------------
+
+``formal-region_contract`` (``dv/formal/region_contract.sv``) holds one
+erc_region. Its discriminators, pixel configuration, pool ports
+(``i_pool_ok``, ``i_pool_idx``, ``i_pool_alias`` and ``i_pool_dec_map``) and
+grant are free, and the broadcast is free apart from the broadcast rules of
+the whole-core harness (``dv/formal/bcast_rules.sv``). The grant reaches the
+region ANDed with its own request,
+as erc_core passes it. The port rules below are written once, in
+``dv/formal/region_rules.sv``, and hold in every cycle out of reset.
+
+===========  =====================================================================
+Rule         Property
+===========  =====================================================================
+request      ``o_req`` is set only with ``sw_en`` and without ``sw_abort`` and
+             ``flush_all``
+word         while the region requests, the hit map of ``o_word`` is not empty,
+             and otherwise the word is 0. The timestamp field is 0, and so is
+             every ToT field outside the hit map
+counts       ``o_cnt_accepted`` plus ``o_cnt_full`` equals the leading edges of
+             the cycle, and one of the two is 0. ``o_cnt_full`` is set only when
+             the region is full and the pool refuses. ``o_cnt_alias`` and
+             ``o_cnt_purge`` are at most 4 and come only with a kept decision
+             and with a purge. ``o_cnt_flush`` is at most 32 and comes only
+             with a flush
+===========  =====================================================================
+
+The task also proves that at most one entry requests, so the word offered is
+that of one entry. Its lemmas state that every live entry holds a hit map,
+that waiting entries are 1 to L crossings old, and that no two waiting and no
+two triggered entries share a key.
+
+``formal-core_split`` (``dv/formal/core_split.sv``) holds erc_core and the
+four bus slices as the whole-core harness does, with the same inputs and
+rules. The task file cuts every output net of the regions inside erc_core
+with the Yosys ``cutpoint`` command, so that every region output reaches the
+pool, the bus slices and the count sums as a free value, and the logic of the
+16 instances drops out of the model (the model keeps 211 flop cells, none of
+them in those instances). The harness holds an erc_region of its
+own. Its index c and the tracked pixel are taken from free inputs in the
+first cycle and stay fixed. The harness region gets the discriminators,
+configuration strobes, pool ports and grant that erc_core gives region c, and
+its outputs are assumed equal to the cut nets of region c. The outputs of the
+other 15 regions are assumed to follow the port rules in every cycle out of
+reset. In a reset cycle the region outputs reach only flops that reset at the
+same edge and the key, hit map and ToT banks of free pool entries, which no
+check reads. The pool, the bus slices and the count sums are the RTL.
+
+The parts fit together as follows. Every region of erc_core gets the
+broadcast, which follows the same rules in both tasks, pool ports that
+region_contract leaves free, and a grant that erc_core ANDs with the region's
+own request, which is the only grant rule region_contract assumes. Every
+region of a core therefore follows the port rules in every cycle out of
+reset, which is
+what core_split assumes of its 15 free regions. region_contract assumes
+nothing of the pool or of other regions, so the two assumptions do not rest
+on each other. The harness region is the same module as instance c with the
+same inputs, so tying its outputs to the cut nets of c puts instance c back.
+Because c and the pixel are free, the proof holds for every pixel of the
+core, and no symmetry argument is needed. The free regions can do more than
+real ones, for example request in every open sweep or take pool entries in
+any pattern, which only widens the proof. The assumptions of each part are
+listed below.
+
+================  =================================================================
+Part              Assumes
+================  =================================================================
+region_contract   reset in the first cycle, the broadcast rules of the whole-core
+                  harness (decisions at the latency in force, at most four reads
+                  and purges only with ``sw_abort``), and a grant only while the
+                  region requests
+core_split        the input rules of the whole-core harness, outputs of region c
+                  equal to those of the harness region, and the port rules for the
+                  other 15 regions, proved by region_contract
+================  =================================================================
+
+core_split states the eight checks of the whole-core harness for the
+tracked hit of region c, and the tally check below, which makes the count
+exact.
+
+===========  =====================================================================
+Check        Property
+===========  =====================================================================
+tally        every count field of the tracked slice equals a sum rebuilt from
+             the entry flags, with no wrap: the counts of region c in the cycle,
+             the pool's counts of the slice one edge later, the registered slice
+             sum from the counts of its four regions, and ``o_st`` from that sum
+             and the pool counts
+===========  =====================================================================
+
+A kept hit is therefore read by a grant in every sweep of its key until it
+has been read n times, and in a sweep that is aborted with a purge its group
+is counted once in ``drop_purge`` instead. A flush or an alias counts the
+group once in its one field and frees the entry, so it is never read again,
+and a group that finds region and pool full is counted once in
+``drop_full``. A hit whose crossing is not kept leaves uncounted, which is
+the rule for a crossing outside every window.
+
+The lemmas are those of the whole-core harness, held for region c and the
+whole pool. Keys are unique per owner among the pool entries and among region
+c and its pool entries. The sums lemma holds for the tracked slice only. There
+the other three regions add at most 4 alias or purge hits each, region c or
+its pool entries at most 4 (never both, by the key lemma) and the pool
+entries of the other three regions at most 4 each, which is 28 and below the
+wrap at 32. In the other slices four free regions and the pool may reach 32
+and wrap, which real regions cannot, and no tracked hit is counted there.
+
+``formal-core_split_reach`` runs the same harness in cover mode to depth 16
+and shows that the assumptions leave every path of the tracker open. Its ten
+cover statements are reached within 12 cycles: a pick into the region, into
+the pool and into a full drop, a grant of a region entry and of a pool entry,
+the last read, and each of ``drop_full``, ``drop_alias``, ``drop_purge`` and
+``drop_flush`` reaching ``o_st``.
+
+The results are listed below. Each task ran alone with
+``make formal-<task>`` on the shared machine at a load average of 15 to 35,
+under a 4 GB address limit. Both proofs are unbounded, so no completeness argument
+is needed.
+
+==================  ====================  ===============================  ==========  ===========
+Task                Engine                Result                           Wall time   Peak memory
+==================  ====================  ===============================  ==========  ===========
+region_contract     smtbmc bitwuzla       proved by 1-induction            13 s        47 MB
+core_split          smtbmc bitwuzla       proved by 1-induction            99 s        223 MB
+core_split_reach    smtbmc yices          10 of 10 covers, depth 16        94 s        225 MB
+==================  ====================  ===============================  ==========  ===========
+
+To show that the checks can fail, the deliberate test bugs below were
+planted by hand in copies of the RTL, and each copy was run in bmc mode to
+depth 12. They never enter the design. Each run failed with a counterexample
+from reset. A first run of the region_contract copy to depth 6 passed,
+because a region needs eight allocations before it is full. These runs used
+the harnesses before the tracker and the broadcast rules moved into modules
+of their own, and the pool fault was run again on the committed harness,
+where tally caught it as well.
+
+=========================================================  ================  ====================
+Fault in the copy                                          Task              First failing check
+=========================================================  ================  ====================
+erc_entry takes two reads at a time (``nm1 - 2``)          core_split        entry
+erc_region counts no purged hits                           core_split        tally
+erc_entry sets no served bit at a grant                    core_split        entry
+erc_pool counts a purged entry as flushed as well          core_split        tally
+erc_entry keeps an aliased entry triggered                 core_split        keys
+erc_region counts a full drop when the pool takes it       region_contract   counts
+erc_region counts a full drop when the pool takes it       core_split        tally
+=========================================================  ================  ====================
+
+The outcome and freed checks also run in simulation with the whole-core
+harness (below). The tally check and the port rules run only in the proofs,
+because the cut of the regions exists only in the Yosys script of core_split.
+
+Outside the core
+----------------
+
+The proof by parts rests on other proofs for what lies outside one
 core. Cores share
 nothing but the bus of each DC. The harness leaves the request line of the
 lower core rows free, which covers every pattern of grants they can take, and
@@ -870,7 +1057,10 @@ harness assumes, and it is not proved by any proof. ``formal-region_reads``
 and ``formal-region_keys`` prove the same entry rules on one region with the
 pool.
 
-``make unit-core_hits`` runs the same harness in Verilator with every check
+Simulation
+----------
+
+``make unit-core_hits`` runs the whole-core harness in Verilator with every check
 and lemma as a concurrent assertion. The testbench drives random
 discriminators and pixel configuration, a trigger table with serial keys, n
 from 1 to 4, sweeps that end when the core stops requesting, aborts with
@@ -879,8 +1069,9 @@ crossings it points the pick at a pixel with a leading edge.
 Each run lasts 40,000 crossings and must see picked, kept and read hits, last
 reads and counts of each kind that its settings allow. The six runs are
 listed in ``dv/unit/core_hits/seeds``, and they pass. ``make unit-core_hits``
-took 154 s and 0.39 GB, of which the build was about 150 s and each run
-about 4 s.
+took 605 s and 0.35 GB on the shared machine at a load average of about 35,
+nearly all of it the Verilator build, which took about 150 s at a lower load
+before.
 
 To show that the checks can fail, three deliberate test bugs were planted by
 hand in copies of the RTL and run with seeds 1 and 3. They are listed below
@@ -893,6 +1084,11 @@ erc_entry takes two reads at a time (``nm1 - 2``)  word (seed 1), count (seed 3)
 erc_region counts no purged hits                   count
 erc_entry sets no served bit at a grant            req
 =================================================  ==============================
+
+After the outcome and freed checks were added, a copy in which erc_entry
+keeps an aliased entry triggered was run with seeds 3 and 6, and freed caught
+it in both runs. That run used the harness before its tracker moved into
+``dv/formal/hit_tracker.sv``.
 
 Mutants
 =======

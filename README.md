@@ -99,7 +99,7 @@ Every figure below was measured by the make target named.
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
-| `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The core hit proof (`make formal-core_hits`) is undecided and listed as XFAIL, not run (known issues). Table with times in `doc/test_plan.rst` |
+| `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. These three were run alone, after the CI run. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 107 rows are killed, 14 proved equivalent, 2 waived, 1 open (M79) and 45 have no result yet (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | 14 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M81 and M95 by unchanged netlists |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds (the figures the report prints on this tree), and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
@@ -303,17 +303,17 @@ other runs.
   and the overflow check are proved unbounded. The decision-count proof runs
   at four tags, and the eight-tag list at 64 tags is shown only in
   simulation.
-- The hit proof is complete on one region and the pool only. On a whole
-  core (`make formal-core_hits`: 16 regions, the pool and the bus slices of
-  four DCs, four tags) no engine has decided it. The 1-induction with lemmas
-  on the slice of the tracked pixel was stopped undecided after 41 minutes,
-  abc pdr without lemmas after 35 minutes, and bmc found no failure in steps
-  0 to 6. The task is listed in `FORMAL_KNOWN_FAIL` of the Makefile, so
-  `make formal` prints it as XFAIL without running it, and
-  `make formal-core_hits` runs it and fails after 60 minutes. The same
-  checks pass in simulation (`make unit-core_hits`, six runs of 40,000
-  crossings), which catches three planted test bugs. Its count check is a
-  lower bound, so a hit counted twice would not be seen.
+- The hit property at one core and four tags is proved by parts
+  (`make formal-region_contract` and `make formal-core_split`), with the
+  regions cut at their core ports. The whole-core task
+  (`make formal-core_hits`: 16 regions, the pool and the bus slices of four
+  DCs) is still undecided by every engine tried, so it runs outside
+  `make formal`. The tally check, which shows that every count field adds
+  each entry flag exactly once, and the region port rules run only in the
+  split proofs, because the cut of the regions exists only in the Yosys
+  script. The whole-core simulation (`make unit-core_hits`) runs the other
+  checks. The proof assumes that erc_trig decides every crossing at the
+  latency in force or flushes it, which no proof covers.
 - The dropped-hit count of the end-of-column marker is 14 bits wide and
   wraps, so a sweep that dropped exactly 16,384 hits of one tag would report
   none. A double column holds at most 192 x 8 region entries of 4 hits and
