@@ -976,9 +976,9 @@ tally        every count field of the tracked slice equals a sum rebuilt from
              and the pool counts
 ===========  =====================================================================
 
-A kept hit is therefore read by a grant in every sweep of its key until it
-has been read n times, and in a sweep that is aborted with a purge its group
-is counted once in ``drop_purge`` instead. A flush or an alias counts the
+A kept hit therefore requests in every sweep of its key until it has been
+read n times, each grant puts it on the DC bus once, and in a sweep that is
+aborted with a purge its group is counted once in ``drop_purge`` instead. A flush or an alias counts the
 group once in its one field and frees the entry, so it is never read again,
 and a group that finds region and pool full is counted once in
 ``drop_full``. A hit whose crossing is not kept leaves uncounted, which is
