@@ -1017,17 +1017,17 @@ To show that the checks can fail, the deliberate test bugs below were
 planted by hand in copies of the RTL, and each copy was run in bmc mode to
 depth 12. They never enter the design. Each run failed with a counterexample
 from reset. A first run of the region_contract copy to depth 6 passed,
-because a region needs eight allocations before it is full. These runs used
-the harnesses before the tracker and the broadcast rules moved into modules
-of their own, and the pool fault was run again on the committed harness,
-where tally caught it as well.
+because a region needs eight allocations before it is full. The table gives
+the runs on the committed harnesses. Each fault was also caught, by the same
+check, with the harnesses before the tracker and the broadcast rules moved
+into modules of their own.
 
 =========================================================  ================  ====================
 Fault in the copy                                          Task              First failing check
 =========================================================  ================  ====================
 erc_entry takes two reads at a time (``nm1 - 2``)          core_split        entry
 erc_region counts no purged hits                           core_split        tally
-erc_entry sets no served bit at a grant                    core_split        entry
+erc_entry sets no served bit at a grant                    core_split        req and entry
 erc_pool counts a purged entry as flushed as well          core_split        tally
 erc_entry keeps an aliased entry triggered                 core_split        keys
 erc_region counts a full drop when the pool takes it       region_contract   counts
