@@ -877,18 +877,22 @@ def case_reset_per(b):
     # Traffic before the reset, events out before it starts
     traffic_end = start + cfg.get("traffic", 3000)
     poisson_triggers(b, start + 1, traffic_end - latency, trig_rate)
+    offsets = cfg.get("cluster_offsets", (-60, -4, -1, 0, 2, length - 5, length - 4, length - 1, length,
+                                          length + 1, length + 2, length + 3, length + 4, length + 5,
+                                          length + 8))
+
+    # The reset starts where the slots of the reset's end and of every
+    # triggered crossing below are free
     n = after_events(b) + 200
     while ((n + length - STREAM_START) % params.NIBBLES
-           or not all(b.trigger_slot_free(x) for x in range(n + length - 1, n + length + 10))):
+           or not all(b.trigger_slot_free(x) for x in range(n + length - 1, n + length + 10))
+           or not all(b.trigger_slot_free(n + offset) for offset in (*offsets, -3, 5))):
         n += 1
     end = b.reset_per(n, length)
     first = b.first_recorded(end)
 
     # Clusters from before the reset to just after its first recorded edge,
     # a pulse held through the reset and one that starts in it
-    offsets = cfg.get("cluster_offsets", (-60, -4, -1, 0, 2, length - 5, length - 4, length - 1, length,
-                                          length + 1, length + 2, length + 3, length + 4, length + 5,
-                                          length + 8))
     crossings = [n + offset for offset in offsets]
     for k, x in enumerate(crossings):
         cluster(b, x, 2 * (k % 7), 1 + 5 * (k // 7))
