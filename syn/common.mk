@@ -21,3 +21,16 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION      = 50
 export PLACE_DENSITY         = 0.60
+
+# The front end elaborates every instance as a module of its own. With
+# ERC_UNITS set, those position-free units are synthesized once each from
+# unit.mk and left as black boxes in the block that holds them, and every
+# module of that block is kept.
+# ERC_KEEP_SIZE flattens modules below that many gate equivalents instead,
+# for a periphery whose merge tree would otherwise map a thousand small
+# modules one by one.
+ifneq ($(ERC_UNITS),)
+export SYNTH_BLACKBOXES        = $(ERC_UNITS)
+export SYNTH_CANONICALIZE_TCL  = $(ERC_ROOT)/syn/blackbox.tcl
+export SYNTH_MINIMUM_KEEP_SIZE = $(ERC_KEEP_SIZE)
+endif
