@@ -755,13 +755,14 @@ $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv d
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
 # The core netlist takes the place of erc_core in the double column test.
-# The testbench files carry no timescale and would take the cell models' 1 ns
-# unit, which rounds the 1250 ps half period of clk_per to 1 ns and breaks the
-# ten-to-one clock ratio, so they are given 1 ps as in the RTL run.
+# The testbench files carry no timescale. Read after the cell models they
+# would take their `timescale of 1 ns, which rounds the 1250 ps half period
+# of clk_per to 1 ns and breaks the ten-to-one clock ratio, so they are read
+# first and given 1 ps as in the RTL run.
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
-	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
-	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) \
+	  $< $(CELL_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 

@@ -67,8 +67,8 @@ above the last served row), and their top values run back down to every
 slice. A slice adds one OR gate to each upward line, and the longest path
 runs up the column, back down to the taker and down the bus word chain to
 the foot, about 100 gates and three column lengths of wire at 48 core rows
-against a crossing of 25 ns. This path has not been timed by synthesis at
-full size.
+against a crossing of 25 ns. The TRIG column is timed in section 2.5, and
+the STREAM column has not been timed.
 
 The bus of DC d is enabled while the foot has credit (section 2.4) and the
 registered ``sw_abort`` is low.
@@ -156,6 +156,57 @@ the matrix in a broadcast loaded at a strobe after the last marker was
 written, and the foot takes the free count of that strobe at the same edge,
 so the count used for the first grant of a sweep already holds the marker.
 A marker that finds the buffer full waits until an item leaves.
+
+Timing
+------
+
+The regions request in the crossing of the registered broadcast that
+enables them, so a core's ``o_req`` follows ``bcast_r`` through the core
+without a register. The longest path of a DC therefore runs from
+``bcast_r`` at the root up the broadcast to a high core row, through that
+core's request and the take of the slice above it, and down the bus word
+chain to the foot. The request line runs up the column beside the broadcast
+and is about as long. Every path crosses each core row at most twice,
+and no register cuts it.
+
+``make synth-dcbus`` times a TRIG column of 48 core rows at the slow corner
+(WC) against the 25 ns crossing. erc_matrix is synthesized with erc_core and
+erc_core_bus as black boxes and flattened with the slice netlist, and each
+core position holds a timing model that OpenSTA extracts from the erc_core
+netlist. Every pin is placed at the middle of its core row, 400 um apart,
+and the root and the feet one core row below row 0. Every net that crosses a core row gets
+the platform's resistance and capacitance per um of one layer, a repeater
+next to its driver and one more every 200 um. Each wire segment is a pi
+model with the Elmore delay to its far end. Nets from a core to the feet
+that touch no bus slice (status and readback) are left without wire and are
+not reported. Clocks are ideal.
+
+The results of the three wire estimates that were run are listed below,
+each with its make variables. A hop is one core row crossed, and its figure
+is the mean over the leg.
+
+===========================  ===============  ===============  ===============
+Path, at WC                  M5, BUFx4        M5, BUFx12f      M7, BUFx12f
+===========================  ===============  ===============  ===============
+Chain into the foot, slack   -16,389 ps       -5,700 ps        +1,553 ps
+Chain into the foot, delay   41,368 ps        30,690 ps        23,439 ps
+Up leg, 48 hops              431 ps a hop     295 ps a hop     226 ps a hop
+Down leg, 48 hops            427 ps a hop     341 ps a hop     259 ps a hop
+Chain into a grant, slack    +3,585 ps        +9,584 ps        +13,381 ps
+Broadcast to row 47, slack   +357 ps          +6,809 ps        +12,615 ps
+===========================  ===============  ===============  ===============
+
+The first column is the default of ``make synth-dcbus``. The other two were
+run by hand through ``syn/dcbus.tcl`` on the same netlists, with the
+repeater and the layer shown, which ``DCBUS_REPEATER`` and ``DCBUS_LAYER``
+of the make target set. On M5 the chain misses the crossing by 16.4 ns with BUFx4
+repeaters and by 5.7 ns with BUFx12f, and with BUFx4 the broadcast alone
+takes 24.2 ns to reach row 47. Only on M7 with BUFx12f repeaters does the
+chain meet the crossing, with 1.6 ns to spare. No constraint of the flow
+keeps these nets on M7 or sizes their repeaters, so the chain is taken to
+fail. A register in the chain every 16 core rows, with the broadcast delayed
+to match, would bound the path to a third of the column, and it changes the
+grant bound and the credit of section 2.4.
 
 Status chain
 ============
