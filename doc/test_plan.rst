@@ -1104,11 +1104,11 @@ Reset from X           erc_trig, N_DC 6,           passes                      a
 Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
-unit-dcol              erc_core, 45,861 cells      seed 1 failed at cycle 11   11 s, 43 MB
-                                                   with the testbench clocks
-                                                   at the cell models' unit,
-                                                   not rerun since, seeds 2
-                                                   to 5 not run
+unit-dcol              erc_core, 41,437 cells      seeds 1 to 5 fail at        12 s to 20 s a seed,
+                                                   cycle 11 with the           41 to 42 MB
+                                                   testbench clocks at the
+                                                   cell models' unit, not
+                                                   yet rerun with the fix
 ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
                        8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
                        ICG cell model              checks)
@@ -1127,10 +1127,21 @@ of ``tb_bx_clocks`` built after the cell models gave exactly these periods.
 The RTL double-column run with ``ERC_ASAP7_CG`` and the cell models had the
 same fault, and built again with ``--timescale 1ps/1ps`` it passes seeds 1
 to 5 (32,032 to 33,475 checks, 5 min 3 s and 0.83 GB to build, 25 s to 32 s
-a seed). That build is made by hand and has no make target. The core netlist
-build now passes ``--timescale 1ps/1ps``, which gives every file without a
-timescale the 1 ps unit of the RTL run and leaves the cell models at their
-own. The netlist has not been rebuilt and rerun with it.
+a seed). That build is made by hand and has no make target.
+
+The core netlist build then passed ``--timescale 1ps/1ps``, and
+``make gate-core`` was run again on this tree with it. All five seeds failed
+at cycle 11 in the same status check (seed 1 with one accepted hit too many,
+seeds 2 to 5 with one or two too few), at 265,000 ps, which is a rising edge
+of a 24 ns clk_bx. The option did not take effect, because the testbench
+files came after the cell models on the command line and took their
+timescale of 1 ns, which Verilator carries from one file to the next. A probe of ``tb_bx_clocks`` behind the sequential cell models gave the
+eleventh clk_bx edge at 265,000 ps, and read before them at 276,250 ps, as in
+the RTL run. The build now reads the testbench files ahead of the netlist
+and the cell models. The netlist was not synthesized again for this run. It
+is the flat erc_core netlist that the flow's synthesis made for the layout
+of the same tree with ``syn/pnr.mk`` and ``STREAM 0``, the parameters of the
+core build, copied in as ``netlist.v``.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -1167,11 +1178,16 @@ erc_core                   synthesis                                  16 min 1 s
 erc_core                   Verilator front end                        about 18 min, 3.1 GB
 erc_core                   C++ compile, each file alone, two jobs     41 min 15 s, 1.8 GB
 erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB
+erc_core, this tree        Verilator front end                        about 7 min, not measured
+erc_core, this tree        C++ compile, each file alone, two jobs     59 min 57 s, 1.8 GB, at a load
+                                                                      of about 30
 =========================  =========================================  ==============================
 
 The erc_core front end was timed from the process list, not with
 ``/usr/bin/time``, and its C++ compile was started by hand on the generated
-files after the combined build had been stopped.
+files after the combined build had been stopped. On this tree the front end
+ran from a dry run of make, which still runs a recipe line that calls make,
+and the compile was then started by hand with the recipe's own command.
 
 Layout
 ------
