@@ -63,13 +63,15 @@ proc pin_cap {pin} {
 # Repeated wires
 # -----------------------------------------------------------------------------
 # A net whose pins lie in different core rows gets a repeater next to its
-# driver for each direction, and one more every ERC_SPACING um. The loads of
-# a row hang on the segment that ends there. Each segment is a pi model of
-# the layer's RC with the Elmore delay of its far end. Nets from a core to
+# driver for each direction, and one more every ERC_SPACING um, rounded to a
+# whole number of segments per core row. The loads of a row hang on the
+# segment that ends there. Each segment is a pi model of the layer's RC with
+# the Elmore delay of its far end. Nets from a core to
 # the feet that touch no bus slice (status and readback) are left without
 # wire, because they hold most of the 17,000 crossing nets and are no part of
 # the bus, so paths into the status and readback registers are not reported.
-set segments_per_row [expr {int(round($core_height / $spacing))}]
+set segments_per_row [expr {max(1, int(round($core_height / $spacing)))}]
+set spacing [expr {$core_height / $segments_per_row}]
 set segment_res [expr {$wire_res * $spacing}]
 set segment_cap [expr {$wire_cap * $spacing}]
 set count 0
@@ -240,7 +242,7 @@ set feet [get_pins -of_objects [get_cells o_foot*] -filter "direction == input"]
 set cores [get_pins -of_objects [get_cells *u_core] -filter "direction == input"]
 set roots [get_pins -of_objects [get_cells {bcast_r* pcfg_r*}] -filter "direction == output"]
 
-puts "== corner $::env(ERC_CORNER), clock period $period ps"
+puts [format "== corner %s, clock period %.0f ps" $::env(ERC_CORNER) $period]
 report_worst "chain to the feet" [find_timing_paths -path_delay max -through $chain_drivers -to $feet]
 report_worst "chain to the cores" [find_timing_paths -path_delay max -through $chain_drivers -to $cores]
 report_worst "broadcast to the cores" [find_timing_paths -path_delay max -from $roots -to $cores]
