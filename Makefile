@@ -577,41 +577,56 @@ synth:
 # The matrix is synthesized with the core and the bus slice as black boxes,
 # flattened with the slice netlists, and timed at WC with the extracted model
 # of erc_core in each core position. syn/dcbus.tcl adds the wires and
-# repeaters of every net that crosses a core row.
-DCBUS_DIR      := $(CURDIR)/$(BUILD)/synth_dcbus
-DCBUS_LAYER    ?= M5
-DCBUS_SPACING  ?= 200
-DCBUS_REPEATER ?= BUFx4_ASAP7_75t_R
-DCBUS_NETLIST  := $(DCBUS_DIR)/results/asap7/erc_matrix/base/1_2_yosys.v
-DCBUS_SECTIONS := wires corner chain.to.the.feet chain.to.the.cores broadcast.to.the.cores done
+# repeaters of every net that crosses a core row. The default layer, repeater
+# and spacing are the wiring the column requires of the chip integration.
+# The TRIG build shares the core and slice netlists of make synth.
+DCBUS_BUILD         ?= trig
+DCBUS_LAYER         ?= M7
+DCBUS_SPACING       ?= 200
+DCBUS_REPEATER      ?= BUFx12f_ASAP7_75t_R
+DCBUS_DIR_trig      := $(CURDIR)/$(BUILD)/synth_dcbus
+DCBUS_DIR_stream    := $(CURDIR)/$(BUILD)/synth_dcbus_stream
+DCBUS_UNIT_trig     := $(SYNTH_UNIT)
+DCBUS_UNIT_stream   := $(DCBUS_DIR_stream)
+DCBUS_PARAMS_trig   :=
+DCBUS_PARAMS_stream := STREAM 1
+DCBUS_F_trig        := $(TRIG_F)
+DCBUS_F_stream      := $(STREAM_F)
+DCBUS_DIR           := $(DCBUS_DIR_$(DCBUS_BUILD))
+DCBUS_UNIT          := $(DCBUS_UNIT_$(DCBUS_BUILD))
+DCBUS_F             := $(DCBUS_F_$(DCBUS_BUILD))
+DCBUS_STREAM        := $(if $(filter stream,$(DCBUS_BUILD)),1,0)
+DCBUS_NETLIST       := $(DCBUS_DIR)/results/asap7/erc_matrix/base/1_2_yosys.v
+DCBUS_SECTIONS      := wires corner chain.to.the.feet chain.to.the.cores broadcast.to.the.cores done
 
 .PHONY: synth-dcbus
 
 synth-dcbus:
+	@[ -n "$(DCBUS_DIR)" ] || { echo "FAIL synth-dcbus: DCBUS_BUILD is trig or stream"; exit 1; }
 	@mkdir -p $(DCBUS_DIR)/chain
 	@pids=""; for unit in erc_core erc_core_bus; do \
-	  ($(call synth_unit,$(SYNTH_UNIT),$$unit,,$(TRIG_F))) & pids="$$pids $$!"; done; \
+	  ($(call synth_unit,$(DCBUS_UNIT),$$unit,$(DCBUS_PARAMS_$(DCBUS_BUILD)),$(DCBUS_F))) & pids="$$pids $$!"; done; \
 	TMPDIR=/tmp $(ORFS_UNIT) WORK_HOME=$(DCBUS_DIR) ERC_UNIT=erc_matrix ERC_UNITS="erc_core erc_core_bus" \
-	  ERC_UNIT_PARAMS="N_CCOL 1 N_CROW 48 STREAM 0" ERC_FILE_LIST=$(TRIG_F) $(DCBUS_NETLIST) \
+	  ERC_UNIT_PARAMS="N_CCOL 1 N_CROW 48 STREAM $(DCBUS_STREAM)" ERC_FILE_LIST=$(DCBUS_F) $(DCBUS_NETLIST) \
 	  > $(DCBUS_DIR)/synth.log 2>&1 || { tail -30 $(DCBUS_DIR)/synth.log; echo "FAIL synth-dcbus: column"; exit 1; }; \
-	for pid in $$pids; do wait $$pid || { echo "FAIL synth-dcbus: a unit, see $(SYNTH_UNIT)"; exit 1; }; done
+	for pid in $$pids; do wait $$pid || { echo "FAIL synth-dcbus: a unit, see $(DCBUS_UNIT)"; exit 1; }; done
 	$(YOSYS) -q -l $(DCBUS_DIR)/chain/flatten.log -p "read_verilog $(DCBUS_NETLIST) \
-	  $(SYNTH_UNIT)/erc_core_bus/results/asap7/erc_core_bus/base/1_2_yosys.v; hierarchy -top erc_matrix; \
+	  $(DCBUS_UNIT)/erc_core_bus/results/asap7/erc_core_bus/base/1_2_yosys.v; hierarchy -top erc_matrix; \
 	  flatten; write_verilog -noattr $(DCBUS_DIR)/chain/column.v" > /dev/null \
 	  || { tail -20 $(DCBUS_DIR)/chain/flatten.log; echo "FAIL synth-dcbus: flatten"; exit 1; }
 	@libs=$$($(ORFS_TOP) print-WC_LIB_FILES | sed 's/^[^:]*: *//'); \
 	setrc=$$($(ORFS_TOP) print-PLATFORM_DIR | sed 's/^[^:]*: *//')/setRC.tcl; \
-	ERC_STEP=model ERC_LIBS="$$libs" ERC_NETLIST=$(SYNTH_UNIT)/erc_core/results/asap7/erc_core/base/1_2_yosys.v \
+	ERC_STEP=model ERC_LIBS="$$libs" ERC_NETLIST=$(DCBUS_UNIT)/erc_core/results/asap7/erc_core/base/1_2_yosys.v \
 	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib sta -exit -no_init syn/dcbus.tcl > $(DCBUS_DIR)/chain/model.txt 2>&1 \
 	  || { tail -20 $(DCBUS_DIR)/chain/model.txt; echo "FAIL synth-dcbus: core model"; exit 1; }; \
-	out=$(DCBUS_DIR)/chain/timing_$(DCBUS_LAYER).txt; start=$$(date +%s); \
+	out=$(DCBUS_DIR)/chain/timing_$(DCBUS_LAYER)_$(DCBUS_SPACING)_$(DCBUS_REPEATER).txt; \
 	ERC_STEP=column ERC_CORNER=WC ERC_LIBS="$$libs" ERC_NETLIST=$(DCBUS_DIR)/chain/column.v \
 	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib ERC_SETRC=$$setrc ERC_LAYER=$(DCBUS_LAYER) \
 	  ERC_SPACING=$(DCBUS_SPACING) ERC_REPEATER=$(DCBUS_REPEATER) \
 	  /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/dcbus.tcl > $$out 2>&1 \
 	  || { tail -20 $$out; echo "FAIL synth-dcbus: timing"; exit 1; }; \
 	grep "^==" $$out; read -r wall peak < $$out.time; \
-	echo "[synth-dcbus] timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \
+	echo "[synth-dcbus] $(DCBUS_BUILD) column, timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \
 	for section in $(DCBUS_SECTIONS); do \
 	  grep -q "^== $$(echo $$section | tr . ' ')" $$out || { echo "FAIL synth-dcbus: no $$section line"; exit 1; }; \
 	done; \
