@@ -242,10 +242,23 @@ set feet [get_pins -of_objects [get_cells o_foot*] -filter "direction == input"]
 set cores [get_pins -of_objects [get_cells *u_core] -filter "direction == input"]
 set roots [get_pins -of_objects [get_cells {bcast_r* pcfg_r*}] -filter "direction == output"]
 
+# In STREAM the grant paths also start at the root, so the broadcast is
+# reported into the broadcast and configuration pins only
+set root_loads {}
+foreach pin $cores {
+  if {[string match *u_core/i_bcast* [get_full_name $pin]] || [string match *u_core/i_pcfg* [get_full_name $pin]]} {
+    lappend root_loads $pin
+  }
+}
+if {[llength $root_loads] == 0} {
+  puts "== FAIL: no broadcast pin on a core"
+  exit 1
+}
+
 puts [format "== corner %s, clock period %.0f ps" $::env(ERC_CORNER) $period]
 report_worst "chain to the feet" [find_timing_paths -path_delay max -through $chain_drivers -to $feet]
 report_worst "chain to the cores" [find_timing_paths -path_delay max -through $chain_drivers -to $cores]
-report_worst "broadcast to the cores" [find_timing_paths -path_delay max -from $roots -to $cores]
+report_worst "broadcast to the cores" [find_timing_paths -path_delay max -from $roots -to $root_loads]
 
 report_checks -path_delay max -through $chain_drivers -group_path_count 10 -endpoint_path_count 1 -format end
 report_checks -path_delay max -through $chain_drivers -to $feet -fields {cap slew}
