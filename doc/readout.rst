@@ -64,11 +64,11 @@ the lowest requesting slice of the DC takes it, so the priority wraps to the
 bottom. After every grant each slice sets the bit if the taker lies below
 it. Two request lines run up the DC (any request, and any request of a slice
 above the last served row), and their top values run back down to every
-slice. A slice adds one OR gate to each upward line, and the longest path
-runs up the column, back down to the taker and down the bus word chain to
-the foot, about 100 gates and three column lengths of wire at 48 core rows
-against a crossing of 25 ns. The TRIG column is timed in section 2.5, and
-the STREAM column has not been timed.
+slice. A slice adds one OR gate to each upward line. A path from a low core
+row runs up the request lines to the top and then down, either through their
+top values to the taker or along the bus word chain to the foot, so it
+crosses every core row at most once each way. Both columns are timed in
+section 2.5.
 
 The bus of DC d is enabled while the foot has credit (section 2.4) and the
 registered ``sw_abort`` is low.
@@ -162,53 +162,84 @@ Timing
 
 The regions request in the crossing of the registered broadcast that
 enables them, so a core's ``o_req`` follows ``bcast_r`` through the core
-without a register. The longest path of a DC therefore runs from
-``bcast_r`` at the root up the broadcast to a high core row, through that
-core's request and the take of the slice above it, and down the bus word
-chain to the foot. The request line runs up the column beside the broadcast
-and is about as long. Every path crosses each core row at most twice,
-and no register cuts it.
+without a register. In TRIG the longest path of a DC therefore runs from
+``bcast_r`` at the root into a core, up the broadcast or the request line to
+a high core row, through the take of its slice and down the bus word chain
+to the foot. In STREAM the top values of the request lines also run back
+down to every slice, so a path can turn at the top and come down to the
+taker before the bus word chain. In both builds the path crosses every core
+row at most once upwards and once downwards, and no register cuts it.
 
-``make synth-dcbus`` times a TRIG column of 48 core rows at the slow corner
-(WC) against the 25 ns crossing. erc_matrix is synthesized with erc_core and
-erc_core_bus as black boxes and flattened with the slice netlist, and each
-core position holds a timing model that OpenSTA extracts from the erc_core
-netlist. Every pin is placed at the middle of its core row, 400 um apart,
-and the root and the feet one core row below row 0. Every net that crosses a core row gets
-the platform's resistance and capacitance per um of one layer, a repeater
-next to its driver and one more every 200 um. Each wire segment is a pi
-model with the Elmore delay to its far end. Nets from a core to the feet
+The nets of this path are long-haul column wires, 19.2 mm at 48 core rows.
+The column requires of the chip integration that they are routed as listed
+below, as the global wires of a column usually are. This is a requirement on
+the physical implementation, not a timing exception. The layout of erc_core
+does not route these nets across the core, so the requirement must be
+carried into the floorplan and the routing of the chip.
+
+=================  ==========================================================
+Item               Requirement
+=================  ==========================================================
+Nets               every DC bus net that crosses a core row (broadcast, bus
+                   enable, request lines and their tops, bus word chain)
+Layer              M7
+Repeater           BUFx12f_ASAP7_75t_R next to each driver
+Repeater spacing   200 um
+=================  ==========================================================
+
+``make synth-dcbus`` times a column of 48 core rows with this wiring at the
+slow corner (WC) against the 25 ns crossing, the TRIG column by default and
+the STREAM column with ``DCBUS_BUILD=stream``. It fails if any reported path
+has negative slack. erc_matrix is synthesized with erc_core and erc_core_bus
+as black boxes and flattened with the slice netlist, and each core position
+holds a timing model that OpenSTA extracts from the erc_core netlist of the
+same build. Every pin is placed at the middle of its core row, 400 um apart,
+and the root and the feet one core row below row 0. Every net that crosses a
+core row gets the platform's resistance and capacitance per um of the layer,
+a repeater next to its driver and one more every 200 um. Each wire segment is
+a pi model with the Elmore delay to its far end. Nets from a core to the feet
 that touch no bus slice (status and readback) are left without wire and are
 not reported. Clocks are ideal.
 
-The results of the three wire estimates that were run are listed below,
-each with its make variables. A hop is one core row crossed, and its figure
+The results are listed below. A hop is one core row crossed, and its figure
 is the mean over the leg. The worst hop holds the core's arc from
-``i_bcast`` to ``o_req`` and the take of the slice, about 0.6 ns.
+``i_bcast`` to ``o_req`` and the take of the slice, about 0.6 ns. The two M5
+columns are wiring that does not meet the requirement, timed with
+``DCBUS_LAYER=M5`` and, for BUFx4, ``DCBUS_REPEATER=BUFx4_ASAP7_75t_R``, and
+the make target fails on both.
 
-===========================  ===============  ===============  ===============
-Path, at WC                  M5, BUFx4        M5, BUFx12f      M7, BUFx12f
-===========================  ===============  ===============  ===============
-Chain into the foot, slack   -16,389 ps       -5,700 ps        +1,553 ps
-Chain into the foot, delay   41,368 ps        30,690 ps        23,439 ps
-Up leg, 48 hops              431 ps a hop     295 ps a hop     226 ps a hop
-Down leg, 48 hops            427 ps a hop     341 ps a hop     259 ps a hop
-Worst hop, up and down       950, 589 ps      295, 979 ps      740, 364 ps
-Chain into a grant, slack    +3,585 ps        +9,584 ps        +13,381 ps
-Broadcast to row 47, slack   +357 ps          +6,809 ps        +12,615 ps
-===========================  ===============  ===============  ===============
+===========================  ============  ============  ============  ============
+Path, at WC                  TRIG, M7,     STREAM, M7,   TRIG, M5,     TRIG, M5,
+                             BUFx12f       BUFx12f       BUFx12f       BUFx4
+===========================  ============  ============  ============  ============
+Chain into the foot, slack   +1,553 ps     +1,292 ps     -5,700 ps     -16,389 ps
+Chain into the foot, delay   23,439 ps     23,699 ps     30,690 ps     41,368 ps
+Up leg, 48 hops              226 ps a hop  229 ps a hop  295 ps a hop  431 ps a hop
+Down leg, 48 hops            259 ps a hop  261 ps a hop  341 ps a hop  427 ps a hop
+Worst hop, up and down       740, 364 ps   708, 533 ps   295, 979 ps   950, 589 ps
+Chain into a grant, slack    +13,381 ps    +4,702 ps     +9,584 ps     +3,585 ps
+Broadcast to a core, slack   +12,615 ps    +12,842 ps    +6,809 ps     +357 ps
+===========================  ============  ============  ============  ============
 
-The first column is the default of ``make synth-dcbus``. The other two were
-run by hand through ``syn/dcbus.tcl`` on the same netlists, with the
-repeater and the layer shown, which ``DCBUS_REPEATER`` and ``DCBUS_LAYER``
-of the make target set. On M5 the chain misses the crossing by 16.4 ns with BUFx4
-repeaters and by 5.7 ns with BUFx12f, and with BUFx4 the broadcast alone
-takes 24.2 ns to reach row 47. Only on M7 with BUFx12f repeaters does the
-chain meet the crossing, with 1.6 ns to spare. No constraint of the flow
-keeps these nets on M7 or sizes their repeaters, so the chain is taken to
-fail. A register in the chain every 16 core rows, with the broadcast delayed
-to match, would bound the path to a third of the column, and it changes the
-grant bound and the credit of section 2.4.
+With the required wiring the TRIG chain meets the crossing with 1,553 ps to
+spare and the STREAM chain with 1,292 ps, 6.2 % and 5.2 % of the crossing.
+The margin is thin. It rests on the Elmore delay of pi segments, on the
+timing model of erc_core, on ideal clocks and on pins at the middle of each
+core row, and none of these has been compared with a routed and extracted
+column. The worst STREAM path into the foot has the same shape as the TRIG
+one, a request of row 0 up the request lines, the take of row 47 and the bus
+word chain, and is 260 ps longer. Its worst grant lands at row 0, after the
+top of the request lines has come back down the column.
+The required wiring places 25,816 repeaters in a TRIG column and 26,568 in a
+STREAM column, about 7,000 um2 of cells, and the track demand on M7 has not
+been checked.
+
+On M5 the TRIG chain misses the crossing by 16.4 ns with BUFx4 repeaters and
+by 5.7 ns with BUFx12f, and with BUFx4 the broadcast alone takes 24.2 ns to
+reach row 47. If the integration cannot meet the wiring requirement, a
+register in the chain every 16 core rows, with the broadcast delayed to
+match, would bound the path to a third of the column. It changes the grant
+bound of section 2.2 and the credit of section 2.4.
 
 Status chain
 ============

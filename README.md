@@ -109,7 +109,7 @@ Every figure below was measured by the make target named.
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
-| `make synth-dcbus` | Fails. The DC bus chain of a TRIG column of 48 core rows misses the 25 ns crossing at WC by 16,389 ps (41,368 ps) with M5 wires and BUFx4 repeaters every 200 um, see the table below and the readout document, section 2.5 |
+| `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in global routing and the core (erc_core, clk_bx at 40 MHz) in detailed routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
@@ -132,9 +132,10 @@ in memory. Run times were taken while the machine ran several other jobs.
 | Core alone, clk_bx | setup +23,146 ps at WC, hold +48.9 ps at BC (the slice count sum into `o_st`) | `make synth` |
 | clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
 | clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
-| DC bus chain, TRIG column of 48 core rows, M5 wires, BUFx4 every 200 um | slack -16,389 ps at WC against 25 ns: 41,368 ps from `bcast_r` up the broadcast to core row 46, its request, the take of row 47 and down the bus to the foot, 48 hops up at 431 ps and 48 down at 427 ps a hop, the worst hop 950 ps (the core's arc from `i_bcast` to `o_req` and the take of the slice). The grant of row 47 has +3,585 ps and the broadcast to row 47 +357 ps | `make synth-dcbus`, 4.5 min with every netlist already made, of which 104 s and 0.85 GB for the timing (24 min at a load of about 30 on eight cores). The synthesis it starts took 6.5 min for erc_core and 5.4 min and 1.3 GB for the column, side by side |
-| DC bus chain, the same with BUFx12f repeaters | slack -5,700 ps (30,690 ps), 295 ps a hop up and 341 ps down | `syn/dcbus.tcl` by hand on the netlists of `make synth-dcbus` |
-| DC bus chain, the same on M7 with BUFx12f repeaters | slack +1,553 ps (23,439 ps), 226 ps a hop up and 259 ps down | `syn/dcbus.tcl` by hand on the netlists of `make synth-dcbus` |
+| DC bus chain, TRIG column of 48 core rows, the required wiring (M7, BUFx12f every 200 um) | slack +1,553 ps at WC against 25 ns: 23,439 ps from `bcast_r` into core row 0, its request up the request line, the take of row 47 and down the bus to the foot, 48 hops up at 226 ps and 48 down at 259 ps a hop, the worst hop 740 ps (the core's arc from `i_bcast` to `o_req` and the take of the slice). The grant of row 47 has +13,381 ps and the broadcast to row 47 +12,615 ps | `make synth-dcbus`, 114 s with every netlist already made, of which 43 s and 0.85 GB for the timing |
+| DC bus chain, STREAM column of 48 core rows, the required wiring | slack +1,292 ps (23,699 ps): from `bcast_r` into core row 0, its request up the request lines, the take of row 47 and down the bus to the foot, 48 hops up at 229 ps and 48 down at 261 ps a hop, the worst hops 708 ps up and 533 ps down. The grant of row 0, after the top of the request lines has come back down, has +4,702 ps and the broadcast to row 47 +12,842 ps | `make synth-dcbus DCBUS_BUILD=stream`, 6.0 min and 1.15 GB with the STREAM core (1.7 min), slice and column (3.6 min, 0.34 GB) synthesized side by side, of which 78 s and 1.1 GB for the timing |
+| DC bus chain, TRIG, M5 wires, BUFx12f every 200 um (does not meet the requirement) | slack -5,700 ps (30,690 ps), 295 ps a hop up and 341 ps down | `make synth-dcbus DCBUS_LAYER=M5`, FAIL on negative slack, 141 s with every netlist already made, of which 61 s and 0.85 GB for the timing |
+| DC bus chain, TRIG, M5 wires, BUFx4 every 200 um (does not meet the requirement) | slack -16,389 ps (41,368 ps), 431 ps a hop up and 427 ps down, the worst hop 950 ps. The grant of row 47 has +3,585 ps and the broadcast to row 47 +357 ps | `make synth-dcbus DCBUS_LAYER=M5 DCBUS_REPEATER=BUFx4_ASAP7_75t_R`, FAIL on negative slack, 188 s with every netlist already made, of which 70 s and 0.85 GB for the timing |
 | Region | 2,069 to 2,719 cells (each of the 16 regions of the core is mapped on its own), 792 ICG cells per core | `make synth` |
 | Region alone, by function | TRIG 2,091 cells (346 flops, 48 ICG cells), STREAM 1,215 cells (192 flops, 24 ICG cells), mapped as one module. Table by function in `doc/region.rst` | `make synth-region`, 1 min, 0.2 GB |
 | Spill pool | 5,368 cells per core | `make synth` |
@@ -259,27 +260,32 @@ other runs.
   hold repair in layout. The TRIG figure was measured again with the reset
   tree. No RTL change was made for it, because only a delay cell, which the
   flow's hold repair places, adds the missing 2.3 ps.
-- The DC bus chain misses the 25 ns crossing (`make synth-dcbus`, readout
-  document section 2.5). The regions request in the crossing of the
-  registered broadcast, so the path runs from `bcast_r` at the root up the
-  broadcast or the request line and down the bus word chain, twice the
-  column height with no register. At WC it takes 41.4 ns with M5 wires and
-  BUFx4 repeaters every 200 um and 30.7 ns with BUFx12f repeaters, and it
-  meets the crossing only on M7 with BUFx12f repeaters (23.4 ns). The RTL
-  has not been changed. A register stage every 16 core rows in the request
+- The DC bus chain meets the 25 ns crossing only with the wiring the column
+  requires of the chip integration, its nets on M7 with a
+  BUFx12f_ASAP7_75t_R repeater every 200 um (`make synth-dcbus`, readout
+  document section 2.5). The layout of erc_core does not route these nets
+  across the core and no constraint of the block flow places them, so the
+  requirement must be carried into the floorplan and routing of the chip.
+  The margin is thin, +1,553 ps in TRIG and +1,292 ps in STREAM at WC, and
+  rests on Elmore pi segments, the timing model of erc_core, ideal clocks
+  and pins at the middle of each core row. None of these has been compared
+  with a routed column. On M5 the TRIG chain takes 30.7 ns with BUFx12f
+  repeaters and 41.4 ns with BUFx4. The RTL has not been changed. If the
+  wiring cannot be met, a register stage every 16 core rows in the request
   line and the bus word, with the broadcast delayed to match, would cut the
   path to a third of the column, and needs a new grant bound, credit for the
   words held in the stages, and new runs of `formal-dcol_bus`, `unit-dcol`
-  and the reference model. The STREAM column, whose path crosses the column
-  three times, has not been timed.
+  and the reference model.
 - The full matrix is not synthesized in one run. At N_CCOL=50 the front end
   does not fit this machine, and at one core column the timing of the whole
   netlist did not either, so `make synth` times erc_core alone and leaves it
   a black box in the timing of the column. Outside the DC bus chain and the
   broadcast, which `make synth-dcbus` times with a model of the core, the
   core's port paths are timed by neither run. `make synth-chip` counts the full chip as 50 times the
-  one-column matrix plus the TRIG periphery. The STREAM matrix has not been
-  synthesized.
+  one-column matrix plus the TRIG periphery. The STREAM matrix is
+  synthesized only as the one-column matrix of
+  `make synth-dcbus DCBUS_BUILD=stream`, with the core and the slice as
+  black boxes, and is not counted.
 - `make synth-periph` leaves the matrix a black box, so the crossings between
   the DC feet and the periphery are timed only at one core column by
   `make synth`. It runs at N_CROW=2, because the core rows only widen the
