@@ -199,7 +199,7 @@ core row gets the platform's resistance and capacitance per um of the layer,
 a repeater next to its driver and one more every 200 um. Each wire segment is
 a pi model with the Elmore delay to its far end. Nets from a core to the feet
 that touch no bus slice (status and readback) are left without wire and are
-not reported. Clocks are ideal.
+not reported. Clocks are ideal, and only setup at WC is timed.
 
 The results are listed below. A hop is one core row crossed, and its figure
 is the mean over the leg. The worst hop holds the core's arc from
