@@ -669,6 +669,70 @@ synth:
 	$(call synth_timing,$(SYNTH_DIR),erc_top,$(SYNTH_TOP_NETLISTS),syn/constraints.sdc,2)
 
 # -----------------------------------------------------------------------------
+# Core column of 48 rows with its wires, the core as a timing model
+# -----------------------------------------------------------------------------
+# The matrix is synthesized with the core and the bus slice as black boxes,
+# flattened with the slice netlists, and timed at WC with the extracted model
+# of erc_core in each core position. syn/dcbus.tcl adds the wires and
+# repeaters of every net that crosses a core row. The default layer, repeater
+# and spacing are the wiring the column requires of the chip integration.
+# The TRIG build shares the core and slice netlists of make synth.
+DCBUS_BUILD         ?= trig
+DCBUS_LAYER         ?= M7
+DCBUS_SPACING       ?= 200
+DCBUS_REPEATER      ?= BUFx12f_ASAP7_75t_R
+DCBUS_DIR_trig      := $(CURDIR)/$(BUILD)/synth_dcbus
+DCBUS_DIR_stream    := $(CURDIR)/$(BUILD)/synth_dcbus_stream
+DCBUS_UNIT_trig     := $(SYNTH_UNIT)
+DCBUS_UNIT_stream   := $(DCBUS_DIR_stream)
+DCBUS_PARAMS_trig   :=
+DCBUS_PARAMS_stream := STREAM 1
+DCBUS_F_trig        := $(TRIG_F)
+DCBUS_F_stream      := $(STREAM_F)
+DCBUS_DIR           := $(DCBUS_DIR_$(DCBUS_BUILD))
+DCBUS_UNIT          := $(DCBUS_UNIT_$(DCBUS_BUILD))
+DCBUS_F             := $(DCBUS_F_$(DCBUS_BUILD))
+DCBUS_STREAM        := $(if $(filter stream,$(DCBUS_BUILD)),1,0)
+DCBUS_NETLIST       := $(DCBUS_DIR)/results/asap7/erc_matrix/base/1_2_yosys.v
+DCBUS_SECTIONS      := wires corner chain.to.the.feet chain.to.the.cores broadcast.to.the.cores done
+
+.PHONY: synth-dcbus
+
+synth-dcbus:
+	@[ -n "$(DCBUS_DIR)" ] || { echo "FAIL synth-dcbus: DCBUS_BUILD is trig or stream"; exit 1; }
+	@mkdir -p $(DCBUS_DIR)/chain
+	@pids=""; for unit in erc_core erc_core_bus; do \
+	  ($(call synth_unit,$(DCBUS_UNIT),$$unit,$(DCBUS_PARAMS_$(DCBUS_BUILD)),$(DCBUS_F))) & pids="$$pids $$!"; done; \
+	TMPDIR=/tmp $(ORFS_UNIT) WORK_HOME=$(DCBUS_DIR) ERC_UNIT=erc_matrix ERC_UNITS="erc_core erc_core_bus" \
+	  ERC_UNIT_PARAMS="N_CCOL 1 N_CROW 48 STREAM $(DCBUS_STREAM)" ERC_FILE_LIST=$(DCBUS_F) $(DCBUS_NETLIST) \
+	  > $(DCBUS_DIR)/synth.log 2>&1 || { tail -30 $(DCBUS_DIR)/synth.log; echo "FAIL synth-dcbus: column"; exit 1; }; \
+	for pid in $$pids; do wait $$pid || { echo "FAIL synth-dcbus: a unit, see $(DCBUS_UNIT)"; exit 1; }; done
+	$(YOSYS) -q -l $(DCBUS_DIR)/chain/flatten.log -p "read_verilog $(DCBUS_NETLIST) \
+	  $(DCBUS_UNIT)/erc_core_bus/results/asap7/erc_core_bus/base/1_2_yosys.v; hierarchy -top erc_matrix; \
+	  flatten; write_verilog -noattr $(DCBUS_DIR)/chain/column.v" > /dev/null \
+	  || { tail -20 $(DCBUS_DIR)/chain/flatten.log; echo "FAIL synth-dcbus: flatten"; exit 1; }
+	@libs=$$($(ORFS_TOP) print-WC_LIB_FILES | sed 's/^[^:]*: *//'); \
+	setrc=$$($(ORFS_TOP) print-PLATFORM_DIR | sed 's/^[^:]*: *//')/setRC.tcl; \
+	ERC_STEP=model ERC_LIBS="$$libs" ERC_NETLIST=$(DCBUS_UNIT)/erc_core/results/asap7/erc_core/base/1_2_yosys.v \
+	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib sta -exit -no_init syn/dcbus.tcl > $(DCBUS_DIR)/chain/model.txt 2>&1 \
+	  || { tail -20 $(DCBUS_DIR)/chain/model.txt; echo "FAIL synth-dcbus: core model"; exit 1; }; \
+	out=$(DCBUS_DIR)/chain/timing_$(DCBUS_LAYER)_$(DCBUS_SPACING)_$(DCBUS_REPEATER).txt; \
+	ERC_STEP=column ERC_CORNER=WC ERC_LIBS="$$libs" ERC_NETLIST=$(DCBUS_DIR)/chain/column.v \
+	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib ERC_SETRC=$$setrc ERC_LAYER=$(DCBUS_LAYER) \
+	  ERC_SPACING=$(DCBUS_SPACING) ERC_REPEATER=$(DCBUS_REPEATER) \
+	  /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/dcbus.tcl > $$out 2>&1 \
+	  || { tail -20 $$out; echo "FAIL synth-dcbus: timing"; exit 1; }; \
+	grep "^==" $$out; read -r wall peak < $$out.time; \
+	echo "[synth-dcbus] $(DCBUS_BUILD) column, timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \
+	for section in $(DCBUS_SECTIONS); do \
+	  grep -q "^== $$(echo $$section | tr . ' ')" $$out || { echo "FAIL synth-dcbus: no $$section line"; exit 1; }; \
+	done; \
+	grep -E "^== (chain|broadcast)" $$out | grep -E -v -q "slack -?[0-9.]+ ps" \
+	  && { echo "FAIL synth-dcbus: a path line without slack"; exit 1; }; \
+	if grep -E -q "^== (chain|broadcast).*slack -" $$out; then echo "FAIL synth-dcbus: negative slack"; exit 1; fi; \
+	echo "PASS synth-dcbus"
+
+# -----------------------------------------------------------------------------
 # Periphery of one build at full width, the matrix a black box
 # -----------------------------------------------------------------------------
 # Nothing outside the matrix depends on the core rows, which only widen the
@@ -803,13 +867,14 @@ $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv d
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
 # The core netlist takes the place of erc_core in the double column test.
-# The testbench files carry no timescale and would take the cell models' 1 ns
-# unit, which rounds the 1250 ps half period of clk_per to 1 ns and breaks the
-# ten-to-one clock ratio, so they are given 1 ps as in the RTL run.
+# The testbench files carry no timescale. Read after the cell models they
+# would take their `timescale of 1 ns, which rounds the 1250 ps half period
+# of clk_per to 1 ns and breaks the ten-to-one clock ratio, so they are read
+# first and given 1 ps as in the RTL run.
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
 	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
-	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $< $(CELL_MODELS) \
-	  $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) \
+	  $< $(CELL_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 
