@@ -294,14 +294,18 @@ synth-region:
 # -----------------------------------------------------------------------------
 # Targets on the RTL: 48-column slice, 3 GHz/cm2, 1 MHz triggers, window 1
 # -----------------------------------------------------------------------------
-# The core is verilated once into a library, and the slice links one wrapper
-# per core position. The flattened slice does not fit in memory, and the first
-# pass of Verilator's own --hierarchical still elaborates every core. The
-# wrapper takes STREAM as a parameter, which the TRIG slice leaves at 0.
+# The core is verilated once into a library, and the slice links one stand-in
+# per core position (dv/tb/slice/erc_core.sv), which calls the library through
+# DPI. The flattened slice does not fit in memory, and the first pass of
+# Verilator's own --hierarchical still elaborates every core. The stand-in
+# hands the grant to the library apart from the other inputs, because no
+# output of the core depends on it. In one call with them it closed a loop
+# through every core of a DC, which the simulator settled by iteration.
 # The data-flow optimizer is off for the slice, because its synthesis step
 # grows with the square of the column height (9 s at 16 core rows, 97 s at 48).
 SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
-SLICE_THREADS   ?= 2
+SLICE_THREADS   ?= 1
+SLICE_CORE_OPT  ?= -Os
 SLICE_CROSSINGS ?= 50000
 SLICE_SHORT     ?= 2000
 SLICE_SEED      ?= 1
@@ -310,30 +314,39 @@ SLICE_SEED      ?= 1
 SLICE_RECORD    ?=
 SLICE_CORE_ONLY := rtl/erc_entry.sv rtl/erc_region.sv rtl/erc_pool.sv rtl/erc_core.sv
 SLICE_CORE_SRCS := rtl/erc_pkg.sv rtl/erc_cg_reg.sv $(SLICE_CORE_ONLY)
-SLICE_CORE      := $(BUILD)/slice/core
+SLICE_CORE_LIB  := dv/tb/slice/erc_core.sv dv/tb/slice/erc_core_lib.cpp
 
-$(SLICE_CORE)/liberc_core.a: $(SLICE_CORE_SRCS)
+# Core library of each slice, STREAM taken from the slice's folder
+core_stream = $(if $(filter $(BUILD)/stream_slice/%,$(1)),1,0)
+
+$(BUILD)/slice/core/liberc_core.a $(BUILD)/stream_slice/core/liberc_core.a: $(SLICE_CORE_SRCS) $(SLICE_CORE_LIB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc $(VFLAGS) --lib-create erc_core -Mdir $(@D) $(SLICE_CORE_SRCS) \
-	  --top-module erc_core > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-	sed -i "s/^module erc_core (/module erc_core #(parameter bit STREAM = 1'b0) (/" $(@D)/erc_core.sv
-	grep -q "^module erc_core #(parameter bit STREAM" $(@D)/erc_core.sv
-	$(MAKE) --no-print-directory -C $(@D) -f Verc_core.mk -j $(JOBS) liberc_core.a \
+	$(VERILATOR) --cc $(VFLAGS) --lib-create erc_core -GSTREAM=$(call core_stream,$@) \
+	  -CFLAGS -DERC_CORE_STREAM=$(call core_stream,$@) \
+	  -Mdir $(@D) $(SLICE_CORE_SRCS) $(CURDIR)/dv/tb/slice/erc_core_lib.cpp --top-module erc_core \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(@D) -f Verc_core.mk -j $(JOBS) OPT_FAST="$(SLICE_CORE_OPT)" liberc_core.a \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
-# Source list of the slice: the core wrapper in place of the core's sources
-$(BUILD)/slice/tb_top.f: dv/tb/tb_top.f $(TRIG_F)
+# Source list of a slice: the stand-in in place of the core's sources
+# $(1) build's source list, $(2) testbench source list
+define slice_list
 	@mkdir -p $(@D)
-	grep -v -x -F $(addprefix -e ,$(SLICE_CORE_ONLY)) $(TRIG_F) | grep -v "^//" > $@
-	echo "$(SLICE_CORE)/erc_core.sv" >> $@
-	grep -v -e "^-f" -e "^//" dv/tb/tb_top.f >> $@
+	grep -v -x -F $(addprefix -e ,$(SLICE_CORE_ONLY)) $(1) | grep -v "^//" > $@
+	echo "dv/tb/slice/erc_core.sv" >> $@
+	grep -v -e "^-f" -e "^//" $(2) >> $@
+endef
 
-$(BUILD)/slice/sim: $(SLICE_CORE)/liberc_core.a $(BUILD)/slice/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
-	@mkdir -p $(BUILD)/slice
+$(BUILD)/slice/tb_top.f: dv/tb/tb_top.f $(TRIG_F)
+	$(call slice_list,$(TRIG_F),dv/tb/tb_top.f)
+
+$(BUILD)/slice/sim: $(BUILD)/slice/core/liberc_core.a $(BUILD)/slice/tb_top.f $(wildcard rtl/*.sv) \
+                    $(wildcard dv/tb/*.sv) $(SLICE_CORE_LIB)
+	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -fno-dfg --threads $(SLICE_THREADS) -j $(JOBS) --build-jobs $(JOBS) \
-	  $(SLICE_PARAMS) -f $(BUILD)/slice/tb_top.f $(CURDIR)/$(SLICE_CORE)/liberc_core.a \
-	  --top-module tb_top -Mdir $(BUILD)/slice/obj -o ../sim > $(BUILD)/slice/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
+	  $(SLICE_PARAMS) -f $(@D)/tb_top.f $(CURDIR)/$(@D)/core/liberc_core.a \
+	  --top-module tb_top -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) folder, $(2) crossings with hits, $(3) name of the run
 define slice_run
@@ -357,9 +370,7 @@ targets: $(BUILD)/slice/sim unit-cmd
 # -----------------------------------------------------------------------------
 # STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it
 # -----------------------------------------------------------------------------
-# erc_core is verilated once as a hierarchical block. Verilator 5.052 skips the
-# block in the final run of a parameterized hierarchical block and elaborates
-# the whole matrix again unless a parameter file is named, so an empty one is.
+# The slice links the STREAM build of the core library (see the TRIG slice).
 STREAM_SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48
 STREAM_SLICE_CROSSINGS ?= 50000
 STREAM_SLICE_SHORT     ?= 3000
@@ -369,13 +380,16 @@ STREAM_SLICE_KNOWN     :=
 
 .PHONY: stream-slice stream-slice-short
 
-$(BUILD)/stream_slice/sim: dv/tb/tb_stream.f dv/tb/stream_slice.vlt $(wildcard rtl/*.sv) $(wildcard rtl/*.f) \
-                           $(wildcard dv/tb/*.sv)
+$(BUILD)/stream_slice/tb_stream.f: dv/tb/tb_stream.f $(STREAM_F)
+	$(call slice_list,$(STREAM_F),dv/tb/tb_stream.f)
+
+$(BUILD)/stream_slice/sim: $(BUILD)/stream_slice/core/liberc_core.a $(BUILD)/stream_slice/tb_stream.f \
+                           $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv) $(SLICE_CORE_LIB)
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) --hierarchical --hierarchical-params-file dv/tb/stream_slice_params.sv \
-	  --stats -j $(JOBS) --build-jobs $(JOBS) $(STREAM_SLICE_PARAMS) dv/tb/stream_slice.vlt \
-	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(@D)/obj -o ../sim \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	$(VERILATOR) --binary $(VFLAGS) -fno-dfg --threads $(SLICE_THREADS) -j $(JOBS) --build-jobs $(JOBS) \
+	  $(STREAM_SLICE_PARAMS) -f $(@D)/tb_stream.f $(CURDIR)/$(@D)/core/liberc_core.a \
+	  --top-module tb_stream_top -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) folder, $(2) crossings of traffic
 define stream_slice_run
