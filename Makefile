@@ -314,12 +314,12 @@ SLICE_SEED      ?= 1
 SLICE_RECORD    ?=
 SLICE_CORE_ONLY := rtl/erc_entry.sv rtl/erc_region.sv rtl/erc_pool.sv rtl/erc_core.sv
 SLICE_CORE_SRCS := rtl/erc_pkg.sv rtl/erc_cg_reg.sv $(SLICE_CORE_ONLY)
-SLICE_CORE_LIB  := dv/tb/slice/erc_core.sv dv/tb/slice/erc_core_lib.cpp
 
 # Core library of each slice, STREAM taken from the slice's folder
 core_stream = $(if $(filter $(BUILD)/stream_slice/%,$(1)),1,0)
 
-$(BUILD)/slice/core/liberc_core.a $(BUILD)/stream_slice/core/liberc_core.a: $(SLICE_CORE_SRCS) $(SLICE_CORE_LIB)
+$(BUILD)/slice/core/liberc_core.a $(BUILD)/stream_slice/core/liberc_core.a: $(SLICE_CORE_SRCS) \
+                                                                         dv/tb/slice/erc_core_lib.cpp
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc $(VFLAGS) --lib-create erc_core -GSTREAM=$(call core_stream,$@) \
 	  -CFLAGS -DERC_CORE_STREAM=$(call core_stream,$@) \
@@ -340,12 +340,19 @@ endef
 $(BUILD)/slice/tb_top.f: dv/tb/tb_top.f $(TRIG_F)
 	$(call slice_list,$(TRIG_F),dv/tb/tb_top.f)
 
-$(BUILD)/slice/sim: $(BUILD)/slice/core/liberc_core.a $(BUILD)/slice/tb_top.f $(wildcard rtl/*.sv) \
-                    $(wildcard dv/tb/*.sv) $(SLICE_CORE_LIB)
+# A new core library alone is only linked again: the stand-in's calls do not
+# change with it, and the slice's own C++ takes most of the build.
+$(BUILD)/slice/obj/Vtb_top.mk: $(BUILD)/slice/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv) \
+                               dv/tb/slice/erc_core.sv | $(BUILD)/slice/core/liberc_core.a
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -fno-dfg --threads $(SLICE_THREADS) -j $(JOBS) --build-jobs $(JOBS) \
-	  $(SLICE_PARAMS) -f $(@D)/tb_top.f $(CURDIR)/$(@D)/core/liberc_core.a \
-	  --top-module tb_top -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	  $(SLICE_PARAMS) -f $(BUILD)/slice/tb_top.f $(CURDIR)/$(BUILD)/slice/core/liberc_core.a \
+	  --top-module tb_top -Mdir $(@D) -o ../sim > $(BUILD)/slice/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/slice/build.log; exit 1; }
+
+$(BUILD)/slice/sim: $(BUILD)/slice/obj/Vtb_top.mk $(BUILD)/slice/core/liberc_core.a
+	rm -f $@
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_top.mk ../sim >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) folder, $(2) crossings with hits, $(3) name of the run
@@ -383,12 +390,18 @@ STREAM_SLICE_KNOWN     :=
 $(BUILD)/stream_slice/tb_stream.f: dv/tb/tb_stream.f $(STREAM_F)
 	$(call slice_list,$(STREAM_F),dv/tb/tb_stream.f)
 
-$(BUILD)/stream_slice/sim: $(BUILD)/stream_slice/core/liberc_core.a $(BUILD)/stream_slice/tb_stream.f \
-                           $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv) $(SLICE_CORE_LIB)
+$(BUILD)/stream_slice/obj/Vtb_stream_top.mk: $(BUILD)/stream_slice/tb_stream.f $(wildcard rtl/*.sv) \
+                                             $(wildcard dv/tb/*.sv) dv/tb/slice/erc_core.sv \
+                                             | $(BUILD)/stream_slice/core/liberc_core.a
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -fno-dfg --threads $(SLICE_THREADS) -j $(JOBS) --build-jobs $(JOBS) \
-	  $(STREAM_SLICE_PARAMS) -f $(@D)/tb_stream.f $(CURDIR)/$(@D)/core/liberc_core.a \
-	  --top-module tb_stream_top -Mdir $(@D)/obj -o ../sim > $(@D)/build.log 2>&1 \
+	  $(STREAM_SLICE_PARAMS) -f $(BUILD)/stream_slice/tb_stream.f \
+	  $(CURDIR)/$(BUILD)/stream_slice/core/liberc_core.a --top-module tb_stream_top -Mdir $(@D) -o ../sim \
+	  > $(BUILD)/stream_slice/build.log 2>&1 || { tail -40 $(BUILD)/stream_slice/build.log; exit 1; }
+
+$(BUILD)/stream_slice/sim: $(BUILD)/stream_slice/obj/Vtb_stream_top.mk $(BUILD)/stream_slice/core/liberc_core.a
+	rm -f $@
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_stream_top.mk ../sim >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 # $(1) folder, $(2) crossings of traffic

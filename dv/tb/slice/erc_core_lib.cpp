@@ -8,6 +8,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <type_traits>
 
 #ifndef ERC_CORE_STREAM
 #error "ERC_CORE_STREAM must give the STREAM parameter the library was built with"
@@ -19,14 +20,18 @@ struct Core {
   explicit Core(const char* scope) : model(scope) {}
   Verc_core model;
   long long seq = 0;
+  bool settled = false;
 };
 
 // ---------------------------------------------------------------------------
 // Port copies
 // ---------------------------------------------------------------------------
+// Returns whether the port changed
 template <typename T>
-void load(T& port, const svBitVecVal* value) {
+bool load(T& port, const svBitVecVal* value) {
+  if (std::memcmp(&port, value, sizeof(T)) == 0) return false;
   std::memcpy(&port, value, sizeof(T));
+  return true;
 }
 
 // The caller's vector has whole 32-bit words, so the bytes above the port's
@@ -35,6 +40,30 @@ template <typename T>
 void store(svBitVecVal* value, const T& port) {
   std::memset(value, 0, (sizeof(T) + 3) / 4 * 4);
   std::memcpy(value, &port, sizeof(T));
+}
+
+// Outputs of the model, to compare
+template <typename T>
+using Port = std::remove_cv_t<std::remove_reference_t<T>>;
+
+struct Outputs {
+  Port<decltype(Verc_core::o_inj)> inj;
+  Port<decltype(Verc_core::o_pcfg_rsp)> rsp;
+  Port<decltype(Verc_core::o_req)> req;
+  Port<decltype(Verc_core::o_word)> word;
+  Port<decltype(Verc_core::o_st)> st;
+  Port<decltype(Verc_core::o_hot)> hot;
+  Port<decltype(Verc_core::o_stuck)> stuck;
+};
+
+bool operator==(const Outputs& a, const Outputs& b) {
+  return a.inj == b.inj && a.rsp == b.rsp && a.req == b.req && a.word == b.word && a.st == b.st
+         && a.hot == b.hot && a.stuck == b.stuck;
+}
+
+Outputs outputs_of(const Verc_core& model) {
+  return {model.o_inj, model.o_pcfg_rsp, model.o_req, model.o_word, model.o_st, model.o_hot,
+          model.o_stuck};
 }
 
 // Storage Verilator gives a port of this many bits
@@ -84,21 +113,35 @@ long long erc_core_lib_inputs(void* handle, svBit rst_n, const svBitVecVal* ccol
                               const svBitVecVal* pcfg) {
   Core* core = static_cast<Core*>(handle);
   Verc_core& model = core->model;
+  bool changed = model.i_rst_n != rst_n;
   model.i_rst_n = rst_n;
-  load(model.i_ccol, ccol);
-  load(model.i_crow, crow);
-  load(model.i_disc, disc);
-  load(model.i_ts, ts);
-  load(model.i_bcast, bcast);
-  load(model.i_pcfg, pcfg);
-  model.eval();
+  changed |= load(model.i_ccol, ccol);
+  changed |= load(model.i_crow, crow);
+  changed |= load(model.i_disc, disc);
+  changed |= load(model.i_ts, ts);
+  changed |= load(model.i_bcast, bcast);
+  changed |= load(model.i_pcfg, pcfg);
+
+  // The simulator calls whenever an input may have changed, and the model is
+  // evaluated only where one did.
+  if (changed || !core->settled) model.eval();
+  core->settled = true;
   return core->seq++;
 }
 
-// No evaluation, because no output depends on the grant. The next clock
-// call evaluates the model with it.
+// The stand-in relies on no output following the grant within a cycle, so
+// every change of the grant is evaluated at once and must leave the outputs.
 void erc_core_lib_grant(void* handle, const svBitVecVal* gnt) {
-  load(static_cast<Core*>(handle)->model.i_gnt, gnt);
+  Verc_core& model = static_cast<Core*>(handle)->model;
+  if (std::memcmp(&model.i_gnt, gnt, sizeof(model.i_gnt)) == 0) return;
+  const Outputs before = outputs_of(model);
+  load(model.i_gnt, gnt);
+  model.eval();
+  if (!(outputs_of(model) == before)) {
+    std::fprintf(stderr, "%%Error: %s: an output of erc_core follows i_gnt within the cycle\n",
+                 model.hierName());
+    std::exit(EXIT_FAILURE);
+  }
 }
 
 long long erc_core_lib_clock(void* handle, svBit clk) {
