@@ -210,9 +210,11 @@ finish before the cycle watchdog. The link load and the pixel hits sent per
 32-bit link word are printed for both cases beside the model's full-chip
 load of ``make stream-load``.
 
-The core (erc_core) is verilated once as a hierarchical block
-(``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The
-model is built on two cores.
+The slice is built like the TRIG slice (see Slice run), with the core
+library verilated for STREAM. The model is built on two cores. The results
+below were taken on an earlier build, in which erc_core was a hierarchical
+block of Verilator, and the simulation wall times in the table belong to
+that build.
 
 Both cases pass ``make stream-slice-short``. The results are listed below,
 with the full chip's load on the reference model (``make stream-load``,
@@ -337,10 +339,29 @@ Slice run
 ``make targets`` simulates erc_top with N_CCOL = 6 and N_CROW = 48, which is
 24 DCs and 4,608 regions, under the settings listed below. The core is
 verilated once into a library (``--lib-create``), and the slice links one
-library wrapper per core position, because the core takes its position as
-ports. The wrapper is given the STREAM parameter of the core, which the TRIG
-slice leaves at 0. The model runs on two threads with assertions on, and the
-core library is built with the same flags as the rest.
+stand-in module per core position (``dv/tb/slice/erc_core.sv``), because
+the core takes its position as ports. The stand-in has the ports and the
+STREAM parameter of erc_core and calls the library through DPI
+(``dv/tb/slice/erc_core_lib.cpp``). The model runs on one thread with
+assertions on, and the core library is built with the same flags as the
+rest. A new core library alone is linked again into a built slice, which
+takes a few minutes instead of a whole build.
+
+The stand-in hands the grant to the library apart from the other inputs and
+does not evaluate the core on it, because no output of erc_core depends on
+i_gnt within a cycle. The requests and bus words come from the state of the
+entries and from the broadcast, and the grant only reaches the next state,
+which the library computes at the next clock edge. Verilator's own wrapper
+passed every input in one call and read every output back, so the request of
+each core, the bus slices and the grants of every core of its DC formed one
+combinational loop (UNOPTFLAT on o_gnt of erc_core_bus). The simulator
+settled that loop by iteration on every evaluation. The library evaluates
+every change of the grant at once and stops the simulation if an output
+moves with it, so a later change of the core that makes an output follow
+the grant cannot pass unseen. The check was tried on a copy of erc_core
+whose o_req was masked by i_gnt, and the run stopped at the first grant.
+The stand-in also stops at time 0 if the library was built for the other
+STREAM value or if a port's storage differs from the library's.
 
 The build was laid out this way after the Verilator front end was measured
 at several sizes, as listed below. A flattened core costs about 6 s and
@@ -414,10 +435,10 @@ Counters                    HITS_ACCEPTED + DROP_FULL equals the pixel hits of t
 Guard                       no storm, hot or stuck region, no auto-mask
 ==========================  =====================================================
 
-The build and run of ``make targets`` took the time and memory listed below,
-measured with ``/usr/bin/time -v`` on the shared machine described above.
-The C++ of the slice is four compile units of up to 36 MB, built at -Os with
-three jobs.
+The build and run of ``make targets`` with Verilator's own library wrapper
+on two threads took the time and memory listed below, measured with
+``/usr/bin/time -v`` on the shared machine described above. The C++ of the
+slice is four compile units of up to 36 MB, built at -Os with three jobs.
 
 ============================================  =========  ============  ============
 Step                                          Wall time  CPU time      Peak memory
@@ -429,14 +450,48 @@ Slice, C++                                    38.5 min   18.9 min      1.39 GB
 Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
 ============================================  =========  ============  ============
 
-Most of the Verilator time of the slice (320 s of 507 s) is spent in the
-scheduler, because each core wrapper passes the grant to the library and
-reads the request back in one combinational call. The grant and request
-therefore form one loop through every core of a DC, which the simulator
-also settles by iteration on every evaluation. At 0.25 s per crossing, the
-53,116 crossings of the 50,000-crossing run take about 3.7 hours on this
-machine. That run was started and stopped after 9 minutes, so the targets
-have no RTL figure yet (see Measured results).
+With that wrapper most of the Verilator time of the slice (320 s of 507 s)
+was spent in the scheduler on the loop of the grant, and the slice ran at
+0.25 s per crossing, so the 53,116 crossings of the 50,000-crossing run
+would take about 3.7 hours. A run of 50,000 crossings on that build was
+started and stopped after 9 minutes, so the targets have no RTL figure yet
+(see Measured results).
+
+The stand-in was measured against that wrapper on a slice of 2 x 8 cores,
+built by ``make build/slice/sim`` with ``SLICE_PARAMS="-GN_CCOL=2 -GN_CROW=8
+-GTAG_BITS=6"`` and ``SLICE_THREADS`` as listed. Each build ran the stimulus
+of ``targets.py generate --crossings 2000 --core-cols 2 --core-rows 8``
+(5,360 crossings to the end of the run) with ``+record_events``, directly
+and not through a make target. Every build wrote the same events, readbacks,
+blocks and event times as the first, byte for byte. The machine ran at a
+load of 15 to 38 on 8 cores during these runs, so the CPU time of the run
+is given beside its wall time, and the rate is taken on the CPU time.
+
+The table lists each build with its runs, in the order they were made.
+
+=====================================  =======  ===========  ============  =============
+Build of the 2 x 8 slice               Threads  Run wall     Run CPU       Crossings per
+                                                time         time          CPU second
+=====================================  =======  ===========  ============  =============
+Verilator's wrapper (before)           2        54 s, 79 s   41 s, 76 s    129, 71
+Stand-in, grant apart                  2        41 s, 309 s  41 s, 292 s   131, 18
+Stand-in, grant apart                  1        10 s, 67 s   8.9 s, 9.8 s  600, 549
+Same, no evaluation without a change   1        120 s        8.2 s         657
+Same, grant checked                    1        180 s        7.0 s         769
+=====================================  =======  ===========  ============  =============
+
+On two threads the worker threads spent 64 % (wrapper) and 82 % (stand-in)
+of the samples of ``perf record`` waiting for each other, because every
+core is evaluated in a DPI call, which Verilator runs on one thread, and the
+rest of an evaluation is too small to share. On the loaded machine a
+waiting thread also waits for a processor, which is why the same binary
+took 41 s and 309 s. The slice is therefore built for one thread, and
+most of the gain in the table comes from that. Four
+threads were not tried for the same reason. The core library was built at
+-Os as before, and -O2 was not tried. The builds of the 2 x 8 slice took
+2.8 to 5.2 min of wall time and 0.43 to 0.49 GB at their peak. The wrapper
+was not built for one thread, so its own share of the gain is not measured
+apart.
 
 Figures
 -------
