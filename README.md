@@ -212,19 +212,24 @@ other runs.
   a library (about 47 minutes on a loaded machine, 1.4 GB), and
   `make slice-short` passes over 2,000 crossings with no hit lost,
   12.27 bits per pixel hit and 0.875 us at the 99.9th percentile, which are
-  the best RTL figures and too short to stand for the targets. The slice
-  simulates at 0.25 s per crossing, so `make targets` needs about 3.7 hours
-  of simulation and was stopped. Each core wrapper passes the grant into the
-  library and reads the request back in one call, which makes a loop through
-  every core of a DC that the simulator settles by iteration.
-  `make slice-short` stays outside `make test`, because its build takes
-  about 24 processor minutes and its run 21 minutes.
+  the best RTL figures and too short to stand for the targets. With
+  Verilator's own library wrapper the slice simulated at 0.25 s per
+  crossing, so `make targets` needed about 3.7 hours of simulation and was
+  stopped. That wrapper passed the grant into the library and read the
+  request back in one call, which made a loop through every core of a DC.
+  The slice now links a stand-in that stores the grant apart and runs on
+  one thread, which simulated a 2 x 8 slice 5 to 10 times faster in CPU
+  time (test plan, Slice run). The 48-column slice has not been timed on
+  it yet. `make slice-short` stays outside `make test`, because its build
+  takes about 24 processor minutes.
 - `make stream-slice` (50,000 crossings) has not been run to completion. The
-  STREAM slice simulates at 3 to 6 crossings per second, so one case takes
-  three to five hours, and its build took 66 minutes on two cores and about
-  6.8 GB at its peak. The figures above come from `make stream-slice-short`
-  (3,000 crossings), taken before the late buffer of erc_sort, and the slice
-  has not been rebuilt since.
+  STREAM slice simulated at 3 to 6 crossings per second with erc_core as a
+  hierarchical block, so one case took three to five hours, and its build
+  took 66 minutes on two cores and about 6.8 GB at its peak. It now links
+  the STREAM build of the TRIG slice's core library through the same
+  stand-in, which has not been built or timed at 48 columns. The figures
+  above come from `make stream-slice-short` (3,000 crossings) on the
+  hierarchical build, taken before the late buffer of erc_sort.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
   rated flow (4.8 against 7.7 pixel hits per crossing). The link is full,
   93 % of the frames are late frames of one entry, and a link word carries
