@@ -214,7 +214,10 @@ The slice is built like the TRIG slice (see Slice run), with the core
 library verilated for STREAM. The model is built on two cores. The results
 below were taken on an earlier build, in which erc_core was a hierarchical
 block of Verilator, and the simulation wall times in the table belong to
-that build.
+that build. The stand-in has been built for STREAM on 2 x 4 cores
+(``make build/stream_slice/sim`` with ``STREAM_SLICE_PARAMS="-GN_CCOL=2
+-GN_CROW=4"``), where the STREAM cases rate, overload and late64 pass on it.
+The 48-column STREAM slice has not been built with it yet.
 
 Both cases pass ``make stream-slice-short``. The results are listed below,
 with the full chip's load on the reference model (``make stream-load``,
@@ -492,6 +495,33 @@ threads were not tried for the same reason. The core library was built at
 2.8 to 5.2 min of wall time and 0.43 to 0.49 GB at their peak. The wrapper
 was not built for one thread, so its own share of the gain is not measured
 apart.
+
+The 48-column slice with the stand-in was built by ``make build/slice/sim``
+(one thread) while the machine ran at a load of 15 to 38, with the build
+processes at a lower priority than the others. Its run was timed on the
+stimulus of ``targets.py generate --crossings 300`` cut after edge 600 and
+run with ``+watchdog=50``, so that it ends at crossing 651 with a watchdog
+failure. The same stimulus on the build with Verilator's wrapper (two
+threads) was stopped after 9 minutes and 78 s of CPU time before it reached
+the end. The table gives both beside the build of Verilator's wrapper made
+on the same day at a lower load.
+
+=================================  ====================  ====================
+Item                               Verilator's wrapper,  Stand-in, one thread
+                                   two threads
+=================================  ====================  ====================
+Build, wall time                   23.7 min              73.0 min
+Build, CPU time (all processes)    26.4 min              33.0 min
+Build, peak memory                 1.16 GB               1.55 GB
+Verilator front end, CPU time      218 s                 107 s
+Run to crossing 651, CPU time      over 78 s (stopped)   30.4 s
+Run to crossing 651, wall time     over 9 min (stopped)  44 s
+Crossings per CPU second           below 8.3             21.4
+=================================  ====================  ====================
+
+At 21.4 crossings per CPU second the 53,116 crossings of ``make targets``
+take about 41 minutes of CPU time, against the 3.7 hours measured before
+with the wrapper on an idler machine.
 
 Figures
 -------

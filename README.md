@@ -218,10 +218,12 @@ other runs.
   stopped. That wrapper passed the grant into the library and read the
   request back in one call, which made a loop through every core of a DC.
   The slice now links a stand-in that stores the grant apart and runs on
-  one thread, which simulated a 2 x 8 slice 5 to 10 times faster in CPU
-  time (test plan, Slice run). The 48-column slice has not been timed on
-  it yet. `make slice-short` stays outside `make test`, because its build
-  takes about 24 processor minutes.
+  one thread. It simulated a 2 x 8 slice 5 to 10 times faster in CPU time,
+  and the 48-column slice at 21.4 crossings per CPU second over its first
+  651 crossings, where the old build had not reached crossing 651 after
+  78 s of CPU time (test plan, Slice run). `make targets` has not been run
+  on it. `make slice-short` stays outside `make test`, because its build
+  takes about 30 processor minutes.
 - `make stream-slice` (50,000 crossings) has not been run to completion. The
   STREAM slice simulated at 3 to 6 crossings per second with erc_core as a
   hierarchical block, so one case took three to five hours, and its build
