@@ -301,11 +301,13 @@ synth-region:
 # hands the grant to the library apart from the other inputs, because no
 # output of the core depends on it. In one call with them it closed a loop
 # through every core of a DC, which the simulator settled by iteration.
+# The core library is compiled whole at every build (-B), so that a change of
+# SLICE_CORE_OPT reaches every object. -O2 ran the slice about 10 % faster.
 # The data-flow optimizer is off for the slice, because its synthesis step
 # grows with the square of the column height (9 s at 16 core rows, 97 s at 48).
 SLICE_PARAMS    := -GN_CCOL=6 -GN_CROW=48 -GTAG_BITS=6
 SLICE_THREADS   ?= 1
-SLICE_CORE_OPT  ?= -Os
+SLICE_CORE_OPT  ?= -O2
 SLICE_CROSSINGS ?= 50000
 SLICE_SHORT     ?= 2000
 SLICE_SEED      ?= 1
@@ -325,7 +327,7 @@ $(BUILD)/slice/core/liberc_core.a $(BUILD)/stream_slice/core/liberc_core.a: $(SL
 	  -CFLAGS -DERC_CORE_STREAM=$(call core_stream,$@) \
 	  -Mdir $(@D) $(SLICE_CORE_SRCS) $(CURDIR)/dv/tb/slice/erc_core_lib.cpp --top-module erc_core \
 	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(@D) -f Verc_core.mk -j $(JOBS) OPT_FAST="$(SLICE_CORE_OPT)" liberc_core.a \
+	$(MAKE) --no-print-directory -C $(@D) -f Verc_core.mk -j $(JOBS) -B OPT_FAST="$(SLICE_CORE_OPT)" liberc_core.a \
 	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 # Source list of a slice: the stand-in in place of the core's sources

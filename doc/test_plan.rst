@@ -523,6 +523,29 @@ At 21.4 crossings per CPU second the 53,116 crossings of ``make targets``
 take about 41 minutes of CPU time, against the 3.7 hours measured before
 with the wrapper on an idler machine.
 
+The same cut run was repeated on variants of the 48-column stand-in, which
+differ only in the core library and were linked to the same slice objects.
+All wrote the same events, readbacks, blocks and event times.
+
+=============================================  ============  ==============
+Core library of the 48-column slice            Run CPU time  Crossings per
+                                                             CPU second
+=============================================  ============  ==============
+Every call evaluated, no grant check, -Os      46.6 s        14.0
+No evaluation without a change, grant checked  30.4 s, 28.8  21.4, 22.6
+Same, -O2                                      26.2 s, 26.8  24.8, 24.3
+=============================================  ============  ==============
+
+The slice is built with the library at -O2 (``SLICE_CORE_OPT``). The
+compile of the library at -O2 took 1.6 min of CPU time and 0.35 GB.
+
+``make slice-short`` passed on the stand-in built for one thread with the
+library at -Os. Its figures equal those of the build with Verilator's
+wrapper (see Measured results), and the simulation of its 5,360 crossings
+took 324 s of wall time and 239 s of CPU time, which is 16.5 crossings per
+second. The run listed above on the wrapper took 21.2 min for 5,116
+crossings.
+
 Figures
 -------
 
@@ -555,7 +578,7 @@ The figures are defined as follows.
 ``make slice-short`` runs the same generator, testbench and checks over
 2,000 crossings and ends with a ``PASS slice-short`` or ``FAIL slice-short``
 line. It is not part of ``make test``, because its build takes about
-24 minutes of processor time and its run 21 minutes (table above), well
+30 minutes of processor time and its run 5.4 minutes (tables above), well
 over the 15 minutes it may take on two cores in CI.
 
 Coverage

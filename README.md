@@ -105,7 +105,7 @@ Every figure below was measured by the make target named.
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds (the figures the report prints on this tree), and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The run of 50,000 crossings on the RTL slice was not finished (known issues) |
-| `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 21.2 min of simulation. Too short to stand for the targets |
+| `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
 | `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
@@ -219,10 +219,11 @@ other runs.
   request back in one call, which made a loop through every core of a DC.
   The slice now links a stand-in that stores the grant apart and runs on
   one thread. It simulated a 2 x 8 slice 5 to 10 times faster in CPU time,
-  and the 48-column slice at 21.4 crossings per CPU second over its first
-  651 crossings, where the old build had not reached crossing 651 after
-  78 s of CPU time (test plan, Slice run). `make targets` has not been run
-  on it. `make slice-short` stays outside `make test`, because its build
+  and the 48-column slice at 21 to 25 crossings per CPU second over its
+  first 651 crossings, where the old build had not reached crossing 651
+  after 78 s of CPU time (test plan, Slice run). `make slice-short` passes
+  on it with the same figures in 324 s of simulation instead of 21.2 min.
+  `make targets` has not been run on it. `make slice-short` stays outside `make test`, because its build
   takes about 30 processor minutes.
 - `make stream-slice` (50,000 crossings) has not been run to completion. The
   STREAM slice simulated at 3 to 6 crossings per second with erc_core as a
