@@ -104,9 +104,10 @@ module erc_core
     end
   end
 
-  // The grant is only stored for the next edge, because no output of the core
-  // depends on it. Passed with the other inputs, it would close a loop through
-  // every core of a DC, which the simulator settles by iteration.
+  // The grant has a call of its own, because no output of the core depends on
+  // it (the library checks this). Passed with the other inputs, it would close
+  // a loop through every core of a DC, which the simulator settles by
+  // iteration.
   always_comb begin
     comb_seq = erc_core_lib_inputs(core, i_rst_n, i_ccol, i_crow, i_disc, i_ts, i_bcast, i_pcfg);
     erc_core_lib_outputs(core, comb_out.inj, comb_out.rsp, comb_out.req, comb_out.word, comb_out.st,
