@@ -346,13 +346,12 @@ stand-in module per core position (``dv/tb/slice/erc_core.sv``), because
 the core takes its position as ports. The stand-in has the ports and the
 STREAM parameter of erc_core and calls the library through DPI
 (``dv/tb/slice/erc_core_lib.cpp``). The model runs on one thread with
-assertions on, and the core library is built with the same flags as the
-rest. A new core library alone is linked again into a built slice, which
+assertions on, and the core library is verilated with the same flags as
+the rest and compiled at -O2. A new core library alone is linked again into a built slice, which
 takes a few minutes instead of a whole build.
 
-The stand-in hands the grant to the library apart from the other inputs and
-does not evaluate the core on it, because no output of erc_core depends on
-i_gnt within a cycle. The requests and bus words come from the state of the
+The stand-in hands the grant to the library in a call of its own, because
+no output of erc_core depends on i_gnt within a cycle. The requests and bus words come from the state of the
 entries and from the broadcast, and the grant only reaches the next state,
 which the library computes at the next clock edge. Verilator's own wrapper
 passed every input in one call and read every output back, so the request of
@@ -489,9 +488,8 @@ core is evaluated in a DPI call, which Verilator runs on one thread, and the
 rest of an evaluation is too small to share. On the loaded machine a
 waiting thread also waits for a processor, which is why the same binary
 took 41 s and 309 s. The slice is therefore built for one thread, and
-most of the gain in the table comes from that. Four
-threads were not tried for the same reason. The core library was built at
--Os as before, and -O2 was not tried. The builds of the 2 x 8 slice took
+most of the gain in the table comes from that. Four threads were not tried
+for the same reason. The core library was compiled at -Os in these builds. The builds of the 2 x 8 slice took
 2.8 to 5.2 min of wall time and 0.43 to 0.49 GB at their peak. The wrapper
 was not built for one thread, so its own share of the gain is not measured
 apart.
