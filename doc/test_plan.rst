@@ -537,12 +537,13 @@ Same, -O2                                      26.2 s, 26.8  24.8, 24.3
 The slice is built with the library at -O2 (``SLICE_CORE_OPT``). The
 compile of the library at -O2 took 1.6 min of CPU time and 0.35 GB.
 
-``make slice-short`` passed on the stand-in built for one thread with the
-library at -Os. Its figures equal those of the build with Verilator's
-wrapper (see Measured results), and the simulation of its 5,360 crossings
-took 324 s of wall time and 239 s of CPU time, which is 16.5 crossings per
-second. The run listed above on the wrapper took 21.2 min for 5,116
-crossings.
+``make slice-short`` passed on the stand-in built for one thread, with the
+library at -Os and again at -O2. Its figures equal those of the build with
+Verilator's wrapper (see Measured results) and were the same at both
+levels. The simulation of its 5,360 crossings took 324 s of wall time and
+239 s of CPU time at -Os, and 330 s and 223 s at -O2, which is 16 to 17
+crossings per second. The run listed above on the wrapper took 21.2 min
+for 5,116 crossings.
 
 Figures
 -------
