@@ -258,9 +258,14 @@ less than 20,000 or when a seed's warm-up is shorter than 1,500 crossings.
 ``make stream-slice-figures`` repeats that step on seeds already run, and
 ``make targets-figures`` does the same for the TRIG seeds.
 
-The core (erc_core) is verilated once as a hierarchical block
-(``dv/tb/stream_slice.vlt``), and the rest of the slice is flattened. The
-model is built on two cores.
+The slice is built like the TRIG slice (see Slice run), with the core
+library verilated for STREAM. The model is built on two cores. The results
+below were taken on an earlier build, in which erc_core was a hierarchical
+block of Verilator, and the simulation wall times in the table belong to
+that build. The stand-in has been built for STREAM on 2 x 4 cores
+(``make build/stream_slice/sim`` with ``STREAM_SLICE_PARAMS="-GN_CCOL=2
+-GN_CROW=4"``), where the STREAM cases rate, overload and late64 pass on it.
+The 48-column STREAM slice has not been built with it yet.
 
 Both cases pass ``make stream-slice`` on this tree, which holds the late
 buffer of erc_sort. The run took seeds 1 to 4 of each case, each with 5,000
@@ -397,10 +402,28 @@ Slice run
 ``make targets`` simulates erc_top with N_CCOL = 6 and N_CROW = 48, which is
 24 DCs and 4,608 regions, under the settings listed below. The core is
 verilated once into a library (``--lib-create``), and the slice links one
-library wrapper per core position, because the core takes its position as
-ports. The wrapper is given the STREAM parameter of the core, which the TRIG
-slice leaves at 0. The model runs on two threads with assertions on, and the
-core library is built with the same flags as the rest.
+stand-in module per core position (``dv/tb/slice/erc_core.sv``), because
+the core takes its position as ports. The stand-in has the ports and the
+STREAM parameter of erc_core and calls the library through DPI
+(``dv/tb/slice/erc_core_lib.cpp``). The model runs on one thread with
+assertions on, and the core library is verilated with the same flags as
+the rest and compiled at -O2. A new core library alone is linked again into a built slice, which
+takes a few minutes instead of a whole build.
+
+The stand-in hands the grant to the library in a call of its own, because
+no output of erc_core depends on i_gnt within a cycle. The requests and bus words come from the state of the
+entries and from the broadcast, and the grant only reaches the next state,
+which the library computes at the next clock edge. Verilator's own wrapper
+passed every input in one call and read every output back, so the request of
+each core, the bus slices and the grants of every core of its DC formed one
+combinational loop (UNOPTFLAT on o_gnt of erc_core_bus). The simulator
+settled that loop by iteration on every evaluation. The library evaluates
+every change of the grant at once and stops the simulation if an output
+moves with it, so a later change of the core that makes an output follow
+the grant cannot pass unseen. The check was tried on a copy of erc_core
+whose o_req was masked by i_gnt, and the run stopped at the first grant.
+The stand-in also stops at time 0 if the library was built for the other
+STREAM value or if a port's storage differs from the library's.
 
 The build was laid out this way after the Verilator front end was measured
 at several sizes, as listed below. A flattened core costs about 6 s and
@@ -487,10 +510,10 @@ Counters                    HITS_ACCEPTED + DROP_FULL equals the pixel hits of t
 Guard                       no storm, hot or stuck region, no auto-mask
 ==========================  =====================================================
 
-The build and run of ``make targets`` took the time and memory listed below,
-measured with ``/usr/bin/time -v`` on the shared machine described above.
-The C++ of the slice is four compile units of up to 36 MB, built at -Os with
-three jobs.
+The build and run of ``make targets`` with Verilator's own library wrapper
+on two threads took the time and memory listed below, measured with
+``/usr/bin/time -v`` on the shared machine described above. The C++ of the
+slice is four compile units of up to 36 MB, built at -Os with three jobs.
 
 ============================================  =========  ============  ============
 Step                                          Wall time  CPU time      Peak memory
@@ -505,26 +528,6 @@ Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB
 17,283 crossings, four side by side           43.3 min   30.6 min
 ============================================  =========  ============  ============
 
-Most of the Verilator time of the slice (320 s of 507 s) is spent in the
-scheduler, because each core wrapper passes the grant to the library and
-reads the request back in one combinational call. The grant and request
-therefore form one loop through every core of a DC, which the simulator
-also settles by iteration on every evaluation. A seed of ``make targets``
-simulates 17,283 crossings (preamble, 1,500 of warm-up, 12,500 measured,
-latency, drain, readback and the testbench's margin) at about 7 crossings
-per second. The four seeds ran side by side at a machine load of 30 to 40 on
-8 cores, and ``make targets`` took 48 minutes in all.
-
-Results
--------
-
-``make targets`` was run on this tree with its defaults (seeds 1 to 4,
-12,500 measured crossings each after 1,500 of warm-up) on a prebuilt slice
-(``SLICE_SIM``). Every seed's events, readbacks and counters matched the
-model, and the BITS and LATENCY lines of every run were reproduced from the
-decoded events and their times. The seeds gave the figures below.
-
-====  ======  ===========  ====  ===============  ============  =========
 Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
               windows            hit              p99.9
 ====  ======  ===========  ====  ===============  ============  =========
@@ -555,7 +558,111 @@ Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      und
                                        1,146 events
 Command relock                         134 crossings (``make unit-cmd``)     256 crossings
 =====================================  ====================================  ==========
+=======
+With that wrapper most of the Verilator time of the slice (320 s of 507 s)
+was spent in the scheduler on the loop of the grant. The figures of
+``make targets`` under Results were taken on that build, on two threads, at
+about 7 crossings per second: a seed simulates 17,283 crossings (preamble,
+1,500 of warm-up, 12,500 measured, latency, drain, readback and the
+testbench's margin), and the four seeds ran side by side at a machine load
+of 30 to 40 on 8 cores in 48 minutes.
 
+The stand-in was measured against that wrapper on a slice of 2 x 8 cores,
+built by ``make build/slice/sim`` with ``SLICE_PARAMS="-GN_CCOL=2 -GN_CROW=8
+-GTAG_BITS=6"`` and ``SLICE_THREADS`` as listed. Each build ran the stimulus
+of ``targets.py generate --crossings 2000 --core-cols 2 --core-rows 8``
+(5,360 crossings to the end of the run) with ``+record_events``, directly
+and not through a make target. Every build wrote the same events, readbacks,
+blocks and event times as the first, byte for byte. The machine ran at a
+load of 15 to 38 on 8 cores during these runs, so the CPU time of the run
+is given beside its wall time, and the rate is taken on the CPU time.
+
+The table lists each build with its runs, in the order they were made.
+
+=====================================  =======  ===========  ============  =============
+Build of the 2 x 8 slice               Threads  Run wall     Run CPU       Crossings per
+                                                time         time          CPU second
+=====================================  =======  ===========  ============  =============
+Verilator's wrapper (before)           2        54 s, 79 s   41 s, 76 s    129, 71
+Stand-in, grant apart                  2        41 s, 309 s  41 s, 292 s   131, 18
+Stand-in, grant apart                  1        10 s, 67 s   8.9 s, 9.8 s  600, 549
+Same, no evaluation without a change   1        120 s        8.2 s         657
+Same, grant checked                    1        180 s        7.0 s         769
+=====================================  =======  ===========  ============  =============
+
+On two threads the worker threads spent 64 % (wrapper) and 82 % (stand-in)
+of the samples of ``perf record`` waiting for each other, because every
+core is evaluated in a DPI call, which Verilator runs on one thread, and the
+rest of an evaluation is too small to share. On the loaded machine a
+waiting thread also waits for a processor, which is why the same binary
+took 41 s and 309 s. The slice is therefore built for one thread, and
+most of the gain in the table comes from that. Four threads were not tried
+for the same reason. The core library was compiled at -Os in these builds. The builds of the 2 x 8 slice took
+2.8 to 5.2 min of wall time and 0.43 to 0.49 GB at their peak. The wrapper
+was not built for one thread, so its own share of the gain is not measured
+apart.
+
+The 48-column slice with the stand-in was built by ``make build/slice/sim``
+(one thread) while the machine ran at a load of 15 to 38, with the build
+processes at a lower priority than the others. Its run was timed on the
+stimulus of ``targets.py generate --crossings 300`` cut after edge 600 and
+run with ``+watchdog=50``, so that it ends at crossing 651 with a watchdog
+failure. The same stimulus on the build with Verilator's wrapper (two
+threads) was stopped after 9 minutes and 78 s of CPU time before it reached
+the end. The table gives both beside the build of Verilator's wrapper made
+on the same day at a lower load.
+
+=================================  ====================  ====================
+Item                               Verilator's wrapper,  Stand-in, one thread
+                                   two threads
+=================================  ====================  ====================
+Build, wall time                   23.7 min              73.0 min
+Build, CPU time (all processes)    26.4 min              33.0 min
+Build, peak memory                 1.16 GB               1.55 GB
+Verilator front end, CPU time      218 s                 107 s
+Run to crossing 651, CPU time      over 78 s (stopped)   30.4 s
+Run to crossing 651, wall time     over 9 min (stopped)  44 s
+Crossings per CPU second           below 8.3             21.4
+=================================  ====================  ====================
+
+At 21.4 crossings per CPU second the 53,116 crossings of ``make targets``
+take about 41 minutes of CPU time, against the 3.7 hours measured before
+with the wrapper on an idler machine.
+
+The same cut run was repeated on variants of the 48-column stand-in, which
+differ only in the core library and were linked to the same slice objects.
+All wrote the same events, readbacks, blocks and event times.
+
+=============================================  ============  ==============
+Core library of the 48-column slice            Run CPU time  Crossings per
+                                                             CPU second
+=============================================  ============  ==============
+Every call evaluated, no grant check, -Os      46.6 s        14.0
+No evaluation without a change, grant checked  30.4 s, 28.8  21.4, 22.6
+Same, -O2                                      26.2 s, 26.8  24.8, 24.3
+=============================================  ============  ==============
+
+The slice is built with the library at -O2 (``SLICE_CORE_OPT``). The
+compile of the library at -O2 took 1.6 min of CPU time and 0.35 GB.
+
+``make slice-short`` passed on the stand-in built for one thread, with the
+library at -Os and again at -O2. Its figures equal those of the build with
+Verilator's wrapper (see Measured results) and were the same at both
+levels. The simulation of its 5,360 crossings took 324 s of wall time and
+239 s of CPU time at -Os, and 330 s and 223 s at -O2, which is 16 to 17
+crossings per second. The run listed above on the wrapper took 21.2 min
+for 5,116 crossings.
+
+Results
+-------
+
+``make targets`` was run on this tree with its defaults (seeds 1 to 4,
+12,500 measured crossings each after 1,500 of warm-up) on a prebuilt slice
+(``SLICE_SIM``) with Verilator's library wrapper. Every seed's events,
+readbacks and counters matched the model, and the BITS and LATENCY lines of every run were reproduced from the
+decoded events and their times. The seeds gave the figures below.
+
+====  ======  ===========  ====  ===============  ============  ==
 Figures
 -------
 
@@ -594,7 +701,7 @@ The figures are defined as follows.
 ``make slice-short`` runs the same generator, testbench and checks over
 2,000 crossings and ends with a ``PASS slice-short`` or ``FAIL slice-short``
 line. It is not part of ``make test``, because its build takes about
-24 minutes of processor time and its run 21 minutes (table above), well
+30 minutes of processor time and its run 5.4 minutes (tables above), well
 over the 15 minutes it may take on two cores in CI.
 
 Coverage
