@@ -199,9 +199,8 @@ Broadcast to row 47, slack   +357 ps          +6,809 ps        +12,615 ps
 ===========================  ===============  ===============  ===============
 
 The first column is the default of ``make synth-dcbus``. The other two were
-run by hand through ``syn/dcbus.tcl`` on the same netlists, with the
-repeater and the layer shown, which ``DCBUS_REPEATER`` and ``DCBUS_LAYER``
-of the make target set. On M5 the chain misses the crossing by 16.4 ns with BUFx4
+run with ``DCBUS_REPEATER=BUFx12f_ASAP7_75t_R``, and the last with
+``DCBUS_LAYER=M7`` as well. On M5 the chain misses the crossing by 16.4 ns with BUFx4
 repeaters and by 5.7 ns with BUFx12f, and with BUFx4 the broadcast alone
 takes 24.2 ns to reach row 47. Only on M7 with BUFx12f repeaters does the
 chain meet the crossing, with 1.6 ns to spare. No constraint of the flow

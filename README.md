@@ -133,8 +133,8 @@ in memory. Run times were taken while the machine ran several other jobs.
 | clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
 | clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
 | DC bus chain, TRIG column of 48 core rows, M5 wires, BUFx4 every 200 um | slack -16,389 ps at WC against 25 ns: 41,368 ps from `bcast_r` up the broadcast to core row 46, its request, the take of row 47 and down the bus to the foot, 48 hops up at 431 ps and 48 down at 427 ps a hop, the worst hop 950 ps (the core's arc from `i_bcast` to `o_req` and the take of the slice). The grant of row 47 has +3,585 ps and the broadcast to row 47 +357 ps | `make synth-dcbus`, 4.5 min with every netlist already made, of which 104 s and 0.85 GB for the timing (24 min at a load of about 30 on eight cores). The synthesis it starts took 6.5 min for erc_core and 5.4 min and 1.3 GB for the column, side by side |
-| DC bus chain, the same with BUFx12f repeaters | slack -5,700 ps (30,690 ps), 295 ps a hop up and 341 ps down | `syn/dcbus.tcl` by hand on the netlists of `make synth-dcbus` |
-| DC bus chain, the same on M7 with BUFx12f repeaters | slack +1,553 ps (23,439 ps), 226 ps a hop up and 259 ps down | `syn/dcbus.tcl` by hand on the netlists of `make synth-dcbus` |
+| DC bus chain, the same with BUFx12f repeaters | slack -5,700 ps (30,690 ps), 295 ps a hop up and 341 ps down | `make synth-dcbus DCBUS_REPEATER=BUFx12f_ASAP7_75t_R`, 7 min |
+| DC bus chain, the same on M7 with BUFx12f repeaters | slack +1,553 ps (23,439 ps), 226 ps a hop up and 259 ps down | `make synth-dcbus DCBUS_LAYER=M7 DCBUS_REPEATER=BUFx12f_ASAP7_75t_R`, 12 min, passes |
 | Region | 2,069 to 2,719 cells (each of the 16 regions of the core is mapped on its own), 792 ICG cells per core | `make synth` |
 | Region alone, by function | TRIG 2,091 cells (346 flops, 48 ICG cells), STREAM 1,215 cells (192 flops, 24 ICG cells), mapped as one module. Table by function in `doc/region.rst` | `make synth-region`, 1 min, 0.2 GB |
 | Spill pool | 5,368 cells per core | `make synth` |
