@@ -1104,11 +1104,12 @@ Reset from X           erc_trig, N_DC 6,           passes                      a
 Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
-unit-dcol              erc_core, 41,437 cells      seeds 1 to 5 fail at        12 s to 20 s a seed,
-                                                   cycle 11 with the           41 to 42 MB
-                                                   testbench clocks at the
-                                                   cell models' unit, not
-                                                   yet rerun with the fix
+unit-dcol              erc_core, 41,437 cells      seeds 1 to 5 fail at        7 s to 12 s a seed,
+                                                   cycle 11 with the clocks    41 to 42 MB
+                                                   right, each with fewer
+                                                   accepted hits in the
+                                                   status of crossing 5 than
+                                                   the RTL run
 ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
                        8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
                        ICG cell model              checks)
@@ -1138,10 +1139,32 @@ files came after the cell models on the command line and took their
 timescale of 1 ns, which Verilator carries from one file to the next. A probe of ``tb_bx_clocks`` behind the sequential cell models gave the
 eleventh clk_bx edge at 265,000 ps, and read before them at 276,250 ps, as in
 the RTL run. The build now reads the testbench files ahead of the netlist
-and the cell models. The netlist was not synthesized again for this run. It
-is the flat erc_core netlist that the flow's synthesis made for the layout
-of the same tree with ``syn/pnr.mk`` and ``STREAM 0``, the parameters of the
-core build, copied in as ``netlist.v``.
+and the cell models. The netlist was not synthesized again for these runs.
+It is the flat erc_core netlist that the flow's synthesis made for the
+layout of the same tree with ``syn/pnr.mk`` and ``STREAM 0``, the parameters
+of the core build, copied in as ``netlist.v``.
+
+Rebuilt in this order, the netlist still fails all five seeds at cycle 11,
+now at 276,250 ps, the eleventh edge of a 25 ns clk_bx, so the clocks are
+right. Each failure is the first status check after reset. The
+``accepted`` count of one double column for crossing 5 is lower in the
+netlist than the testbench expects, where ``make unit-dcol`` passes the same
+seeds on the RTL (as last recorded, not run again for this).
+The failures are listed below.
+
+====  ===========  ========  ============
+Seed  DC           Expected  Netlist
+====  ===========  ========  ============
+1     1            2         0
+2     3            1         0
+3     1            2         0
+4     0            2         1
+5     1            1         0
+====  ===========  ========  ============
+
+This is a mismatch between the netlist and the RTL in the count path from
+the regions through ``o_st`` (or in the hits the regions accept), and it has
+not been located. No waveform has been taken.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -1181,6 +1204,8 @@ erc_core                   Icarus build of the reset check            1 min 10 s
 erc_core, this tree        Verilator front end                        about 7 min, not measured
 erc_core, this tree        C++ compile, each file alone, two jobs     59 min 57 s, 1.8 GB, at a load
                                                                       of about 30
+erc_core, this tree,       Verilator front end and C++ compile,       about 24 min and 28 min, 2.9 GB
+testbench read first       each file alone, two jobs                  in the front end
 =========================  =========================================  ==============================
 
 The erc_core front end was timed from the process list, not with

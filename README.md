@@ -113,7 +113,7 @@ Every figure below was measured by the make target named.
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in global routing and the core (erc_core, clk_bx at 40 MHz) in detailed routing, see the layout table below |
 | `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 were not run. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
-| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test on this tree's core netlist (41,437 cells) fails seeds 1 to 5 at cycle 11, because the testbench clocks still took the cell models' 1 ns unit. The build now reads the testbench first, and the rerun with that fix is not finished (known issues) |
+| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test on this tree's core netlist (41,437 cells) fails seeds 1 to 5 at cycle 11 (7 s to 12 s a seed, 42 MB): with the testbench clocks now right, each status of crossing 5 counts fewer accepted hits than on the RTL (known issues) |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 
 The synthesis figures below are from this tree, except the STREAM periphery
@@ -296,15 +296,17 @@ other runs.
   the flow's own report after its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read
   enable of the event queue register file.
 - The double-column test on the erc_core netlist (`make gate-core`) fails
-  seeds 1 to 5 at cycle 11 in the first status check, with clk_bx at 24 ns
-  instead of 25 ns. The build passed `--timescale 1ps/1ps`, but the
-  testbench files came after the cell models and took their timescale of
-  1 ns, so the 1250 ps half period of clk_per became 1 ns. The build now
-  reads the testbench files first, which a probe of the clock module
-  confirms, but the netlist has not been rerun with it, so its result is not
-  known. The ICG cell model matches an enable flop in both simulators
-  (`make gate-cg`), and the RTL double-column run with it passes seeds 1 to
-  5 once the timescale is set.
+  seeds 1 to 5 at cycle 11, in the first status check after reset. The
+  `accepted` count of one double column for crossing 5 is lower than the
+  testbench expects (0 of 2, 0 of 1, 0 of 2, 1 of 2 and 0 of 1 for seeds 1
+  to 5), where the RTL passes the same seeds. This is a netlist mismatch in
+  the accepted-hit count or in the hits the regions take, and it has not
+  been located. An earlier build had its testbench clocks at the cell
+  models' 1 ns unit, because the testbench files were read after the cell
+  models and took their timescale; the build now reads them first, and the
+  failure is at the right clk_bx edge (276,250 ps). The netlist is the one
+  the flow made for the erc_core layout of this tree, with the same
+  parameters.
 - `make gate-trig` has not run seeds 31 and 43 of the 64-tag lines on the
   current testbench, because each takes 14 to 40 minutes on the loaded
   machine. A run of the two on this tree was stopped in the synthesis of
