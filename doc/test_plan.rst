@@ -1094,7 +1094,10 @@ Run                    Netlist                     Result                      W
 unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
                        TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
                                                    and 32 (BCR bursts) pass,
-                                                   seeds 31 and 43 not run
+                                                   seed 43 passes on this
+                                                   tree (122,910 checks, 25
+                                                   min), seed 31 started and
+                                                   not finished
 unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5 min 2 s, 11 MB
 1,000 crossings        TAG_BITS 6
 unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
