@@ -577,7 +577,7 @@ synth:
 # The matrix is synthesized with the core and the bus slice as black boxes,
 # flattened with the slice netlists, and timed at WC with the extracted model
 # of erc_core in each core position. syn/dcbus.tcl adds the wires and
-# repeaters of every net that crosses a core row.
+# repeaters of the nets that cross a core row.
 DCBUS_DIR      := $(CURDIR)/$(BUILD)/synth_dcbus
 DCBUS_LAYER    ?= M5
 DCBUS_SPACING  ?= 200
@@ -604,7 +604,7 @@ synth-dcbus:
 	ERC_STEP=model ERC_LIBS="$$libs" ERC_NETLIST=$(SYNTH_UNIT)/erc_core/results/asap7/erc_core/base/1_2_yosys.v \
 	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib sta -exit -no_init syn/dcbus.tcl > $(DCBUS_DIR)/chain/model.txt 2>&1 \
 	  || { tail -20 $(DCBUS_DIR)/chain/model.txt; echo "FAIL synth-dcbus: core model"; exit 1; }; \
-	out=$(DCBUS_DIR)/chain/timing_$(DCBUS_LAYER).txt; start=$$(date +%s); \
+	out=$(DCBUS_DIR)/chain/timing_$(DCBUS_LAYER).txt; \
 	ERC_STEP=column ERC_CORNER=WC ERC_LIBS="$$libs" ERC_NETLIST=$(DCBUS_DIR)/chain/column.v \
 	  ERC_MODEL=$(DCBUS_DIR)/chain/erc_core.lib ERC_SETRC=$$setrc ERC_LAYER=$(DCBUS_LAYER) \
 	  ERC_SPACING=$(DCBUS_SPACING) ERC_REPEATER=$(DCBUS_REPEATER) \
