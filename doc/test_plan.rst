@@ -1094,16 +1094,15 @@ Run                    Netlist                     Result                      W
 unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
                        TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
                                                    and 32 (BCR bursts) pass,
-                                                   seed 43 passes on this
-                                                   tree (122,910 checks, 25
-                                                   min), seed 31 started and
-                                                   not finished
+                                                   and on this tree seeds 31
+                                                   (26 min) and 43 (25 min)
+                                                   pass
 unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5 min 2 s, 11 MB
 1,000 crossings        TAG_BITS 6
 unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
                        TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
-Reset from X           erc_trig, N_DC 6,           passes                      about 1 min, 0.15 GB
-                       TAG_BITS 6
+Reset from X           erc_trig, N_DC 6,           passes, again on this       about 1 min, 0.15 GB
+                       TAG_BITS 6                  tree
 Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB

@@ -112,7 +112,7 @@ Every figure below was measured by the make target named.
 | `make synth-dcbus` | Fails. The DC bus chain of a TRIG column of 48 core rows misses the 25 ns crossing at WC by 16,389 ps (41,368 ps) with M5 wires and BUFx4 repeaters every 200 um, see the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in global routing and the core (erc_core, clk_bx at 40 MHz) in detailed routing, see the layout table below |
-| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seed 43 passes on this tree's netlist (122,910 checks, the count of RTL runs of that seed in other builds on this machine, 25 min). Seed 31 was started and had not finished when this was written. All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
+| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 pass on this tree's netlist (138,888 and 122,910 checks, the counts of RTL runs of those seeds in other builds on this machine, 26 and 25 min, 12 MB). All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
 | `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test on this tree's core netlist (41,437 cells) fails seeds 1 to 5 at cycle 11 (7 s to 12 s a seed, 42 MB): with the testbench clocks now right, each status of crossing 5 counts fewer accepted hits than on the RTL (known issues) |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 
@@ -309,11 +309,6 @@ other runs.
   runs. The netlist is the one
   the flow made for the erc_core layout of this tree, with the same
   parameters.
-- `make gate-trig` has not run seeds 31 and 43 of the 64-tag lines on the
-  current testbench, because each takes 14 to 40 minutes on the loaded
-  machine. Both were started on this tree's netlist (42,696 cells, as
-  before). Seed 43 passes (122,910 checks, 25 min), and seed 31 had not
-  finished when these results were written.
 - A trigger testbench run much shorter than the default 12,000 crossings
   can fail its own coverage checks, because it may see no command slip while
   a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
