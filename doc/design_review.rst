@@ -155,3 +155,20 @@ C1     high      A nibble is lost in the command input, and      The decoder rep
                                                                  left, and the guard sends a CMD_SLIP error      after a trigger symbol: the CMD_SLIP block and
                                                                  block.                                          the flag on both events of that trigger).
 =====  ========  ==============================================  ==============================================  =================================================
+
+Review of the DC bus chain timing
+=================================
+
+The request line and the bus word chain of a DC were timed over a column of
+48 core rows against the 25 ns crossing. The finding is listed below.
+
+=====  ========  ==============================================  ==============================================  =================================================
+ID     Severity  Failing case                                    Fix                                             Test or run
+=====  ========  ==============================================  ==============================================  =================================================
+T1     high      The regions request in the crossing of the      The chain nets are specified as column wires    make synth-dcbus (TRIG and DCBUS_BUILD=stream,
+                 registered broadcast, so a request of row 0     on M7 with BUFx12f repeaters every 200 um, a    WC, 48 core rows, the required wiring: +1,553 ps
+                 runs up the request line, a take of row 47      requirement on the chip integration (section    and +1,292 ps). The M5 wiring runs of the same
+                 and its word down the bus chain to the foot     2.5 of the readout document). A register every  target fail (-5,700 ps and -16,389 ps), which
+                 with no register. On M5 wires this takes 30.7   16 core rows is the fallback if the             shows that the target can fail.
+                 to 41.4 ns at WC.                               integration cannot meet it.
+=====  ========  ==============================================  ==============================================  =================================================
