@@ -158,11 +158,16 @@ while IFS=$'\t' read -r id status test note; do
     *) failed=$((failed + 1)); echo "FAIL $id $status $test $note" ;;
   esac
 done < "$summary"
-# MUTANT_RECORD=1 writes each status into the result column of the table
+# MUTANT_RECORD=1 writes each status into the result column of the table,
+# under a lock on its folder, so that single-row runs side by side keep each
+# other's results
 if [[ ${MUTANT_RECORD:-0} == 1 ]]; then
-  awk -F'\t' -v OFS='\t' 'FNR == NR { status[$1] = $2; next }
-    /^M[0-9]/ && ($1 in status) { print $1, $2, $3, $4, $5, $6, status[$1]; next } { print }' "$summary" "$table" > "$build/table.tsv" &&
-    mv "$build/table.tsv" "$table"
+  (
+    flock 9 || exit 1
+    awk -F'\t' -v OFS='\t' 'FNR == NR { status[$1] = $2; next }
+      /^M[0-9]/ && ($1 in status) { print $1, $2, $3, $4, $5, $6, status[$1]; next } { print }' "$summary" "$table" > "$build/table.tsv" &&
+      mv "$build/table.tsv" "$table"
+  ) 9< "${table%/*}" || { echo "FAIL the result column was not written"; exit 1; }
 fi
 
 echo "mutants: $(grep -c . "$summary") run, $killed killed, $proved proved equivalent, $waived waived, $open open, $failed failing, $(( $(date +%s) - started )) s"
