@@ -929,18 +929,33 @@ builds one simulator per row and takes several hours on eight cores.
 A survivor is proved equivalent, waived or listed open. The proofs are
 listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
 A reset-value mutant is proved by a SymbiYosys k-induction against the
-unchanged module, in which both copies power up alike. A mutant on a line that
-no build reads is shown by ``scripts/mutants_netlist.sh``, which requires the
-flattened and optimized Yosys netlist of every build holding the file to keep
-the same module items at the size of ``make elab``. The items are compared
-after sorting, because Yosys may write the same cells in another order when
-any line of the design changes. The check also compares the numbers Yosys
-gives its anonymous wires, which a mutant may shift without changing the
-logic. Since the region reductions this makes M79 fail it, so M79 is open
-until an equivalence check that ignores those names (eqy, or the Yosys
-equiv passes) settles it. At most two rows are waived, each with its
-reason in ``dv/mutants/waivers.tsv``. An open row names the test that will
-kill it in ``dv/mutants/open.tsv``.
+unchanged module, in which both copies power up alike. At most two rows are
+waived, each with its reason in ``dv/mutants/waivers.tsv``. An open row names
+the test or proof that will settle it in ``dv/mutants/open.tsv``.
+
+A mutant whose change no reader in its build can see is shown by
+``scripts/mutants_netlist.sh``, an equivalence check of the design and the
+mutant with the Yosys equiv passes. Both copies of every build that holds the
+file are read at the size of ``make elab`` and flattened, and RAMs are mapped
+to flops. Each register keeps the name of its RTL variable, and every other
+internal name is dropped. Every register bit is then cut into an input, its
+present value, and outputs for its next value, its clock and its
+asynchronous reset. ``equiv_make`` pairs the two netlists by port name, so
+every register bit and every output of the build is a proof point.
+``opt_merge`` joins the logic that both copies hold alike, which settles
+every point the mutant leaves unchanged, and ``equiv_simple -undef`` proves
+each remaining point from the present register values and the inputs, which
+both copies share. An X of the design may match any value, and a point where
+the mutant gives an X and the design a value fails, so a mutant that reads
+past the end of a vector is never shown equivalent. A register that only one
+copy holds, a point left unproved or a build that does not elaborate fails
+the check.
+
+Because every register is matched, the check shows that equal present states
+give equal next states, clocks and outputs, so the copies stay equal from a
+common power-up state under every order of clock edges. It cannot show a
+mutant equivalent whose registers hold different values that nothing reads,
+such as a changed reset value, and such a row needs a k-induction proof.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
@@ -1041,6 +1056,31 @@ The size generalizes for these reasons:
 A bounded run of the same harness finds the FIFO overflowing at step 20 when
 the bus is enabled with one place less subtracted (``>=`` for ``>`` in the
 credit compare).
+
+M164 survived ``unit-sort``. It runs the shift loop of the erc_sort_frame
+output buffer one place past the end, so the last entry takes an X where the
+design keeps its value. Each shift also takes one hit off the count, so the
+entries that differ always lie at or above the count, where no item reads
+them. ``dv/mutants/M164_equiv.sby`` proves this by k-induction on a buffer of
+4 entries, with the X as a free value and the group count at most the group
+size, as erc_sort_group asserts. When the loop instead stops one place early,
+a bounded run of the same harness finds a hit that differs.
+
+M165 survived ``unit-sort``. It sets the erc_sort stall flag out of reset,
+but the flag is read only where the arrival stage holds an entry, and the
+load of the first entry clears it. ``dv/mutants/M165_equiv.sby`` runs the
+mutant copy of erc_sort with the flag of the design written beside it and
+proves by k-induction that the mutant counts a stall in exactly the cycles
+where the design would.
+When the clear at a load is mutated instead, the induction fails.
+
+M84 is open. It resets the matrix configuration register to all ones, a
+valid request with the NOP code, where the design resets it to an invalid
+request. erc_core decodes the request only into writes, reads and auto-mask
+clears, and the NOP sets none of them, so no region or response sees the
+change. The netlist check cannot show it because the register itself
+differs during reset, and a k-induction proof on a core behind both
+registers is owed.
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
 the README's known issues). On the shared machine, at a load of 20 to 27 on

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutants_netlist.sh : netlist identity of a mutant and its build
+# mutants_netlist.sh : equivalence check of a mutant and its build
 # =============================================================================
-# A mutant whose line only drives logic that its build never reads leaves the
-# optimized netlist unchanged. Both copies are read by Yosys at the size of
-# make elab, flattened and optimized, and the written netlists must hold the
-# same module items.
+# Both copies are read by Yosys at the size of make elab and flattened. Each
+# register keeps a name taken from its RTL variable and is turned into an
+# input (its present value) and outputs (its next value, clock and reset),
+# and every other internal wire is made anonymous. The Yosys equiv passes then
+# match the two netlists on their ports, so every register and every output is
+# a proof point, and a point that is unmatched or not proved fails the check.
 set -euo pipefail
 
 build=${1:?usage: mutants_netlist.sh BUILD_DIR ID}
 id=${2:?usage: mutants_netlist.sh BUILD_DIR ID}
 table=dv/mutants/table.tsv
-
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n "$row" ]] || { echo "FAIL $id: no row"; exit 1; }
 IFS=$'\t' read -r _ file line old new _ <<< "$row"
@@ -21,25 +22,85 @@ at=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1 || true)
 [[ "$(sed -n "${line}p" "$file")" == "$old" ]] && at=$line
 [[ $(printf '%s\n' "$at" | grep -c .) -eq 1 ]] || { echo "FAIL $id: line not found once in $file"; exit 1; }
 
-# The unmutated netlists are kept per state of rtl/ and shared by all rows
-gold=$build/gold_$(cat rtl/*.sv rtl/*.f | md5sum | cut -c1-12)
 dir=$build/$id
+
+# -----------------------------------------------------------------------------
+# Register names
+# -----------------------------------------------------------------------------
+# Prints the old and new name of each register output. Most keep the name of
+# their variable. Where Yosys gave the output its own name, the variable is
+# taken from it: $driver$<variable> from read_slang, $memory\<memory>[<word>]$<n>
+# and $\<memory>$rdreg[<port>]$q from memory_map. The number n is dropped,
+# because it shifts whenever any line of the design changes.
+register_names() {
+  awk '{
+    name = $0
+    sub(/^[^\/]*\//, "", name)
+    old = name
+    if (sub(/^\$driver\$/, "", name)) { }
+    else if (sub(/^\$memory\\/, "", name)) sub(/\$[0-9]+$/, "", name)
+    else if (sub(/^\$\\/, "", name)) { }
+    else if (name ~ /^\$/) { print "no register name for " old > "/dev/stderr"; bad = 1; next }
+    print old "\t" name
+  } END { exit bad }' "$1"
+}
+
+# -----------------------------------------------------------------------------
+# Netlist of one side
+# -----------------------------------------------------------------------------
+flops='t:$*ff t:$*ffe %u t:$*ffce %u t:$dffsr %u t:$dffsre %u t:$*latch %u t:$*latchsr %u'
+
+prepare() {
+  local side=$1 top=$2 params=$3 list=$4
+  [[ -s "$side/$top.il" ]] && return 0
+  (cd "$side" && yosys -q -l "$top.read.log" -p "read_slang --ignore-assertions --top $top $params -f $list; \
+    hierarchy -check -top $top; proc; flatten; hierarchy -top $top; memory -nomap; memory_map; opt_clean; \
+    select -assert-none t:\$mem* t:\$memrd* t:\$memwr* t:\$meminit*; \
+    select -write $top.flops.txt $flops %x:+[Q] w:* %i; \
+    write_rtlil $top.raw.il") > /dev/null || { tail -20 "$side/$top.read.log"; return 1; }
+
+  register_names "$side/$top.flops.txt" > "$side/$top.names.tsv" || return 1
+  if [[ -n "$(cut -f2 "$side/$top.names.tsv" | sort | uniq -d)" ]]; then
+    echo "two registers share a name in $side"; return 1
+  fi
+  awk -F'\t' '$1 != $2 { printf "rename %s %s\n", $1, $2 }' "$side/$top.names.tsv" > "$side/$top.rename.ys"
+  cut -f2 "$side/$top.names.tsv" | LC_ALL=C sort > "$side/$top.registers"
+
+  # The registers are cut bit by bit, because expose takes only a wire that
+  # flops drive whole. A constant async load (the reset synchronizers) is
+  # first made an async reset, which expose takes. Bits that no flop drives
+  # are register bits that opt_clean removed because nothing reads them, and
+  # they are left X.
+  (cd "$side" && yosys -q -l "$top.prep.log" -p "read_rtlil $top.raw.il; \
+    select -set registers $flops %x:+[Q] w:* %i; rename -hide w:* x:* %d @registers %d; \
+    cd $top; script $top.rename.ys; cd; \
+    opt_dff -nodffe -nosdff t:\$aldff; dffunmap; splitnets; \
+    expose -evert-dff t:\$dff t:\$adff %u; setattr -unset keep t:\$dff t:\$adff %u; \
+    rename -hide w:* x:* %d; setundef -undriven -undef; opt_clean; \
+    select -assert-none $flops; select -write $top.ports x:*; write_rtlil $top.il") > /dev/null \
+    || { tail -20 "$side/$top.prep.log"; return 1; }
+}
+
+# -----------------------------------------------------------------------------
+# Copies
+# -----------------------------------------------------------------------------
+# The unmutated netlists are kept per state of rtl/ and of the netlist steps,
+# and shared by all rows
+gold=$build/gold_$( (cat rtl/*.sv rtl/*.f; declare -f register_names prepare) | md5sum | cut -c1-12)
 rm -rf "$dir"
 mkdir -p "$dir/gate" "$gold"
 cp -r rtl "$dir/gate/"
 [[ -d "$gold/rtl" ]] || cp -r rtl "$gold/"
 awk -v n="$at" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/gate/$file"
 
-# Module items of a flattened netlist in sorted order. Yosys may write the
-# same cells in another order when any line of the design changes, and the
-# order of module items carries no meaning, so the items are compared as a set.
-items() {
-  awk '/^[^ ]|^  [^ ]/ { if (block != "") print block; block = $0; next } { block = block "\x01" $0 } END { print block }' "$1" |
-    LC_ALL=C sort
-}
-
-# Every build that holds the file is checked, because a line can be live in
-# one build only
+# -----------------------------------------------------------------------------
+# Equivalence of every build that holds the file
+# -----------------------------------------------------------------------------
+# opt_merge joins the cells that both sides hold alike, which proves every
+# point that the mutant leaves unchanged without a SAT call. equiv_simple
+# -undef then lets an X of the design match any value, and fails a point
+# where the mutant gives an X and the design a value.
+# A line can be live in one build only, so both are checked where both hold it
 checked=0
 for list in rtl/erc_trig.f rtl/erc_stream.f; do
   grep -qx -F -- "$file" "$list" || continue
@@ -49,21 +110,32 @@ for list in rtl/erc_trig.f rtl/erc_stream.f; do
     top=erc_stream_top params="-G N_CCOL=1 -G N_CROW=2"
   fi
   for side in "$gold" "$dir/gate"; do
-    [[ -s "$side/$top.v" ]] && continue
-    (cd "$side" && yosys -q -l "$top.log" -p "read_slang --ignore-assertions --top $top $params -f $list; \
-      hierarchy -check -top $top; proc; flatten; memory_map; opt -purge; write_verilog -noattr $top.v") \
-      > /dev/null || { tail -20 "$side/$top.log"; echo "FAIL $id: $top does not elaborate in $side"; exit 1; }
+    prepare "$side" "$top" "$params" "$list" || { echo "FAIL $id: $top does not elaborate in $side"; exit 1; }
   done
-  for side in "$gold" "$dir/gate"; do
-    [[ $(grep -c '^module ' "$side/$top.v") -eq 1 ]] || { echo "FAIL $id: $side/$top.v is not one flat module"; exit 1; }
-    items "$side/$top.v" > "$side/$top.items"
-  done
-  if ! cmp -s "$gold/$top.items" "$dir/gate/$top.items"; then
-    echo "FAIL $id: netlist of $top changed"
+
+  # Unmatched registers and ports
+  if ! cmp -s "$gold/$top.registers" "$dir/gate/$top.registers"; then
+    diff "$gold/$top.registers" "$dir/gate/$top.registers" | head -20
+    echo "FAIL $id: registers of $top differ"
     exit 1
   fi
+  if ! cmp -s <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports"); then
+    diff <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports") | head -20
+    echo "FAIL $id: register bits of $top differ"
+    exit 1
+  fi
+
+  if ! yosys -q -l "$dir/$top.equiv.log" -p "read_rtlil $gold/$top.il; rename $top gold; \
+      read_rtlil $dir/gate/$top.il; rename $top gate; \
+      equiv_make gold gate equiv; hierarchy -top equiv; \
+      opt_merge; opt_clean; equiv_simple -undef; equiv_status -assert" > /dev/null; then
+    grep -A20 'unproven \$equiv' "$dir/$top.equiv.log" | head -30
+    echo "FAIL $id: $top not proved equivalent"
+    exit 1
+  fi
+  grep -m1 'Found [0-9]* \$equiv cells' "$dir/$top.equiv.log" || true
   checked=$((checked + 1))
 done
 
 [[ $checked -gt 0 ]] || { echo "FAIL $id: $file is in no build"; exit 1; }
-echo "PASS $id: netlists of the $checked builds that hold $file unchanged"
+echo "PASS $id: equivalent in the $checked builds that hold $file"
