@@ -1074,6 +1074,14 @@ proves by k-induction that the mutant counts a stall in exactly the cycles
 where the design would.
 When the clear at a load is mutated instead, the induction fails.
 
+M109 survived ``unit-trig``. It sets the target crossing of the erc_trig
+BCID table out of reset, but the target is read only once the first crossing
+strobe has started the writes, and that strobe loads it in both copies.
+``dv/mutants/M109_equiv.sby`` runs the mutant copy with the target register
+of the design written beside it and proves by k-induction that both give the
+same write step and restart. When the strobe instead loads the target one
+crossing off, a bounded run of the same harness fails.
+
 M84 is open. It resets the matrix configuration register to all ones, a
 valid request with the NOP code, where the design resets it to an invalid
 request. erc_core decodes the request only into writes, reads and auto-mask
