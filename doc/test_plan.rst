@@ -957,6 +957,19 @@ common power-up state under every order of clock edges. It cannot show a
 mutant equivalent whose registers hold different values that nothing reads,
 such as a changed reset value, and such a row needs a k-induction proof.
 
+M79 ties the STREAM pool alias, which the STREAM region does not read. The
+check proves it equivalent on both builds: 59,150 points of erc_top and
+88,484 of erc_stream_top, each settled by ``opt_merge``. The run took
+21 min 54 s and 2.5 GB with the erc_top netlist of the design already
+prepared, on a machine where the check had about a tenth of a core. M02, a killed row in the same file, was run to show that the check
+fails. After ``opt_merge`` 2,168 points of erc_top were left to
+``equiv_simple``, and when the session ended it had failed to prove 32 of
+them (the first ``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run
+was stopped before it finished, so it printed no verdict, but any point it
+cannot prove fails ``equiv_status -assert``.
+M81 and M95 were shown on this tree by the comparison of netlist items that
+the check replaced and have not been run with it.
+
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
 at the crossing written last before the reset and with the base that the
@@ -970,39 +983,37 @@ compared, and it fails for M153 and M155.
 
 ``MUTANT_RECORD=1 scripts/mutants_run.sh`` writes the status of each row it
 ran into the result column of the table. An empty result is a row that has
-not run with it.
+not run with it. Runs of single rows side by side write the column under a
+lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
 the state of each on this tree. The rows M01 to M51 are counted from the run
 of ``make mutants`` given in the README. The fill rows of ``unit-eoc``,
 ``unit-link``, M80 and M168 are counted from earlier runs of
 ``scripts/mutants_run.sh`` on this design, and the other fill rows from its
-runs with ``MUTANT_RECORD=1``, three at a time, which wrote the result column.
-A row proved equivalent counts as such whether or not its test was run.
-Earlier runs also killed some of the ``unit-trig``, ``unit-sort`` and
-``unit-guard`` rows that have no result here, but their ids were not kept, so
-these rows count as without a result until they run again.
+runs with ``MUTANT_RECORD=1``, which wrote the result column. A row proved
+equivalent counts as such whether or not its test was run.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
-``unit-region``       16     13       2            0        1      0
-``unit-trig``         25     6        0            0        0      19
-``unit-guard``        13     11       0            1        0      1
+``unit-region``       16     13       3            0        0      0
+``unit-trig``         25     22       1            0        2      0
+``unit-guard``        13     12       0            1        0      0
 ``unit-cfg``          4      4        0            0        0      0
 ``unit-eoc``          14     13       1            0        0      0
-``unit-dcol``         7      3        1            0        0      3
+``unit-dcol``         7      5        1            0        1      0
 ``unit-evb``          10     10       0            0        0      0
-``unit-sort``         28     9        3            0        0      16
+``unit-sort``         28     23       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
 ``top-nominal``       5      2        0            0        0      3
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      0        1            0        0      3
-Total                 169    107      14           2        1      45
+``stream-overload``   4      2        1            0        0      1
+Total                 169    142      18           2        3      4
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1082,6 +1093,19 @@ of the design written beside it and proves by k-induction that both give the
 same write step and restart. When the strobe instead loads the target one
 crossing off, a bounded run of the same harness fails.
 
+M104 is open. It loads the replace flag of erc_trig_sweep in every state but
+the issue state, so in the first arm cycle of a new tag it still holds the
+abort flag of the tag before, where the design holds 0. The sweep changes
+only when the crossing strobe falls in that cycle, and the mutant survived
+every ``unit-trig`` run. A ``unit-trig`` case that issues a tag right after
+an aborted one at every phase of the crossing will kill it, unless erc_trig
+never lets the two meet, which a proof on erc_trig would then show.
+
+M105 is open. It runs the column compare loop of erc_trig_sweep one index
+past N_DC. The extra write is out of range and dropped, and the extra read
+feeds only that write, so no register should change. A run of the netlist
+check on the TRIG build is owed.
+
 M84 is open. It resets the matrix configuration register to all ones, a
 valid request with the NOP code, where the design resets it to an invalid
 request. erc_core decodes the request only into writes, reads and auto-mask
@@ -1091,10 +1115,26 @@ differs during reset, and a k-induction proof on a core behind both
 registers is owed.
 
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
-the README's known issues). On the shared machine, at a load of 20 to 27 on
-eight cores, a row took from 66 s (``unit-evb``) to 1,472 s
-(``top-nominal``) with three at a time, so the whole table was not run and
-its wall time at ``MUTANT_JOBS=3`` is not measured.
+the README's known issues). That run has not been made on this tree, because
+it takes about ten lane-hours on the shared machine. The 45 fill rows that
+had no result were run with ``MUTANT_RECORD=1 scripts/mutants_run.sh``, one
+row per run on two lanes, cheapest first, at a load of 19 to 35 on eight
+cores, most of it from jobs at a higher priority. Their wall times are
+listed below.
+
+====================  =====  ==================
+Test                  Rows   Wall time a row
+====================  =====  ==================
+``unit-guard``        1      76 s
+``unit-sort``         16     57 to 335 s
+``unit-trig``         19     86 to 1,064 s
+``unit-dcol``         3      472 to 542 s
+``stream-overload``   2      1,258 to 1,290 s
+====================  =====  ==================
+
+M172 (``stream-overload``) and M69 (``top-nominal``) were still running
+when the session ended and have no result. M70 and M71 (``top-nominal``)
+were not started, because a ``top-nominal`` row takes 20 to 25 minutes.
 
 Netlist and layout
 ==================
