@@ -947,9 +947,10 @@ every point the mutant leaves unchanged, and ``equiv_simple -undef`` proves
 each remaining point from the present register values and the inputs, which
 both copies share. An X of the design may match any value, and a point where
 the mutant gives an X and the design a value fails, so a mutant that reads
-past the end of a vector is never shown equivalent. A register that only one
-copy holds, a point left unproved or a build that does not elaborate fails
-the check.
+past the end of a vector is never shown equivalent. A mutant that only gives
+a value where the design has an X counts as equivalent. A register that only
+one copy holds, a point left unproved or a build that does not elaborate
+fails the check.
 
 Because every register is matched, the check shows that equal present states
 give equal next states, clocks and outputs, so the copies stay equal from a
@@ -961,14 +962,16 @@ M79 ties the STREAM pool alias, which the STREAM region does not read. The
 check proves it equivalent on both builds: 59,150 points of erc_top and
 88,484 of erc_stream_top, each settled by ``opt_merge``. The run took
 21 min 54 s and 2.5 GB with the erc_top netlist of the design already
-prepared, on a machine where the check had about a tenth of a core. M02, a killed row in the same file, was run to show that the check
-fails. After ``opt_merge`` 2,168 points of erc_top were left to
-``equiv_simple``, and when the session ended it had failed to prove 32 of
-them (the first ``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run
-was stopped before it finished, so it printed no verdict, but any point it
-cannot prove fails ``equiv_status -assert``.
-M81 and M95 were shown on this tree by the comparison of netlist items that
-the check replaced and have not been run with it.
+prepared, on a machine where the check often had about 6 % of a core.
+
+M02, a killed row in the same file, was run to show that the check fails.
+After ``opt_merge`` 2,168 points of erc_top were left to ``equiv_simple``,
+and when the session ended it had failed to prove 32 of them (the first
+``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run was stopped
+before it finished, so it printed no verdict, but any point it cannot prove
+fails ``equiv_status -assert``. M81 and M95 were shown on this tree by the
+comparison of netlist items that the check replaced and have not been run
+with it.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
