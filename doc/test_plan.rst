@@ -1002,7 +1002,7 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
 ``unit-region``       16     13       3            0        0      0
-``unit-trig``         25     22       1            0        2      0
+``unit-trig``         25     22       2            0        1      0
 ``unit-guard``        13     12       0            1        0      0
 ``unit-cfg``          4      4        0            0        0      0
 ``unit-eoc``          14     13       1            0        0      0
@@ -1012,11 +1012,11 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
-``top-nominal``       5      2        0            0        0      3
+``top-nominal``       5      2        0            0        1      2
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      2        1            0        0      1
-Total                 169    142      18           2        3      4
+``stream-overload``   4      2        1            0        1      0
+Total                 169    142      19           2        4      2
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1104,10 +1104,23 @@ every ``unit-trig`` run. A ``unit-trig`` case that issues a tag right after
 an aborted one at every phase of the crossing will kill it, unless erc_trig
 never lets the two meet, which a proof on erc_trig would then show.
 
-M105 is open. It runs the column compare loop of erc_trig_sweep one index
-past N_DC. The extra write is out of range and dropped, and the extra read
-feeds only that write, so no register should change. A run of the netlist
-check on the TRIG build is owed.
+M105 survived ``unit-trig``. It runs the column compare loop of
+erc_trig_sweep one index past N_DC. The extra write is out of range and
+dropped, and the extra read feeds only that write. The netlist check proves
+it equivalent on the TRIG build, which alone holds the file (59,150 points,
+each settled by ``opt_merge``, 5 min 9 s and 1.9 GB).
+
+M69 is open. While the matrix is in reset its timestamp is loaded from the
+periphery seed, and the mutant seeds it with the count less one where the
+design uses the count plus one. After a matrix reset alone the matrix
+timestamp then runs two crossings behind the count. ``top-nominal`` resets
+the matrix only before the periphery counts, where both seeds are 0, so it
+survived. ``top-reset_bx``, the case with a matrix reset alone in
+mid-traffic, should kill it and was not run on it.
+
+M172 is open. It ties the sweep input of the STREAM end-of-column buffers to
+all ones, and erc_eoc reads that input only in its TRIG branch. A run of the
+netlist check on the STREAM build is owed.
 
 M84 is open. It resets the matrix configuration register to all ones, a
 valid request with the NOP code, where the design resets it to an invalid
@@ -1132,12 +1145,12 @@ Test                  Rows   Wall time a row
 ``unit-sort``         16     57 to 335 s
 ``unit-trig``         19     86 to 1,064 s
 ``unit-dcol``         3      472 to 542 s
-``stream-overload``   2      1,258 to 1,290 s
+``stream-overload``   3      886 to 1,290 s
+``top-nominal``       1      820 s
 ====================  =====  ==================
 
-M172 (``stream-overload``) and M69 (``top-nominal``) were still running
-when the session ended and have no result. M70 and M71 (``top-nominal``)
-were not started, because a ``top-nominal`` row takes 20 to 25 minutes.
+M70 and M71 (``top-nominal``) were not started, because a ``top-nominal``
+row takes 14 to 25 minutes and could not finish within the session.
 
 Netlist and layout
 ==================
