@@ -374,10 +374,10 @@ other runs.
   M165 and M109 were run one at a time (59 s, 2 min 13 s and 3 s under
   load), and those of M53, M169, M123, M124 and M154 in earlier sessions on
   the same RTL. The netlist equivalence check proved M79 on both builds
-  (22 min, 2.5 GB) and M105 on the TRIG build (5 min, 1.9 GB). A run on M02, a killed row in the same file, had failed
-  to prove 32 points of erc_top when it was stopped unfinished, so the check
-  has not yet been seen to print FAIL. M81 and M95 were not rerun with the
-  new check.
+  (22 min, 2.5 GB) and M105 on the TRIG build (5 min, 1.9 GB). A run on M02,
+  a killed row in the same file, had failed to prove 32 points of erc_top
+  when it was stopped unfinished, so the check has not yet been seen to
+  print its own FAIL verdict. M81 and M95 were not rerun with the new check.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
   power-up value. A status read should not reach it, because the command
