@@ -1085,8 +1085,8 @@ but the flag is read only where the arrival stage holds an entry, and the
 load of the first entry clears it. ``dv/mutants/M165_equiv.sby`` runs the
 mutant copy of erc_sort with the flag of the design written beside it and
 proves by k-induction that the mutant counts a stall in exactly the cycles
-where the design would.
-When the clear at a load is mutated instead, the induction fails.
+where the design would. When the clear at a load is mutated instead, the
+induction fails.
 
 M109 survived ``unit-trig``. It sets the target crossing of the erc_trig
 BCID table out of reset, but the target is read only once the first crossing
@@ -1101,7 +1101,7 @@ the issue state, so in the first arm cycle of a new tag it still holds the
 abort flag of the tag before, where the design holds 0. The sweep changes
 only when the crossing strobe falls in that cycle, and the mutant survived
 every ``unit-trig`` run. A ``unit-trig`` case that issues a tag right after
-an aborted one at every phase of the crossing will kill it, unless erc_trig
+an aborted one at every phase of the crossing should kill it, unless erc_trig
 never lets the two meet, which a proof on erc_trig would then show.
 
 M105 survived ``unit-trig``. It runs the column compare loop of
@@ -1113,9 +1113,9 @@ each settled by ``opt_merge``, 5 min 9 s and 1.9 GB).
 M69 is open. While the matrix is in reset its timestamp is loaded from the
 periphery seed, and the mutant seeds it with the count less one where the
 design uses the count plus one. After a matrix reset alone the matrix
-timestamp then runs two crossings behind the count. ``top-nominal`` resets
-the matrix only before the periphery counts, where both seeds are 0, so it
-survived. ``top-reset_bx``, the case with a matrix reset alone in
+timestamp then runs two crossings behind the count. Read from the case and
+not traced, ``top-nominal`` resets the matrix only before the periphery
+counts, where both seeds are 0, which would explain the survival. ``top-reset_bx``, the case with a matrix reset alone in
 mid-traffic, should kill it and was not run on it.
 
 M172 is open. It ties the sweep input of the STREAM end-of-column buffers to

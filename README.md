@@ -367,7 +367,7 @@ other runs.
   after an aborted one at every phase of the crossing, or a proof that
   erc_trig never lets the two meet. M69 seeds the matrix timestamp two
   crossings behind the count after a matrix reset alone, which top-nominal
-  does not make, and `top-reset_bx` should kill it but was not run on it.
+  appears not to make, and `top-reset_bx` should kill it but was not run on it.
   M172 ties an input that the STREAM end-of-column buffer does not read and
   needs a run of the netlist check on the STREAM build.
 - `make mutant-equiv` was not run whole on this tree. The proofs of M164,
