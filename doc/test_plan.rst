@@ -1015,8 +1015,8 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``top-nominal``       5      2        0            0        1      2
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      2        1            0        1      0
-Total                 169    142      19           2        4      2
+``stream-overload``   4      2        2            0        0      0
+Total                 169    142      20           2        3      2
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1118,9 +1118,11 @@ not traced, ``top-nominal`` resets the matrix only before the periphery
 counts, where both seeds are 0, which would explain the survival. ``top-reset_bx``, the case with a matrix reset alone in
 mid-traffic, should kill it and was not run on it.
 
-M172 is open. It ties the sweep input of the STREAM end-of-column buffers to
-all ones, and erc_eoc reads that input only in its TRIG branch. A run of the
-netlist check on the STREAM build is owed.
+M172 survived ``stream-overload``. It ties the sweep input of the STREAM
+end-of-column buffers to all ones, and erc_eoc reads that input only in its
+TRIG branch. The netlist check proves it equivalent on the STREAM build,
+which alone holds the file (88,484 points, each settled by ``opt_merge``,
+4 min 28 s and 2.5 GB).
 
 M84 is open. It resets the matrix configuration register to all ones, a
 valid request with the NOP code, where the design resets it to an invalid

@@ -100,8 +100,8 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 29 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The core hit proof (`make formal-core_hits`) is undecided and listed as XFAIL, not run (known issues). Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 19 proved equivalent, 2 waived, 4 open (M69, M84, M104, M172) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 19 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79 and M105 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`), and M81 and M95 by unchanged netlists, not yet rerun with that check. Not run whole (known issues) |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 20 proved equivalent, 2 waived, 3 open (M69, M84, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
+| `make mutant-equiv` | 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`), and M81 and M95 by unchanged netlists, not yet rerun with that check. Not run whole (known issues) |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds (the figures the report prints on this tree), and 37 of 37 cover point bins. Five files are below 90 % of lines or branches, each listed in `doc/test_plan.rst`: erc_cmd_align, erc_core, erc_pool, erc_stream_top and erc_trig_bcid |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | 12.16 encoded bits per pixel hit on the 48-column slice on the reference model (target 14). The run of 50,000 crossings on the RTL slice was not finished (known issues) |
@@ -368,13 +368,12 @@ other runs.
   erc_trig never lets the two meet. M69 seeds the matrix timestamp two
   crossings behind the count after a matrix reset alone, which top-nominal
   appears not to make, and `top-reset_bx` should kill it but was not run on it.
-  M172 ties an input that the STREAM end-of-column buffer does not read and
-  needs a run of the netlist check on the STREAM build.
 - `make mutant-equiv` was not run whole on this tree. The proofs of M164,
   M165 and M109 were run one at a time (59 s, 2 min 13 s and 3 s under
   load), and those of M53, M169, M123, M124 and M154 in earlier sessions on
   the same RTL. The netlist equivalence check proved M79 on both builds
-  (22 min, 2.5 GB) and M105 on the TRIG build (5 min, 1.9 GB). A run on M02,
+  (22 min, 2.5 GB), M105 on the TRIG build (5 min, 1.9 GB) and M172 on the
+  STREAM build (4.5 min, 2.5 GB). A run on M02,
   a killed row in the same file, had failed to prove 32 points of erc_top
   when it was stopped unfinished, so the check has not yet been seen to
   print its own FAIL verdict. M81 and M95 were not rerun with the new check.
