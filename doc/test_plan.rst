@@ -970,8 +970,9 @@ and when the session ended it had failed to prove 32 of them (the first
 ``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run was stopped
 before it finished, so it printed no verdict, but any point it cannot prove
 fails ``equiv_status -assert``. M81 and M95 were shown on this tree by the
-comparison of netlist items that the check replaced and have not been run
-with it.
+comparison of netlist items that the check replaced. A run of the check on
+M81 proved erc_top (59,150 points) and was stopped before erc_stream_top
+finished, and one on M95 was stopped before it finished.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,

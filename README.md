@@ -376,7 +376,10 @@ other runs.
   STREAM build (4.5 min, 2.5 GB). A run on M02,
   a killed row in the same file, had failed to prove 32 points of erc_top
   when it was stopped unfinished, so the check has not yet been seen to
-  print its own FAIL verdict. M81 and M95 were not rerun with the new check.
+  print its own FAIL verdict. A rerun of M81 proved erc_top (59,150 points)
+  and was stopped before erc_stream_top finished, and one of M95 was stopped
+  before it finished, so both still stand on the earlier comparison of
+  netlist items.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
   power-up value. A status read should not reach it, because the command
