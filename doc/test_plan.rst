@@ -1391,18 +1391,50 @@ builds one simulator per row and takes several hours on eight cores.
 A survivor is proved equivalent, waived or listed open. The proofs are
 listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
 A reset-value mutant is proved by a SymbiYosys k-induction against the
-unchanged module, in which both copies power up alike. A mutant on a line that
-no build reads is shown by ``scripts/mutants_netlist.sh``, which requires the
-flattened and optimized Yosys netlist of every build holding the file to keep
-the same module items at the size of ``make elab``. The items are compared
-after sorting, because Yosys may write the same cells in another order when
-any line of the design changes. The check also compares the numbers Yosys
-gives its anonymous wires, which a mutant may shift without changing the
-logic. Since the region reductions this makes M79 fail it, so M79 is open
-until an equivalence check that ignores those names (eqy, or the Yosys
-equiv passes) settles it. At most two rows are waived, each with its
-reason in ``dv/mutants/waivers.tsv``. An open row names the test that will
-kill it in ``dv/mutants/open.tsv``.
+unchanged module, in which both copies power up alike. At most two rows are
+waived, each with its reason in ``dv/mutants/waivers.tsv``. An open row names
+the test or proof that will settle it in ``dv/mutants/open.tsv``.
+
+A mutant whose change no reader in its build can see is shown by
+``scripts/mutants_netlist.sh``, an equivalence check of the design and the
+mutant with the Yosys equiv passes. Both copies of every build that holds the
+file are read at the size of ``make elab`` and flattened, and RAMs are mapped
+to flops. Each register keeps the name of its RTL variable, and every other
+internal name is dropped. Every register bit is then cut into an input, its
+present value, and outputs for its next value, its clock and its
+asynchronous reset. ``equiv_make`` pairs the two netlists by port name, so
+every register bit and every output of the build is a proof point.
+``opt_merge`` joins the logic that both copies hold alike, which settles
+every point the mutant leaves unchanged, and ``equiv_simple -undef`` proves
+each remaining point from the present register values and the inputs, which
+both copies share. An X of the design may match any value, and a point where
+the mutant gives an X and the design a value fails, so a mutant that reads
+past the end of a vector is never shown equivalent. A mutant that only gives
+a value where the design has an X counts as equivalent. A register that only
+one copy holds, a point left unproved or a build that does not elaborate
+fails the check.
+
+Because every register is matched, the check shows that equal present states
+give equal next states, clocks and outputs, so the copies stay equal from a
+common power-up state under every order of clock edges. It cannot show a
+mutant equivalent whose registers hold different values that nothing reads,
+such as a changed reset value, and such a row needs a k-induction proof.
+
+M79 ties the STREAM pool alias, which the STREAM region does not read. The
+check proves it equivalent on both builds: 59,150 points of erc_top and
+88,484 of erc_stream_top, each settled by ``opt_merge``. The run took
+21 min 54 s and 2.5 GB with the erc_top netlist of the design already
+prepared, on a machine where the check often had about 6 % of a core.
+
+M02, a killed row in the same file, was run to show that the check fails.
+After ``opt_merge`` 2,168 points of erc_top were left to ``equiv_simple``,
+and when the session ended it had failed to prove 32 of them (the first
+``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run was stopped
+before it finished, so it printed no verdict, but any point it cannot prove
+fails ``equiv_status -assert``. M81 and M95 were shown on this tree by the
+comparison of netlist items that the check replaced. A run of the check on
+M81 proved erc_top (59,150 points) and was stopped before erc_stream_top
+finished, and one on M95 was stopped before it finished.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
@@ -1417,39 +1449,37 @@ compared, and it fails for M153 and M155.
 
 ``MUTANT_RECORD=1 scripts/mutants_run.sh`` writes the status of each row it
 ran into the result column of the table. An empty result is a row that has
-not run with it.
+not run with it. Runs of single rows side by side write the column under a
+lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
 the state of each on this tree. The rows M01 to M51 are counted from the run
 of ``make mutants`` given in the README. The fill rows of ``unit-eoc``,
 ``unit-link``, M80 and M168 are counted from earlier runs of
 ``scripts/mutants_run.sh`` on this design, and the other fill rows from its
-runs with ``MUTANT_RECORD=1``, three at a time, which wrote the result column.
-A row proved equivalent counts as such whether or not its test was run.
-Earlier runs also killed some of the ``unit-trig``, ``unit-sort`` and
-``unit-guard`` rows that have no result here, but their ids were not kept, so
-these rows count as without a result until they run again.
+runs with ``MUTANT_RECORD=1``, which wrote the result column. A row proved
+equivalent counts as such whether or not its test was run.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
-``unit-region``       16     13       2            0        1      0
-``unit-trig``         25     6        0            0        0      19
-``unit-guard``        13     11       0            1        0      1
+``unit-region``       16     13       3            0        0      0
+``unit-trig``         25     22       2            0        1      0
+``unit-guard``        13     12       0            1        0      0
 ``unit-cfg``          4      4        0            0        0      0
 ``unit-eoc``          14     13       1            0        0      0
-``unit-dcol``         7      3        1            0        0      3
+``unit-dcol``         7      5        1            0        1      0
 ``unit-evb``          10     10       0            0        0      0
-``unit-sort``         28     9        3            0        0      16
+``unit-sort``         28     23       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
-``top-nominal``       5      2        0            0        0      3
+``top-nominal``       5      2        0            0        1      2
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
-``stream-overload``   4      0        1            0        0      3
-Total                 169    107      14           2        1      45
+``stream-overload``   4      2        2            0        0      0
+Total                 169    142      20           2        3      2
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1504,11 +1534,88 @@ A bounded run of the same harness finds the FIFO overflowing at step 20 when
 the bus is enabled with one place less subtracted (``>=`` for ``>`` in the
 credit compare).
 
+M164 survived ``unit-sort``. It runs the shift loop of the erc_sort_frame
+output buffer one place past the end, so the last entry takes an X where the
+design keeps its value. Each shift also takes one hit off the count, so the
+entries that differ always lie at or above the count, where no item reads
+them. ``dv/mutants/M164_equiv.sby`` proves this by k-induction on a buffer of
+4 entries, with the X as a free value and the group count at most the group
+size, as erc_sort_group asserts. When the loop instead stops one place early,
+a bounded run of the same harness finds a hit that differs.
+
+M165 survived ``unit-sort``. It sets the erc_sort stall flag out of reset,
+but the flag is read only where the arrival stage holds an entry, and the
+load of the first entry clears it. ``dv/mutants/M165_equiv.sby`` runs the
+mutant copy of erc_sort with the flag of the design written beside it and
+proves by k-induction that the mutant counts a stall in exactly the cycles
+where the design would. When the clear at a load is mutated instead, the
+induction fails.
+
+M109 survived ``unit-trig``. It sets the target crossing of the erc_trig
+BCID table out of reset, but the target is read only once the first crossing
+strobe has started the writes, and that strobe loads it in both copies.
+``dv/mutants/M109_equiv.sby`` runs the mutant copy with the target register
+of the design written beside it and proves by k-induction that both give the
+same write step and restart. When the strobe instead loads the target one
+crossing off, a bounded run of the same harness fails.
+
+M104 is open. It loads the replace flag of erc_trig_sweep in every state but
+the issue state, so in the first arm cycle of a new tag it still holds the
+abort flag of the tag before, where the design holds 0. The sweep changes
+only when the crossing strobe falls in that cycle, and the mutant survived
+every ``unit-trig`` run. A ``unit-trig`` case that issues a tag right after
+an aborted one at every phase of the crossing should kill it, unless erc_trig
+never lets the two meet, which a proof on erc_trig would then show.
+
+M105 survived ``unit-trig``. It runs the column compare loop of
+erc_trig_sweep one index past N_DC. The extra write is out of range and
+dropped, and the extra read feeds only that write. The netlist check proves
+it equivalent on the TRIG build, which alone holds the file (59,150 points,
+each settled by ``opt_merge``, 5 min 9 s and 1.9 GB).
+
+M69 is open. While the matrix is in reset its timestamp is loaded from the
+periphery seed, and the mutant seeds it with the count less one where the
+design uses the count plus one. After a matrix reset alone the matrix
+timestamp then runs two crossings behind the count. Read from the case and
+not traced, ``top-nominal`` resets the matrix only before the periphery
+counts, where both seeds are 0, which would explain the survival. ``top-reset_bx``, the case with a matrix reset alone in
+mid-traffic, should kill it and was not run on it.
+
+M172 survived ``stream-overload``. It ties the sweep input of the STREAM
+end-of-column buffers to all ones, and erc_eoc reads that input only in its
+TRIG branch. The netlist check proves it equivalent on the STREAM build,
+which alone holds the file (88,484 points, each settled by ``opt_merge``,
+4 min 28 s and 2.5 GB).
+
+M84 is open. It resets the matrix configuration register to all ones, a
+valid request with the NOP code, where the design resets it to an invalid
+request. erc_core decodes the request only into writes, reads and auto-mask
+clears, and the NOP sets none of them, so no region or response sees the
+change. The netlist check cannot show it because the register itself
+differs during reset, and a k-induction proof on a core behind both
+registers is owed.
+
 Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
-the README's known issues). On the shared machine, at a load of 20 to 27 on
-eight cores, a row took from 66 s (``unit-evb``) to 1,472 s
-(``top-nominal``) with three at a time, so the whole table was not run and
-its wall time at ``MUTANT_JOBS=3`` is not measured.
+the README's known issues). That run has not been made on this tree, because
+it takes about ten lane-hours on the shared machine. The 45 fill rows that
+had no result were run with ``MUTANT_RECORD=1 scripts/mutants_run.sh``, one
+row per run on two lanes, cheapest first, at a load of 19 to 35 on eight
+cores, most of it from jobs at a higher priority. Their wall times are
+listed below.
+
+====================  =====  ==================
+Test                  Rows   Wall time a row
+====================  =====  ==================
+``unit-guard``        1      76 s
+``unit-sort``         16     57 to 335 s
+``unit-trig``         19     86 to 1,064 s
+``unit-dcol``         3      472 to 542 s
+``stream-overload``   3      886 to 1,290 s
+``top-nominal``       1      820 s
+====================  =====  ==================
+
+M70 and M71 (``top-nominal``) were not started, because a ``top-nominal``
+row takes 14 to 25 minutes and could not finish within the session.
 
 Netlist and layout
 ==================

@@ -100,8 +100,8 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. These three were run alone, after the CI run. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 107 rows are killed, 14 proved equivalent, 2 waived, 1 open (M79) and 45 have no result yet (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 14 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, and M81 and M95 by unchanged netlists |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 20 proved equivalent, 2 waived, 3 open (M69, M84, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
+| `make mutant-equiv` | 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`), and M81 and M95 by unchanged netlists, not yet rerun with that check. Not run whole (known issues) |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid, taken only after an upset of its table walk, is reached by the `+upset` runs of `unit-trig` (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). 42 to 43 min and 0.03 GB a seed, 48 min in all, on the earlier slice build with Verilator's own library wrapper on two threads. On the reference model 12.16 bits per pixel hit |
@@ -387,23 +387,46 @@ other runs.
   erc_stream_top (66.7 % of lines, 75 % of branches), erc_core (87.5 % of
   branches) and erc_pool (83.3 % of branches). `doc/test_plan.rst` names the
   lines and branches missed.
-- Of the 169 live mutant rows, CI runs the 47 of M01 to M51. 45 rows of the
-  fill draw (M52 to M173) have no recorded result yet (earlier runs killed
-  some of them, but their row ids were not kept). The whole table
-  (`make mutants MUTANT_SET=all`) has not been run, because a row took from
-  66 s to 1,472 s with three at a time on the loaded machine, so its wall
-  time at `MUTANT_JOBS=3` is not measured. The CI set took 944 s within
-  `make ci` on this tree. `make mutant-equiv` was
-  not run whole on this tree. Its M53 and M169 proofs (37 s and 1 s, under
-  110 MB), its M123, M124 and M154 proofs (under 5 s each) and the netlist
-  checks of M79, M81 and M95 (10 to 15 minutes each under load, 0.7 GB peak)
-  were run one at a time.
-- M79 is open. It ties the STREAM pool alias, which the STREAM region does
-  not read, and its netlist check passed before the region reductions. On
-  this tree the flat STREAM netlists of the design and of the mutant differ
-  only in the numbers of anonymous wires, which `scripts/mutants_netlist.sh`
-  compares, so the check fails. An equivalence check that ignores those
-  names would settle it.
+- Of the 169 live mutant rows, CI runs the 47 of M01 to M51. The whole table
+  (`make mutants MUTANT_SET=all`) has not been run as one job on this tree,
+  because it takes about ten lane-hours on the shared machine. The 45 fill
+  rows that had no result were run instead with
+  `MUTANT_RECORD=1 scripts/mutants_run.sh`, one row per run on two lanes,
+  cheapest first, and the script wrote each result into the table. Of those,
+  43 ran: 35 were killed and 8 survived (M69, M84, M104, M105, M109, M164,
+  M165, M172). M70 and M71 (`top-nominal`) were not started, because a
+  `top-nominal` row takes 14 to 25 minutes and could not finish within the
+  session. A row took 57 to 335 s (`unit-sort`), 86 to 1,064 s
+  (`unit-trig`), 472 to 542 s (`unit-dcol`), 76 s (M140, `unit-guard`), 886
+  to 1,290 s (`stream-overload`) and 820 s (M69, `top-nominal`), two at a
+  time at a load of 19 to 35 on eight cores, most of it from jobs at a
+  higher priority. The fill rows of `unit-eoc` and `unit-link`, M80 and M168
+  count as killed from earlier runs whose results were not recorded, and
+  were not rerun. The CI set took 944 s within `make ci` on this tree and
+  was not rerun in this session.
+- Open mutant rows, each with the test or proof that will settle it in
+  `dv/mutants/open.tsv`: M84 resets the matrix configuration register to a
+  valid NOP request, which no core decodes into an action, and needs a
+  k-induction proof because the netlist check fails on the register itself.
+  M104 can change the first crossing of a new tag's sweep after an aborted
+  tag, but only when the crossing strobe falls in that cycle, and it survived
+  every unit-trig run. It needs a unit-trig case that issues a tag right
+  after an aborted one at every phase of the crossing, or a proof that
+  erc_trig never lets the two meet. M69 seeds the matrix timestamp two
+  crossings behind the count after a matrix reset alone, which top-nominal
+  appears not to make, and `top-reset_bx` should kill it but was not run on it.
+- `make mutant-equiv` was not run whole on this tree. The proofs of M164,
+  M165 and M109 were run one at a time (59 s, 2 min 13 s and 3 s under
+  load), and those of M53, M169, M123, M124 and M154 in earlier sessions on
+  the same RTL. The netlist equivalence check proved M79 on both builds
+  (22 min, 2.5 GB), M105 on the TRIG build (5 min, 1.9 GB) and M172 on the
+  STREAM build (4.5 min, 2.5 GB). A run on M02,
+  a killed row in the same file, had failed to prove 32 points of erc_top
+  when it was stopped unfinished, so the check has not yet been seen to
+  print its own FAIL verdict. A rerun of M81 proved erc_top (59,150 points)
+  and was stopped before erc_stream_top finished, and one of M95 was stopped
+  before it finished, so both still stand on the earlier comparison of
+  netlist items.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
   power-up value. A status read should not reach it, because the command
