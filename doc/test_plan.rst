@@ -1434,7 +1434,8 @@ before it finished, so it printed no verdict, but any point it cannot prove
 fails ``equiv_status -assert``. M81 and M95 were shown on this tree by the
 comparison of netlist items that the check replaced. A run of the check on
 M81 proved erc_top (59,150 points) and was stopped before erc_stream_top
-finished, and one on M95 was stopped before it finished.
+finished, and one on M95 was stopped before it finished, so both are listed
+open in ``dv/mutants/open.tsv`` until the check decides them.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
@@ -1468,8 +1469,8 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-trig``         25     22       2            0        1      0
 ``unit-guard``        13     12       0            1        0      0
 ``unit-cfg``          4      4        0            0        0      0
-``unit-eoc``          14     13       1            0        0      0
-``unit-dcol``         7      5        1            0        1      0
+``unit-eoc``          14     13       0            0        1      0
+``unit-dcol``         7      5        0            0        2      0
 ``unit-evb``          10     10       0            0        0      0
 ``unit-sort``         28     23       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
@@ -1479,7 +1480,7 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      2        2            0        0      0
-Total                 169    142      20           2        3      2
+Total                 169    142      18           2        5      2
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and

@@ -100,8 +100,8 @@ Every figure below was measured by the make target named.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
 | `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. These three were run alone, after the CI run. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 20 proved equivalent, 2 waived, 3 open (M69, M84, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`), and M81 and M95 by unchanged netlists, not yet rerun with that check. Not run whole (known issues) |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 18 proved equivalent, 2 waived, 5 open (M69, M81, M84, M95, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
+| `make mutant-equiv` | 18 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`). M81 and M95, which the earlier comparison of netlist items showed unchanged, are listed open until that check decides them. Not run whole (known issues) |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid, taken only after an upset of its table walk, is reached by the `+upset` runs of `unit-trig` (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). 42 to 43 min and 0.03 GB a seed, 48 min in all, on the earlier slice build with Verilator's own library wrapper on two threads. On the reference model 12.16 bits per pixel hit |
@@ -425,8 +425,8 @@ other runs.
   when it was stopped unfinished, so the check has not yet been seen to
   print its own FAIL verdict. A rerun of M81 proved erc_top (59,150 points)
   and was stopped before erc_stream_top finished, and one of M95 was stopped
-  before it finished, so both still stand on the earlier comparison of
-  netlist items.
+  before it finished, so both are listed open until the check decides
+  them.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
   power-up value. A status read should not reach it, because the command
