@@ -163,53 +163,54 @@ in memory. Run times were taken while the machine ran several other jobs.
 into a table. Each block is laid out flat. Each input and output has a
 maximum delay of 40 % and a minimum delay of 5 % of the clock period, and no
 path is excepted. Power uses the tool's default switching activity. Neither
-run has finished, so the figures below are those of the last stage each one
-finished, with parasitics estimated from placement (erc_trig) or from the
-global routes (erc_core), taken by `make pnr-report PNR_STAGE=<stage>`.
-They are not a sign-off result. Both runs spent most of their time in the
-router's pin access. In global routing it ran on one thread whatever the
-thread count, 71 minutes for erc_core, and in detailed routing it took 29
-minutes on about two and a half threads.
+block has been routed to the end, so the figures below are those of the last
+stage each run finished, with parasitics estimated from placement (erc_trig)
+or from the global routes (erc_core), taken by
+`make pnr-report PNR_STAGE=<stage>`, which prints FAIL because routing was
+not reached. They are not a sign-off result. Most of the time went to the
+router's pin access, which in global routing ran on one thread whatever the
+thread count.
 
 The trigger table (`make pnr PNR_BLOCK=erc_trig`) is laid out at the full
 chip's 200 DCs with clk_per at 2,500 ps and three 128 x 64 register files,
 on the tree before the periphery reset tree and the region reductions. The
-core (`make pnr PNR_BLOCK=erc_core`) is laid out with clk_bx at 25,000 ps,
-on the tree before the region reductions (47,507 cells in `make synth` then,
-42,621 now).
+core (`make pnr PNR_BLOCK=erc_core PNR_CORES=4`) is laid out with clk_bx at
+25,000 ps on the tree after the region reductions, whose erc_core RTL is
+that of this tree.
 
 | Item | erc_trig, clock tree stage | erc_core, global routing stage |
 |---|---|---|
-| Setup slack at the slow corner (WC) | +816.4 ps | +3,792.8 ps |
-| Setup slack at the fast corner (BC) | +1,004.5 ps | +4,415.0 ps |
-| Hold slack at the fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +45.4 ps |
-| Hold slack at the slow corner (WC) | -2.5 ps | +91.4 ps |
-| Global routing | not reached | 47,879 nets, no overflow, 26.3 % of the tracks of M1 to M7 used |
+| Setup slack at the slow corner (WC) | +816.4 ps | +3,838.5 ps |
+| Setup slack at the fast corner (BC) | +1,004.5 ps | +4,435.6 ps |
+| Hold slack at the fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +43.3 ps |
+| Hold slack at the slow corner (WC) | -2.5 ps | +83.5 ps |
+| Global routing | not reached | 42,355 nets, no overflow, 25.0 % of the tracks of M1 to M7 used |
 | Detailed routing, router DRC violations | not reached | not reached |
-| Standard cells | 48,497 (44,736 after synthesis) | 47,965 |
+| Standard cells | 48,497 (44,736 after synthesis) | 42,434 |
 | Macros | 3 register files, 128 x 64 | none |
-| Cell area, macros included | 6,724.6 um2 | 7,623.8 um2, 4.8 % of the 400 x 400 um of the 8 x 8 pixels above the core |
-| Die | 114.08 x 114.08 um | 115.48 x 115.48 um |
-| Utilisation of the core | 53.7 % | 59.4 % |
-| Power, WC and BC | 12.0 mW and 15.1 mW | 0.7 mW and 0.8 mW |
+| Cell area, macros included | 6,724.6 um2 | 7,132.4 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
+| Die | 114.08 x 114.08 um | 111.77 x 111.77 um |
+| Utilisation of the core | 53.7 % | 59.3 % |
+| Power, WC and BC | 12.0 mW and 15.1 mW | 0.6 mW and 0.8 mW |
 
 The flow stages took the times below on a machine shared with other jobs,
 as the flow logs them for each stage. The erc_trig run used four threads and
 was stopped once in macro placement and restarted, and the flow skipped the
 stages already done. It was stopped for good in global routing. The erc_core
-run used five threads. It was stopped in detailed routing after 52 minutes,
-at 20 % of the first iteration with no violation so far and 8.6 GB in use,
-because it could not finish in the time left and its memory was needed by
-other runs.
+run used four threads at a lower priority than the slice simulations. It was
+stopped in detailed routing after 59 minutes, at 40 % of the first iteration
+with 9.4 GB in use, because it could not finish before the landing and the
+CI run needed the machine. Its earlier run, on the tree before the region
+reductions, had been stopped at 20 % of the first iteration.
 
 | Stage | erc_trig wall time, peak memory | erc_core wall time, peak memory |
 |---|---|---|
-| Synthesis | 14 min 2 s, 0.40 GB | 7 min 49 s, 0.42 GB |
-| Floorplan, macro placement, power grid | 10 min 36 s, 0.52 GB | 2 min 27 s, 0.53 GB |
-| Placement | 42 min 19 s, 0.92 GB | 17 min 5 s, 1.04 GB |
-| Clock tree and hold repair | 10 min 34 s, 0.85 GB | 5 min 36 s, 0.93 GB |
-| Global routing | stopped after 44 min, in its pin access step, 0.52 GB | 81 min 51 s (71 min of pin access), 1.55 GB |
-| Detailed routing | not reached | stopped after 51 min 41 s (29 min of pin access), 10.9 GB at its peak |
+| Synthesis | 14 min 2 s, 0.40 GB | 5 min 17 s, 0.40 GB |
+| Floorplan, macro placement, power grid | 10 min 36 s, 0.52 GB | 1 min 49 s, 0.52 GB |
+| Placement | 42 min 19 s, 0.92 GB | 27 min 12 s, 0.99 GB |
+| Clock tree and hold repair | 10 min 34 s, 0.85 GB | 5 min 50 s, 0.97 GB |
+| Global routing | stopped after 44 min, in its pin access step, 0.52 GB | 58 min 55 s (51 min of pin access), 1.47 GB |
+| Detailed routing | not reached | stopped after 59 min, 9.4 GB when stopped |
 
 ## Known issues
 
@@ -298,11 +299,11 @@ other runs.
   Yosys takes the round-robin pointer of erc_sort for a state machine, and
   its extraction takes most of the STREAM periphery synthesis.
 - No layout has finished. `make pnr PNR_BLOCK=erc_trig` was stopped in
-  global routing and `make pnr PNR_BLOCK=erc_core` at 20 % of the first
-  iteration of detailed routing, so routing, router DRC and slack on
-  extracted parasitics are not known for either block. Neither run was made
-  on this tree. The pin access of global routing runs on one thread and
-  takes over an hour for each block. At the clock tree stage of erc_trig the
+  global routing, on an earlier tree, and `make pnr PNR_BLOCK=erc_core` at
+  40 % of the first iteration of detailed routing, on a tree whose erc_core
+  RTL is that of this tree, so routing, router DRC and slack on extracted
+  parasitics are not known for either block. The pin access of global
+  routing runs on one thread and takes close to an hour for each block. At the clock tree stage of erc_trig the
   report script estimates -2.8 ps of hold slack at the fast corner, where
   the flow's own report after its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read
   enable of the event queue register file.
