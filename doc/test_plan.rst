@@ -267,8 +267,9 @@ that build. The stand-in has been built for STREAM on 2 x 4 cores
 -GN_CROW=4"``), where the STREAM cases rate, overload and late64 pass on it.
 The 48-column STREAM slice has not been built with it yet.
 
-Both cases pass ``make stream-slice`` on this tree, which holds the late
-buffer of erc_sort. The run took seeds 1 to 4 of each case, each with 5,000
+Both cases pass ``make stream-slice`` on the STREAM RTL of this tree, which
+holds the late buffer of erc_sort, with the slice testbench of the tree
+before this landing's stimulus changes. The run took seeds 1 to 4 of each case, each with 5,000
 measured crossings after 1,500 of warm-up, on a prebuilt slice
 (``STREAM_SLICE_SIM``). Seeds 1 and 2 ran first, four seeds side by side,
 and seeds 3 and 4 after them, and ``make stream-slice-figures`` combined all
@@ -523,49 +524,19 @@ Core library, C++                             2.0 min    1.1 min       not recor
 Slice, Verilator                              8.5 min    3.8 min       0.66 GB
 Slice, C++                                    38.5 min   18.9 min      1.39 GB
 Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
-Slice build on this tree, ``JOBS=3``          23.7 min   26.9 min      1.16 GB
+Slice build again, ``JOBS=3``                 23.7 min   26.9 min      1.16 GB
+Run of ``make slice-short`` again,            5.0 min    7.0 min       0.03 GB
+5,378 crossings
 Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB
 17,283 crossings, four side by side           43.3 min   30.6 min
 ============================================  =========  ============  ============
 
-Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
-              windows            hit              p99.9
-====  ======  ===========  ====  ===============  ============  =========
-1     279     9,718        0     12.14            1.025 us      42.8 min
-2     303     10,238       0     12.19            0.925 us      42.1 min
-3     266     8,811        0     12.29            0.975 us      41.5 min
-4     298     10,098       0     12.15            0.900 us      43.3 min
-====  ======  ===========  ====  ===============  ============  =========
-
-The combined figures are listed below against the targets. All three
-targets are met. No hit of a measured window was lost, so the drop
-breakdown by cause is zero in every row (overflow, column limit,
-truncation, timeout, dead time). The matrix counters recorded 9 hits lost
-to a full region and pool (DROP_FULL) over the whole runs, warm-up
-included, and none of them fell in a triggered window.
-
-=====================================  ====================================  ==========
-Figure                                 Result over 50,000 measured           Target
-                                       crossings
-=====================================  ====================================  ==========
-Triggers measured (events sent)        1,146 (1,146), none rejected or lost
-Pixel hits in measured windows, sent   38,865, 38,865
-Inefficiency, measured events          0.0000 % (0 hits lost)                below 0.1 %
-Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
-                                       of the whole runs, all DROP_FULL)
-Encoded bits per pixel hit             12.19                                 at most 14
-Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
-                                       1,146 events
-Command relock                         134 crossings (``make unit-cmd``)     256 crossings
-=====================================  ====================================  ==========
-=======
 With that wrapper most of the Verilator time of the slice (320 s of 507 s)
-was spent in the scheduler on the loop of the grant. The figures of
-``make targets`` under Results were taken on that build, on two threads, at
-about 7 crossings per second: a seed simulates 17,283 crossings (preamble,
-1,500 of warm-up, 12,500 measured, latency, drain, readback and the
-testbench's margin), and the four seeds ran side by side at a machine load
-of 30 to 40 on 8 cores in 48 minutes.
+was spent in the scheduler on the loop of the grant. A seed of
+``make targets`` simulates 17,283 crossings (preamble, 1,500 of warm-up,
+12,500 measured, latency, drain, readback and the testbench's margin), and
+on that build it ran at about 7 crossings per second, with the four seeds
+side by side at a machine load of 30 to 40 on 8 cores, 48 minutes in all.
 
 The stand-in was measured against that wrapper on a slice of 2 x 8 cores,
 built by ``make build/slice/sim`` with ``SLICE_PARAMS="-GN_CCOL=2 -GN_CROW=8
@@ -656,13 +627,49 @@ for 5,116 crossings.
 Results
 -------
 
-``make targets`` was run on this tree with its defaults (seeds 1 to 4,
-12,500 measured crossings each after 1,500 of warm-up) on a prebuilt slice
-(``SLICE_SIM``) with Verilator's library wrapper. Every seed's events,
-readbacks and counters matched the model, and the BITS and LATENCY lines of every run were reproduced from the
+``make targets`` was run with its defaults (seeds 1 to 4, 12,500 measured
+crossings each after 1,500 of warm-up) on a prebuilt slice (``SLICE_SIM``),
+twice: on the build with Verilator's library wrapper and on the build with
+the core stand-in. Both builds hold the RTL of this tree's slice and the
+slice testbench of the tree before this landing's stimulus changes. The two
+runs gave the same events, counters and figures. The stand-in run took
+625 to 631 s of CPU time a seed (27.6 crossings per CPU second), 12 min of
+wall time a seed and 15 min in all, at 0.03 GB a seed. Every seed's events, readbacks and counters matched the
+model, and the BITS and LATENCY lines of every run were reproduced from the
 decoded events and their times. The seeds gave the figures below.
 
-====  ======  ===========  ====  ===============  ============  ==
+====  ======  ===========  ====  ===============  ============  =========
+Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
+              windows            hit              p99.9
+====  ======  ===========  ====  ===============  ============  =========
+1     279     9,718        0     12.14            1.025 us      42.8 min
+2     303     10,238       0     12.19            0.925 us      42.1 min
+3     266     8,811        0     12.29            0.975 us      41.5 min
+4     298     10,098       0     12.15            0.900 us      43.3 min
+====  ======  ===========  ====  ===============  ============  =========
+
+The combined figures are listed below against the targets. All three
+targets are met. No hit of a measured window was lost, so the drop
+breakdown by cause is zero in every row (overflow, column limit,
+truncation, timeout, dead time). The matrix counters recorded 9 hits lost
+to a full region and pool (DROP_FULL) over the whole runs, warm-up
+included, and none of them fell in a triggered window.
+
+=====================================  ====================================  ==========
+Figure                                 Result over 50,000 measured           Target
+                                       crossings
+=====================================  ====================================  ==========
+Triggers measured (events sent)        1,146 (1,146), none rejected or lost
+Pixel hits in measured windows, sent   38,865, 38,865
+Inefficiency, measured events          0.0000 % (0 hits lost)                below 0.1 %
+Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
+                                       of the whole runs, all DROP_FULL)
+Encoded bits per pixel hit             12.19                                 at most 14
+Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
+                                       1,146 events
+Command relock                         134 crossings (``make unit-cmd``)     256 crossings
+=====================================  ====================================  ==========
+
 Figures
 -------
 

@@ -104,7 +104,7 @@ Every figure below was measured by the make target named.
 | `make mutant-equiv` | 18 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`). M81 and M95, which the earlier comparison of netlist items showed unchanged, are listed open until that check decides them. Not run whole (known issues) |
 | `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid, taken only after an upset of its table walk, is reached by the `+upset` runs of `unit-trig` (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
-| `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). 42 to 43 min and 0.03 GB a seed, 48 min in all, on the earlier slice build with Verilator's own library wrapper on two threads. On the reference model 12.16 bits per pixel hit |
+| `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
 | `make stream-slice` | STREAM RTL, 48 x 384 pixels, with the late buffer of erc_sort, seeds 1 to 4 of each case with 5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2): every one of 198,072 hits sent in its own crossing's frame, 22,141 frames in order, none late, no counter moved, 80.10 % of the link and 2.410 pixel hits per 32-bit link word. At twice that flow: each of 396,868 hits sent once or counted once (105,579 sent, DROP_ALIAS 266,301, DROP_FULL 1,525, SORT_DROP_AGE 13,049 entries), frames not flagged late in order, no hang, 98.41 % of the link, 0.985 pixel hits per link word, and every frame of the measured crossings late (known issues). 14 to 27 min and 0.04 GB a seed |
@@ -215,16 +215,17 @@ reductions, had been stopped at 20 % of the first iteration.
 ## Known issues
 
 - The targets are measured as four seeds of 12,500 crossings rather than
-  one run of 50,000, on the earlier slice build. In it Verilator's own
-  library wrapper passed the grant into the core library and read the
-  request back in one call, which made a loop through every core of a DC
-  that the simulator settled by iteration, about 7 crossings per second on
-  a loaded machine. The slice now links a stand-in that stores the grant
-  apart and runs on one thread. It simulates the 48-column slice at 21 to
-  25 crossings per CPU second, and `make slice-short` passes on it with the
-  same figures in 324 s of simulation instead of 21.2 min (test plan, Slice
-  run). `make slice-short` stays outside `make test`, because its build
-  takes about 30 processor minutes.
+  one run of 50,000. They were first run on the earlier slice build, in
+  which Verilator's own library wrapper passed the grant into the core
+  library and read the request back in one call, a loop through every core
+  of a DC that the simulator settled by iteration (about 7 crossings per
+  second on a loaded machine). The slice now links a stand-in that stores
+  the grant apart and runs on one thread, and `make targets` on it gave the
+  same figures at 27.6 crossings per CPU second. Both runs used the slice
+  testbench and RTL of the tree before this landing's stimulus and test
+  changes, which leave the slice's RTL as it was. `make slice-short` and
+  `make targets` stay outside `make test`, because the slice build takes
+  about 30 processor minutes.
 - `make stream-slice` is measured as four seeds of 5,000 crossings per case
   on the earlier STREAM slice build, with erc_core as a hierarchical block
   of Verilator, which simulated at 6 to 12 crossings per second and took
