@@ -783,8 +783,8 @@ Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``target
 Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
                                134 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  98.6 % (1,246 of 1,264)                  ``make coverage``
-Branch coverage                97.9 % (1,049 of 1,071)                  ``make coverage``
+Line coverage                  99.4 % (1,259 of 1,267)                  ``make coverage``
+Branch coverage                98.3 % (1,053 of 1,071)                  ``make coverage``
 Cover point bins               37 of 37 hit                             ``make coverage``
 Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
                                lost, 12.27 bits per pixel hit,
@@ -799,17 +799,15 @@ and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 
 =============================  =======================================  =====================
 
 The coverage figures come from one run of ``make coverage`` inside
-``make ci`` on a clean clone, over every seed of the 13 unit testbenches and
-every TRIG and STREAM top-level case, each of which passed. On 8 cores,
-shared with the other targets of ``make ci``, the unit part took 1,188 s, the
-TRIG top-level part 275 s and the STREAM part 327 s, and the whole
-``make ci`` took 37 minutes.
+``make ci`` on a clean clone of this tree, over every seed of the 14 unit
+testbenches and every TRIG and STREAM top-level case, each of which passed.
+On 8 cores, shared with the other targets of ``make ci``, the unit part took
+1,044 s, the TRIG top-level part 560 s and the STREAM part 284 s, and the
+whole ``make ci`` took 38 minutes. Only erc_stream_top is below the goal.
 
-``make coverage`` has not been run since the holes listed below were
-closed, so the figures above are those of the earlier run, in which these
-five files were below the goal. The table gives the lines and branches that
-run missed, with the line numbers of this tree, and what was done about
-each.
+The files that the run before this one found below the goal are listed
+below with the lines and branches it missed, with the line numbers of this
+tree, and what was done about each.
 
 ==================  ===================  ====================================================
 File                Missed               Outcome

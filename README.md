@@ -98,11 +98,11 @@ Every figure below was measured by the make target named.
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 14 unit testbenches (111 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
-| `make formal` | 24 SymbiYosys tasks, none failed: 22 proved (21 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and one cover run with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. These three were run alone, after the CI run. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 944 s on 8 cores shared with other jobs. Over the whole table 142 rows are killed, 18 proved equivalent, 2 waived, 5 open (M69, M81, M84, M95, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
+| `make test` | 14 unit testbenches (113 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
+| `make formal` | 27 SymbiYosys tasks, none failed: 25 proved (23 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and two cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 879 s on 8 cores shared with the rest of `make ci`. Over the whole table 142 rows are killed, 18 proved equivalent, 2 waived, 5 open (M69, M81, M84, M95, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | 18 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`). M81 and M95, which the earlier comparison of netlist items showed unchanged, are listed open until that check decides them. Not run whole (known issues) |
-| `make coverage` | 98.6 % of lines and 98.0 % of branches over every unit and top-level run of both builds, and 37 of 37 cover point bins, from the last run, in which five files were below 90 % of lines or branches. Since then the missed lines of erc_cmd_align are reached by `unit-cmd`, the missed arms of erc_core and erc_pool are assertion checkers and are excluded, and the missed restart of erc_trig_bcid, taken only after an upset of its table walk, is reached by the `+upset` runs of `unit-trig` (`doc/test_plan.rst`). `make coverage` has not been run since, and erc_stream_top stays below the goal |
+| `make coverage` | 99.4 % of lines (1,259 of 1,267) and 98.3 % of branches (1,053 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. One file is below 90 %: erc_stream_top (its end-of-column FIFO overflow count, which the foot credit should make unreachable, `doc/test_plan.rst`). The checker arms of four assertions in erc_core and erc_pool are excluded, each with its reason |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
@@ -384,11 +384,10 @@ reductions, had been stopped at 20 % of the first iteration.
   a copy of the testbench that cleared a bit of the write position (seeds 51
   and 52) failed, one on `a_read_written` and one on an event's BCID. Upsets
   of the target were not simulated.
-- Five files are below the coverage goal of 90 % (`make coverage`):
-  erc_cmd_align (86.7 % of lines), erc_trig_bcid (66.7 % of lines),
-  erc_stream_top (66.7 % of lines, 75 % of branches), erc_core (87.5 % of
-  branches) and erc_pool (83.3 % of branches). `doc/test_plan.rst` names the
-  lines and branches missed.
+- erc_stream_top is below the coverage goal of 90 % (`make coverage`, 66.7 %
+  of lines and 75 % of branches). The missed lines count an overflow of an
+  end-of-column FIFO, which the foot credit should make unreachable, and
+  whose proof (`formal-dcol_eoc_credit`) is bounded at depth 28.
 - Of the 169 live mutant rows, CI runs the 47 of M01 to M51. The whole table
   (`make mutants MUTANT_SET=all`) has not been run as one job on this tree,
   because it takes about ten lane-hours on the shared machine. The 45 fill
