@@ -274,10 +274,17 @@ Flush and history-lost point
 A flush is requested by a change of the LATENCY or WINDOW register, by the
 falling edge of ``i_mat_rst`` and by the end of this unit's own reset. It
 takes effect at the first bx_stb cycle after the request cycle, at crossing
-C\ :sub:`f`. That crossing carries ``flush_wait``, the decision settings are
-loaded, and the history-lost point becomes P = C\ :sub:`f` + 1 + EDGE_PIPE,
-the first crossing whose hits survive the flush. During reset ``o_bc`` holds
-BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
+C\ :sub:`f`. That crossing and the next carry ``flush_wait``, the decision
+settings are loaded, and the history-lost point becomes P = C\ :sub:`f` + 1 +
+EDGE_PIPE, the first crossing whose hits survive the flush. During reset
+``o_bc`` holds BC_TRIG_RESET (``flush_wait`` and ``flush_all``).
+
+The second ``flush_wait`` frees the entries of crossing P - 1. A region
+allocates them at the edge where the first one acts, and an entry is never
+flushed at the edge of its allocation (:doc:`region`). Without it they
+would be neither decided nor freed and would be read with the crossing 512
+later. Every hit of a crossing before P that is not decided before the
+flush is therefore freed and counted once in ``drop_flush``.
 
 The hist_lost flag of a tag is set in either case below.
 
@@ -361,14 +368,18 @@ lies at least two crossings past its target. One cycle later the walk must
 stand at the target with an empty table, and every later event must carry
 x mod 4096 for a crossing before the target and the right BCID from the
 target on. Such a run fails unless both kinds of event are seen with a value
-that differs from the other rule. Every run raises ``i_cmd_anchor`` in every
+that differs from the other rule. Runs with ``+done_skew`` delay the done
+reports of each crossing by 0 to 9 cycles, so that a sweep can end at any
+phase of the crossing, and fail unless the first sweep of a tag that follows
+an aborted tag has started at each of the 10 phases. Every run raises ``i_cmd_anchor`` in every
 32nd symbol slot and ``i_cmd_slip`` in about one crossing in 500, often one
 crossing after a trigger symbol, and checks the cmd_slip flag of every freed
 tag. A run fails unless it sees a slip while a symbol is being taken, a
 flagged tag and a tag in flight that a slip spares.
 
 The unit test runs are listed below. Every run passed with assertions on
-and random initial state.
+and random initial state. On a copy of erc_trig that sends each flush in one
+crossing only, seed 1 fails on ``flush_wait`` at the first flush after reset.
 
 =================================================  ====  ===========
 Runs (``dv/unit/trig/seeds``)                      Tags  Checks each
@@ -382,6 +393,8 @@ seed 45 with a matrix reset of 120 crossings       4     106k
 seed 2 over 1,000 crossings                        64    27k
 seed 51 with three upsets of the walk              64    130k
 seed 52 with three upsets and BCR bursts (20 %)    4     107k
+seed 61 with skewed done reports                   64    138k
+seed 62 with skewed done reports                   4     108k
 =================================================  ====  ===========
 
 The proofs are listed below. They run at TAG_BITS = 2.

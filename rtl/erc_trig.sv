@@ -76,6 +76,7 @@ module erc_trig
   logic             mat_rst_r;
   logic             flush_req_r;
   logic             flush_now;
+  logic             flush_tail_r;
   logic [ BX_W-1:0] neg_lat_r;
   logic [ BX_W-1:0] hist_point_r;
   logic             hist_pend_r;
@@ -110,6 +111,17 @@ module erc_trig
       end else if (dec_ok) begin
         hist_pend_r <= 1'b0;
       end
+    end
+  end
+
+  // The flush is broadcast for a second crossing, because a region does not
+  // flush the entry it allocates at the edge where the first one acts, and
+  // that crossing lies before the history-lost point.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_tail_r <= 1'b0;
+    end else if (i_bx_stb) begin
+      flush_tail_r <= flush_req_r;
     end
   end
 
@@ -272,7 +284,7 @@ module erc_trig
 
   always_comb begin
     bc_nxt            = '0;
-    bc_nxt.flush_wait = flush_req_r;
+    bc_nxt.flush_wait = flush_req_r || flush_tail_r;
     if (dec_ok) begin
       bc_nxt.dec_valid = 1'b1;
       bc_nxt.dec_ts    = h_r[TS_W-1:0];

@@ -34,6 +34,10 @@ LATENCY_RESET = 500
 # event queue, on either side
 EVQ_SLACK = 4
 
+# Crossings from the start of a periphery reset to the latest decision of a
+# tag that is then certainly not swept, so its event is lost with the reset
+RESET_LOST_SLACK = 2
+
 FLAG_NAMES = ("cmd_slip", "rej_spacing", "rej_capacity", "hist_lost", "hits_lost",
               "storm", "evq_ovf", "col_ovf", "trunc", "timeout")
 
@@ -415,6 +419,14 @@ class TrigModel:
                 f"history point {point.lo}..{point.hi}")
         return lost
 
+    def lost_in_reset(self, trigger, last_decision):
+        """A tag accepted before a periphery reset whose last window crossing
+        is decided after the reset starts is never swept. The event builder
+        starts an event only on its first swept item, so nothing of it has
+        left."""
+        return any(trigger.arrival < lo <= last_decision - RESET_LOST_SLACK
+                   for lo, _ in self.periphery_resets)
+
     def flag_collected(self, crossing, decision):
         """Storm and drop flags reach a tag only with a broadcast decision, and
         no decision is broadcast for a crossing before a history-lost point."""
@@ -501,7 +513,14 @@ class TrigModel:
             trig_cnt = (trig_cnt + 1) % params.EV_CNT_MOD
 
             self.uncertain = False
-            if event.accepted:
+            if event.accepted and self.lost_in_reset(trigger, last_decision):
+                last_accepted = trigger.crossing
+                event.queue = "lost"
+                event.frames = [[] for _ in range(trigger.window)]
+                sweep_end = max(sweep_end or 0, last_decision + 1)
+                tags.append((sweep_end, last_decision + self.drain))
+                leave = last_decision + self.drain
+            elif event.accepted:
                 last_accepted = trigger.crossing
                 busiest = []
                 for f in range(trigger.window):

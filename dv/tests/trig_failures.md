@@ -7,11 +7,20 @@ with `make BUILD=<folder> top-<case>` and its files are in
 
 ## Open
 
-None. Every case in `dv/tests/cases` passes on the committed RTL, including
-evq_overflow, errq_overflow, noisy_stuck_budget, the three clear_hold cases
-and cmd_slip.
+No TRIG case is open, and `KNOWN_FAIL` of the Makefile lists none.
 
 ## Observations
+
+### flush_wrap: bursts of window-4 triggers outlast DRAIN
+
+A first form of flush_wrap kept the model's DRAIN of 500 crossings. The last
+two to five events of each burst of 48 window-4 triggers then carried
+hist_lost, because their sweeps were still running at the next write, 508
+crossings after their last decision, and the trigger document flags a tag
+in flight at a flush. In a probe run of 48 consecutive window-4 triggers
+alone, the events left one every 12 to 15 crossings and the last one about
+600 crossings after its trigger (15.1 us). The case now sets a drain of
+1,200 crossings.
 
 ### evq_overflow: EVQ_OVF blocks dropped with their counts
 
@@ -46,6 +55,110 @@ interface document now states e + 5 for TRIG, so the case passes, but the
 two builds differ.
 
 ## Resolved
+
+### One crossing at every flush: cause and fix
+
+The four cases below had one cause. erc_trig sent `flush_wait` in the
+broadcast of one crossing, C(f), and set the history-lost point to
+C(f) + 2. That broadcast reaches the regions through the matrix edge
+register and acts at the edge where the entries of crossing C(f) + 1 are
+allocated, and a region never flushes an entry at the edge of its
+allocation. Crossing C(f) + 1 lies before the history-lost point, so it was
+never decided either. Its entries waited until their timestamp came round
+and were kept or freed by the decision of the crossing 512 later.
+
+erc_trig now sends `flush_wait` in the broadcast of crossing C(f) + 1 as
+well (`flush_tail_r`), which frees those entries and counts them in
+DROP_FLUSH. The trigger, region and interface documents state the rule.
+All four cases failed as described on the RTL before the change and pass
+after it.
+
+### reset_per_flush: hits of edge e + 4 read 512 crossings later
+
+Stimulus: `dv/tests/cases/reset_per_flush.yaml`, seed 3. LATENCY 500 and
+WINDOW 1 throughout, Poisson hits at half rate. i_rst_per_n low at edges
+3732 to 3751 (e = 3751), a 2 x 2 cluster at edge e + 4 = 3755 (pixels
+(0, 11), (1, 11), (0, 12) and (1, 12), ToT 5 to 8), and after the relock a
+trigger for crossing e + 516 = 4267, one timestamp period later, which has
+no hit.
+
+Expected: the interface document frees the hits sampled up to edge e + 4,
+so the event of crossing 4267 (label 207, BCID 123) has one empty frame and
+no flag. DROP_FLUSH, read once every event has left, is 32, the hits sampled
+from e - 4 to e + 4 (the STREAM rule of the interface document, carried
+over to the TRIG history-lost point).
+
+Seen: that event holds the four hits of edge 3755 (`HIT 0 11 5`,
+`HIT 1 11 6`, `HIT 0 12 7`, `HIT 1 12 8`) with no flag, and the run stops
+there. The entries of edge e + 4 are neither flushed nor decided after the
+reset, so they wait until their timestamp comes round. DROP_FLUSH misses
+the same hits, which this case does not reach and reset_per_counts shows
+below. The first form of reset_per_windows had a third reset at window 1 (seed 1) and read 30
+where 34 was expected. Two probe runs on a copy of the generator, window 1
+and no background, put 1, 2, 4, 8 and 16 hits at edges e - 5, e - 4, e - 3,
+e + 3 and e + 4 (DROP_FLUSH 14 where 30 was expected, HITS_ACCEPTED 28 as
+expected), and 1, 2, 4, 8 and 16 hits at e - 2, e, e + 2, e + 5 and e + 6
+(both as expected). So DROP_FLUSH counts the freed hits from e - 4 to e + 3,
+and HITS_ACCEPTED counts those of e + 4. When a LATENCY or WINDOW write
+follows within 512 crossings, its flush frees and counts the entries of
+e + 4, which is why reset_per_windows passes. When crossing e + 516 is not
+triggered, its decision frees them without a count by the region's state
+table, which these runs did not observe directly.
+
+### reset_per_counts: DROP_FLUSH short by the hits of edge e + 4
+
+Stimulus: `dv/tests/cases/reset_per_counts.yaml`, seed 3, the stimulus of
+reset_per_flush without the trigger for crossing e + 516, so that the run
+reaches the counter reads after the reset.
+
+Expected: HITS_ACCEPTED 777 (0x309), the hits from edge e - 3 on, and
+DROP_FLUSH 32 (0x20), the hits sampled from e - 4 to e + 4.
+
+Seen: HITS_ACCEPTED 0x309 and DROP_FLUSH 0x1c (28). The four hits of the
+cluster at edge e + 4 = 3755 are missing from DROP_FLUSH.
+
+### flush_wrap: one crossing of every flush read 512 crossings later
+
+Stimulus: `dv/tests/cases/flush_wrap.yaml`, seed 1. LATENCY 500 and
+WINDOW 8 from the preamble. WINDOW 4 is written in a frame whose last nibble
+is at edge 871, a one-pixel hit of ToT 2 is placed at every crossing from
+855 to 902, none of them triggered, and window-4 triggers follow for every
+crossing from 1367 to 1414, 512 later. LATENCY 300 (last nibble at 3203)
+and WINDOW 1 (last nibble at 5299) follow with the same pattern.
+
+Expected: each of those hits is flushed by the write or decided without a
+keep at its own crossing plus the latency, wherever the history-lost point
+lands. The events of crossings 1382 to 1385 (labels 18 to 21), whose
+windows hold crossing 1385, have no hit and no flag.
+
+Seen: the hit of crossing 873 (`HIT 2 2 2`) is sent in frames 3, 2, 1 and 0
+of those four events with no flag, and the run stops at the first. A probe
+run that took each seen event in turn into a copy of the expected file
+found two more differences and no other: the hit of crossing 3205 in the
+four events that hold crossing 3717, and the hit of crossing 5301 in the
+window-1 event of crossing 5813. In each write the hit two crossings after
+the frame's last nibble survives, and none of the 47 others around it. The
+periphery reset case above shows the same pattern at the restart flush.
+
+### reset_bx_wrap: hits of edge b + 3 after a matrix reset read 512 crossings later
+
+Stimulus: `dv/tests/cases/reset_bx_wrap.yaml`, seed 1. LATENCY 500 and
+WINDOW 1. i_rst_bx_n low at edges 835 and 836 (b = 836), a one-pixel pulse
+of two edges at every crossing from 833 to 875, none of them triggered, and
+a trigger for every crossing from 1345 to 1387, 512 later. A second reset
+of four edges (b = 2899) repeats the pattern.
+
+Expected: the pulse that starts at b + 2 = 838 is seen only at edge 839,
+which gives pixel (5, 1) a hit with ToT 1, and pixel (6, 1) has a hit with
+ToT 2 at 839 as well. Every hit of the band is decided without a keep or
+flushed, so the event of crossing 1351 (label 7, BCID 1075) has no hit.
+
+Seen: that event holds `HIT 5 1 1` and `HIT 6 1 2`, the hits of edge
+b + 3, with no flag, and so does the event of crossing 3414 after the
+second reset (label 54). A probe run that took each seen event into a copy
+of the expected file found no other difference. The crossing b + 3 is the
+first whose inputs are recorded, and it shows the same pattern as the
+flushes above.
 
 ### lanes_reset_bx: in-flight event lost hits with no hist_lost flag
 
