@@ -21,3 +21,4 @@ Electrum-ROC
    testbench
    test_plan
    design_review
+   release

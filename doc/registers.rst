@@ -42,6 +42,7 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0010   PIXCFG               28     W       0            pixel configuration request (section 3)
 0x0011   PIXCFG_RDATA         32     R       0            last pixel configuration readback
 0x0012   CNT_CLEAR            -      W       0            any write clears every counter
+0x00FE   VERSION              16     R       0x0100       design release, major in bits 15:8, minor in 7:0
 0x00FF   CHIP_ID              32     R       0xE7C00001   chip identifier
 0x0100   CMD_STATUS           1      R       0            bit 0: command decoder locked
 0x0101   CMD_INVALID          16     R       0            invalid command symbols
@@ -107,9 +108,9 @@ CTRL_CAP         1 to 15                      0 stores 1, above 15 stores 15
 others           0 to the field maximum       above the maximum stores the maximum
 ===============  ===========================  ==========================================
 
-A write to a register of access R, to CHIP_ID or to an unlisted address is
-ignored. A write of 0 to AUTOMASK_BUDGET turns auto-masking off and sends no
-BUDGET error block.
+A write to a register of access R, to VERSION, to CHIP_ID or to an unlisted
+address is ignored. A write of 0 to AUTOMASK_BUDGET turns auto-masking off
+and sends no BUDGET error block.
 
 Triplication
 ------------
@@ -262,9 +263,12 @@ is cleared by CNT_CLEAR.
 Register        Increment
 ==============  ===================================================================
 SORT_FRAMES     one per frame sent to the encoder, late frames included
-SORT_LATE       one per late frame (1 to 16 region entries of one crossing)
+SORT_LATE       one per late frame (1 to 16 region entries of one crossing) sent
+                to the encoder
 SORT_DROP_AGE   one per region entry that reaches erc_sort SORT_AGE_DROP (480) or
-                more crossings after its crossing and is dropped
+                more crossings after its crossing, and one per region entry of a
+                frame that could not be loaded for sending within BCID_TABLE
+                (512) crossings of its crossing, each dropped
 EOC_OVF         one per crossing in which a word was lost at a full end-of-column
                 FIFO of any column, which the credit count of the DC foot rules out
 SORT_STALLS     one per region entry that waits at the sorter input because its

@@ -270,6 +270,7 @@ module erc_cfg
       REG_STATUS_PERIOD:   read_value = 32'(majority.status_period);
       REG_PIXCFG:          read_value = 32'(pixcfg_word_r);
       REG_PIXCFG_RDATA:    read_value = rdata_r;
+      REG_VERSION:         read_value = VERSION_VALUE;
       REG_CHIP_ID:         read_value = CHIP_ID_VALUE;
 
       REG_CMD_STATUS:    read_value = 32'(i_cmd_stat.locked);

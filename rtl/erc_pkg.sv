@@ -453,6 +453,7 @@ package erc_pkg;
   localparam logic [15:0] REG_PIXCFG          = 16'h0010;
   localparam logic [15:0] REG_PIXCFG_RDATA    = 16'h0011;
   localparam logic [15:0] REG_CNT_CLEAR       = 16'h0012;
+  localparam logic [15:0] REG_VERSION         = 16'h00FE;
   localparam logic [15:0] REG_CHIP_ID         = 16'h00FF;
 
   localparam logic [15:0] REG_CMD_STATUS      = 16'h0100;
@@ -494,6 +495,7 @@ package erc_pkg;
   localparam logic [15:0] REG_RDBK_DROP       = 16'h0141;
 
   localparam logic [31:0] CHIP_ID_VALUE       = 32'hE7C0_0001;
+  localparam logic [31:0] VERSION_VALUE       = 32'h0000_0100;
 
   // ---------------------------------------------------------------------------
   // Counters reported by the units, read through erc_cfg

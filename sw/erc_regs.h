@@ -33,6 +33,7 @@
 #define ERC_REG_PIXCFG           0x0010u
 #define ERC_REG_PIXCFG_RDATA     0x0011u
 #define ERC_REG_CNT_CLEAR        0x0012u
+#define ERC_REG_VERSION          0x00FEu
 #define ERC_REG_CHIP_ID          0x00FFu
 
 /* -----------------------------------------------------------------------------
@@ -81,6 +82,7 @@
  * Values and limits
  * ----------------------------------------------------------------------------- */
 #define ERC_CHIP_ID_VALUE        0xE7C00001u
+#define ERC_VERSION_VALUE        0x00000100u
 #define ERC_CTRL_TOT_DROP        0x00000001u
 #define ERC_LATENCY_MIN          24u
 #define ERC_LATENCY_MAX          511u

@@ -15,8 +15,9 @@ import event as ev
 import link
 import params
 import stimulus
-from registers import ADDRESS, CHIP_ID_VALUE
-from trig import DRAIN, FLAG_NAMES, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe, pixel_hits
+from registers import ADDRESS, CHIP_ID_VALUE, VERSION_VALUE
+from trig import (DRAIN, FLAG_NAMES, RESET_LOST_SLACK, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe,
+                  pixel_hits)
 
 # -----------------------------------------------------------------------------
 # Timing constants of the stimulus
@@ -35,6 +36,10 @@ TAIL_INTERVALS = 4
 # the last low edge of a periphery reset whose hits are counted after it
 COUNT_SETTLE  = 32
 RESET_COUNTED = 3
+
+# Edges before the last low edge of a periphery reset whose freed hits are
+# counted in DROP_FLUSH after it
+RESET_FLUSHED = 4
 
 # Crossings from a leading edge to its status word at the column foot, and
 # the hold of a double column after the guard takes one of its regions
@@ -460,11 +465,12 @@ class Builder:
             self.notes.append(f"{len(recovered)} exact events from the recovery bound {self.recovery}")
         if self.varied and (model.storm or any(e.flags["trunc"] or e.flags["col_ovf"] for e in events)):
             raise CaseError(f"{', '.join(self.varied)} changes during the case and acts")
+        lost = [trig for trig, event in self.pairs if event.queue == "lost"]
         for lo, hi in self.per_resets:
             for trig in self.triggers:
                 leaves = (trig.crossing + trig.window - 1 + self.reg_at("LATENCY", trig.arrival)
                           + self.drain)
-                if leaves >= lo and trig.arrival <= hi:
+                if leaves >= lo and trig.arrival <= hi and trig not in lost:
                     raise CaseError(f"trigger at {trig.arrival} may be in flight at a periphery reset")
         return events
 
@@ -473,7 +479,7 @@ class Builder:
         compared in conservation mode, and so is every accepted event of a
         case whose timeouts depend on readout timing."""
         for trig, event in self.pairs:
-            if not event.accepted:
+            if not event.accepted or event.queue == "lost":
                 continue
             window = range(trig.crossing, trig.crossing + trig.window)
             overflow = any(c in self.model.risk for c in window)
@@ -582,6 +588,8 @@ class Builder:
 
         with open(os.path.join(out, "events.txt"), "w") as f:
             for event in events:
+                if event.queue == "lost":
+                    continue
                 if event.queue == "maybe":
                     f.write("OPTIONAL\n")
                 if event.loss:
@@ -622,11 +630,14 @@ class Builder:
 
         hits = len(self.model.hits)
         shown = sum(e.hits for e in events)
+        lost = sum(e.queue == "lost" for e in events)
         with open(os.path.join(out, "summary.txt"), "w") as f:
             rows = [("case", self.case["name"]), ("last edge", last), ("pixel hits", hits),
                     ("triggers", len(self.triggers)), ("events", len(events)),
                     ("accepted", sum(e.accepted for e in events)), ("hits in events", shown),
                     ("readbacks", len(self.reads))]
+            if lost:
+                rows.append(("lost in reset", lost))
             rows += [("note", note) for note in self.model.notes + self.notes]
             for name, value in rows:
                 f.write(f"{name:<16}{value}\n")
@@ -689,12 +700,51 @@ def _hits_since_reset(b, edge):
     return sum(1 for h in b.model.hits if begin <= h.crossing < edge)
 
 
+def _flushed(b, edge):
+    """DROP_FLUSH at a read at edge. Of the hits that a periphery reset frees,
+    those sampled from four edges before its last low edge on are counted
+    after it. A later latency or window write frees and counts every hit
+    still waiting for its decision whose crossing is before the write's
+    history-lost point."""
+    end = _last_reset(b, edge)
+    for n, domain, length in b.resets:
+        if domain == "bx" and n > 0 and n + length > end and n < edge:
+            raise CaseError("DROP_FLUSH is not predicted across a matrix reset")
+    first = b.first_recorded(end) if end else 0
+    hits = [h for h in b.model.hits if h.crossing < edge]
+    counted = []
+    if end:
+        counted = [h for h in hits if end - 1 - RESET_FLUSHED <= h.crossing < first]
+    waiting = [h for h in hits if h.crossing >= first]
+    for point in b.history:
+        if not point.flush or point.start < end or point.lo >= edge:
+            continue
+        if point.hi + COUNT_SETTLE > edge:
+            raise CaseError(f"flush at {point.lo}..{point.hi} too close to the counter read at {edge}")
+        latency = b.model._latency_at(point.start)
+        left = []
+        for h in waiting:
+            decided = h.crossing + latency
+            if point.lo <= h.crossing <= point.hi or point.lo - 2 <= decided <= point.hi + 2:
+                raise CaseError(f"hit at {h.crossing} may or may not be flushed at {point.lo}..{point.hi}")
+            if h.crossing < point.lo and decided > point.hi:
+                counted.append(h)
+            elif h.crossing > point.hi:
+                left.append(h)
+        waiting = left
+    if any(h.crossing in b.model.risk for h in counted):
+        return None
+    return len(counted)
+
+
 def _intake(b, edge, name):
     """HITS_ACCEPTED and DROP_FULL are exact without overflow. With it, their
     sum is the model's hits and DROP_FULL covers every hit lost to it."""
     total = _hits_since_reset(b, edge)
     if not b.at_risk():
         return total if name == "HITS_ACCEPTED" else 0
+    if any(addr == ADDRESS[name] and last > edge for last, addr, _ in b.reads):
+        raise CaseError(f"{name} is read again after edge {edge}, and a relation takes the last read only")
     b.relations.append(f"CHECK EQ {total} +R{ADDRESS['HITS_ACCEPTED']:04x} +R{ADDRESS['DROP_FULL']:04x}")
     b.relations.append(f"CHECK GE 0 +R{ADDRESS['DROP_FULL']:04x} -Uhits_lost")
     return None
@@ -711,6 +761,7 @@ def _queued(b, edge, count):
 
 COUNTERS = {
     "CHIP_ID":        lambda b, edge: CHIP_ID_VALUE,
+    "VERSION":        lambda b, edge: VERSION_VALUE,
     "TRIG_RECEIVED":  lambda b, edge: len(_since_reset(b, edge)),
     "TRIG_ACCEPTED":  lambda b, edge: sum(e.accepted for _, e in _since_reset(b, edge)),
     "TRIG_REJ_SPACE": lambda b, edge: _queued(b, edge, lambda kept: sum(e.flags["rej_spacing"] for e in kept)),
@@ -728,7 +779,7 @@ COUNTERS = {
     "TIMEOUTS":       lambda b, edge: None,
     "BCID_ERR":       lambda b, edge: 0,
     "DROP_PURGE":     lambda b, edge: None if "timeout" in b.loss_everywhere else 0,
-    "DROP_FLUSH":     lambda b, edge: 0,
+    "DROP_FLUSH":     _flushed,
     "DROP_ALIAS":     lambda b, edge: 0,
 }
 
@@ -931,6 +982,181 @@ def case_reset_per(b):
     counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
 
 
+def reset_window_segment(b, edge, window, cfg):
+    """One periphery reset with window-`window` triggers on both sides of it.
+    Returns the first edge after the segment's counter reads."""
+    latency = RESET_REGS["LATENCY"]
+    length = cfg.get("reset_edges", 20)
+    traffic = cfg.get("traffic", 2000)
+    trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
+    region_rows = b.geometry.rows // 2
+
+    # Window in force, then traffic whose events leave before the reset
+    b.write(edge, "WINDOW", window)
+    point = b.history[-1]
+    first = point.hi + 2 * POINT_MARGIN
+    poisson_triggers(b, first, first + traffic, trig_rate)
+
+    # The reset ends on a slot boundary, two tags are in flight when it
+    # starts, the directed crossings after it can be triggered, and the
+    # relock leaves time for the window write before their symbols. The
+    # crossing one timestamp period after edge e + 4 is triggered too, so
+    # that an entry of e + 4 left waiting by the reset would be read with it.
+    offsets = {-window - 1, -window + 2, 6, length - window + 2, length - window + 5, length, length + 3,
+               length + 4, length + 8}
+    if cfg.get("wrap_trigger", True):
+        offsets.add(length + 3 + (1 << params.TS_W))
+    offsets = sorted(offsets)
+    clusters = (-12, -window - 1, -4, -1, 0, 2, 6, length - 6, length - 5, length - 4, length - 1,
+                length, length + 1, length + 2, length + 3, length + 4, length + 5, length + 8)
+    n = after_events(b) + 2 * POINT_MARGIN
+    while True:
+        n += 1
+        if (n + length - STREAM_START) % params.NIBBLES or (n - STREAM_START) % params.NIBBLES:
+            continue
+
+        # The earliest tag whose last window crossing is decided after the
+        # reset starts, whose first ones are decided before it for a wide
+        # window, and the latest tag whose symbol is taken before it
+        lost = (n + RESET_LOST_SLACK - window - params.DEC_PIPE + 1, n - params.NIBBLES - 1)
+        lock = b._lock_after(n + length + params.RESET_SYNC_EDGES)
+        if (all(b.trigger_slot_free(a - latency + params.DEC_PIPE) for a in lost)
+                and b.stream.free(b.stream.slot_at(n + length))
+                and not b.stream.is_sync_slot(b.stream.slot_at(n + length) + 1)
+                and lock + 24 * params.NIBBLES < n + min(offsets) + latency - params.DEC_PIPE
+                and all(b.trigger_slot_free(n + offset) for offset in offsets)):
+            break
+    for k, arrival in enumerate(lost):
+        x = arrival - latency + params.DEC_PIPE
+        for f in range(window):
+            b.pulse(x + f, 2 * ((f + 3 * k) % b.geometry.dcs), 2 * (f % region_rows) + 1, 2 + f)
+        b.trigger(x)
+    end = b.reset_per(n, length)
+
+    # Clusters from before the reset to past its first recorded edge, a
+    # pulse held through it and one that starts in it
+    for k, offset in enumerate(clusters):
+        cluster(b, n + offset, 2 * (k % 7), 1 + 5 * (k // 7) % (b.geometry.rows - 2))
+    b.pulse(n - 3, 14, 14, length + 12)
+    b.pulse(n + 5, 15, 13, length + 4)
+
+    # A trigger symbol in the first cycle after the reset must not act
+    slot = b.stream.slot_at(end)
+    b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
+
+    # Relock, the window first unless it is the reset value, then triggers
+    # across the reset, a read of LATENCY at its reset value, BCR and the
+    # case's other registers
+    act = after = b.lock_edge
+    if window != RESET_REGS["WINDOW"]:
+        act = b.write(b.lock_edge, "WINDOW", window)
+        point = b.history[-1]
+        b.quiet.append((point.lo, point.hi + 2))
+        after = point.hi + 2 * POINT_MARGIN
+    for offset in offsets:
+        b.trigger(n + offset)
+    taken = {n + offset for offset in offsets}
+    for x in stimulus.draw_trigger_crossings(b.rng, after, after + traffic, trig_rate):
+        if x not in taken:
+            b.trigger(x, required=False)
+    edge = b.read(act, "LATENCY", RESET_REGS["LATENCY"])
+    edge = b.bcr(edge)
+    for name, value in cfg["registers"].items():
+        if name not in RESET_REGS:
+            edge = b.write(edge, name, int(value))
+
+    # Counters once every event has left, with no hit close to the reads
+    edge = after_events(b)
+    names = ["TRIG_RECEIVED", "TRIG_ACCEPTED", "EVENTS", "HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS",
+             "DROP_PURGE", "DROP_FLUSH"]
+    done = counter_reads(b, edge, names)
+    b.quiet.append((edge - 2 * COUNT_SETTLE, done + POINT_MARGIN))
+    return done + POINT_MARGIN
+
+
+def case_reset_per_windows(b):
+    """Periphery resets alone with windows of several crossings. Before
+    each reset window-W events leave in traffic, and two window-W tags are
+    in flight when it starts, with their last window crossings decided after
+    it, so their events are lost. After the relock WINDOW is written again, which flushes the hits
+    that wait, and window-W triggers cover crossings from before the reset
+    to past its first recorded edge. The counters are read after each
+    reset, DROP_FLUSH included."""
+    start = preamble(b)
+    cfg = b.case
+    for name in ("LATENCY", "SPACING"):
+        if cfg["registers"].get(name, RESET_REGS[name]) != RESET_REGS[name]:
+            raise CaseError(f"{name} must keep its reset value across the periphery reset")
+    edge = start
+    for window in cfg.get("windows", (8, 4)):
+        edge = reset_window_segment(b, edge, window, cfg)
+    b.random_hits(start, edge, cfg.get("rate_scale", 0.5))
+
+
+def case_flush_wrap(b):
+    """Hits in every crossing around the history-lost point of each LATENCY
+    or WINDOW write, none of them triggered, and triggers for every crossing
+    one timestamp period later. Each of those hits is flushed or decided
+    without a keep wherever the point lands, so the later events hold only
+    the hits of their own crossings."""
+    start = preamble(b)
+    cfg = b.case
+    edge = start + 200
+    period = 1 << params.TS_W
+    for name, value in cfg["changes"]:
+        value = stored_value(name, int(value))
+        latency = value if name == "LATENCY" else b.regs["LATENCY"]
+        symbols = len(command.write_frame(ADDRESS[name], value))
+
+        # The write starts where no trigger of the band falls in a sync slot
+        while True:
+            slot = b.stream.slot_at(edge)
+            placed = 0
+            while placed < symbols:
+                placed += b.stream.free(slot)
+                slot += 1
+            last = b.stream.edge(slot - 1, params.NIBBLES - 1)
+            band = range(last - 2 * POINT_MARGIN, last + REG_SETTLE + 3 * POINT_MARGIN)
+            if all(b.stream.free(b.stream.slot_at(c + period + latency - params.DEC_PIPE + 1) - 1)
+                   for c in band):
+                break
+            edge += params.NIBBLES
+        b.write(edge, name, value)
+        point = b.history[-1]
+        if point.lo != last:
+            raise CaseError(f"{name} frame ends at {point.lo}, not {last}")
+        for k, c in enumerate(band):
+            b.pulse(c, k % b.geometry.cols, 2 * (k // b.geometry.cols), 2)
+            b.trigger(c + period)
+        edge = after_events(b)
+    b.random_hits(start, edge - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.2))
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL"])
+
+
+def case_reset_bx_wrap(b):
+    """Matrix resets alone with a hit in every crossing from the reset's
+    last edges to 40 crossings after it, none of them triggered, and
+    triggers for every crossing one timestamp period later, which must hold
+    only their own hits."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    period = 1 << params.TS_W
+    edge = start + 200
+    for length in cfg.get("reset_edges", (2, 4)):
+        n = edge
+        while not all(b.trigger_slot_free(c + period) for c in range(n + length - 4, n + length + 40)):
+            n += 1
+        end = b.reset_bx(n, length)
+        for k, c in enumerate(range(end - 4, end + 40)):
+            col, row = k % b.geometry.cols, 2 * (k // b.geometry.cols) + 1
+            b.pulse(c, col, row, 2)
+            b.access.append((c, col, row))
+            b.trigger(c + period)
+        edge = after_events(b) + latency
+    counter_reads(b, edge, ["TRIG_RECEIVED", "TRIG_ACCEPTED"])
+
+
 def case_pixcfg(b):
     start = preamble(b)
     cfg = b.case
@@ -1002,6 +1228,8 @@ def case_regs(b):
         edge = b.read(edge, name, stored)
     b.write(edge, "CHIP_ID", 0x12345678)
     edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
+    b.write(edge, "VERSION", 0x00000200)
+    edge = b.read(edge, "VERSION", VERSION_VALUE)
     edge = b.read(edge, "UNLISTED", 0)
     edge = b.read(edge, "CMD_STATUS", 1)
 
@@ -2064,6 +2292,9 @@ CASES = {
     "spacing_capacity": case_spacing_capacity,
     "reset_bx":         case_reset_bx,
     "reset_per":        case_reset_per,
+    "reset_per_windows": case_reset_per_windows,
+    "flush_wrap":       case_flush_wrap,
+    "reset_bx_wrap":    case_reset_bx_wrap,
     "regs":             case_regs,
     "pixcfg":           case_pixcfg,
     "expiry_trigger":   case_expiry_trigger,

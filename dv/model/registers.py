@@ -23,7 +23,8 @@ ADDRESS = {
     "PIXCFG_RDATA":    0x0011,
     "CNT_CLEAR":       0x0012,
     "CHIP_ID":         0x00FF,
-    "UNLISTED":        0x00FE,
+    "VERSION":         0x00FE,
+    "UNLISTED":        0x00FD,
     "CMD_STATUS":      0x0100,
     "CMD_INVALID":     0x0101,
     "CMD_CRC":         0x0102,
@@ -54,3 +55,4 @@ ADDRESS = {
 }
 
 CHIP_ID_VALUE = 0xE7C00001
+VERSION_VALUE = 0x00000100

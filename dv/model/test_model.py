@@ -354,7 +354,8 @@ class Cases(unittest.TestCase):
         return symbols
 
     def test_every_case_generates(self):
-        for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "regs", "pixcfg",
+        for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "reset_per_windows",
+                     "reset_per_flush", "reset_per_counts", "flush_wrap", "reset_bx_wrap", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
                      "lanes_reset_bx", "cmd_errors", "bcr_burst"):
@@ -405,6 +406,81 @@ class Cases(unittest.TestCase):
         self.assertEqual(seen, {False, True})
         self.assertTrue([h for h in builder.model.hits if n <= h.crossing < first])
         self.assertTrue([h for h in builder.model.hits if h.crossing in (first, first + 1)])
+
+    def test_periphery_reset_windows(self):
+        windows = set()
+        for name in ("reset_per_windows", "reset_per_flush", "reset_per_counts"):
+            with self.subTest(case=name):
+                windows |= self._check_reset_windows(name)
+        self.assertEqual(windows, {1, 4, 8})
+
+    def _check_reset_windows(self, name):
+        """Lost tags before each reset, hist_lost and no hits for windows
+        across it, and DROP_FLUSH from edge e - 4 to the first recorded edge
+        or to the flush of a window write after the reset."""
+        builder, events, out = self._generate(name)
+        latency = gen.RESET_REGS["LATENCY"]
+        with open(os.path.join(out, "events.txt")) as f:
+            written = sum(line.startswith("EVENT ") for line in f)
+        self.assertEqual(written, sum(e.queue != "lost" for e in events))
+        with open(os.path.join(out, "ctrl.txt")) as f:
+            flushed = [int(line.split()[2], 16) for line in f if line.split()[1] == "0124"]
+        resets = builder.per_resets
+        self.assertEqual(len(flushed), len(resets))
+        windows = set()
+        for (n, end), counted in zip(resets, flushed):
+            first = builder.first_recorded(end)
+            lost = [t for t, e in builder.pairs if e.queue == "lost" and n - 20 < t.arrival < n]
+            self.assertEqual(len(lost), 2)
+            for trig in lost:
+                self.assertGreaterEqual(trig.crossing + trig.window - 1 + latency, n + 2)
+            after = [(t, e) for t, e in builder.pairs if end <= t.arrival and n - 20 < t.crossing < first]
+            spans = [(t.crossing, t.crossing + t.window - 1) for t, _ in after]
+            window = after[0][0].window
+            windows.add(window)
+            if window > 1:
+                self.assertTrue([s for s in spans if s[0] < n <= s[1]])
+                self.assertTrue([s for s in spans if s[0] < first <= s[1]])
+            for trig, event in after:
+                self.assertTrue(event.flags["hist_lost"])
+                self.assertEqual(event.hits, 0)
+            self.assertTrue([h for h in builder.model.hits if any(lo <= h.crossing <= hi for lo, hi in spans)])
+            wrap = [t for t, e in builder.pairs if t.crossing == end + 3 + (1 << params.TS_W)]
+            self.assertEqual(len(wrap), int(builder.case.get("wrap_trigger", True)))
+
+            self.assertTrue([h for h in builder.model.hits if h.crossing == end - 6])
+            writes = [p for p in builder.history if p.flush and end <= p.start < end + 1000]
+            limit = writes[0].lo if writes else first
+            if writes:
+                self.assertFalse([h for h in builder.model.hits if limit <= h.crossing <= writes[0].hi + 2])
+            else:
+                self.assertTrue([h for h in builder.model.hits if h.crossing in (first - 1, first)])
+            self.assertEqual(counted, len([h for h in builder.model.hits if end - 5 <= h.crossing < limit]))
+        return windows
+
+    def test_flush_wrap_triggers(self):
+        builder, events, out = self._generate("flush_wrap")
+        crossings = {t.crossing for t in builder.triggers}
+        writes = [p for p in builder.history if p.flush and p.start > builder.bcr_edges[0] + 400]
+        self.assertEqual(len(writes), 3)
+        for point in writes:
+            for c in range(point.lo - 2 * gen.POINT_MARGIN, point.hi + 2 * gen.POINT_MARGIN):
+                self.assertTrue([h for h in builder.model.hits if h.crossing == c], c)
+                self.assertIn(c + (1 << params.TS_W), crossings)
+        for trig, event in builder.pairs:
+            self.assertTrue(event.accepted)
+            self.assertFalse(event.flags["hist_lost"])
+
+    def test_reset_bx_wrap_triggers(self):
+        builder, events, out = self._generate("reset_bx_wrap")
+        crossings = {t.crossing for t in builder.triggers}
+        resets = [(n, n + length - 1) for n, domain, length in builder.resets if domain == "bx" and n > 0]
+        self.assertEqual(len(resets), 2)
+        for n, last in resets:
+            for c in range(last + 3, last + 41):
+                self.assertTrue([h for h in builder.model.hits if h.crossing == c], c)
+                self.assertIn(c + (1 << params.TS_W), crossings)
+            self.assertFalse([h for h in builder.model.hits if n <= h.crossing <= last + 2])
 
     def test_nominal_triggers_decode_to_their_crossings(self):
         builder, events, out = self._generate("nominal")

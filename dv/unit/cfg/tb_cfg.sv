@@ -171,6 +171,7 @@ module tb_cfg;
       REG_PIXCFG:         return 32'(m_pixcfg_word);
       REG_PIXCFG_RDATA:   return m_rdata;
       REG_CNT_CLEAR:      return 0;
+      REG_VERSION:        return 32'h0000_0100;
       REG_CHIP_ID:        return 32'hE7C0_0001;
       REG_CMD_STATUS:     return 32'(cmd_stat.locked);
       REG_CMD_INVALID:    return 32'(cmd_stat.invalid_sym);
@@ -405,7 +406,7 @@ module tb_cfg;
       4:       return 16'h0130 + 16'($urandom_range(0, 2));
       5:       return 16'h0140 + 16'($urandom_range(0, 1));
       6:       return 16'($urandom_range(16, 18));
-      7:       return REG_CHIP_ID;
+      7:       return $urandom_range(0, 1) ? REG_CHIP_ID : REG_VERSION;
       default: return 16'($urandom_range(0, 15));
     endcase
   endfunction
@@ -503,6 +504,7 @@ module tb_cfg;
     // reset values of every global register
     for (int a = 0; a < 16; a++) issue(1'b0, 16'(a), '0);
     issue(1'b0, REG_CHIP_ID, '0);
+    issue(1'b0, REG_VERSION, '0);
     drain();
 
     // readback queue full: four kept, two dropped
