@@ -13,7 +13,8 @@ crossing, holds it in a calendar of crossing slots until the slot is
 released, sorts each released slot by core and gives it to erc_enc as one
 frame. Entries that arrive after their slot was released leave in late
 frames, which late entries of one crossing can share, and entries too old
-to be labelled are dropped and counted. The unit is split into the modules below.
+to be labelled, on arrival or when their frame is loaded, are dropped and
+counted. The unit is split into the modules below.
 
 ================  ===========================================================
 Module            Contents
@@ -23,7 +24,7 @@ erc_sort_bcid     BCID table and the queue of pending BCRs
 erc_sort_cal      calendar slots, linked lists, release pointer, list walk
 erc_sort_free     free list of calendar entries
 erc_sort_group    16-entry insertion sorter
-erc_sort_frame    output buffer, late buffer, frame items
+erc_sort_frame    output buffer, late buffer, frame items, frame drop by age
 erc_sort_flags    per-crossing hits_lost and hist_lost flags
 erc_sort_pkg      entry and crossing types, BCR lag, sort key
 ================  ===========================================================
@@ -137,7 +138,9 @@ all 1,805 frames were late, and BCR_LAG of 4 gave 17 late frames of 350.
 An entry is read at an age of at least BCR_LAG + 1, which is after the
 write of its crossing when strobes are at least four cycles apart, and at
 an age below AGE_DROP. The table holds TABLE crossings, so the entry read
-was written for the entry's own crossing.
+was written for the entry's own crossing. The BCID then travels with the
+entry through the calendar or the late buffer, so however long a frame is
+held back, its BCID is never read again.
 
 Calendar
 ========
@@ -238,7 +241,8 @@ holds:
 
 Otherwise the entry waits in the arrival stage, and the whole input with it,
 until the buffer has been loaded. An entry that joins an empty buffer opens
-a new late frame and is counted in ``late``.
+a new late frame, which is counted in ``late`` when it is loaded into the
+output buffer.
 
 The buffer is loaded only between frames, never between the groups of one.
 It goes before a waiting group, except directly after another late frame,
@@ -275,22 +279,53 @@ frame is flagged when the mark of a crossing within HIST_BACK crossings
 after it was made before the frame was loaded. Frames already sent are not
 flagged afterwards.
 
-A frame that is loaded 512 or more crossings after its crossing would read
-the flags of a later crossing. This needs erc_enc to hold the output back
-for hundreds of crossings, and the design does not detect it.
+A frame is loaded only while its crossing is less than TABLE crossings
+old, because the flag entry of crossing C is reused for crossing C + TABLE.
+A late frame, or the first group of a frame, that would be loaded at an age
+of TABLE or more is dropped in place of the load, and each of its entries is
+counted once in ``drop_age``. The remaining groups of a dropped frame are
+dropped in the same way, one per load, and a frame whose first group was
+loaded in time is sent whole. A drop takes the place of a load, so the
+order of frames and the rule between late and released frames do not
+change, and erc_enc sees no trace of the dropped frame.
+
+Output backlog
+--------------
+
+The rule above is needed, because nothing else bounds the age at which a
+frame is loaded. An entry can join the late buffer at an age of up to
+AGE_DROP - 1 (479) crossings. Directly after a late frame, a waiting group
+goes first, and the late buffer then waits for the whole of that frame,
+which can hold up to ENTRIES (512) entries and takes at least 51 crossings
+at one item per cycle, more at the rate of the link. A late entry of age
+461 or more that joins in that window would be loaded 512 or more crossings
+after its crossing. Released slots can be held back as long, because a late
+frame of up to GROUP entries may go between each pair of released frames.
+
+The STREAM top level holds no input that stops the output, but the link
+sends at most four words per crossing and drains a large crossing in tens of
+crossings. Entries reach erc_sort at ages up to 479 when the end-of-column
+FIFOs wait at a busy sorter input, which the STREAM slice at twice the rated
+flow shows (``SORT_DROP_AGE`` above 0 in ``make stream-slice``). A crossing
+of several hundred region entries, from a cluster or a beam loss below the
+storm threshold, gives the long frame. A periphery reset empties every
+stage, and the BCR queue only labels frames, so neither adds to the age.
+The 2 x 4 core top-level cases hold at most 128 region entries per crossing
+and did not reach a load age of TABLE (see the test plan).
 
 Counters
 ========
 
 The counters are listed below. They saturate, ``i_cnt_clear`` clears them,
-and a count that arrives in the cycle of the clear is kept.
+and a count that arrives in the cycle of the clear is kept. ``late`` and
+``drop_age`` count one cycle after the load or drop.
 
 ========  ======  ===================  ==================================================
 Counter   Width   Register             Increment
 ========  ======  ===================  ==================================================
 frames    32      SORT_FRAMES          ITEM_END taken by erc_enc
-late      32      SORT_LATE            late frame opened in the late buffer
-drop_age  32      SORT_DROP_AGE        entry dropped for age
+late      32      SORT_LATE            late frame loaded into the output buffer
+drop_age  32      SORT_DROP_AGE        entry dropped for age, at the input or in a frame
 stalls    16      SORT_STALLS          entry held by an occupied slot or a full calendar
 eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
 ========  ======  ===================  ==================================================
@@ -335,6 +370,12 @@ not been run. The BCID table write enable comes straight from a flop and
 misses the hold time of the register file macro by 2.3 ps, which is left to
 the hold repair of layout.
 
+These figures were taken before the frame drop of Frame flags. The drop
+adds a 16-bit age compare to the load of the output buffer, beside the
+handshake of ``i_ready``, and counts late frames and drops a cycle after
+the event, so no counter adder follows the compare. Synthesis has not been
+run again.
+
 Verification
 ============
 
@@ -353,9 +394,10 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                ages around the late and drop limits, 20 to 31 late entries
                of one crossing behind a held output, which must leave in at
                most three late frames, a slot stall, a full
-               calendar, matrix resets, one crossing in matrix reset with
-               late entries on both sides of its reach, three periphery
-               resets in mid-traffic and two counter clears.
+               calendar, frames held back until their crossing is TABLE
+               crossings old, matrix resets, one crossing in matrix reset
+               with late entries on both sides of its reach, three
+               periphery resets in mid-traffic and two counter clears.
 sort_lists     Unbounded proof (make formal-sort_lists). Every calendar
                entry is in exactly one place: the list of a slot, the
                pending slot, the walk, the free list or the entries not yet
@@ -364,10 +406,12 @@ sort_lists     Unbounded proof (make formal-sort_lists). Every calendar
 sort_frames    Unbounded proof (make formal-sort_frames). Frames are a start
                item, one or more hit items and an end item, a late frame
                holds at most GROUP hit items, nothing is transferred in
-               reset, and the walk, sorter and output buffer agree on the
-               frame in progress.
+               reset, the walk, sorter and output buffer agree on the
+               frame in progress or the frame being dropped, and no frame
+               is loaded at an age of TABLE or more.
 sort_count     Unbounded proof (make formal-sort_count). Every entry taken
-               leaves once as a hit item or is counted once as an age drop.
+               leaves once as a hit item or is counted once as an age drop,
+               at the input or with its frame.
 sort_release   Unbounded proof (make formal-sort_release). The release
                pointer, the pending slot and the slot being walked stay
                behind the count in release order and within half its range.
@@ -381,8 +425,8 @@ sort_order     Unbounded proof (make formal-sort_order). Frames that are not
 sort_reach     Cover run of the same harness (make formal-sort_reach, 15
                cycles). Two frames in order, a late frame after an ordered
                one, an age drop, a stall on an occupied slot, a stall on a
-               full calendar and a frame of two groups are each reached
-               within 12 cycles.
+               full calendar, a frame of two groups, a dropped late frame
+               and the dropped second group of a frame are each reached.
 =============  ===============================================================
 
 The model takes the arrival time of every entry from the input handshakes.
@@ -390,13 +434,21 @@ An entry is handled between the cycle after it is taken and the cycle the
 next entry is taken, so the model knows its age at handling within that
 window. Every entry must leave once in a frame of its own crossing or be
 dropped, and the drop, late and frame counters must match at the end of each
-phase. Frames that are not late must leave in increasing crossing order and
-not before their release. BCID, hits_lost and hist_lost are compared with
-the model, and each group of 16 must be in core order. The flags of a frame
-that starts 500 or more crossings after its crossing are not defined, so
-they are not compared, and the PASS line gives the number of such frames. Ages of 40, 62, 66,
+phase. An entry that was too young to be dropped at the input may be
+dropped only with its frame, and only if ``drop_age`` stepped after it was
+taken in a cycle in which its crossing was TABLE or more crossings old. The
+PASS line gives the number of such entries. Frames that are not late must
+leave in increasing crossing order and not before their release, and the
+item taken before a frame's start item must have been taken while the
+frame's crossing was younger than TABLE. BCID, hits_lost and hist_lost are
+compared with the model for every frame, and each group of 16 must be in
+core order. Ages of 40, 62, 66,
 70, 300, 470, 478 to 481, 520, 700 and 62,000 crossings and entries of ages
-0 to 3 are sent alone, so their outcome is exact. The results of the seeds
+0 to 3 are sent alone, so their outcome is exact. The held-back frames are
+exact too. With the output held, a frame whose load falls due at an age of
+TABLE - 1 is sent with its own flags, one due at TABLE is dropped, and a
+frame of two groups whose first group was loaded in time is sent whole,
+while the late frame and the frame of two groups behind it are dropped. The results of the seeds
 are listed below.
 
 ========  ==========================================  ========
@@ -416,10 +468,12 @@ those sent and dropped equal the entries held inside, and a frame is a start
 item, one or more hit items and an end item, with at most GROUP hit items in
 a late frame. It also asserts a few of the proofs' invariants at full size:
 the rule that completes a sorter group, the free list counts, one load per
-late frame and an open frame until its end item. The proofs share one
+late frame, an open frame until its end item, and no load at an age of
+TABLE or more (``a_load_age``). The proofs share one
 harness (dv/formal/sort_order.sv) at N_DC of 2, four slots and entries,
-groups of two, BCR_LAG of 0, release after three crossings and age drop
-after six. It writes the properties as immediate assertions over its own
+groups of two, BCR_LAG of 0, release after three crossings, age drop
+after six and a table of eight crossings, so that a frame held back for a
+few crossings meets the rule of Frame flags. It writes the properties as immediate assertions over its own
 auxiliary state. Its environment holds every input entry until taken, keeps
 ages from 0 to 7 crossings, starts the count six crossings before its wrap
 and lets the strobe come in any cycle. Matrix flags, matrix resets, counter
@@ -449,16 +503,15 @@ look older than it. The frames still leave in release order, but the
 assertion would fire. The proofs therefore hold the count while any crossing
 on the ordered path (the release pointer, the pending and walked slots, the
 sorter group and the output buffer) is 32,767 crossings old. erc_enc holding
-the output back that long is outside the proofs, as it is outside the flags
-(see Frame flags).
+the output back that long is outside the proofs, as it is outside the age
+rule of Frame flags, which also compares ages on the 16-bit count.
 
 Twelve mutants of the erc_sort files (M32 to M43) were drawn against
-unit-sort. Eight fail the test. M40 and M42 change the reset values of the
-mark crossing and the mark reset bit of erc_sort_flags, which are read only
+unit-sort. M34 has left the table, because the late buffer replaced its
+line (the reset of the former late entry register). Of the other eleven,
+nine fail the test. M40 and M42 change the reset values of the mark
+crossing and the mark reset bit of erc_sort_flags, which are read only
 after a strobe has loaded them, and dv/mutants/M40_M42_equiv.sby proves both
-equivalent by k-induction. The mutant runner reports M32 and M34 as gone.
-The late buffer replaced the line of M34 (the reset of the former late
-entry register), and the text of M32 (the counter reset) moved and now
-matches four lines of erc_sort.sv. The fill draw over both builds added seventeen
+equivalent by k-induction. The fill draw over both builds added seventeen
 rows on the erc_sort files (M152 to M167 and M173), and their state is kept
 in the mutant table of the test plan.

@@ -133,7 +133,7 @@ module erc_sort
   logic            cal_busy;
   logic            cal_full;
   logic            late_ready;
-  logic            late_open;
+  logic            late_load;
   logic            stall_new;
   sort_entry_t     in_entry;
   sort_xing_t      in_xing;
@@ -190,6 +190,7 @@ module erc_sort
   logic                    grp_last;
   logic                    grp_take;
   logic [CW:0]             frame_held;
+  logic [CW:0]             frame_dropped;
   evb_item_t               item;
   logic                    item_valid;
 
@@ -258,11 +259,12 @@ module erc_sort
     .i_late_entry(in_entry),
     .i_late_xing (in_xing),
     .o_late_ready(late_ready),
-    .o_late_open (late_open),
+    .o_late_load (late_load),
     .o_item      (item),
     .o_valid     (item_valid),
     .i_ready     (i_ready),
-    .o_held      (frame_held)
+    .o_held      (frame_held),
+    .o_dropped   (frame_dropped)
   );
 
   assign o_item  = item;
@@ -271,12 +273,16 @@ module erc_sort
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  logic       item_take;
-  logic       frame_end;
-  sort_stat_t stat_r;
+  logic        item_take;
+  logic        frame_end;
+  logic [CW:0] age_drops;
+  logic [CW:0] age_drops_r;
+  logic        late_load_r;
+  sort_stat_t  stat_r;
 
   assign item_take = o_valid && i_ready;
   assign frame_end = item_take && (item.kind == ITEM_END);
+  assign age_drops = (CW + 1)'(is_drop) + frame_dropped;
 
   // Counters saturate, and a clear in the cycle of an increment keeps it.
   function automatic logic [31:0] bump(input logic [31:0] value, input logic clear,
@@ -286,13 +292,35 @@ module erc_sort
     return (inc && (base != limit)) ? base + 32'd1 : base;
   endfunction
 
+  // An entry at the input and a dropped frame can add to drop_age in one cycle.
+  function automatic logic [31:0] bump_by(input logic [31:0] value, input logic clear,
+                                          input logic [CW:0] inc);
+    logic [31:0] base;
+    logic [32:0] sum;
+    base = clear ? '0 : value;
+    sum  = 33'(base) + 33'(inc);
+    return sum[32] ? '1 : sum[31:0];
+  endfunction
+
+  // Drops and late loads are counted a cycle later, which keeps the load
+  // decision and its age compare out of the counter adders.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_drops_r <= '0;
+      late_load_r <= 1'b0;
+    end else begin
+      age_drops_r <= age_drops;
+      late_load_r <= late_load;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_r <= '0;
     end else begin
       stat_r.frames   <= bump(stat_r.frames, i_cnt_clear, frame_end, '1);
-      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_go && late_open, '1);
-      stat_r.drop_age <= bump(stat_r.drop_age, i_cnt_clear, is_drop, '1);
+      stat_r.late     <= bump(stat_r.late, i_cnt_clear, late_load_r, '1);
+      stat_r.drop_age <= bump_by(stat_r.drop_age, i_cnt_clear, age_drops_r);
       stat_r.stalls   <= 16'(bump(32'(stat_r.stalls), i_cnt_clear, stall_new, 32'hFFFF));
       stat_r.eoc_ovf  <= '0;
     end
@@ -342,7 +370,7 @@ module erc_sort
     end else begin
       taken_r   <= taken_r + 32'(load);
       sent_r    <= sent_r + 32'(item_take && (item.kind == ITEM_HIT));
-      dropped_r <= dropped_r + 32'(is_drop);
+      dropped_r <= dropped_r + 32'(age_drops);
       if (order_last_dist[BX_W-1]) begin
         order_valid_r <= 1'b0;
       end

@@ -30,31 +30,31 @@ module erc_sort_frame
   input  sort_entry_t             i_late_entry,
   input  sort_xing_t              i_late_xing,
   output logic                    o_late_ready,
-  output logic                    o_late_open,
+  output logic                    o_late_load,
   // items
   output evb_item_t               o_item,
   output logic                    o_valid,
   input  logic                    i_ready,
-  output logic        [     CW:0] o_held
+  output logic        [     CW:0] o_held,
+  output logic        [     CW:0] o_dropped
 );
 
   // ---------------------------------------------------------------------------
   // Late buffer
   // ---------------------------------------------------------------------------
-  // Late entries of one crossing collect here until the buffer is loaded as
-  // one late frame.
+  // Late entries of one crossing collect here until loaded as one frame.
   sort_entry_t [GROUP-1:0] late_entry_r;
   logic        [   CW-1:0] late_cnt_r;
   sort_xing_t              late_xing_r;
   logic                    late_valid;
   logic                    late_same;
   logic                    late_join;
+  logic                    late_flush;
   logic                    late_load;
 
   assign late_valid   = (late_cnt_r != '0);
   assign late_same    = (late_xing_r.bx == i_late_xing.bx) && (late_cnt_r != CW'(GROUP));
-  assign o_late_ready = !late_valid || (late_same && !late_load);
-  assign o_late_open  = !late_valid;
+  assign o_late_ready = !late_valid || (late_same && !late_flush);
   assign late_join    = i_late_valid && o_late_ready;
 
   always_ff @(posedge i_clk) begin
@@ -62,7 +62,7 @@ module erc_sort_frame
       late_cnt_r <= '0;
     end else if (late_join) begin
       late_cnt_r <= late_cnt_r + 1'b1;
-    end else if (late_load) begin
+    end else if (late_flush) begin
       late_cnt_r <= '0;
     end
   end
@@ -86,12 +86,20 @@ module erc_sort_frame
   logic                    buf_hits_lost_r;
   logic                    buf_hist_lost_r;
   logic                    open_r;
+  logic                    drop_open_r;
   logic                    after_late_r;
   logic                    buf_valid;
   logic                    take;
   logic                    last_item;
   logic                    load_ok;
+  logic                    grp_flush;
+  logic                    grp_drop;
   logic                    grp_load;
+  logic                    late_drop;
+  logic        [ BX_W-1:0] late_age;
+  logic        [ BX_W-1:0] grp_age;
+  logic                    late_stale;
+  logic                    grp_stale;
   logic        [ BX_W-1:0] load_bx;
   logic                    hits_lost;
   logic                    hist_lost;
@@ -104,11 +112,28 @@ module erc_sort_frame
   // A late frame goes only between frames, never between the groups of one.
   // After a late frame a waiting group goes first, so a stream of late
   // entries cannot hold back the released slots.
-  assign late_load = load_ok && late_valid && !open_r && !(after_late_r && i_grp_valid);
-  assign grp_load  = load_ok && !late_load && i_grp_valid;
+  assign late_flush = load_ok && late_valid && !open_r && !drop_open_r
+                   && !(after_late_r && i_grp_valid);
+  assign grp_flush  = load_ok && !late_flush && i_grp_valid;
+
+  // The flag arrays hold TABLE crossings, so a frame that would load at an
+  // age of TABLE or more is dropped instead. The choice is made on the first
+  // group and holds for the rest of the frame.
+  assign late_age   = i_bx_count - late_xing_r.bx;
+  assign grp_age    = i_bx_count - i_grp_xing.bx;
+  assign late_stale = (late_age >= BX_W'(TABLE));
+  assign grp_stale  = (grp_age >= BX_W'(TABLE));
+
+  assign late_drop = late_flush && late_stale;
+  assign late_load = late_flush && !late_stale;
+  assign grp_drop  = grp_flush && (i_grp_first ? grp_stale : drop_open_r);
+  assign grp_load  = grp_flush && !grp_drop;
   assign load_bx   = late_load ? late_xing_r.bx : i_grp_xing.bx;
 
-  assign o_grp_take = grp_load;
+  assign o_grp_take  = grp_flush;
+  assign o_late_load = late_load;
+  assign o_dropped   = late_drop ? (CW + 1)'(late_cnt_r)
+                     : grp_drop  ? (CW + 1)'(i_grp_cnt) : '0;
 
   erc_sort_flags #(
     .TABLE(TABLE),
@@ -127,22 +152,35 @@ module erc_sort_frame
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      buf_cnt_r    <= '0;
-      buf_start_r  <= 1'b0;
-      buf_end_r    <= 1'b0;
-      open_r       <= 1'b0;
+      drop_open_r  <= 1'b0;
       after_late_r <= 1'b0;
+    end else begin
+      if (grp_drop) begin
+        drop_open_r <= !i_grp_last;
+      end
+      if (late_flush) begin
+        after_late_r <= 1'b1;
+      end else if (grp_flush) begin
+        after_late_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_cnt_r   <= '0;
+      buf_start_r <= 1'b0;
+      buf_end_r   <= 1'b0;
+      open_r      <= 1'b0;
     end else if (late_load) begin
-      buf_cnt_r    <= late_cnt_r;
-      buf_start_r  <= 1'b1;
-      buf_end_r    <= 1'b1;
-      after_late_r <= 1'b1;
+      buf_cnt_r   <= late_cnt_r;
+      buf_start_r <= 1'b1;
+      buf_end_r   <= 1'b1;
     end else if (grp_load) begin
-      buf_cnt_r    <= i_grp_cnt;
-      buf_start_r  <= i_grp_first;
-      buf_end_r    <= i_grp_last;
-      open_r       <= !i_grp_last;
-      after_late_r <= 1'b0;
+      buf_cnt_r   <= i_grp_cnt;
+      buf_start_r <= i_grp_first;
+      buf_end_r   <= i_grp_last;
+      open_r      <= !i_grp_last;
     end else if (take) begin
       if (buf_start_r) begin
         buf_start_r <= 1'b0;
@@ -207,7 +245,16 @@ module erc_sort_frame
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_group_continues :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> (i_grp_first == !open_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grp_flush |-> (i_grp_first == !(open_r || drop_open_r)));
+
+  a_one_open_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(open_r && drop_open_r));
+
+  // Flags and BCID are read for exactly the frame's own crossing.
+  a_load_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_load || (grp_load && i_grp_first) |-> (i_bx_count - load_bx) < BX_W'(TABLE));
 
   a_group_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grp_load |-> i_grp_cnt != '0);

@@ -21,7 +21,8 @@ module sort_order
   // and an age drop after six keep the state space small. The BCID table only
   // labels frames, so no BCR is given, and the strobe may come in any cycle,
   // which reaches more orders of events than one strobe in ten cycles.
-  localparam int unsigned N_DC = 2;
+  localparam int unsigned N_DC  = 2;
+  localparam int unsigned TABLE = 8;
 
   logic       [N_DC-1:0] ready;
   evb_item_t             item;
@@ -36,7 +37,7 @@ module sort_order
     .RELEASE  (3),
     .AGE_DROP (6),
     .GROUP    (2),
-    .TABLE    (8),
+    .TABLE    (TABLE),
     .BCR_LAG  (0),
     .HIST_BACK(4)
   ) u_dut (
@@ -68,7 +69,7 @@ module sort_order
   logic                   frame_late_r;
   logic [           1:0]  taken_r;
   logic                   sent_r;
-  logic                   dropped_r;
+  logic [           2:0]  dropped_r;
   logic                   after_rst_r;
   logic [           3:0]  held;
   logic [           3:0]  held_r;
@@ -111,14 +112,14 @@ module sort_order
       frame_late_r <= 1'b0;
       taken_r      <= '0;
       sent_r       <= 1'b0;
-      dropped_r    <= 1'b0;
+      dropped_r    <= '0;
       held_r       <= '0;
       after_rst_r  <= 1'b1;
       last_valid_r <= 1'b0;
       last_bx_r    <= '0;
     end else begin
       taken_r     <= 2'($countones(ready));
-      dropped_r   <= u_dut.is_drop;
+      dropped_r   <= 3'(u_dut.age_drops);
       sent_r      <= take && (item.kind == ITEM_HIT);
       held_r      <= held;
       after_rst_r <= 1'b0;
@@ -288,6 +289,7 @@ module sort_order
   logic            grp_new;
   logic            buf_slot;
   logic            buf_new;
+  logic            frame_open;
   logic            stb_ok;
 
   assign rel_dist   = bx_count_r - u_dut.u_cal.rel_r;
@@ -302,6 +304,7 @@ module sort_order
   assign grp_new  = grp_held && u_dut.u_group.first_r;
   assign buf_slot = u_dut.u_frame.buf_valid && !u_dut.u_frame.buf_late_r;
   assign buf_new  = buf_slot && u_dut.u_frame.buf_start_r;
+  assign frame_open = u_dut.u_frame.open_r || u_dut.u_frame.drop_open_r;
 
   // Strobe allowed
   localparam logic [BX_W-1:0] DIST_MAX = 16'h7FFF;
@@ -471,12 +474,14 @@ module sort_order
         `FRAMES_CHECK (in_frame_r && (hits_r != '0));
       end
 
-      // Sorter, walk and output buffer
+      // Sorter, walk and output buffer. A frame is open while it is sent or
+      // while the rest of a dropped frame is discarded.
       `FRAMES_CHECK (u_dut.u_group.cnt_r <= 2'd2);
       `FRAMES_CHECK (u_dut.u_group.done_r
               == (grp_held && (u_dut.u_group.last_r || (u_dut.u_group.cnt_r == 2'd2))));
+      `FRAMES_CHECK (!(u_dut.u_frame.open_r && u_dut.u_frame.drop_open_r));
       if (grp_held) begin
-        `FRAMES_CHECK (u_dut.u_group.first_r == !u_dut.u_frame.open_r);
+        `FRAMES_CHECK (u_dut.u_group.first_r == !frame_open);
       end
       if (u_dut.u_cal.walk_valid_r) begin
         if (u_dut.u_cal.first_r) begin
@@ -484,13 +489,25 @@ module sort_order
         end else if (grp_held) begin
           `FRAMES_CHECK (!u_dut.u_group.last_r && (walk_dist == grp_dist));
         end else begin
-          `FRAMES_CHECK (u_dut.u_frame.open_r);
+          `FRAMES_CHECK (frame_open);
         end
       end else if (grp_held) begin
         `FRAMES_CHECK (u_dut.u_group.last_r);
       end
-      if (u_dut.u_frame.open_r) begin
+      if (frame_open) begin
         `FRAMES_CHECK (grp_held || (u_dut.u_cal.walk_valid_r && !u_dut.u_cal.first_r));
+      end
+      if (u_dut.u_frame.drop_open_r) begin
+        `FRAMES_CHECK (!u_dut.u_frame.buf_valid);
+      end
+
+      // No frame is loaded at an age of TABLE or more, so its flags are
+      // those of its own crossing.
+      if (u_dut.u_frame.late_load) begin
+        `FRAMES_CHECK (BX_W'(bx_count_r - u_dut.u_frame.late_xing_r.bx) < BX_W'(TABLE));
+      end
+      if (u_dut.u_frame.grp_load && u_dut.u_group.first_r) begin
+        `FRAMES_CHECK (grp_dist < BX_W'(TABLE));
       end
       `FRAMES_CHECK (u_dut.u_frame.late_cnt_r <= 2'd2);
       `FRAMES_CHECK (u_dut.u_frame.buf_cnt_r <= 2'd2);
@@ -636,7 +653,8 @@ module sort_order
   end
 `endif
 `else
-  // The bound reaches frames in order, late frames, drops and both stalls.
+  // The bound reaches frames in order, late frames, drops, both stalls and
+  // dropped late and slot frames.
   always_comb begin
     if (i_rst_n && !init_r) begin
       cover (take && (item.kind == ITEM_START) && !item.late && last_valid_r);
@@ -645,6 +663,8 @@ module sort_order
       cover (u_dut.stall_new && u_dut.cal_busy);
       cover (u_dut.stall_new && u_dut.cal_full);
       cover (u_dut.grp_take && !u_dut.grp_first);
+      cover (u_dut.u_frame.late_drop);
+      cover (u_dut.u_frame.grp_drop && !u_dut.grp_first);
     end
   end
 `endif

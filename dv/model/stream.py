@@ -32,7 +32,9 @@ RELEASE_SLACK = 8
 
 # Fates of a stimulus hit
 SENT = "sent"    # in the frame of its own crossing, exactly once
-DROP = "drop"    # sent once, or absent and counted in one drop counter
+DROP = "drop"    # sent once, or absent and counted in one drop counter,
+                 # erc_sort's age drop at the input or of a frame it could
+                 # not load within BCID_TABLE crossings included
 WIPE = "wipe"    # sent once, or absent and uncounted (reset or flush)
 MASK = "mask"    # sent once, or absent because its pixel was auto-masked
 LOST = "lost"    # never sent, freed by a periphery reset

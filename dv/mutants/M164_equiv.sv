@@ -35,10 +35,11 @@ module M164_equiv
   typedef struct packed {
     logic            grp_take;
     logic            late_ready;
-    logic            late_open;
+    logic            late_load;
     evb_item_t       item;
     logic            valid;
     logic [CW:0]     held;
+    logic [CW:0]     dropped;
   } frame_out_t;
 
   frame_out_t orig_out;
@@ -66,11 +67,12 @@ module M164_equiv
     .i_late_entry(i_late_entry),
     .i_late_xing (i_late_xing),
     .o_late_ready(orig_out.late_ready),
-    .o_late_open (orig_out.late_open),
+    .o_late_load (orig_out.late_load),
     .o_item      (orig_out.item),
     .o_valid     (orig_out.valid),
     .i_ready     (i_ready),
-    .o_held      (orig_out.held)
+    .o_held      (orig_out.held),
+    .o_dropped   (orig_out.dropped)
   );
 
   erc_sort_frame_m164 #(
@@ -95,11 +97,12 @@ module M164_equiv
     .i_late_entry(i_late_entry),
     .i_late_xing (i_late_xing),
     .o_late_ready(mut_out.late_ready),
-    .o_late_open (mut_out.late_open),
+    .o_late_load (mut_out.late_load),
     .o_item      (mut_out.item),
     .o_valid     (mut_out.valid),
     .i_ready     (i_ready),
-    .o_held      (mut_out.held)
+    .o_held      (mut_out.held),
+    .o_dropped   (mut_out.dropped)
   );
 
   // ===========================================================================
@@ -115,7 +118,8 @@ module M164_equiv
   assign same_state = `SAME(late_entry_r) && `SAME(late_cnt_r) && `SAME(late_xing_r) &&
                       `SAME(buf_cnt_r) && `SAME(buf_start_r) && `SAME(buf_end_r) &&
                       `SAME(buf_late_r) && `SAME(buf_xing_r) && `SAME(buf_hits_lost_r) &&
-                      `SAME(buf_hist_lost_r) && `SAME(open_r) && `SAME(after_late_r) &&
+                      `SAME(buf_hist_lost_r) && `SAME(open_r) && `SAME(drop_open_r) &&
+                      `SAME(after_late_r) &&
                       `SAME(u_flags.drop_r) && `SAME(u_flags.rst_since_r) &&
                       `SAME(u_flags.mark_r) && `SAME(u_flags.mark_rst_r) &&
                       `SAME(u_flags.mark_bx_r) && `SAME(u_flags.hist_r);

@@ -16,14 +16,15 @@ module tb_sort;
   localparam int AGE_DROP  = 480;
   localparam int HIST_BACK = 384;
   localparam int GROUP     = 16;
-  localparam int FLAG_AGE  = 500;
+  localparam int TABLE     = 512;
   localparam longint WATCHDOG = 4_000_000;
 
   typedef enum int {
     EXP_ANY,
     EXP_ONTIME,
     EXP_LATE,
-    EXP_DROP
+    EXP_DROP,
+    EXP_STALE
   } expect_e;
 
   typedef struct {
@@ -129,8 +130,13 @@ module tb_sort;
   int          late_frames_of[int];
   int          drops_seen = 0;
   int          bcid_unknown = 0;
-  int          flags_undefined = 0;
+  int          stale_drops = 0;
   int          stall_base = 0;
+
+  // cycles in which drop_age was seen to step
+  longint      drop_step_cyc[$];
+  int          drop_age_last = 0;
+  longint      last_take_cyc = -1;
 
   // knobs driven by the phases
   bit          gen_on = 1'b0;
@@ -333,6 +339,9 @@ module tb_sort;
     late_seen = 0;
     drops_seen = 0;
     stall_base = 0;
+    drop_step_cyc.delete();
+    drop_age_last = 0;
+    last_take_cyc = -1;
   endfunction
 
   function automatic void monitor_in();
@@ -355,6 +364,10 @@ module tb_sort;
       late_seen = 0;
       drops_seen = 0;
       stall_base = 0;
+      drop_age_last = 0;
+    end else if (int'(stat.drop_age) != drop_age_last) begin
+      drop_step_cyc.push_back(cyc);
+      drop_age_last = int'(stat.drop_age);
     end
   endfunction
 
@@ -363,6 +376,14 @@ module tb_sort;
     case (out_item.kind)
       ITEM_START: begin
         check(!in_frame, "start item inside a frame");
+        // The frame was loaded no earlier than the take of the item before
+        // it, so its crossing was younger than TABLE then.
+        if (last_take_cyc >= 0) begin
+          longint wrap = longint'(BX_W'(BX_W'(xabs) - out_item.bx));
+          longint age_before = x_at(last_take_cyc) - (x_at(cyc) - wrap);
+          check(age_before < TABLE, $sformatf("frame %0d loaded at an age of %0d or more",
+                                              out_item.bx, age_before));
+        end
         in_frame        = 1'b1;
         frame_start     = cyc;
         frame_bx        = int'(out_item.bx);
@@ -395,6 +416,7 @@ module tb_sort;
       end
       default: fail("frame item of an unknown kind");
     endcase
+    last_take_cyc = cyc;
   endfunction
 
   // ===========================================================================
@@ -455,6 +477,8 @@ module tb_sort;
       if (e.want == EXP_LATE) check(frame_late, $sformatf("entry of age %0d not late", age_lo));
       if (e.want == EXP_ONTIME) check(!frame_late, $sformatf("entry of age %0d late", age_lo));
       if (e.want == EXP_DROP) fail($sformatf("entry of age %0d not dropped", age_lo));
+      if (e.want == EXP_STALE) fail($sformatf("entry %0d of crossing %0d sent after TABLE",
+                                              h.tot, e.x));
     end
     if (x < 0) return;
 
@@ -477,13 +501,6 @@ module tb_sort;
     else begin
       bcid_unknown++;
       if (verbose) $display("unknown BCID frame %0d late %0d bcrs %0d", x, frame_late, bcrs.size());
-    end
-
-    // The flags of a crossing are kept for 512 crossings only, so those of a
-    // frame held back longer are not defined.
-    if (xs - x >= FLAG_AGE) begin
-      flags_undefined++;
-      return;
     end
 
     // hits_lost
@@ -509,12 +526,25 @@ module tb_sort;
     return xflag_cycle.exists(x) && xflag_cycle[x] >= rst_end_cycle;
   endfunction
 
+  // A drop_age step seen after the entry was taken, when its crossing had
+  // reached an age of TABLE. The step is seen a few cycles after the drop,
+  // so the age is taken at the cycle it is seen.
+  function automatic bit stale_step(int id);
+    foreach (drop_step_cyc[i]) begin
+      if (drop_step_cyc[i] > ents[id].hs && x_at(drop_step_cyc[i]) - ents[id].x >= TABLE)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Entries taken and not yet sent that are too young to have been dropped
+  // at the input and were not dropped with their frame
   function automatic int owed();
     int n = 0;
     foreach (ents[id]) begin
       if (ents[id].taken && !ents[id].sent && ents[id].epoch == epoch
-          && x_at(ents[id].next_hs < 0 ? cyc : ents[id].next_hs) - ents[id].x < AGE_DROP) n++;
+          && x_at(ents[id].next_hs < 0 ? cyc : ents[id].next_hs) - ents[id].x < AGE_DROP
+          && !(x_at(cyc) - ents[id].x >= TABLE && stale_step(id))) n++;
     end
     return n;
   endfunction
@@ -525,14 +555,24 @@ module tb_sort;
     foreach (ents[id]) begin
       if (ents[id].taken && !ents[id].sent && ents[id].epoch == epoch) begin
         longint age_hi = x_at(ents[id].next_hs < 0 ? cyc : ents[id].next_hs) - ents[id].x;
-        if (age_hi < AGE_DROP) begin
+        longint age_lo = x_at(ents[id].hs + 1) - ents[id].x;
+        // The last entry taken has no end to its window, so one that was
+        // taken young and is expected with a stale frame is judged as such.
+        if (age_hi >= AGE_DROP && !(ents[id].want == EXP_STALE && age_lo < AGE_DROP)) begin
+          drops_seen++;
+          if (ents[id].want != EXP_ANY && ents[id].want != EXP_DROP)
+            fail($sformatf("%s: entry %0d dropped", phase, ents[id].tot));
+        end else if (stale_step(id)) begin
+          // dropped with its frame, which could not load before TABLE
+          drops_seen++;
+          stale_drops++;
+          if (ents[id].want != EXP_ANY && ents[id].want != EXP_STALE)
+            fail($sformatf("%s: entry %0d of crossing %0d dropped with its frame", phase,
+                           ents[id].tot, ents[id].x));
+        end else begin
           lost++;
           fail($sformatf("%s: entry %0d of crossing %0d (age %0d) never sent", phase,
                          ents[id].tot, ents[id].x, age_hi));
-        end else begin
-          drops_seen++;
-          if (ents[id].want == EXP_ONTIME || ents[id].want == EXP_LATE)
-            fail($sformatf("%s: entry %0d dropped", phase, ents[id].tot));
         end
         tot2id.delete(ents[id].tot);
       end
@@ -682,6 +722,69 @@ module tb_sort;
     drain("full");
   endtask
 
+  // Frames held back until their crossing is TABLE crossings old. The output
+  // is let go in the third cycle of a crossing, so the four items of the
+  // frame ahead leave and the next frame is loaded within that crossing.
+  task automatic release_at(longint x_release);
+    while (xabs < x_release) @(negedge clk);
+    while (cyc % PERIOD != 2) @(negedge clk);
+    hold_out = 1'b0;
+  endtask
+
+  // Frame x1 falls due to load when its crossing is due_age old.
+  task automatic stale_edge(int due_age, expect_e want, string phase);
+    longint x0;
+    longint x1;
+    int     drops0;
+    int     expected = (want == EXP_STALE) ? 3 : 0;
+    hold_out = 1'b1;
+    wait_strobe();
+    x0 = xabs - 10;
+    x1 = x0 + 1;
+    for (int i = 0; i < 2; i++) void'(push_entry(rnd(N_DC), x0, EXP_ONTIME));
+    for (int i = 0; i < 3; i++) void'(push_entry(rnd(N_DC), x1, want));
+    wait_xings(RELEASE + 12);
+    drops0 = stale_drops;
+    release_at(x1 + due_age);
+    drain(phase);
+    check(stale_drops - drops0 == expected, $sformatf("%s: %0d entries dropped, %0d expected",
+          phase, stale_drops - drops0, expected));
+  endtask
+
+  task automatic phase_stale();
+    longint x0;
+    longint x1;
+    longint late_x;
+    int     drops0;
+    int     frames0;
+
+    // sent with its own flags at TABLE - 1, dropped and counted at TABLE
+    stale_edge(TABLE - 1, EXP_ONTIME, "stale edge sent");
+    stale_edge(TABLE, EXP_STALE, "stale edge dropped");
+
+    // A frame of two groups whose first group was loaded in time is sent
+    // whole. A late frame and a slot frame of two groups held back past
+    // TABLE are dropped.
+    hold_out = 1'b1;
+    wait_strobe();
+    x0 = xabs - 10;
+    for (int i = 0; i < 20; i++) void'(push_entry(rnd(N_DC), x0, EXP_ONTIME));
+    wait_xings(RELEASE + 12);
+    late_x = xabs - 100;
+    x1 = xabs - 10;
+    for (int i = 0; i < 3; i++) void'(push_entry(rnd(N_DC), late_x, EXP_STALE));
+    for (int i = 0; i < 20; i++) void'(push_entry(rnd(N_DC), x1, EXP_STALE));
+    wait_xings(RELEASE + 12);
+    drops0 = stale_drops;
+    frames0 = frames_seen;
+    release_at(x1 + TABLE + 20);
+    drain("stale frames");
+    check(stale_drops - drops0 == 23, $sformatf("%0d entries dropped with stale frames, 23 expected",
+          stale_drops - drops0));
+    check(frames_seen - frames0 == 1, $sformatf("%0d frames sent, 1 expected",
+          frames_seen - frames0));
+  endtask
+
   // Matrix resets of a few crossings in mid-traffic
   task automatic phase_mat_rst();
     gen_old_pct = 6;
@@ -758,14 +861,15 @@ module tb_sort;
     phase_late_share();
     phase_slot();
     phase_full();
+    phase_stale();
     phase_mat_rst();
     phase_clear();
     phase_reset();
 
     check(bcid_unknown < frames_seen + 200, "BCID rarely known");
     if (errors != 0 || checks == 0) $fatal(1, "FAIL tb_sort seed %0d: %0d errors", seed, errors);
-    $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID, %0d frames %0d or more crossings late without defined flags",
-             seed, checks, bcid_unknown, flags_undefined, FLAG_AGE);
+    $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID, %0d entries dropped with frames that could not load before TABLE",
+             seed, checks, bcid_unknown, stale_drops);
     $finish;
   end
 
