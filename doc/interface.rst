@@ -25,7 +25,12 @@ Parameter   Range      Product   Meaning
 N_CCOL      1 to 50    50        core columns of 8 pixel columns (4 DCs)
 N_CROW      1 to 48    48        core rows of 8 pixel rows
 TAG_BITS    2 to 6     6         2\ :sup:`TAG_BITS` tags in flight
+EOC_GROUP   1 or more  8         buffers per group of reset and sweep copies
 ==========  =========  ========  =============================================
+
+EOC_GROUP sets only how the periphery reset and the sweep descriptor are
+copied to the end-of-column buffers (:doc:`microarchitecture`), and nothing
+seen at the ports depends on it.
 
 Ports
 =====
@@ -196,8 +201,15 @@ i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
 
 The periphery restarts with a flush at the first counted crossing, edge
 e + 3, and its history-lost point lies two crossings later (:doc:`trigger`),
-which gives edge e + 5. HITS_ACCEPTED restarts with the reset and counts
-every pixel hit sampled from edge e - 3 on, the freed ones included.
+which gives edge e + 5. The flush is broadcast at the crossings of edges
+e + 3 and e + 4, so the hits of edge e + 4 are freed with the others and
+never sent.
+
+The counters restart with the periphery reset, and they count part of the
+hits that the reset freed. A hit sampled at an edge from e - 3 to e + 4 is
+counted in HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in
+DROP_FLUSH alone, and a hit sampled earlier in neither. Hits from edge e + 5
+on are counted as in normal operation.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 command symbol that can act after a periphery reset is the first symbol
@@ -246,6 +258,7 @@ Parameter   Range      Product   Meaning
 ==========  =========  ========  =============================================
 N_CCOL      1 to 50    50        core columns of 8 pixel columns (4 DCs)
 N_CROW      1 to 48    48        core rows of 8 pixel rows
+EOC_GROUP   1 or more  8         end-of-column FIFOs per reset copy
 ==========  =========  ========  =============================================
 
 Its ports are those of ``erc_top``, with the same names, widths and timing:
@@ -260,6 +273,15 @@ hits were sampled, so a hit sampled at edge n is in the frame with crossing
 C(n). Frames leave in
 the order of C, and late frames (:doc:`event_format`) are the only frames
 out of that order.
+
+The sorter keeps the flags and the BCID of a crossing for BCID_TABLE (512)
+crossings. A region entry that reaches the sorter SORT_AGE_DROP (480) or
+more crossings after its crossing, and every region entry of a frame that
+has not been loaded for sending BCID_TABLE crossings after its crossing, is
+not sent and is counted once in SORT_DROP_AGE. A frame whose first region
+entries were loaded in time is sent whole. Such drops need the output held
+back by the link for tens of crossings behind an input backlog of hundreds
+(:doc:`sort`).
 
 BCID
 ----

@@ -44,4 +44,9 @@ module erc_rst_tree #(
     .o_rst_n     ({o_rst_buf_n, o_rst_unit_n})
   );
 
+  // Parameter checks
+  if (GROUP == 0) begin : g_group
+    $error("GROUP must be at least 1");
+  end
+
 endmodule

@@ -5,10 +5,11 @@
 module erc_stream_top
   import erc_pkg::*;
 #(
-  parameter int unsigned N_CCOL   = 2,
-  parameter int unsigned N_CROW   = 2,
-  localparam int unsigned N_ROWS  = 8 * N_CROW,
-  localparam int unsigned N_COLS  = 8 * N_CCOL
+  parameter int unsigned N_CCOL    = 2,
+  parameter int unsigned N_CROW    = 2,
+  parameter int unsigned EOC_GROUP = 8,
+  localparam int unsigned N_ROWS    = 8 * N_CROW,
+  localparam int unsigned N_COLS    = 8 * N_CCOL
 ) (
   input  logic                             i_clk_per,
   input  logic                             i_clk_bx,
@@ -21,8 +22,7 @@ module erc_stream_top
   output logic [LANES-1:0][LANE_W-1:0]     o_lane
 );
 
-  localparam int unsigned N_DC      = 4 * N_CCOL;
-  localparam int unsigned EOC_GROUP = 8;
+  localparam int unsigned N_DC = 4 * N_CCOL;
 
   // ---------------------------------------------------------------------------
   // Shared periphery

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module tb_stream_top #(
-    parameter int unsigned N_CCOL = 2,
-    parameter int unsigned N_CROW = 2
+    parameter int unsigned N_CCOL    = 2,
+    parameter int unsigned N_CROW    = 2,
+    parameter int unsigned EOC_GROUP = 8
 );
 
   import tb_link_pkg::*;
@@ -81,8 +82,9 @@ module tb_stream_top #(
   );
 
   erc_stream_top #(
-      .N_CCOL(N_CCOL),
-      .N_CROW(N_CROW)
+      .N_CCOL   (N_CCOL),
+      .N_CROW   (N_CROW),
+      .EOC_GROUP(EOC_GROUP)
   ) u_dut (
       .i_clk_per  (clk_per),
       .i_clk_bx   (clk_bx),
