@@ -10,7 +10,7 @@ timeout 3600
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top core_hits erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv erc_pool.sv erc_core.sv erc_core_bus.sv bcast_rules.sv hit_pkg.sv hit_tracker.sv core_hits.sv
+read_slang -DFORMAL --top core_hits erc_pkg.sv erc_cg_reg.sv erc_entry.sv erc_region.sv erc_pool.sv erc_core.sv erc_core_bus.sv bcast_rules.sv core_harness.sv hit_pkg.sv hit_tracker.sv core_hits.sv
 prep -top core_hits
 
 [files]
@@ -22,6 +22,7 @@ prep -top core_hits
 ../../rtl/erc_core.sv
 ../../rtl/erc_core_bus.sv
 bcast_rules.sv
+core_harness.sv
 hit_pkg.sv
 hit_tracker.sv
 core_hits.sv

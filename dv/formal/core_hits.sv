@@ -42,21 +42,23 @@ module core_hits
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
+  logic init_r;
   logic [TS_W-1:0] ts_r;
+  logic [TS_W-1:0] latency_r;
+  logic [RIDX_W-1:0] choice_region_r;
+  logic [1:0] choice_pix_r;
   logic [CORE_PIX-1:0][CORE_PIX-1:0] disc;
   logic [NREG-1:0] req;
   logic [NREG-1:0] gnt;
   logic [NREG-1:0][CORE_WORD_W-1:0] word;
   core_st_t [DC_PER_CORE-1:0] st;
   bus_word_t [DC_PER_CORE-1:0] bus;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_r <= '0;
-    end else begin
-      ts_r <= ts_r + 1'b1;
-    end
-  end
+  logic [POOL_ENTRIES-1:0][1:0] pool_state;
+  logic [POOL_ENTRIES-1:0][TS_W-1:0] pool_key;
+  logic [POOL_ENTRIES-1:0][NPIX-1:0] pool_map;
+  logic [POOL_ENTRIES-1:0][RIDX_W-1:0] pool_region;
+  logic [POOL_ENTRIES-1:0][NREAD_W-1:0] pool_nm1;
+  logic [POOL_ENTRIES-1:0] pool_served;
 
   // Regions from ACTIVE upwards see no hits
   always_comb begin
@@ -67,84 +69,42 @@ module core_hits
     end
   end
 
-  erc_core #(
-      .STREAM(1'b0)
-  ) u_core (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ccol    (CCOL_W'(0)),
-      .i_crow    (CROW_W'(0)),
-      .i_disc    (disc),
-      .o_inj     (),
-      .i_ts      (ts_r),
-      .i_bcast   (i_bcast),
-      .i_pcfg    (i_pcfg),
-      .o_pcfg_rsp(),
-      .o_req     (req),
-      .i_gnt     (gnt),
-      .o_word    (word),
-      .o_st      (st),
-      .o_hot     (),
-      .o_stuck   ()
+  core_harness u_dut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_disc       (disc),
+      .i_bcast      (i_bcast),
+      .i_pcfg       (i_pcfg),
+      .i_en         (i_en),
+      .i_req_below  (i_req_below),
+      .i_region     (i_region),
+      .i_pix        (i_pix),
+      .i_latency    (i_latency),
+      .o_init       (init_r),
+      .o_ts         (ts_r),
+      .o_latency    (latency_r),
+      .o_region     (choice_region_r),
+      .o_pix        (choice_pix_r),
+      .o_req        (req),
+      .o_gnt        (gnt),
+      .o_word       (word),
+      .o_st         (st),
+      .o_bus        (bus),
+      .o_pool_state (pool_state),
+      .o_pool_key   (pool_key),
+      .o_pool_map   (pool_map),
+      .o_pool_region(pool_region),
+      .o_pool_nm1   (pool_nm1),
+      .o_pool_served(pool_served)
   );
 
-  // Core row 0 of a DC whose lower rows request at will
-  for (genvar s = 0; s < DC_PER_CORE; s++) begin : g_bus
-    erc_core_bus #(
-        .STREAM(1'b0)
-    ) u_bus (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_crow       (CROW_W'(0)),
-        .i_en         (i_en[s]),
-        .i_req_below  (i_req_below[s]),
-        .o_req_below  (),
-        .i_req_any    (1'b0),
-        .i_ahead_below(1'b0),
-        .o_ahead_below(),
-        .i_ahead_any  (1'b0),
-        .i_req        (req[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .i_word       (word[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .o_gnt        (gnt[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .i_bus        ('0),
-        .o_bus        (bus[s])
-    );
-  end
+  // The proof follows hits of the chosen pixel only. Simulation moves the
+  // pick, so only the proof reads choice_ok.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic choice_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
-  // Environment
-  // ---------------------------------------------------------------------------
-  logic init_r = 1'b1;
-  logic [TS_W-1:0] latency_r;
-  logic [RIDX_W-1:0] choice_region_r;
-  logic [1:0] choice_pix_r;
-  logic rules_ok;
-  logic env_ok;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-    if (init_r) begin
-      choice_region_r <= i_region;
-      choice_pix_r    <= i_pix;
-    end
-  end
-
-  bcast_rules u_bcast (
-      .i_clk    (i_clk),
-      .i_init   (init_r),
-      .i_trig   (i_bcast.trig),
-      .i_ts     (ts_r),
-      .i_latency(i_latency),
-      .o_latency(latency_r),
-      .o_ok     (rules_ok)
-  );
-
-  always_comb begin
-    env_ok = rules_ok;
-    if (!ALL_GROUPS && !init_r) begin
-      env_ok &= i_region == choice_region_r && i_pix == choice_pix_r;
-    end
-  end
+  assign choice_ok = ALL_GROUPS || init_r || (i_region == choice_region_r && i_pix == choice_pix_r);
 
   // ---------------------------------------------------------------------------
   // Entry view for the lemmas
@@ -166,36 +126,20 @@ module core_hits
   logic [NREG-1:0][REGION_ENTRIES-1:0] region_aliased;
   logic [NREG-1:0][REGION_ENTRIES-1:0] region_purged;
   logic [NREG-1:0][ENTRY_W-1:0] alloc_index;
-  logic [POOL_ENTRIES-1:0][1:0] pool_state;
-  logic [POOL_ENTRIES-1:0][TS_W-1:0] pool_key;
-  logic [POOL_ENTRIES-1:0][NPIX-1:0] pool_map;
-  logic [POOL_ENTRIES-1:0][RIDX_W-1:0] pool_region;
-  logic [POOL_ENTRIES-1:0][NREAD_W-1:0] pool_nm1;
-  logic [POOL_ENTRIES-1:0] pool_served;
 
   for (genvar q = 0; q < NREG; q++) begin : g_region_view
-    assign region_state[q] = u_core.g_region[q].u_region.state_r;
-    assign region_key[q] = u_core.g_region[q].u_region.key_q;
-    assign region_map[q] = u_core.g_region[q].u_region.map_q;
-    assign alloc_index[q] = u_core.g_region[q].u_region.alloc_idx;
-    assign region_req_flag[q] = u_core.g_region[q].u_region.req;
-    assign region_flushed[q] = u_core.g_region[q].u_region.flushed;
-    assign region_aliased[q] = u_core.g_region[q].u_region.aliased;
-    assign region_purged[q] = u_core.g_region[q].u_region.purged;
+    assign region_state[q] = u_dut.u_core.g_region[q].u_region.state_r;
+    assign region_key[q] = u_dut.u_core.g_region[q].u_region.key_q;
+    assign region_map[q] = u_dut.u_core.g_region[q].u_region.map_q;
+    assign alloc_index[q] = u_dut.u_core.g_region[q].u_region.alloc_idx;
+    assign region_req_flag[q] = u_dut.u_core.g_region[q].u_region.req;
+    assign region_flushed[q] = u_dut.u_core.g_region[q].u_region.flushed;
+    assign region_aliased[q] = u_dut.u_core.g_region[q].u_region.aliased;
+    assign region_purged[q] = u_dut.u_core.g_region[q].u_region.purged;
     for (genvar i = 0; i < REGION_ENTRIES; i++) begin : g_entry
-      assign region_nm1[q][i]    = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.nm1_r;
-      assign region_served[q][i] = u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.served_r;
+      assign region_nm1[q][i] = u_dut.u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.nm1_r;
+      assign region_served[q][i] = u_dut.u_core.g_region[q].u_region.g_entry[i].u_entry.g_trig.served_r;
     end
-  end
-
-  assign pool_state  = u_core.g_pool.u_pool.state_r;
-  assign pool_key    = u_core.g_pool.u_pool.key_q;
-  assign pool_map    = u_core.g_pool.u_pool.map_q;
-  assign pool_region = u_core.g_pool.u_pool.ridx_q;
-
-  for (genvar e = 0; e < POOL_ENTRIES; e++) begin : g_pool_view
-    assign pool_nm1[e]    = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.nm1_r;
-    assign pool_served[e] = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.served_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -210,10 +154,10 @@ module core_hits
   logic [NREG-1:0] pool_ok;
   logic [NREG-1:0] alias_hit;
 
-  assign lead      = u_core.lead;
-  assign full      = u_core.full;
-  assign pool_ok   = u_core.pool_ok;
-  assign alias_hit = u_core.region_alias | u_core.pool_alias;
+  assign lead      = u_dut.u_core.lead;
+  assign full      = u_dut.u_core.full;
+  assign pool_ok   = u_dut.u_core.pool_ok;
+  assign alias_hit = u_dut.u_core.region_alias | u_dut.u_core.pool_alias;
 
   logic pick;
   logic request;
@@ -238,31 +182,31 @@ module core_hits
   logic [SLICE_W-1:0] slice;
 
   hit_tracker u_track (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_trig   (i_bcast.trig),
-      .i_ts     (ts_r),
-      .i_edge   (i_pick && 32'(i_region) < ACTIVE && lead[i_region][i_pix]),
-      .i_accept (!full[i_region] || pool_ok[i_region]),
-      .i_full   (full[i_region]),
-      .i_size   (SIZE_W'($countones(lead[i_region]))),
-      .i_index  (full[i_region] ? ENTRY_W'(u_core.pool_idx[i_region]) : alloc_index[i_region]),
-      .i_alias  (alias_hit[region_r]),
-      .i_gnt    (gnt[region_r]),
-      .o_pick   (pick),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_trig(i_bcast.trig),
+      .i_ts(ts_r),
+      .i_edge(i_pick && 32'(i_region) < ACTIVE && lead[i_region][i_pix]),
+      .i_accept(!full[i_region] || pool_ok[i_region]),
+      .i_full(full[i_region]),
+      .i_size(SIZE_W'($countones(lead[i_region]))),
+      .i_index(full[i_region] ? ENTRY_W'(u_dut.u_core.pool_idx[i_region]) : alloc_index[i_region]),
+      .i_alias(alias_hit[region_r]),
+      .i_gnt(gnt[region_r]),
+      .o_pick(pick),
       .o_request(request),
       .o_granted(granted),
-      .o_purged (purged),
+      .o_purged(purged),
       .o_flushed(flushed),
       .o_aliased(aliased),
-      .o_phase  (phase),
-      .o_key    (hit_key),
+      .o_phase(phase),
+      .o_key(hit_key),
       .o_in_pool(in_pool),
-      .o_index  (index),
-      .o_owed   (owed),
-      .o_served (served),
-      .o_size   (size),
-      .o_left   (left),
+      .o_index(index),
+      .o_owed(owed),
+      .o_served(served),
+      .o_size(size),
+      .o_left(left),
       .o_count_1(count_1),
       .o_count_2(count_2)
   );
@@ -363,10 +307,10 @@ module core_hits
       entry_nm1      = pool_nm1[index[POOL_W-1:0]];
       entry_served   = pool_served[index[POOL_W-1:0]];
       entry_owner_ok = pool_region[index[POOL_W-1:0]] == region_r;
-      entry_req      = u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
-      entry_flushed  = u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
-      entry_aliased  = u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
-      entry_purged   = u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
+      entry_req      = u_dut.u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
+      entry_flushed  = u_dut.u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
+      entry_aliased  = u_dut.u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
+      entry_purged   = u_dut.u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
     end else begin
       entry_state    = region_state[region_r][index];
       entry_key      = region_key[region_r][index];
@@ -455,14 +399,14 @@ module core_hits
     for (int s = 0; s < DC_PER_CORE; s++) begin
       accepted_sum[s] = '0;
       full_sum[s]     = '0;
-      alias_sum[s]    = 7'(u_core.pool_cnt_alias[s]);
-      purge_sum[s]    = 7'(u_core.pool_cnt_purge[s]);
-      flush_sum[s]    = 9'(u_core.pool_cnt_flush[s]);
-      accepted_sum[s] += 6'(u_core.region_sum_r[s].accepted);
-      full_sum[s] += 6'(u_core.region_sum_r[s].drop_full);
-      alias_sum[s] += 7'(u_core.region_sum_r[s].drop_alias);
-      purge_sum[s] += 7'(u_core.region_sum_r[s].drop_purge);
-      flush_sum[s] += 9'(u_core.region_sum_r[s].drop_flush);
+      alias_sum[s]    = 7'(u_dut.u_core.pool_cnt_alias[s]);
+      purge_sum[s]    = 7'(u_dut.u_core.pool_cnt_purge[s]);
+      flush_sum[s]    = 9'(u_dut.u_core.pool_cnt_flush[s]);
+      accepted_sum[s] += 6'(u_dut.u_core.region_sum_r[s].accepted);
+      full_sum[s] += 6'(u_dut.u_core.region_sum_r[s].drop_full);
+      alias_sum[s] += 7'(u_dut.u_core.region_sum_r[s].drop_alias);
+      purge_sum[s] += 7'(u_dut.u_core.region_sum_r[s].drop_purge);
+      flush_sum[s] += 9'(u_dut.u_core.region_sum_r[s].drop_flush);
       if (ALL_GROUPS || SLICE_W'(s) == i_region[RIDX_W-1:SLICE_W]) begin
         sums_ok &= accepted_sum[s] + full_sum[s] <= 6'(NPIX * ROWS_PER_CORE);
         sums_ok &= alias_sum[s] <= 7'(NPIX * ROWS_PER_CORE);
@@ -473,17 +417,17 @@ module core_hits
 
     count_1_slice = count_region_1_r[RIDX_W-1:SLICE_W];
     case (count_1.kind)
-      CNT_ACCEPTED: counted = 6'(u_core.region_sum_r[count_1_slice].accepted);
-      CNT_FULL: counted = 6'(u_core.region_sum_r[count_1_slice].drop_full);
+      CNT_ACCEPTED: counted = 6'(u_dut.u_core.region_sum_r[count_1_slice].accepted);
+      CNT_FULL: counted = 6'(u_dut.u_core.region_sum_r[count_1_slice].drop_full);
       CNT_ALIAS:
-      counted = count_1.in_pool ? 6'(u_core.pool_cnt_alias[count_1_slice])
-                                  : 6'(u_core.region_sum_r[count_1_slice].drop_alias);
+      counted = count_1.in_pool ? 6'(u_dut.u_core.pool_cnt_alias[count_1_slice])
+                                  : 6'(u_dut.u_core.region_sum_r[count_1_slice].drop_alias);
       CNT_PURGE:
-      counted = count_1.in_pool ? 6'(u_core.pool_cnt_purge[count_1_slice])
-                                  : 6'(u_core.region_sum_r[count_1_slice].drop_purge);
+      counted = count_1.in_pool ? 6'(u_dut.u_core.pool_cnt_purge[count_1_slice])
+                                  : 6'(u_dut.u_core.region_sum_r[count_1_slice].drop_purge);
       CNT_FLUSH:
-      counted = count_1.in_pool ? 6'(u_core.pool_cnt_flush[count_1_slice])
-                                  : 6'(u_core.region_sum_r[count_1_slice].drop_flush);
+      counted = count_1.in_pool ? 6'(u_dut.u_core.pool_cnt_flush[count_1_slice])
+                                  : 6'(u_dut.u_core.region_sum_r[count_1_slice].drop_flush);
       default: counted = '1;
     endcase
     counted_ok = counted >= 6'(count_1.size);
@@ -491,10 +435,7 @@ module core_hits
 
 `ifdef FORMAL
   always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-    end
-    assume (env_ok);
+    assume (choice_ok);
   end
 
   // Combinational, so that each check holds in every step of the induction
@@ -517,8 +458,6 @@ module core_hits
     end
   end
 `else
-  a_env :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_ok);
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
   a_req :

@@ -33,83 +33,55 @@ module core_split
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
+  // The task file cuts the outputs of the 16 regions inside erc_core, so
+  // they reach the pool, the bus and the count sums as free values. Region
+  // sel_r and pixel pix_r are chosen at the first cycle.
+  logic init_r;
   logic [TS_W-1:0] ts_r;
+  logic [TS_W-1:0] latency_r;
+  logic [RIDX_W-1:0] sel_r;
+  logic [1:0] pix_r;
+  logic [SLICE_W-1:0] slice;
   logic [NREG-1:0] req;
   logic [NREG-1:0] gnt;
   logic [NREG-1:0][CORE_WORD_W-1:0] word;
   core_st_t [DC_PER_CORE-1:0] st;
   bus_word_t [DC_PER_CORE-1:0] bus;
+  logic [PENT-1:0][1:0] pool_state;
+  logic [PENT-1:0][TS_W-1:0] pool_key;
+  logic [PENT-1:0][NPIX-1:0] pool_map;
+  logic [PENT-1:0][RIDX_W-1:0] pool_region;
+  logic [PENT-1:0][NREAD_W-1:0] pool_nm1;
+  logic [PENT-1:0] pool_served;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_r <= '0;
-    end else begin
-      ts_r <= ts_r + 1'b1;
-    end
-  end
-
-  // The task file cuts the outputs of the 16 regions inside erc_core, so
-  // they reach the pool, the bus and the count sums as free values.
-  erc_core #(
-      .STREAM(1'b0)
-  ) u_core (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ccol    (CCOL_W'(0)),
-      .i_crow    (CROW_W'(0)),
-      .i_disc    (i_disc),
-      .o_inj     (),
-      .i_ts      (ts_r),
-      .i_bcast   (i_bcast),
-      .i_pcfg    (i_pcfg),
-      .o_pcfg_rsp(),
-      .o_req     (req),
-      .i_gnt     (gnt),
-      .o_word    (word),
-      .o_st      (st),
-      .o_hot     (),
-      .o_stuck   ()
+  core_harness u_dut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_disc       (i_disc),
+      .i_bcast      (i_bcast),
+      .i_pcfg       (i_pcfg),
+      .i_en         (i_en),
+      .i_req_below  (i_req_below),
+      .i_region     (i_region),
+      .i_pix        (i_pix),
+      .i_latency    (i_latency),
+      .o_init       (init_r),
+      .o_ts         (ts_r),
+      .o_latency    (latency_r),
+      .o_region     (sel_r),
+      .o_pix        (pix_r),
+      .o_req        (req),
+      .o_gnt        (gnt),
+      .o_word       (word),
+      .o_st         (st),
+      .o_bus        (bus),
+      .o_pool_state (pool_state),
+      .o_pool_key   (pool_key),
+      .o_pool_map   (pool_map),
+      .o_pool_region(pool_region),
+      .o_pool_nm1   (pool_nm1),
+      .o_pool_served(pool_served)
   );
-
-  // Core row 0 of a DC whose lower rows request at will
-  for (genvar s = 0; s < DC_PER_CORE; s++) begin : g_bus
-    erc_core_bus #(
-        .STREAM(1'b0)
-    ) u_bus (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_crow       (CROW_W'(0)),
-        .i_en         (i_en[s]),
-        .i_req_below  (i_req_below[s]),
-        .o_req_below  (),
-        .i_req_any    (1'b0),
-        .i_ahead_below(1'b0),
-        .o_ahead_below(),
-        .i_ahead_any  (1'b0),
-        .i_req        (req[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .i_word       (word[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .o_gnt        (gnt[ROWS_PER_CORE*s+:ROWS_PER_CORE]),
-        .i_bus        ('0),
-        .o_bus        (bus[s])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Chosen region and pixel
-  // ---------------------------------------------------------------------------
-  // Both are picked once, at the first cycle, and stay for the whole trace.
-  logic init_r = 1'b1;
-  logic [RIDX_W-1:0] sel_r;
-  logic [1:0] pix_r;
-  logic [SLICE_W-1:0] slice;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-    if (init_r) begin
-      sel_r <= i_region;
-      pix_r <= i_pix;
-    end
-  end
 
   assign slice = sel_r[RIDX_W-1:SLICE_W];
 
@@ -148,24 +120,24 @@ module core_split
       .o_inj         (),
       .i_ts          (ts_r),
       .i_bcast       (i_bcast),
-      .i_cfg_wr      (u_core.cfg_wr[sel_r]),
-      .i_cfg_clr_auto(u_core.cfg_clr_auto[sel_r]),
+      .i_cfg_wr      (u_dut.u_core.cfg_wr[sel_r]),
+      .i_cfg_clr_auto(u_dut.u_core.cfg_clr_auto[sel_r]),
       .i_cfg_data    (i_pcfg.data),
-      .i_flag_clr    (u_core.flag_clr[sel_r]),
+      .i_flag_clr    (u_dut.u_core.flag_clr[sel_r]),
       .o_cfg         (),
       .o_automask    (),
       .o_hot         (),
       .o_stuck       (),
       .o_lead        (own_lead),
       .o_full        (own_full),
-      .i_pool_ok     (u_core.pool_ok[sel_r]),
-      .i_pool_idx    (u_core.pool_idx[sel_r]),
+      .i_pool_ok     (u_dut.u_core.pool_ok[sel_r]),
+      .i_pool_idx    (u_dut.u_core.pool_idx[sel_r]),
       .o_pool_tot_wr (own_tot_wr),
       .o_pool_tot_idx(own_tot_idx),
       .o_pool_tot    (own_tot),
       .o_alias       (own_alias),
-      .i_pool_alias  (u_core.pool_alias[sel_r]),
-      .i_pool_dec_map(u_core.pool_dec_map[sel_r]),
+      .i_pool_alias  (u_dut.u_core.pool_alias[sel_r]),
+      .i_pool_dec_map(u_dut.u_core.pool_dec_map[sel_r]),
       .o_req         (own_req),
       .i_gnt         (gnt[sel_r] & own_req),
       .o_word        (own_word),
@@ -183,13 +155,13 @@ module core_split
   logic [NREG-1:0] rules_ok;
 
   always_comb begin
-    tie_ok = u_core.lead[sel_r] == own_lead && u_core.full[sel_r] == own_full
-             && u_core.pool_tot_wr[sel_r] == own_tot_wr && u_core.pool_tot_idx[sel_r] == own_tot_idx
-             && u_core.pool_tot[sel_r] == own_tot && u_core.region_alias[sel_r] == own_alias
-             && u_core.region_req[sel_r] == own_req && u_core.region_word[sel_r] == own_word
-             && u_core.cnt_accepted[sel_r] == own_accepted && u_core.cnt_full[sel_r] == own_full_cnt
-             && u_core.cnt_alias[sel_r] == own_alias_cnt && u_core.cnt_purge[sel_r] == own_purge_cnt
-             && u_core.cnt_flush[sel_r] == own_flush_cnt;
+    tie_ok = u_dut.u_core.lead[sel_r] == own_lead && u_dut.u_core.full[sel_r] == own_full
+             && u_dut.u_core.pool_tot_wr[sel_r] == own_tot_wr && u_dut.u_core.pool_tot_idx[sel_r] == own_tot_idx
+             && u_dut.u_core.pool_tot[sel_r] == own_tot && u_dut.u_core.region_alias[sel_r] == own_alias
+             && u_dut.u_core.region_req[sel_r] == own_req && u_dut.u_core.region_word[sel_r] == own_word
+             && u_dut.u_core.cnt_accepted[sel_r] == own_accepted && u_dut.u_core.cnt_full[sel_r] == own_full_cnt
+             && u_dut.u_core.cnt_alias[sel_r] == own_alias_cnt && u_dut.u_core.cnt_purge[sel_r] == own_purge_cnt
+             && u_dut.u_core.cnt_flush[sel_r] == own_flush_cnt;
   end
 
   // The other regions keep the rules proved by region_contract.
@@ -200,16 +172,16 @@ module core_split
 
     region_rules u_rules (
         .i_trig        (i_bcast.trig),
-        .i_lead        (u_core.lead[r]),
-        .i_full        (u_core.full[r]),
-        .i_pool_ok     (u_core.pool_ok[r]),
-        .i_req         (u_core.region_req[r]),
-        .i_word        (u_core.region_word[r]),
-        .i_cnt_accepted(u_core.cnt_accepted[r]),
-        .i_cnt_full    (u_core.cnt_full[r]),
-        .i_cnt_alias   (u_core.cnt_alias[r]),
-        .i_cnt_purge   (u_core.cnt_purge[r]),
-        .i_cnt_flush   (u_core.cnt_flush[r]),
+        .i_lead        (u_dut.u_core.lead[r]),
+        .i_full        (u_dut.u_core.full[r]),
+        .i_pool_ok     (u_dut.u_core.pool_ok[r]),
+        .i_req         (u_dut.u_core.region_req[r]),
+        .i_word        (u_dut.u_core.region_word[r]),
+        .i_cnt_accepted(u_dut.u_core.cnt_accepted[r]),
+        .i_cnt_full    (u_dut.u_core.cnt_full[r]),
+        .i_cnt_alias   (u_dut.u_core.cnt_alias[r]),
+        .i_cnt_purge   (u_dut.u_core.cnt_purge[r]),
+        .i_cnt_flush   (u_dut.u_core.cnt_flush[r]),
         .o_req_ok      (req_ok),
         .o_word_ok     (word_ok),
         .o_count_ok    (count_ok)
@@ -217,22 +189,6 @@ module core_split
 
     assign rules_ok[r] = req_ok && word_ok && count_ok;
   end
-
-  // ---------------------------------------------------------------------------
-  // Environment
-  // ---------------------------------------------------------------------------
-  logic [TS_W-1:0] latency_r;
-  logic env_ok;
-
-  bcast_rules u_bcast (
-      .i_clk    (i_clk),
-      .i_init   (init_r),
-      .i_trig   (i_bcast.trig),
-      .i_ts     (ts_r),
-      .i_latency(i_latency),
-      .o_latency(latency_r),
-      .o_ok     (env_ok)
-  );
 
   // ---------------------------------------------------------------------------
   // Entry view
@@ -243,26 +199,10 @@ module core_split
 
   logic [NENT-1:0][NREAD_W-1:0] own_nm1;
   logic [NENT-1:0] own_served;
-  logic [PENT-1:0][1:0] pool_state;
-  logic [PENT-1:0][TS_W-1:0] pool_key;
-  logic [PENT-1:0][NPIX-1:0] pool_map;
-  logic [PENT-1:0][RIDX_W-1:0] pool_region;
-  logic [PENT-1:0][NREAD_W-1:0] pool_nm1;
-  logic [PENT-1:0] pool_served;
 
   for (genvar i = 0; i < NENT; i++) begin : g_own_view
     assign own_nm1[i]    = u_region.g_entry[i].u_entry.g_trig.nm1_r;
     assign own_served[i] = u_region.g_entry[i].u_entry.g_trig.served_r;
-  end
-
-  assign pool_state  = u_core.g_pool.u_pool.state_r;
-  assign pool_key    = u_core.g_pool.u_pool.key_q;
-  assign pool_map    = u_core.g_pool.u_pool.map_q;
-  assign pool_region = u_core.g_pool.u_pool.ridx_q;
-
-  for (genvar e = 0; e < PENT; e++) begin : g_pool_view
-    assign pool_nm1[e]    = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.nm1_r;
-    assign pool_served[e] = u_core.g_pool.u_pool.g_entry[e].u_entry.g_trig.served_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -287,8 +227,8 @@ module core_split
   count_t count_1;
   count_t count_2;
 
-  assign alias_hit = own_alias | u_core.pool_alias[sel_r];
-  assign accept    = !own_full || u_core.pool_ok[sel_r];
+  assign alias_hit = own_alias | u_dut.u_core.pool_alias[sel_r];
+  assign accept    = !own_full || u_dut.u_core.pool_ok[sel_r];
 
   hit_tracker u_track (
       .i_clk    (i_clk),
@@ -299,7 +239,7 @@ module core_split
       .i_accept (accept),
       .i_full   (own_full),
       .i_size   (SIZE_W'($countones(own_lead))),
-      .i_index  (own_full ? ENTRY_W'(u_core.pool_idx[sel_r]) : u_region.alloc_idx),
+      .i_index  (own_full ? ENTRY_W'(u_dut.u_core.pool_idx[sel_r]) : u_region.alloc_idx),
       .i_alias  (alias_hit),
       .i_gnt    (gnt[sel_r]),
       .o_pick   (pick),
@@ -342,10 +282,10 @@ module core_split
       entry_nm1      = pool_nm1[index[POOL_W-1:0]];
       entry_served   = pool_served[index[POOL_W-1:0]];
       entry_owner_ok = pool_region[index[POOL_W-1:0]] == sel_r;
-      entry_req      = u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
-      entry_flushed  = u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
-      entry_aliased  = u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
-      entry_purged   = u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
+      entry_req      = u_dut.u_core.g_pool.u_pool.req[index[POOL_W-1:0]];
+      entry_flushed  = u_dut.u_core.g_pool.u_pool.flushed[index[POOL_W-1:0]];
+      entry_aliased  = u_dut.u_core.g_pool.u_pool.aliased[index[POOL_W-1:0]];
+      entry_purged   = u_dut.u_core.g_pool.u_pool.purged[index[POOL_W-1:0]];
     end else begin
       entry_state    = u_region.state_r[index];
       entry_key      = u_region.key_q[index];
@@ -435,7 +375,7 @@ module core_split
     logic dropped;
 
     lead_hits = 9'($countones(own_lead));
-    dropped = own_full && !u_core.pool_ok[sel_r];
+    dropped = own_full && !u_dut.u_core.pool_ok[sel_r];
     own_tally = '0;
     own_tally.accepted = dropped ? '0 : lead_hits;
     own_tally.drop_full = dropped ? lead_hits : '0;
@@ -454,13 +394,13 @@ module core_split
     pool_tally = '0;
     for (int e = 0; e < PENT; e++) begin
       if (pool_region[e][RIDX_W-1:SLICE_W] == slice) begin
-        if (u_core.g_pool.u_pool.aliased[e]) begin
+        if (u_dut.u_core.g_pool.u_pool.aliased[e]) begin
           pool_tally.drop_alias += 9'($countones(pool_map[e]));
         end
-        if (u_core.g_pool.u_pool.purged[e]) begin
+        if (u_dut.u_core.g_pool.u_pool.purged[e]) begin
           pool_tally.drop_purge += 9'($countones(pool_map[e]));
         end
-        if (u_core.g_pool.u_pool.flushed[e]) begin
+        if (u_dut.u_core.g_pool.u_pool.flushed[e]) begin
           pool_tally.drop_flush += 9'($countones(pool_map[e]));
         end
       end
@@ -468,18 +408,18 @@ module core_split
 
     sum_tally = '0;
     for (int rr = 0; rr < ROWS_PER_CORE; rr++) begin
-      sum_tally.accepted += 9'(u_core.cnt_accepted[{slice, 2'(rr)}]);
-      sum_tally.drop_full += 9'(u_core.cnt_full[{slice, 2'(rr)}]);
-      sum_tally.drop_alias += 9'(u_core.cnt_alias[{slice, 2'(rr)}]);
-      sum_tally.drop_purge += 9'(u_core.cnt_purge[{slice, 2'(rr)}]);
-      sum_tally.drop_flush += 9'(u_core.cnt_flush[{slice, 2'(rr)}]);
+      sum_tally.accepted += 9'(u_dut.u_core.cnt_accepted[{slice, 2'(rr)}]);
+      sum_tally.drop_full += 9'(u_dut.u_core.cnt_full[{slice, 2'(rr)}]);
+      sum_tally.drop_alias += 9'(u_dut.u_core.cnt_alias[{slice, 2'(rr)}]);
+      sum_tally.drop_purge += 9'(u_dut.u_core.cnt_purge[{slice, 2'(rr)}]);
+      sum_tally.drop_flush += 9'(u_dut.u_core.cnt_flush[{slice, 2'(rr)}]);
     end
 
-    st_tally.accepted = 9'(u_core.region_sum_r[slice].accepted);
-    st_tally.drop_full = 9'(u_core.region_sum_r[slice].drop_full);
-    st_tally.drop_alias = 9'(u_core.region_sum_r[slice].drop_alias) + 9'(u_core.pool_cnt_alias[slice]);
-    st_tally.drop_purge = 9'(u_core.region_sum_r[slice].drop_purge) + 9'(u_core.pool_cnt_purge[slice]);
-    st_tally.drop_flush = 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]);
+    st_tally.accepted = 9'(u_dut.u_core.region_sum_r[slice].accepted);
+    st_tally.drop_full = 9'(u_dut.u_core.region_sum_r[slice].drop_full);
+    st_tally.drop_alias = 9'(u_dut.u_core.region_sum_r[slice].drop_alias) + 9'(u_dut.u_core.pool_cnt_alias[slice]);
+    st_tally.drop_purge = 9'(u_dut.u_core.region_sum_r[slice].drop_purge) + 9'(u_dut.u_core.pool_cnt_purge[slice]);
+    st_tally.drop_flush = 9'(u_dut.u_core.region_sum_r[slice].drop_flush) + 9'(u_dut.u_core.pool_cnt_flush[slice]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -499,14 +439,14 @@ module core_split
                && own_tally.drop_alias == 9'(own_alias_cnt)
                && own_tally.drop_purge == 9'(own_purge_cnt)
                && own_tally.drop_flush == 9'(own_flush_cnt);
-    tally_ok &= pool_tally_r.drop_alias == 9'(u_core.pool_cnt_alias[slice])
-                && pool_tally_r.drop_purge == 9'(u_core.pool_cnt_purge[slice])
-                && pool_tally_r.drop_flush == 9'(u_core.pool_cnt_flush[slice]);
-    tally_ok &= sum_tally_r.accepted == 9'(u_core.region_sum_r[slice].accepted)
-                && sum_tally_r.drop_full == 9'(u_core.region_sum_r[slice].drop_full)
-                && sum_tally_r.drop_alias == 9'(u_core.region_sum_r[slice].drop_alias)
-                && sum_tally_r.drop_purge == 9'(u_core.region_sum_r[slice].drop_purge)
-                && sum_tally_r.drop_flush == 9'(u_core.region_sum_r[slice].drop_flush);
+    tally_ok &= pool_tally_r.drop_alias == 9'(u_dut.u_core.pool_cnt_alias[slice])
+                && pool_tally_r.drop_purge == 9'(u_dut.u_core.pool_cnt_purge[slice])
+                && pool_tally_r.drop_flush == 9'(u_dut.u_core.pool_cnt_flush[slice]);
+    tally_ok &= sum_tally_r.accepted == 9'(u_dut.u_core.region_sum_r[slice].accepted)
+                && sum_tally_r.drop_full == 9'(u_dut.u_core.region_sum_r[slice].drop_full)
+                && sum_tally_r.drop_alias == 9'(u_dut.u_core.region_sum_r[slice].drop_alias)
+                && sum_tally_r.drop_purge == 9'(u_dut.u_core.region_sum_r[slice].drop_purge)
+                && sum_tally_r.drop_flush == 9'(u_dut.u_core.region_sum_r[slice].drop_flush);
     tally_ok &= st_tally_r.accepted == 9'(st[slice].accepted)
                 && st_tally_r.drop_full == 9'(st[slice].drop_full)
                 && st_tally_r.drop_alias == 9'(st[slice].drop_alias)
@@ -580,24 +520,24 @@ module core_split
     logic [7:0] counted;
 
     // In other slices all four regions are free, and their sums may wrap.
-    sums_ok = 6'(u_core.region_sum_r[slice].accepted) + 6'(u_core.region_sum_r[slice].drop_full)
+    sums_ok = 6'(u_dut.u_core.region_sum_r[slice].accepted) + 6'(u_dut.u_core.region_sum_r[slice].drop_full)
               <= 6'(NPIX * ROWS_PER_CORE);
-    sums_ok &= 6'(u_core.region_sum_r[slice].drop_alias) + 6'(u_core.pool_cnt_alias[slice]) < 6'd32;
-    sums_ok &= 6'(u_core.region_sum_r[slice].drop_purge) + 6'(u_core.pool_cnt_purge[slice]) < 6'd32;
-    sums_ok &= 9'(u_core.region_sum_r[slice].drop_flush) + 9'(u_core.pool_cnt_flush[slice]) < 9'd256;
+    sums_ok &= 6'(u_dut.u_core.region_sum_r[slice].drop_alias) + 6'(u_dut.u_core.pool_cnt_alias[slice]) < 6'd32;
+    sums_ok &= 6'(u_dut.u_core.region_sum_r[slice].drop_purge) + 6'(u_dut.u_core.pool_cnt_purge[slice]) < 6'd32;
+    sums_ok &= 9'(u_dut.u_core.region_sum_r[slice].drop_flush) + 9'(u_dut.u_core.pool_cnt_flush[slice]) < 9'd256;
 
     case (count_1.kind)
-      CNT_ACCEPTED: counted = 8'(u_core.region_sum_r[slice].accepted);
-      CNT_FULL: counted = 8'(u_core.region_sum_r[slice].drop_full);
+      CNT_ACCEPTED: counted = 8'(u_dut.u_core.region_sum_r[slice].accepted);
+      CNT_FULL: counted = 8'(u_dut.u_core.region_sum_r[slice].drop_full);
       CNT_ALIAS:
-      counted = count_1.in_pool ? 8'(u_core.pool_cnt_alias[slice])
-                                  : 8'(u_core.region_sum_r[slice].drop_alias);
+      counted = count_1.in_pool ? 8'(u_dut.u_core.pool_cnt_alias[slice])
+                                  : 8'(u_dut.u_core.region_sum_r[slice].drop_alias);
       CNT_PURGE:
-      counted = count_1.in_pool ? 8'(u_core.pool_cnt_purge[slice])
-                                  : 8'(u_core.region_sum_r[slice].drop_purge);
+      counted = count_1.in_pool ? 8'(u_dut.u_core.pool_cnt_purge[slice])
+                                  : 8'(u_dut.u_core.region_sum_r[slice].drop_purge);
       CNT_FLUSH:
-      counted = count_1.in_pool ? 8'(u_core.pool_cnt_flush[slice])
-                                  : u_core.region_sum_r[slice].drop_flush;
+      counted = count_1.in_pool ? 8'(u_dut.u_core.pool_cnt_flush[slice])
+                                  : u_dut.u_core.region_sum_r[slice].drop_flush;
       default: counted = '1;
     endcase
     counted_ok = counted >= 8'(count_1.size);
@@ -605,10 +545,6 @@ module core_split
 
 `ifdef FORMAL
   always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-    end
-    assume (env_ok);
     assume (tie_ok);
 
     // The rules are proved out of reset only. In a reset cycle the region

@@ -9,6 +9,7 @@ rtl/erc_pool.sv
 rtl/erc_core.sv
 rtl/erc_core_bus.sv
 dv/formal/bcast_rules.sv
+dv/formal/core_harness.sv
 dv/formal/hit_pkg.sv
 dv/formal/hit_tracker.sv
 dv/formal/core_hits.sv
