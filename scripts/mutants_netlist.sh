@@ -94,48 +94,107 @@ cp -r rtl "$dir/gate/"
 awk -v n="$at" -v text="$new" 'NR == n { print text; next } { print }' "$file" > "$dir/gate/$file"
 
 # -----------------------------------------------------------------------------
-# Equivalence of every build that holds the file
+# Equivalence of one build
 # -----------------------------------------------------------------------------
 # opt_merge joins the cells that both sides hold alike, which proves every
 # point that the mutant leaves unchanged without a SAT call. equiv_simple
 # -undef then lets an X of the design match any value, and fails a point
-# where the mutant gives an X and the design a value.
-# A line can be live in one build only, so both are checked where both hold it
-checked=0
-for list in rtl/erc_trig.f rtl/erc_stream.f; do
-  grep -qx -F -- "$file" "$list" || continue
+# where the mutant gives an X and the design a value. The points left after
+# opt_merge are tried one at a time, and the check stops at the first one
+# that is not proved, because a killed row can leave thousands of them.
+equiv_tcl() {
+  cat <<'TCL'
+yosys -import
+lassign $argv gold gate top
+read_rtlil $gold
+renames $top gold
+read_rtlil $gate
+renames $top gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+opt_merge
+opt_clean
+
+set status [tee -q -s result.string equiv_status]
+if {![regexp {Found (\d+) \$equiv cells} $status -> total]} {
+  puts "RESULT no equiv_status count"
+  exit 2
+}
+set open {}
+foreach line [split $status "\n"] {
+  if {[regexp {^\s*Unproven \$equiv (\S+): (\S+) } $line -> cell wire]} {
+    lappend open [list $cell $wire]
+  }
+}
+puts "RESULT $total points, [llength $open] left after opt_merge"
+
+foreach item $open {
+  lassign $item cell wire
+  equiv_simple -undef "equiv/$cell"
+  set one [tee -q -s result.string equiv_status "equiv/$cell"]
+  if {![regexp {Of those cells 1 are proven and 0 are unproven} $one]} {
+    puts "RESULT unproved $wire"
+    exit 3
+  }
+}
+equiv_status -assert
+puts "RESULT proved $total points"
+TCL
+}
+
+# $1 build list; writes $dir/<top>.result and returns non-zero on a failure
+check_build() {
+  local list=$1 top params side
   if [[ $list == rtl/erc_trig.f ]]; then
     top=erc_top params="-G N_CCOL=1 -G N_CROW=2 -G TAG_BITS=6"
   else
     top=erc_stream_top params="-G N_CCOL=1 -G N_CROW=2"
   fi
   for side in "$gold" "$dir/gate"; do
-    prepare "$side" "$top" "$params" "$list" || { echo "FAIL $id: $top does not elaborate in $side"; exit 1; }
+    prepare "$side" "$top" "$params" "$list" || { echo "FAIL $id: $top does not elaborate in $side"; return 1; }
   done
 
   # Unmatched registers and ports
   if ! cmp -s "$gold/$top.registers" "$dir/gate/$top.registers"; then
     diff "$gold/$top.registers" "$dir/gate/$top.registers" | head -20
     echo "FAIL $id: registers of $top differ"
-    exit 1
+    return 1
   fi
   if ! cmp -s <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports"); then
     diff <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports") | head -20
     echo "FAIL $id: register bits of $top differ"
-    exit 1
+    return 1
   fi
 
-  if ! yosys -q -l "$dir/$top.equiv.log" -p "read_rtlil $gold/$top.il; rename $top gold; \
-      read_rtlil $dir/gate/$top.il; rename $top gate; \
-      equiv_make gold gate equiv; hierarchy -top equiv; \
-      opt_merge; opt_clean; equiv_simple -undef; equiv_status -assert" > /dev/null; then
-    grep -A20 'unproven \$equiv' "$dir/$top.equiv.log" | head -30
+  if ! yosys -q -l "$dir/$top.equiv.log" -c "$dir/equiv.tcl" -- "$gold/$top.il" "$dir/gate/$top.il" "$top" \
+      > "$dir/$top.result" 2>&1; then
+    grep -h '^RESULT\|ERROR' "$dir/$top.result" | sed "s/^/$top: /"
     echo "FAIL $id: $top not proved equivalent"
-    exit 1
+    return 1
   fi
-  grep -m1 'Found [0-9]* \$equiv cells' "$dir/$top.equiv.log" || true
-  checked=$((checked + 1))
-done
+  grep -q '^RESULT proved' "$dir/$top.result" || { echo "FAIL $id: $top gave no verdict"; return 1; }
+  sed -n "s/^RESULT /$top: /p" "$dir/$top.result"
+}
 
-[[ $checked -gt 0 ]] || { echo "FAIL $id: $file is in no build"; exit 1; }
-echo "PASS $id: equivalent in the $checked builds that hold $file"
+# -----------------------------------------------------------------------------
+# Every build that holds the file
+# -----------------------------------------------------------------------------
+# A line can be live in one build only, so both are checked where both hold
+# it. The two builds run side by side, each in its own Yosys process.
+equiv_tcl > "$dir/equiv.tcl"
+started=$(date +%s)
+pids=() tops=()
+for list in rtl/erc_trig.f rtl/erc_stream.f; do
+  grep -qx -F -- "$file" "$list" || continue
+  check_build "$list" > "$dir/$(basename "$list" .f).log" 2>&1 &
+  pids+=($!) tops+=("$(basename "$list" .f)")
+done
+[[ ${#pids[@]} -gt 0 ]] || { echo "FAIL $id: $file is in no build"; exit 1; }
+
+failed=0
+for i in "${!pids[@]}"; do
+  wait "${pids[$i]}" || failed=1
+  cat "$dir/${tops[$i]}.log"
+done
+[[ $failed -eq 0 ]] || exit 1
+echo "PASS $id: equivalent in the ${#pids[@]} builds that hold $file, $(( $(date +%s) - started )) s"

@@ -96,6 +96,7 @@ module tb_trig_env
   int unsigned bcr_pct;
   int unsigned mat_rst_len;
   bit          need_full;
+  bit          done_skew;
   longint      mat_rst_at;
   longint      per_rst_at;
   longint      clear_at;
@@ -130,6 +131,8 @@ module tb_trig_env
   int unsigned n_restarts;
   int unsigned n_upset_plain;
   int unsigned n_upset_right;
+  int unsigned n_after_abort;
+  bit          after_abort_phase [BX_DIV];
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -186,6 +189,7 @@ module tb_trig_env
   int               lat_model;
   bit               flush_due;
   longint           flush_after;
+  bit               flush_tail;
   int               stb_since_reset;
   longint           abs_c;
   longint           c_prev;
@@ -262,6 +266,7 @@ module tb_trig_env
     x_last          = 0;
     point           = 0;
     point_valid     = 0;
+    flush_tail      = 0;
     lat_model       = LATENCY_MIN;
     stb_since_reset = 0;
     exp_seq         = 1;
@@ -418,6 +423,8 @@ module tb_trig_env
   bit      w_done_counted;
   int      dc_count       [N_DC];
   bit      dc_waiting     [N_DC];
+  longint  dc_done_at     [N_DC];
+  int      dc_done_seq    [N_DC];
 
   // Event builder side
   int      ev_free_q      [   $];
@@ -447,8 +454,10 @@ module tb_trig_env
     flush_here = flush_due && (cyc >= flush_after);
     ok = (stb_since_reset >= 2) && !flush_here && (abs_c == c_prev + 1) && (!point_valid || (h >= point));
 
+    // The strobe after a flush carries flush_wait as well.
     bc_exp = '0;
-    bc_exp.flush_wait = flush_here;
+    bc_exp.flush_wait = flush_here || flush_tail;
+    flush_tail = flush_here;
     if (ok) begin
       n = 0;
       for (int i = dec_idx; i < mtags.size(); i++) begin
@@ -555,15 +564,29 @@ module tb_trig_env
 
   // Column responder: each DC reports the sweep done some crossings after it
   // sees the start, or after an abort. A hung sweep waits for the abort.
+  // +done_skew delays the reports of a crossing by 0 to BX_DIV - 1 cycles, so
+  // that the sweep that follows starts at every phase of the crossing.
   task automatic columns_at_strobe();
+    longint skew;
+    skew = done_skew ? longint'($urandom_range(0, BX_DIV - 1)) : 0;
     for (int d = 0; d < N_DC; d++) begin
       if (dc_waiting[d] && !(w_hang && ((wstate == W_RUN) || (wstate == W_ABORT)))) begin
         if (dc_count[d] == 0) begin
-          done_seq[d] <= SEQ_W'(w_seq);
-          dc_waiting[d] = 0;
+          dc_done_at[d]  = cyc + skew;
+          dc_done_seq[d] = w_seq;
+          dc_waiting[d]  = 0;
         end else begin
           dc_count[d]--;
         end
+      end
+    end
+  endtask
+
+  task automatic columns_report();
+    for (int d = 0; d < N_DC; d++) begin
+      if ((dc_done_at[d] >= 0) && (dc_done_at[d] <= cyc)) begin
+        done_seq[d] <= SEQ_W'(dc_done_seq[d]);
+        dc_done_at[d] = -1;
       end
     end
   endtask
@@ -675,6 +698,7 @@ module tb_trig_env
       upsets = 0;
     end
     need_full = $test$plusargs("need_full");
+    done_skew = $test$plusargs("done_skew");
     void'($urandom(seed));
     watchdog    = (crossings + 6000) * BX_DIV;
     seg_len     = 1500;
@@ -718,6 +742,10 @@ module tb_trig_env
     n_restarts      = 0;
     n_upset_plain   = 0;
     n_upset_right   = 0;
+    n_after_abort   = 0;
+    foreach (after_abort_phase[i]) begin
+      after_abort_phase[i] = 0;
+    end
     clear_done      = 0;
     per_rst_done    = 0;
     first_after_rst = 0;
@@ -734,6 +762,7 @@ module tb_trig_env
     for (int d = 0; d < N_DC; d++) begin
       dc_waiting[d] = 0;
       dc_count[d]   = 0;
+      dc_done_at[d] = -1;
     end
     wstate   = W_IDLE;
     next_bcr = abs_c + 100;
@@ -902,6 +931,7 @@ module tb_trig_env
         flag_step = 0;
         for (int d = 0; d < N_DC; d++) begin
           dc_waiting[d] = 0;
+          dc_done_at[d] = -1;
         end
         done_seq <= '0;
         // a trigger in the first cycle after the reset
@@ -930,6 +960,13 @@ module tb_trig_env
     if (bc_check) begin
       check_bc();
       bc_check = 0;
+    end
+    // The first sweep of a tag after an aborted tag, by the phase of its
+    // start cycle, where phase 0 is the cycle of the strobe
+    if (sweep.start && (sweep_sub == 0) && (sweep_idx > 0) && (sweep_idx < mtags.size())
+        && mtags[sweep_idx-1].aborted) begin
+      n_after_abort++;
+      after_abort_phase[phase] = 1;
     end
     if (sweep.start) begin
       sweep_start_seen();
@@ -967,6 +1004,7 @@ module tb_trig_env
       end
       count_done();
     end
+    columns_report();
 
     // ---- command symbols, one slot every four crossings --------------------------
     // Symbols are at least 40 cycles apart, also after the reset-release one
@@ -1153,6 +1191,14 @@ module tb_trig_env
       check((n_upset_plain > 0) && (n_upset_right > 0), $sformatf(
             "after an upset %0d events read behind the restart, %0d past it", n_upset_plain, n_upset_right));
     end
+    // Runs with skewed column reports must start a new tag right after an
+    // aborted one at every phase of the crossing
+    if (done_skew) begin
+      foreach (after_abort_phase[i]) begin
+        check(after_abort_phase[i], $sformatf("no first sweep after an aborted tag started at phase %0d of %0d",
+              i, n_after_abort));
+      end
+    end
     check(n_ovf_pulse == n_lost, $sformatf("%0d overflow pulses for %0d lost triggers", n_ovf_pulse, n_lost));
     check((n_slip_busy > 0) && (n_slip_flagged > 0) && (n_slip_spared > 0), $sformatf(
           "command slips: %0d during a symbol, %0d tags flagged, %0d spared", n_slip_busy, n_slip_flagged,
@@ -1170,6 +1216,9 @@ module tb_trig_env
              n_free_mat_rst);
     $display("command slips %0d, %0d during a symbol, tags flagged %0d, tags in flight spared %0d", n_slips,
              n_slip_busy, n_slip_flagged, n_slip_spared);
+    if (done_skew) begin
+      $display("first sweeps after an aborted tag %0d", n_after_abort);
+    end
     if (upsets > 0) begin
       $display("walk upsets %0d, events behind the restart %0d, past it %0d", n_upsets, n_upset_plain, n_upset_right);
     end
