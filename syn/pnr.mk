@@ -16,10 +16,19 @@ export SYNTH_HIERARCHICAL = 0
 # Blocks
 # -----------------------------------------------------------------------------
 # The trigger table sits in the periphery of the full chip, with the done
-# sequence of all 200 double columns. ERC_PARAMS sets other sizes for the
-# gate-level runs.
+# sequence of all 200 double columns. PNR_SIZE picks the full size or the
+# reduced one of 32 tags on 40 DCs, both with the three register files.
+# ERC_PARAMS sets other sizes for the gate-level runs.
+PNR_SIZE                 ?= reduced
+
 ifeq ($(PNR_BLOCK),erc_trig)
+ifeq ($(PNR_SIZE),reduced)
+ERC_PARAMS               ?= N_DC 40 TAG_BITS 5
+else ifeq ($(PNR_SIZE),full)
 ERC_PARAMS               ?= N_DC 200 TAG_BITS 6
+else
+$(error PNR_SIZE must be reduced or full)
+endif
 export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib

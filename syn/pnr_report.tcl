@@ -13,8 +13,12 @@ if {[info exists ::env(PNR_STAGE)] && $::env(PNR_STAGE) ne ""} {
 }
 load_design $stage.odb $stage.sdc
 
+# The extracted parasitics are read under a name of their own for each
+# corner, so that the annotation of each corner can be checked below.
 if {$stage eq "6_final"} {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
+  foreach corner $::env(CORNERS) {
+    read_spef -name spef_$corner -corner $corner $::env(RESULTS_DIR)/6_final.spef
+  }
   set parasitics "extracted"
 } elseif {[string match {5_*} $stage]} {
   estimate_parasitics -global_routing
@@ -42,6 +46,29 @@ proc check {condition text} {
 
 puts "|------------------------------------------|------------------------------------------------------|"
 row "Block" "$::env(DESIGN_NAME), stage $stage, $parasitics"
+if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""} {
+  row "Parameters" $::env(VERILOG_TOP_PARAMS)
+} else {
+  row "Parameters" "defaults of the RTL"
+}
+
+# -----------------------------------------------------------------------------
+# Parasitics of the routed block
+# -----------------------------------------------------------------------------
+if {$stage eq "6_final"} {
+  foreach corner $::env(CORNERS) {
+    sta::redirect_string_begin
+    report_parasitic_annotation -name spef_$corner
+    set text [sta::redirect_string_end]
+    if {![regexp {Found ([0-9]+) unannotated drivers} $text -> missing]
+        || ![regexp {Found ([0-9]+) partially unannotated drivers} $text -> partial]} {
+      error "no annotation count for the SPEF of corner $corner"
+    }
+    row "Drivers without parasitics $corner" "$missing, and $partial in part"
+    check [expr {$missing == 0 && $partial == 0}] \
+      "$missing drivers without parasitics and $partial in part at $corner"
+  }
+}
 
 # -----------------------------------------------------------------------------
 # Slack per clock and corner
@@ -89,14 +116,19 @@ set die [$block getDieArea]
 row "Standard cells" $cells
 row "Macros" $macros
 row "Cell area, macros included (um2)" [format "%.1f" $area]
-row "Die (um)" [format "%.2f x %.2f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
-row "Utilisation of the core (%)" [format "%.1f" [expr {100.0 * $area / $core_area}]]
+
+# Before the floorplan the block has no die and no core
+if {$core_area > 0} {
+  row "Die (um)" [format "%.2f x %.2f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+  row "Utilisation of the core (%)" [format "%.1f" [expr {100.0 * $area / $core_area}]]
+} else {
+  row "Die and utilisation" "no core area"
+  lappend failures "no core area"
+}
 
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
-# Detailed routing logs its violation count after every pass, and the last one
-# stands.
 if {[string match {[5-6]_*} $stage] && $stage ne "5_1_grt"} {
   set open_nets 0
   foreach net [$block getNets] {
@@ -110,6 +142,8 @@ if {[string match {[5-6]_*} $stage] && $stage ne "5_1_grt"} {
   row "Nets without routing" $open_nets
   check [expr {$open_nets == 0}] "$open_nets nets without routing"
 
+  # Detailed routing logs its violation count after every pass, and the last
+  # one stands. Its report file lists the violations left after that pass.
   set log [open $::env(LOG_DIR)/5_2_route.log]
   set violations ""
   foreach line [split [read $log] "\n"] {
@@ -118,6 +152,16 @@ if {[string match {[5-6]_*} $stage] && $stage ne "5_1_grt"} {
   close $log
   if {$violations eq ""} {
     error "no violation count in 5_2_route.log"
+  }
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    error "no router DRC report $drc_file"
+  }
+  set drc [open $drc_file]
+  set listed [regexp -all -line {^violation type:} [read $drc]]
+  close $drc
+  if {$listed != $violations} {
+    error "5_2_route.log counts $violations violations and 5_route_drc.rpt lists $listed"
   }
   row "Router DRC violations" $violations
   check [expr {$violations == 0}] "$violations router DRC violations"
