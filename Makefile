@@ -23,6 +23,8 @@ TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 
 # Cases that fail on the design and stay in the suite as known issues. Each
 # prints XFAIL and does not fail the target, and one that passes prints XPASS.
+# The log tail of a failed case is indented, because the CI script counts
+# every line that starts with FAIL.
 KNOWN_FAIL   :=
 
 known_fail = case " $(KNOWN_FAIL) " in *" $(1) "*) echo "XFAIL $(1) (known issue)" ;; \
@@ -43,11 +45,16 @@ ci: lint test elab formal mutants coverage
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# slang reads both tops again with end-of-column groups of 3, because a
+# group count that leaves a partial group out of the reset tree indexes past
+# the end of a vector, which Verilator accepts and slang rejects.
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TRIG_F) --top-module erc_top
 	$(SLANG) -q --top erc_top -f $(TRIG_F)
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(STREAM_F) --top-module erc_stream_top
 	$(SLANG) -q --top erc_stream_top -f $(STREAM_F)
+	$(SLANG) -q --top erc_top -G EOC_GROUP=3 -f $(TRIG_F)
+	$(SLANG) -q --top erc_stream_top -G EOC_GROUP=3 -f $(STREAM_F)
 	@echo "PASS lint"
 
 # -----------------------------------------------------------------------------
@@ -84,8 +91,14 @@ unit: $(addprefix unit-,$(UNITS))
 # A case whose file holds "build: {eoc_group: N}" runs on a testbench built
 # with end-of-column groups of N buffers, named sim_gN, and every other case
 # on sim with the default of 8.
-TOP_GROUP := sed -n 's/^build: *{eoc_group: *\([0-9]*\)}.*/\1/p'
-top_sim   = sim$(addprefix _g,$(shell $(TOP_GROUP) dv/tests/cases/$(1).yaml))
+CASE_GROUP := sed -n 's/^build: *{eoc_group: *\([0-9]*\)}.*/\1/p'
+top_sim    = sim$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/$(1).yaml))
+
+# Each case of $(1) as case:simulator, the simulator named by function $(2),
+# and the simulators of such pairs
+case_pairs = $(foreach c,$(1),$(c):$(call $(2),$(c)))
+pair_sims  = $(sort $(foreach pair,$(1),$(lastword $(subst :, ,$(pair)))))
+TOP_PAIRS  = $(call case_pairs,$(TOP_CASES),top_sim)
 
 # $(1) folder, $(2) simulator name, $(3) parameters, $(4) further flags
 top_build = $(VERILATOR) --binary $(VFLAGS) $(4) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) $(3) \
@@ -105,7 +118,7 @@ $(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/$$(call top_sim,$$*)
 	$(PYTHON) dv/model/gen.py --case dv/tests/cases/$*.yaml --out $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log
 	@if $< $(RUNFLAGS) $(call top_args,$(BUILD)/top/$*) > $(BUILD)/top/$*/run.log 2>&1 \
 	  && grep "^PASS top" $(BUILD)/top/$*/run.log; then $(call known_pass,top-$*); \
-	else tail -20 $(BUILD)/top/$*/run.log; $(call known_fail,top-$*); fi
+	else tail -20 $(BUILD)/top/$*/run.log | sed 's/^/  /'; $(call known_fail,top-$*); fi
 
 # Lane receiver self-test: loopback through the testbench's own transmitter,
 # then the reference model's lane words for the nominal case.
@@ -135,7 +148,8 @@ top: $(addprefix top-,$(TOP_CASES)) tb-lanes
 # -----------------------------------------------------------------------------
 # STREAM top-level tests: gen_stream.py writes the files of each case in
 # dv/tests/cases/stream, and tb_stream_top plays and checks them. One
-# simulator is built per case geometry, named <N_CCOL>x<N_CROW>.
+# simulator is built per case geometry, named sim_<N_CCOL>x<N_CROW>, and
+# sim_<N_CCOL>x<N_CROW>_gN for a case with "build: {eoc_group: N}".
 # -----------------------------------------------------------------------------
 STREAM_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/stream/*.yaml))))
 STREAM_LANES := dv/tb/tb_link_pkg.sv dv/tb/tb_event_pkg.sv dv/tb/tb_check_pkg.sv \
@@ -143,7 +157,13 @@ STREAM_LANES := dv/tb/tb_link_pkg.sv dv/tb/tb_event_pkg.sv dv/tb/tb_check_pkg.sv
 STREAM_FAULT := cluster_regions reset_bx
 stream_geometry = $(shell sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' \
                     dv/tests/cases/stream/$(1).yaml)
-stream_params = -GN_CCOL=$(word 1,$(subst x, ,$(1))) -GN_CROW=$(word 2,$(subst x, ,$(1)))
+stream_sim      = sim_$(call stream_geometry,$(1))$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/stream/$(1).yaml))
+STREAM_PAIRS    = $(call case_pairs,$(STREAM_CASES),stream_sim)
+
+# $(1) is <N_CCOL>x<N_CROW>, with _gN for a group size other than 8
+stream_params = $(foreach size,$(word 1,$(subst _g, ,$(1))), \
+                  -GN_CCOL=$(word 1,$(subst x, ,$(size))) -GN_CROW=$(word 2,$(subst x, ,$(size)))) \
+                $(addprefix -GEOC_GROUP=,$(word 2,$(subst _g, ,$(1))))
 
 .PHONY: stream stream-lanes stream-load $(addprefix stream-,$(STREAM_CASES))
 
@@ -153,14 +173,14 @@ $(BUILD)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f
 	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(BUILD)/stream/obj_$* -o ../sim_$* \
 	  > $(BUILD)/stream/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream/build_$*.log; exit 1; }
 
-$(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/sim_$$(call stream_geometry,$$*)
+$(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/$$(call stream_sim,$$*)
 	@mkdir -p $(BUILD)/stream/$*
 	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$*.yaml --out $(BUILD)/stream/$* \
 	  > $(BUILD)/stream/$*/gen.log 2>&1 || { cat $(BUILD)/stream/$*/gen.log; echo "FAIL stream-$*: model"; exit 1; }
 	@if $< $(RUNFLAGS) $(call stream_args,$(BUILD)/stream/$*,$*) > $(BUILD)/stream/$*/run.log 2>&1 \
 	  && grep "^PASS stream" $(BUILD)/stream/$*/run.log; then \
 	  grep -E "^(LOAD|LAG)" $(BUILD)/stream/$*/run.log; $(call known_pass,stream-$*); \
-	else tail -20 $(BUILD)/stream/$*/run.log; $(call known_fail,stream-$*); fi
+	else tail -20 $(BUILD)/stream/$*/run.log | sed 's/^/  /'; $(call known_fail,stream-$*); fi
 
 # Frame decoder self-test: the model's own lanes for every case, then copies
 # with planted faults that must fail
@@ -170,10 +190,12 @@ $(BUILD)/stream_lanes/sim_%: $(STREAM_LANES)
 	  -o ../sim_$* $(STREAM_LANES) --top-module tb_stream_lanes \
 	  > $(BUILD)/stream_lanes/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream_lanes/build_$*.log; exit 1; }
 
-stream-lanes: $(sort $(foreach c,$(STREAM_CASES),$(BUILD)/stream_lanes/sim_$(call stream_geometry,$(c))))
-	@set -e; for c in $(STREAM_CASES); do \
+STREAM_LANES_PAIRS = $(call case_pairs,$(STREAM_CASES),stream_geometry)
+
+stream-lanes: $(addprefix $(BUILD)/stream_lanes/sim_,$(call pair_sims,$(STREAM_LANES_PAIRS)))
+	@set -e; for pair in $(STREAM_LANES_PAIRS); do c=$${pair%%:*}; \
 	  dir=$(BUILD)/stream_lanes/$$c; mkdir -p $$dir; \
-	  sim=$(BUILD)/stream_lanes/sim_$$(sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' dv/tests/cases/stream/$$c.yaml); \
+	  sim=$(BUILD)/stream_lanes/sim_$${pair#*:}; \
 	  faults=; case " $(STREAM_FAULT) " in *" $$c "*) faults=--faults ;; esac; \
 	  $(PYTHON) dv/model/gen_stream.py --lanes $$faults --case dv/tests/cases/stream/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { cat $$dir/gen.log; echo "FAIL stream-lanes $$c: model"; exit 1; }; \
@@ -534,7 +556,6 @@ stream-slice-figures:
 # -----------------------------------------------------------------------------
 COV_DIR    := $(BUILD)/cov
 COV_FLAGS  := --coverage-line --coverage-user
-COV_GEOMS  := $(sort $(foreach c,$(STREAM_CASES),$(call stream_geometry,$(c))))
 
 $(COV_DIR)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/$$*/*.sv)
 	@mkdir -p $(@D)
@@ -571,26 +592,24 @@ coverage:
 	      || echo "unit-$$u run $$n" >> $(COV_DIR)/failed.txt; \
 	  done < dv/unit/$$u/seeds; \
 	done; echo "[coverage] units $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); for sim in $(sort $(foreach c,$(TOP_CASES),$(call top_sim,$(c)))); do \
+	@start=$$(date +%s); for sim in $(call pair_sims,$(TOP_PAIRS)); do \
 	  $(MAKE) --no-print-directory $(COV_DIR)/top/$$sim > /dev/null || echo "top build $$sim" >> $(COV_DIR)/failed.txt; \
 	done; \
-	for c in $(TOP_CASES); do dir=$(COV_DIR)/top/$$c; mkdir -p $$dir; \
-	  group=$$($(TOP_GROUP) dv/tests/cases/$$c.yaml); name=sim$${group:+_g$$group}; sim=$(COV_DIR)/top/$$name; \
+	for pair in $(TOP_PAIRS); do c=$${pair%%:*}; name=$${pair#*:}; dir=$(COV_DIR)/top/$$c; mkdir -p $$dir; \
 	  grep -qx "top build $$name" $(COV_DIR)/failed.txt && { echo "top-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
 	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { echo "top-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
-	  $$sim $(RUNFLAGS) $(call top_args,$$dir) +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat \
+	  $(COV_DIR)/top/$$name $(RUNFLAGS) $(call top_args,$$dir) +verilator+coverage+file+$(COV_DIR)/data/top_$$c.dat \
 	    > $$dir/run.log 2>&1 && grep -q "^PASS top" $$dir/run.log && continue; \
 	  case " $(KNOWN_FAIL) " in *" top-$$c "*) echo "top-$$c" >> $(COV_DIR)/xfail.txt ;; \
 	    *) echo "top-$$c" >> $(COV_DIR)/failed.txt ;; esac; \
 	done; echo "[coverage] TRIG top $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); for g in $(COV_GEOMS); do \
-	  $(MAKE) --no-print-directory $(COV_DIR)/stream/sim_$$g > /dev/null \
-	    || echo "stream build $$g" >> $(COV_DIR)/failed.txt; \
+	@start=$$(date +%s); for sim in $(call pair_sims,$(STREAM_PAIRS)); do \
+	  $(MAKE) --no-print-directory $(COV_DIR)/stream/$$sim > /dev/null \
+	    || echo "stream build $$sim" >> $(COV_DIR)/failed.txt; \
 	done; \
-	for c in $(STREAM_CASES); do dir=$(COV_DIR)/stream/$$c; mkdir -p $$dir; \
-	  sim=$(COV_DIR)/stream/sim_$$(sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' \
-	    dv/tests/cases/stream/$$c.yaml); \
+	for pair in $(STREAM_PAIRS); do c=$${pair%%:*}; sim=$(COV_DIR)/stream/$${pair#*:}; \
+	  dir=$(COV_DIR)/stream/$$c; mkdir -p $$dir; \
 	  [ -x $$sim ] || { echo "stream-$$c" >> $(COV_DIR)/failed.txt; continue; }; \
 	  $(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { echo "stream-$$c generation" >> $(COV_DIR)/failed.txt; continue; }; \
@@ -812,13 +831,25 @@ synth-chip:
 # Layout on ASAP7, one block per run
 # -----------------------------------------------------------------------------
 PNR_BLOCK   ?= erc_trig
+PNR_SIZE    ?= reduced
 PNR_CORES   ?= 4
-PNR_DIR     := $(CURDIR)/$(BUILD)/pnr_$(PNR_BLOCK)
+# Each size has its own folder. A run with ERC_PARAMS on the command line
+# needs a PNR_DIR of its own, because the flow does not see a parameter
+# change and would carry on from the synthesis already in the folder.
+PNR_DIR     ?= $(CURDIR)/$(BUILD)/pnr_$(PNR_BLOCK)$(if $(filter erc_trig,$(PNR_BLOCK)),_$(PNR_SIZE))
 PNR_FLOW    := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) ERC_ROOT=$(CURDIR) \
-  PNR_BLOCK=$(PNR_BLOCK) NUM_CORES=$(PNR_CORES)
+  PNR_BLOCK=$(PNR_BLOCK) PNR_SIZE=$(PNR_SIZE) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-synth pnr-report
+
+# The flow's synthesis alone, for the cell count of a size before layout
+pnr-synth:
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(PNR_FLOW) synth > $(PNR_DIR)/synth.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/synth.log; echo "FAIL pnr-synth: flow"; exit 1; }
+	@$(PYTHON) syn/cells.py --top $(PNR_BLOCK) $(PNR_DIR)/reports/asap7/$(PNR_BLOCK)/base/synth_stat.txt \
+	  || { echo "FAIL pnr-synth: cell report"; exit 1; }
 
 pnr:
 	@mkdir -p $(PNR_DIR)
@@ -869,6 +900,12 @@ GATE_PAR           ?= 3
 GATE_ONLY          ?=
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
 
+# Cell models of the core build: the platform files with their flip-flops
+# taken out of the sequential file and replaced by dv/gate/cells_dff.v
+GATE_SEQ_MODELS    := $(filter %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
+GATE_DFF_MODELS    := dv/gate/cells_dff.v
+GATE_CORE_MODELS   := $(filter-out $(GATE_SEQ_MODELS),$(CELL_MODELS)) $(GATE_DIR)/seq_no_dff.v $(GATE_DFF_MODELS)
+
 .PHONY: gate-trig gate-core
 
 # $(1) netlist name
@@ -895,15 +932,25 @@ $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv d
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_trig_gate.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
 
+# The platform's sequential file without the flip-flops of $(GATE_DFF_MODELS)
+$(GATE_DIR)/seq_no_dff.v: $(GATE_SEQ_MODELS) $(GATE_DFF_MODELS)
+	@mkdir -p $(@D)
+	awk -v names="$$(sed -n 's/^`ERC_GATE_DFF(\([A-Za-z0-9_]*\),.*/\1/p' $(GATE_DFF_MODELS) | tr '\n' ' ')" \
+	  'BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) drop[list[i]] = 1 } \
+	   /^module / { name = $$2; sub(/\(.*/, "", name); if (name in drop) { skip = 1; found++ } } \
+	   !skip { print } /^endmodule/ { skip = 0 } \
+	   END { if (n == 0 || found != n) { print "FAIL: " found " of " n " flip-flops found" > "/dev/stderr"; exit 1 } }' \
+	  $(GATE_SEQ_MODELS) > $@.tmp && mv $@.tmp $@
+
 # The core netlist takes the place of erc_core in the double column test.
 # The testbench files carry no timescale. Read after the cell models they
 # would take their `timescale of 1 ns, which rounds the 1250 ps half period
 # of clk_per to 1 ns and breaks the ten-to-one clock ratio, so they are read
 # first and given 1 ps as in the RTL run.
-$(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES)
+$(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES) $(GATE_DIR)/seq_no_dff.v
 	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
 	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) \
-	  $< $(CELL_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  $< $(GATE_CORE_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 

@@ -43,16 +43,20 @@ R6     high      A matrix reset wipes a hit whose trigger        erc_trig record
                  arrives later, and the event leaves empty       and flags every event whose window reaches      before, across and after the reset, an access
                  without a flag.                                 back before it.                                 in the first cycle after it).
 R7     high      Erlang loss of an 8-entry region alone is       A 4-entry spill pool per core.                  unit-region full test (8 entries busy, then the
-                 1.2e-3 to 2.2e-3, over the 0.1 % budget.                                                        pool, then counted drops). The inefficiency
-                                                                                                                 target run on the slice is not yet done.
+                 1.2e-3 to 2.2e-3, over the 0.1 % budget.                                                        pool, then counted drops), and make targets on
+                                                                                                                 the slice, where no hit of a measured window was
+                                                                                                                 lost.
 R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for crossings with hits, BCID       stream-rate (80 MHz/cm2 in Poisson bursts, none
                  link carries.                                   increments, absolute core addresses, a budget   dropped, link load logged) and stream-load
                                                                  of 85 % of the link on the reference model.     (full-chip link load on the reference model).
-R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth on one core column of two core rows:
-                 slice too large to lay out.                     layout by slice or unit.                        the region is 2,898 cells, over its budget
-                                                                                                                 (listed in the README). make pnr is not yet run.
-R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth at the slow corner before placement:
-                 margin for wires across the periphery.          across the periphery registered.                worst clk_per path 1.50 ns against 2.5 ns.
+R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth-region: the TRIG region alone is 2,091
+                 slice too large to lay out.                     layout by slice or unit.                        cells, over its budget (listed in the README).
+                                                                                                                 make pnr of erc_core reached global routing and
+                                                                                                                 has not finished.
+R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth and make synth-periph BUILD_KIND=trig
+                 margin for wires across the periphery.          across the periphery registered.                at the slow corner before placement: worst
+                                                                                                                 clk_per setup slack +1,295 ps on the core column
+                                                                                                                 and +347.6 ps on the periphery at N_DC = 200.
 R11    medium    A burst wipes two syncs, and lock needed two    Lock on two syncs a multiple of 32 symbols      unit-cmd: 100,000 symbols at BER 1e-4 with
                  syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, worst relock 127 crossings after
                                                                                                                  a loss and 134 after a slip, limit 256.

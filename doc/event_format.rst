@@ -244,7 +244,10 @@ STREAM frames
 
 The STREAM build sends one frame for every crossing with at least one pixel
 hit, in the order of the 16-bit crossing count, with flagged late frames as
-the only exception. erc_enc writes frames with the core records, quad-tree
+the only exception. A frame that erc_sort cannot load for sending within
+BCID_TABLE (512) crossings of its crossing is not sent, and its region
+entries are counted in SORT_DROP_AGE (:doc:`registers`), so the flags and
+BCID of every frame sent are those of its own crossing. erc_enc writes frames with the core records, quad-tree
 code and ToT of the TRIG event format, and the link carries them in the same
 chunks and fill. Frames are written back to back. The grammar is given
 below.

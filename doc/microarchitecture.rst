@@ -4,7 +4,7 @@ Electrum-ROC Microarchitecture
 
 .. sectnum::
 
-This document fixes the units of the TRIG build, the signals between them and
+This document fixes the units of both builds, the signals between them and
 the timing rules that every unit relies on. Types and widths are those of
 ``erc_pkg``. What is visible at the chip ports is specified in
 :doc:`interface`.
@@ -147,9 +147,8 @@ input, which one net from the synchronizer could not reach in a 2.5 ns
 period. The reset therefore passes two rows of ``erc_rst_pipe`` flops after
 the synchronizer before it reaches any unit. ``erc_rst_tree`` builds the
 rows in each top, where the buffers form N_GROUP groups of EOC_GROUP
-(N_DC / EOC_GROUP rounded up, 25 at N_DC = 200). EOC_GROUP is 8, a
-parameter of erc_top and a local constant of erc_stream_top. The rows are
-listed below.
+(N_DC / EOC_GROUP rounded up, 25 at N_DC = 200). EOC_GROUP is a parameter
+of both tops with a default of 8. The rows are listed below.
 
 =====  ===========================================  ===========================================
 Row    Flops                                        Load of each flop
@@ -215,7 +214,8 @@ after its last read. A purge does not change the served bit, and no entry
 requests while ``flush_all`` is set. Every waiting entry must be decided or
 flushed within 511 crossings of its hit, which erc_trig guarantees by
 deciding every crossing at the latency in force or flushing when the latency
-changes.
+changes. A flush carries ``flush_wait`` in two crossings, because the entry
+allocated at the edge where the first acts is left waiting.
 
 Expiry counts the entry's hits into the region's rate counter unless
 dec_storm is set, so rate counting uses the storm decision of the crossing

@@ -114,7 +114,16 @@ Periphery reset            Predicted. Hits sampled before the history-lost
                            point, edge e + 5 with e the last low edge, are
                            freed, later ones are recorded, and a window that
                            starts before the point carries hist_lost. A tag
-                           that may be in flight at the reset is refused.
+                           accepted before the reset whose last window
+                           crossing is decided two or more crossings after
+                           the reset starts is never swept, and its event is
+                           lost. Any other tag that may be in flight at the
+                           reset is refused. DROP_FLUSH counts the freed hits
+                           sampled from edge e - 4 on, and then every hit
+                           that still waits at the flush of a later latency
+                           or window write and lies before its history-lost
+                           point. A hit whose crossing or decision meets the
+                           uncertainty of that point is refused.
 Event queue                Fewer than 128 events may be waiting at any trigger.
 History lost               A trigger whose window starts near a matrix reset
                            end or a latency or window write, or whose event may be in
@@ -152,7 +161,15 @@ REG_SETTLE         8        crossings from the last nibble of a register frame
 POINT_MARGIN       8        uncertainty of a history-lost point or a flush
 QUIET_MARGIN       16       pulse-free crossings around a reset or a mask change
 COUNT_SETTLE       32       hit-free crossings before a read of HITS_ACCEPTED
+RESET_LOST_SLACK   2        crossings from the start of a periphery reset to the
+                            earliest last-window decision of a tag whose event
+                            is taken as lost
 =================  =======  ====================================================
+
+The interface document gives the counts of a periphery reset for both
+builds. In TRIG a hit sampled at an edge from e - 3 to e + 4 is counted in
+HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in DROP_FLUSH
+alone, and an earlier one in neither.
 
 The auto-mask bound uses the tightest of the reset value and every written
 value of RATE_THR, and the last written GUARD_WINDOW, where 0 never restarts
@@ -251,11 +268,32 @@ reset_per          a 20-crossing periphery reset in Poisson traffic that runs
                    WINDOW, which would flush the hits that wait
 reset_per_groups   reset_per with seed 2 at the full hit rate, played on erc_top
                    built with end-of-column groups of 3
+reset_per_windows  two 20-crossing periphery resets in Poisson traffic, with
+                   WINDOW 8 before the first and 4 before the second. Before
+                   each reset its Poisson events leave, and two tags are
+                   accepted whose last window crossings are decided after it
+                   starts. After the relock WINDOW is written first, then
+                   triggers follow for crossings from W + 1 before the reset
+                   to 8 after its last low edge e and for crossing e + 516,
+                   one timestamp period after e + 4, with clusters from 12
+                   before the reset to e + 9. The counters are read once
+                   every event after the reset has left
+reset_per_flush    reset_per_windows with window 1 and seed 3, so that no
+                   write follows the reset
+reset_per_counts   reset_per_flush without the trigger for crossing e + 516
+reset_bx_wrap      matrix resets of 2 and 4 edges at window 1, a hit in every
+                   crossing from 3 before the last low edge b to b + 40, none
+                   triggered, and a trigger for every crossing 512 later
+flush_wrap         WINDOW 4, LATENCY 300 and WINDOW 1 written in turn, a hit
+                   in every crossing from 16 before each frame's last nibble
+                   to 31 after it, none triggered, and a trigger for every
+                   crossing 512 later. DRAIN is 1,200 here, because a burst of 48 window-4
+                   triggers takes longer than 500 crossings to sweep
 regs               chip ID, write and read of seven registers, out-of-range
-                   values and their limits, a write to CHIP_ID, an unlisted
-                   address, the lock bit, a read in the frame after a write, a
-                   frame with a bad CRC, a stray DATA symbol, a non-codeword,
-                   the error counters and CNT_CLEAR
+                   values and their limits, writes to CHIP_ID and VERSION,
+                   an unlisted address, the lock bit, a read in the frame
+                   after a write, a frame with a bad CRC, a stray DATA
+                   symbol, a non-codeword, the error counters and CNT_CLEAR
 pixcfg             injection enables and their readback, calibration injection
                    triggered at its crossing, a pixel masked while its hit
                    waits and then unmasked, a broadcast mask of every pixel,
@@ -367,11 +405,11 @@ against an encoder it did not write.
 Targets
 =======
 
-``python3 dv/model/targets.py`` encodes the events of the 48-column slice
-(N_CCOL = 6, N_CROW = 48) at 3 GHz/cm2 with the cluster mix above, 1 MHz
-Poisson triggers, window 1 and latency 500 over 50,000 crossings, seed 1. It
-fails when the encoded bits per pixel hit exceed the specification's 14. Its
-results are given below.
+``python3 dv/model/targets.py model``, the first step of ``make targets``,
+encodes the events of the 48-column slice (N_CCOL = 6, N_CROW = 48) at
+3 GHz/cm2 with the cluster mix above, 1 MHz Poisson triggers, window 1 and
+latency 500 over 50,000 crossings, seed 1. It fails when the encoded bits
+per pixel hit exceed the specification's 14. Its results are given below.
 
 =========================  ==========
 Figure                     Result
@@ -429,7 +467,11 @@ Cases                                      every case generates all its files,
                                            independent edge detector, the
                                            mask_wait hits of the masked pixel,
                                            the latency_change history-lost
-                                           flags, and the nominal events
+                                           flags, the lost tags, hist_lost
+                                           windows and DROP_FLUSH counts of
+                                           the three reset window cases, the
+                                           flush_wrap and reset_bx_wrap
+                                           triggers, and the nominal events
                                            through the lanes
 =========================================  =====================================
 
@@ -485,6 +527,14 @@ crossing whose entry may arrive SORT_RELEASE crossings or more after it may
 give late frames. The bound does not follow a stall of the end-of-column
 FIFOs, so every hit of an overload is given the fate drop by its case.
 
+erc_sort also drops, and counts in SORT_DROP_AGE, the entries of a frame
+that it cannot load within BCID_TABLE (512) crossings of the crossing. An
+entry that may arrive STR_AGE_MAX crossings after its crossing already has
+the fate drop, and any other entry is loaded within RELEASE_SLACK of its
+release or, when late, behind at most one frame while the link keeps up, so
+the model gives this outcome only through the drop fate of an overload.
+The late-entry minimum of the late64 case holds for the same reason.
+
 Around a matrix reset the hits whose entries may still be in the matrix at
 its start may be wiped, and the inputs sampled from its first low edge to
 two edges after its last are ignored. The specification flags every frame
@@ -535,6 +585,9 @@ reset_per         2 x 2     conservation   a 20-crossing periphery reset in traf
                                            read frame in the first symbol after it,
                                            clusters on the last lost and the first
                                            recorded edge
+reset_per_groups  2 x 2     conservation   reset_per with seed 2, played on
+                                           erc_stream_top built with end-of-column
+                                           groups of 3
 wrap              1 x 2     exact          70,000 crossings of traffic
 noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
                                            guard window at RATE_THR 8, a pixel held

@@ -117,7 +117,10 @@ guarantees.
 * Every crossing is decided once at the latency in force, or its entries are
   flushed. A waiting entry that outlived 512 crossings would meet a new entry
   with the same timestamp in its region, and both would be kept under one
-  key.
+  key. Because an entry allocated at the edge where ``flush_wait`` acts is
+  not flushed, erc_trig sends ``flush_wait`` in two crossings in a row
+  (:doc:`trigger`), and the second frees the crossing allocated at the
+  first.
 * A grant is given only to a region that requests, and a purge cycle carries
   ``sw_abort``, so a grant and a purge never meet on one entry.
 
@@ -208,10 +211,9 @@ reports the storm bit of T SUM_LVL + 3 clk_per cycles after it samples the
 status (within two crossings for 200 double columns), and the decision then
 passes the broadcast register and the matrix edge register (EDGE_PIPE). The
 lag is therefore about 10 crossings, which leaves more than 370 crossings of
-margin. The STREAM top level is not built yet, so this lag has not been
-measured. An entry with a long ToT becomes READY before its ToT ends and
-requests from the cycle after its last ToT write, 15 crossings after its
-timestamp at the latest.
+margin. This lag has not been measured. An entry with a long ToT becomes
+READY before its ToT ends and requests from the cycle after its last ToT
+write, 15 crossings after its timestamp at the latest.
 
 Bus word
 ========

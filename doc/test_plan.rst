@@ -38,17 +38,28 @@ nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      
 overlap             windows 2 to 8 with spacing 1, shared hits                  passes
 spacing_capacity    triggers too close and beyond the tags in flight            passes
 regs                register writes and reads through the command input and     passes
-                    the lanes, chip ID
+                    the lanes, chip ID and VERSION
 pixcfg              mask and injection configuration, calibration injection     passes
 tot_drop            events without ToT                                          passes
 reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
                     cycle after it
+reset_bx_wrap       hits in every crossing after matrix resets of 2 and 4       passes
+                    edges, triggers one timestamp period later
 reset_per           periphery reset alone in traffic that runs through it,      passes
                     hits before, during and right after it, an access in the
                     first cycle after it, BCIDs before the first BCR after it
 reset_per_groups    reset_per at the full hit rate on three end-of-column       passes
                     groups (EOC_GROUP 3)
+reset_per_windows   periphery resets alone with windows 8 and 4 in force,       passes
+                    tags in flight at each reset, windows across the reset
+                    and its first recorded edge after the relock, counters
+reset_per_flush     reset_per_windows at window 1, so that no WINDOW write      passes
+                    follows the reset, DROP_FLUSH of the reset alone
+reset_per_counts    reset_per_flush without the trigger 512 crossings after     passes
+                    edge e + 4, so that the run reaches the counter reads
 latency_change      latency and window written with triggers in flight          passes
+flush_wrap          hits in every crossing around the flush of a WINDOW or      passes
+                    LATENCY write, triggers one timestamp period later
 expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
 mask_wait           a pixel masked while its hits wait                          passes
 storm               20-crossing whole-matrix storm followed by normal           passes
@@ -153,6 +164,43 @@ reset_per             The events of window-1 triggers for crossings from 60 befo
                       crossing count modulo 4096, and a crossing before the reset is
                       counted back from edge e + 3. HITS_ACCEPTED counts the hits
                       from edge e - 3 on, with clusters at e - 4 and e - 3.
+reset_per_windows     Poisson events of window W (8, then 4) leave before each reset.
+                      Two window-W tags accepted just before it, whose last window
+                      crossing is decided after it starts, give no event, and the
+                      earlier of them has its first crossings decided before it. After
+                      the relock WINDOW is written again, which flushes every waiting
+                      hit, and window-W triggers for crossings from W + 1 before the
+                      reset to 8 after its last low edge e, among them windows that
+                      hold the reset's first edge and edge e + 5, give events with
+                      hist_lost and W empty frames. The crossing 512 after e + 4 gives
+                      an exact event. After each reset the counters are read.
+                      TRIG_RECEIVED, TRIG_ACCEPTED and EVENTS count the triggers sent
+                      after the relock, HITS_ACCEPTED the hits from edge e - 3 on,
+                      DROP_FULL, DROP_ALIAS and DROP_PURGE read 0, and DROP_FLUSH counts
+                      every hit from edge e - 4 to the history-lost point of the WINDOW
+                      write, with clusters at e - 5 and e - 4.
+reset_per_flush       The checks of reset_per_windows at window 1, seed 3, where no
+                      write follows the reset. DROP_FLUSH must count exactly the hits
+                      sampled from edge e - 4 to e + 4, and the event of crossing
+                      e + 516 must be empty with no flag, so the hits of edge e + 4
+                      must be freed and not sent again.
+reset_per_counts      The checks of reset_per_flush without the trigger for crossing
+                      e + 516, so that the run reaches the counter reads. DROP_FLUSH
+                      must read the 32 hits sampled from edge e - 4 to e + 4.
+flush_wrap            WINDOW 4, LATENCY 300 and WINDOW 1 are written in turn. Around
+                      each write every crossing from 16 before the frame's last nibble
+                      to 31 after it holds a hit, none of them triggered, and every
+                      crossing 512 later is triggered. Each of those events must hold
+                      only the hits of its own crossings and no flag, which needs the
+                      hit of the crossing two after the frame's last nibble to be
+                      freed by the second crossing of the flush.
+reset_bx_wrap         Matrix resets alone of 2 and 4 edges, each with a one-pixel hit
+                      in every crossing from 3 before the reset's last low edge b to
+                      b + 40, none of them triggered, and a window-1 trigger for every
+                      crossing 512 later, which must hold only its own hits. The
+                      hits of edge b + 3, allocated at the edge where the flush
+                      first acts, must be freed and not appear in the event of
+                      crossing b + 515.
 ====================  ==================================================================
 
 Every case runs its command stream to the end of the run in SYNC and IDLE
@@ -168,7 +216,19 @@ stimulus hit must appear once in the frame of its own crossing with its
 BCID, or be counted once in a drop counter read back at the end. The make
 targets are ``stream-<case>``, ``stream-lanes`` for the frame decoder
 self-test, ``stream-load`` for the full-chip link load, and ``stream`` for
-all of them. The cases are listed below with their state.
+all of them. Every case but reset_per_groups runs with the default EOC_GROUP
+of 8. reset_per_groups selects a build with EOC_GROUP = 3 by the line
+``build: {eoc_group: 3}``, as the TRIG cases do, so the reset tree of
+erc_stream_top serves three groups, the last one of two FIFOs. In STREAM the
+groups carry only the reset, and every root flop of the tree holds the same
+value in every cycle, so the mapping of FIFOs to groups is not seen at the
+ports. A copy of erc_rst_tree whose group count was rounded down, so that
+DCs 6 and 7 had no root flop of their own, passed reset_per_groups, because
+Verilator read the missing root bit as one of the others. When
+erc_stream_top is read with EOC_GROUP = 3, slang reports that copy (index
+out of range), so ``make lint`` reads both tops with slang at EOC_GROUP = 3
+as well as at the default of 8. The cases are listed below with their
+state.
 
 ================  ==========================================================  ===========
 Case              Contents                                                    State
@@ -195,6 +255,8 @@ reset_per         periphery reset alone in mid-traffic, a hit and a read in   pa
                   the first cycle after it, relock and the new count, hits
                   on edge e + 2 (lost) and e + 3 (sent with hist_lost),
                   BCIDs from count 0 until the first BCR
+reset_per_groups  reset_per with seed 2 on three end-of-column groups         passes
+                  (EOC_GROUP 3)
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
@@ -208,6 +270,29 @@ have also been run on the model's own lane words for every case
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
 left out) must each fail that run. The failures and the open points of the
 specification are kept in ``dv/tests/stream_failures.md``.
+
+erc_sort drops a frame that would load TABLE (512) or more crossings after
+its crossing (:doc:`sort`, Frame flags). No STREAM case reaches that age,
+so the drop is tested by ``make unit-sort`` and the sorter proofs alone. To
+measure how close the cases come, a copy of the tree before the drop was
+given a monitor of the age at every frame load in erc_sort_frame and ran
+``make stream-overload`` and ``make stream-output_lag``. The results are
+listed below.
+
+==============  ======  ==================
+Case            Loads   Largest load age
+==============  ======  ==================
+overload        3,281   368 crossings
+output_lag      15      114 crossings
+==============  ======  ==================
+
+The cases run 2 x 4 cores, where a crossing holds at most 128 region
+entries, so a frame ahead of a waiting late frame drains in about 25
+crossings. The STREAM slice at twice the rated flow reached a lag of 492
+crossings to the last bit of a frame (STREAM slice below). A top-level case
+that passes 512 needs a long frame ahead of a late entry that reached
+erc_sort more than 460 crossings old, or a calendar backlog of the same
+length. No such case has been written.
 
 STREAM slice
 ------------
@@ -267,14 +352,15 @@ that build. The stand-in has been built for STREAM on 2 x 4 cores
 -GN_CROW=4"``), where the STREAM cases rate, overload and late64 pass on it.
 The 48-column STREAM slice has not been built with it yet.
 
-Both cases pass ``make stream-slice`` on the STREAM RTL of this tree, which
-holds the late buffer of erc_sort, with the slice testbench of the tree
-before this landing's stimulus changes. The run took seeds 1 to 4 of each case, each with 5,000
-measured crossings after 1,500 of warm-up, on a prebuilt slice
-(``STREAM_SLICE_SIM``). Seeds 1 and 2 ran first, four seeds side by side,
-and seeds 3 and 4 after them, and ``make stream-slice-figures`` combined all
-four. The figures are listed below, with the full chip's load on the
-reference model (``make stream-load``, 4,000 crossings) for comparison.
+Both cases pass ``make stream-slice`` on the STREAM RTL of this tree before
+the VERSION register, which holds the late buffer of erc_sort, with the
+slice testbench of an earlier tree, before later stimulus changes. The run
+took seeds 1 to 4 of each case, each with 5,000 measured crossings after
+1,500 of warm-up, on a prebuilt slice (``STREAM_SLICE_SIM``). Seeds 1 and 2
+ran first, four seeds side by side, and seeds 3 and 4 after them, and
+``make stream-slice-figures`` combined all four. The figures are listed
+below, with the full chip's load on the reference model
+(``make stream-load``, 4,000 crossings) for comparison.
 
 ======================================  ===================  ===================
 Item                                    rated                double
@@ -371,6 +457,14 @@ formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved       
 formal-sort_reach     smtbmc yices                                 6 of 6 reached  16 s      363 MB
 ====================  ===============  ==========================  ==============  ========  ===========
 
+The harness and erc_sort changed with the frame drop of :doc:`sort` (Frame
+flags), which the harness reaches with its table of eight crossings. Every
+task above was then run again alone with ``make formal-<task>`` on the
+shared machine at a load average of about 20 and gave the same result, and
+sort_reach reached its two new covers (a dropped late frame and the dropped
+second group of a frame), 8 of 8. Those run times are in the formal table
+below, and the times and memory in this table are from before the change.
+
 With yices the lists task did not decide in three minutes, the output step
 in five and the order step in ten, and the sorter step took two and a half
 minutes. Bitwuzla decides each in about two minutes, so these tasks use it.
@@ -388,7 +482,30 @@ Test bug in the copy                            Caught by
 erc_sort_frame loads a late frame as not late   order invariant, cycle 7
 erc_sort_frame lets an entry join the late      entry count, cycle 4
 buffer in the cycle the buffer is loaded
+erc_sort_frame drops a frame only past an age   load age invariant of the frames
+of TABLE (``>`` for ``>=``)                     group (sort_frames)
+erc_sort_frame loads the second group of a      an invariant of the frames group
+dropped frame                                   (sort_frames)
+erc_sort_frame counts one entry fewer for a     entry count (sort_count)
+dropped group
 ==============================================  ==================================
+
+The first of the three new bugs passes the same bounded check when the load
+age invariant is taken out of the harness, so that invariant is the one that
+finds it. The same three bugs, and a late buffer that is never dropped,
+were run with ``unit-sort`` seed 1 on copies of the RTL, with the results
+below.
+
+==========================  ==============================  ====================================
+Test bug in the copy        RTL assertions compiled in      Compiled out (``+define+SYNTHESIS``)
+==========================  ==============================  ====================================
+``>`` for ``>=``            ``a_load_age``                  frame loaded at an age of TABLE or
+                                                            more, entries sent after TABLE
+second group loaded         ``a_frame_hit``                 hit item outside a frame
+late buffer never dropped   ``a_load_age``                  frame loaded at an age of TABLE or
+                                                            more, entries sent after TABLE
+one entry fewer counted     ``a_entries_once``              ``drop_age`` below the model
+==========================  ==============================  ====================================
 
 Targets and coverage
 ====================
@@ -630,13 +747,14 @@ Results
 ``make targets`` was run with its defaults (seeds 1 to 4, 12,500 measured
 crossings each after 1,500 of warm-up) on a prebuilt slice (``SLICE_SIM``),
 twice: on the build with Verilator's library wrapper and on the build with
-the core stand-in. Both builds hold the RTL of this tree's slice and the
-slice testbench of the tree before this landing's stimulus changes. The two
-runs gave the same events, counters and figures. The stand-in run took
-625 to 631 s of CPU time a seed (27.6 crossings per CPU second), 12 min of
-wall time a seed and 15 min in all, at 0.03 GB a seed. Every seed's events, readbacks and counters matched the
-model, and the BITS and LATENCY lines of every run were reproduced from the
-decoded events and their times. The seeds gave the figures below.
+the core stand-in. Both builds hold the RTL of this tree's slice before the
+VERSION register and the slice testbench of an earlier tree, before later
+stimulus changes. The two runs gave the same events, counters and figures.
+The stand-in run took 625 to 631 s of CPU time a seed (27.6 crossings per
+CPU second), 12 min of wall time a seed and 15 min in all, at 0.03 GB a
+seed. Every seed's events, readbacks and counters matched the model, and the
+BITS and LATENCY lines of every run were reproduced from the decoded events
+and their times. The seeds gave the figures below.
 
 ====  ======  ===========  ====  ===============  ============  =========
 Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
@@ -715,7 +833,8 @@ Coverage
 --------
 
 ``make coverage`` builds every unit testbench, the TRIG top-level testbench
-and one STREAM top-level testbench for each geometry of the STREAM cases
+and one STREAM top-level testbench for each geometry and group size of the
+STREAM cases
 with ``--coverage-line --coverage-user``, runs every seed and case, merges
 the data with ``verilator_coverage`` and reports lines and branches for each
 file of ``rtl``, merged over instances and builds. A line counts as covered
@@ -778,13 +897,14 @@ measured them.
 =============================  =======================================  =====================
 Figure                         Result                                   Measured by
 =============================  =======================================  =====================
-Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``targets.py model``
-                               pixel hits (target 14)
+Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``make targets``, its
+                               pixel hits (target 14)                   ``targets.py model``
+                                                                        step
 Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
                                134 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  99.4 % (1,259 of 1,267)                  ``make coverage``
-Branch coverage                98.3 % (1,053 of 1,071)                  ``make coverage``
+Line coverage                  99.4 % (1,270 of 1,278)                  ``make coverage``
+Branch coverage                98.3 % (1,071 of 1,090)                  ``make coverage``
 Cover point bins               37 of 37 hit                             ``make coverage``
 Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
                                lost, 12.27 bits per pixel hit,
@@ -802,8 +922,10 @@ The coverage figures come from one run of ``make coverage`` inside
 ``make ci`` on a clean clone of this tree, over every seed of the 14 unit
 testbenches and every TRIG and STREAM top-level case, each of which passed.
 On 8 cores, shared with the other targets of ``make ci``, the unit part took
-1,044 s, the TRIG top-level part 560 s and the STREAM part 284 s, and the
-whole ``make ci`` took 38 minutes. Only erc_stream_top is below the goal.
+1,001 s, the TRIG top-level part 513 s and the STREAM part 596 s, and the
+whole ``bash .ci/run`` took 2,507 s (42 minutes). The run gave 1,270 of
+1,278 lines (99.4 %), 1,071 of 1,090 branches (98.3 %) and 37 of 37 bins.
+Only erc_stream_top is below the goal.
 
 The files that the run before this one found below the goal are listed
 below with the lines and branches it missed, with the line numbers of this
@@ -828,8 +950,8 @@ erc_pool            branches 287, 299,   Excluded. Each arm returns 0 from the c
                                          ``a_one_decided`` and ``a_alloc_one_each``, which
                                          then fails and stops the run. The key rule is also
                                          proved by ``formal-region_keys``.
-erc_stream_top      lines 174 and 175,   Open. The end-of-column FIFO overflow count. The
-                    branch 176           feet grant from a credit count, so no legal stimulus
+erc_stream_top      lines 195 and 196,   Open. The end-of-column FIFO overflow count. The
+                    branch 197           feet grant from a credit count, so no legal stimulus
                                          should overflow a FIFO (``formal-dcol_eoc_credit``,
                                          bounded at depth 28)
 erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it
@@ -865,11 +987,6 @@ cmd_errors. Five files (erc_top, erc_periph, erc_eoc, erc_evb_tree and
 erc_rst_tree) hold no point that Verilator counts and are listed in the
 report as such.
 
-The slice targets are not measured. The 48-column slice builds and passes
-``make slice-short``, whose 2,000 crossings are too few to stand in for the
-targets, and the run of 50,000 crossings needs about 3.7 hours of
-simulation on this machine, which did not fit the time available.
-
 Formal proofs
 =============
 
@@ -890,13 +1007,16 @@ whole-core hit proof that no engine has decided, is listed in
 prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
-The tasks are listed below with the results of the ``make formal`` run
-inside one ``make -j8 ci`` on this tree, on the shared eight-core machine
-beside other jobs. The 24 tasks that ran passed, 22 proved and 2 bounded.
-``core_split``, ``core_split_reach`` and ``region_contract`` were added after
-that run, and their rows give ``make formal-<task>`` run alone on the same
-shared machine at a load average of 15 to 35. Peak memory is that of the
-largest process of the task.
+The tasks are listed below. The ``make formal`` run inside ``make ci`` on
+the tree before the frame drop of erc_sort ran 27 tasks, and all passed, 25
+proved and 2 bounded. The wall times and peak memory in the table come from
+an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
+beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
+``region_contract`` from ``make formal-<task>`` run alone on the same shared
+machine at a load average of 15 to 35. The eight erc_sort rows give
+``make formal-<task>`` run again after the frame drop of erc_sort, one after
+another beside a simulator build, at a load average of about 20. Peak memory
+is that of the largest process of the task.
 
 ======================  ======================  =================  ==========  ===========
 Task                    Result                  Engine             Wall time   Peak memory
@@ -917,14 +1037,14 @@ link_gearbox            proved                  abc pdr            2 s         4
 region_contract         proved                  smtbmc bitwuzla    13 s        47 MB
 region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
 region_reads            proved                  abc pdr            21 s        67 MB
-sort_count              proved                  smtbmc yices       4 s         49 MB
-sort_frames             proved                  smtbmc yices       1 s         48 MB
-sort_lists              proved                  smtbmc bitwuzla    9 s         48 MB
-sort_order              proved                  smtbmc bitwuzla    33 s        48 MB
-sort_output             proved                  smtbmc bitwuzla    21 s        45 MB
-sort_reach              proved, 6 of 6 covers   smtbmc yices       4 s         47 MB
-sort_release            proved                  smtbmc yices       10 s        47 MB
-sort_sorter             proved                  smtbmc bitwuzla    22 s        48 MB
+sort_count              proved                  smtbmc yices       9 s         50 MB
+sort_frames             proved                  smtbmc yices       5 s         48 MB
+sort_lists              proved                  smtbmc bitwuzla    33 s        49 MB
+sort_order              proved                  smtbmc bitwuzla    259 s       48 MB
+sort_output             proved                  smtbmc bitwuzla    34 s        48 MB
+sort_reach              proved, 8 of 8 covers   smtbmc yices       13 s        47 MB
+sort_release            proved                  smtbmc yices       29 s        47 MB
+sort_sorter             proved                  smtbmc bitwuzla    63 s        48 MB
 trig_accept             proved                  smtbmc bitwuzla    3 s         49 MB
 trig_dec                proved                  smtbmc bitwuzla    117 s       55 MB
 trig_evq                proved                  abc pdr            4 s         60 MB
@@ -934,9 +1054,9 @@ core_hits               outside, not run        smtbmc yices       -           -
 Each proved task is unbounded (abc pdr or k-induction), and sort_reach and
 core_split_reach are cover runs whose cover statements are all reached,
 within 15 and 12 cycles. The report of the CI run printed five of five for
-sort_reach, which has six, because the SymbiYosys summary lists five traces
-at most. ``scripts/formal_report.py`` now counts the engine's own lines, and
-``make formal-sort_reach`` run alone reports all six reached. The
+sort_reach, which then had six, because the SymbiYosys summary lists five
+traces at most. ``scripts/formal_report.py`` now counts the engine's own
+lines, and ``make formal-sort_reach`` run alone reports all eight reached. The
 bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
 as shown below. The erc_sort tasks are described in the sorter proofs above,
 and core_split, core_split_reach, region_contract and core_hits in the core
@@ -1015,8 +1135,10 @@ checks on a core in which one region is concrete and the other 15 are free
 apart from those rules. Both are unbounded proofs by 1-induction. The
 whole-core harness ``core_hits`` is described first, because both tasks take
 its inputs, tracker and checks. No engine has decided it, and it runs outside
-``make formal``. The tracker (``dv/formal/hit_tracker.sv``) and the broadcast
-rules (``dv/formal/bcast_rules.sv``) are shared by the harnesses.
+``make formal``. Both harnesses instantiate one core harness
+(``dv/formal/core_harness.sv``), which holds erc_core, its bus slices, the
+broadcast rules and the reset in the first cycle, and they share the tracker
+(``dv/formal/hit_tracker.sv``).
 
 Whole-core harness
 ------------------
@@ -1189,21 +1311,22 @@ that of one entry. Its lemmas state that every live entry holds a hit map,
 that waiting entries are 1 to L crossings old, and that no two waiting and no
 two triggered entries share a key.
 
-``formal-core_split`` (``dv/formal/core_split.sv``) holds erc_core and the
-four bus slices as the whole-core harness does, with the same inputs and
-rules. The task file cuts every output net of the regions inside erc_core
-with the Yosys ``cutpoint`` command, so that every region output reaches the
-pool, the bus slices and the count sums as a free value, and the logic of the
-16 instances drops out of the model (the model keeps 211 flop cells, none of
-them in those instances). The harness holds an erc_region of its
-own. Its index c and the tracked pixel are taken from free inputs in the
-first cycle and stay fixed. The harness region gets the discriminators,
-configuration strobes, pool ports and grant that erc_core gives region c, and
-its outputs are assumed equal to the cut nets of region c. The outputs of the
-other 15 regions are assumed to follow the port rules in every cycle out of
-reset. In a reset cycle the region outputs reach only flops that reset at the
-same edge and the key, hit map and ToT banks of free pool entries, which no
-check reads. The pool, the bus slices and the count sums are the RTL.
+``formal-core_split`` (``dv/formal/core_split.sv``) holds the same core
+harness as the whole-core harness, so erc_core, the four bus slices, the
+inputs and their rules are those above. The task file cuts every output net
+of the regions inside erc_core with the Yosys ``cutpoint`` command, so that
+every region output reaches the pool, the bus slices and the count sums as a
+free value, and the logic of the 16 instances drops out of the model (the
+model keeps 211 flop cells, none of them in those instances). core_split
+holds an erc_region of its own. Its index c and the tracked pixel are taken
+from free inputs in the first cycle and stay fixed. The harness region gets
+the discriminators, configuration strobes, pool ports and grant that erc_core
+gives region c, and its outputs are assumed equal to the cut nets of
+region c. The outputs of the other 15 regions are assumed to follow the port
+rules in every cycle out of reset. In a reset cycle the region outputs reach
+only flops that reset at the same edge and the key, hit map and ToT banks of
+free pool entries, which no check reads. The pool, the bus slices and the
+count sums are the RTL.
 
 The parts fit together as follows. Every region of erc_core gets the
 broadcast, which follows the same rules in both tasks, pool ports that
@@ -1419,6 +1542,13 @@ a value where the design has an X counts as equivalent. A register that only
 one copy holds, a point left unproved or a build that does not elaborate
 fails the check.
 
+The points left after ``opt_merge`` are tried one at a time, from a Tcl
+script that Yosys runs, and the check stops at the first point that is not
+proved and names it. A killed row can leave thousands of points, and proving
+the rest would only delay the verdict. The two builds of a row are checked
+side by side, each in its own Yosys process of up to 2.5 GB. The netlists of
+the design are kept per state of ``rtl/`` and shared by the rows.
+
 Because every register is matched, the check shows that equal present states
 give equal next states, clocks and outputs, so the copies stay equal from a
 common power-up state under every order of clock edges. It cannot show a
@@ -1431,16 +1561,24 @@ check proves it equivalent on both builds: 59,150 points of erc_top and
 21 min 54 s and 2.5 GB with the erc_top netlist of the design already
 prepared, on a machine where the check often had about 6 % of a core.
 
+M81 drives o_ahead_below of a TRIG bus slice, which the TRIG slices never
+read, and M95 drives o_done_seq of the STREAM end-of-column block, which
+erc_stream_top does not use for its sweeps. M81 survived ``unit-dcol`` and
+M95 ``unit-eoc`` (``MUTANT_RECORD=1 scripts/mutants_run.sh``). The check proves
+both equivalent on both builds, 59,150 points of erc_top and 88,484 of
+erc_stream_top, each settled by ``opt_merge``. M81 took 912 s and 2.5 GB,
+with the netlists of the design made in the same run, and M95 676 s and
+2.5 GB with those netlists already made. Both ran at a load of about 20 on
+eight cores.
+
 M02, a killed row in the same file, was run to show that the check fails.
-After ``opt_merge`` 2,168 points of erc_top were left to ``equiv_simple``,
-and when the session ended it had failed to prove 32 of them (the first
-``u_matrix.g_dc[3].foot_r[150].d``) and proved 21. The run was stopped
-before it finished, so it printed no verdict, but any point it cannot prove
-fails ``equiv_status -assert``. M81 and M95 were shown on this tree by the
-comparison of netlist items that the check replaced. A run of the check on
-M81 proved erc_top (59,150 points) and was stopped before erc_stream_top
-finished, and one on M95 was stopped before it finished, so both are listed
-open in ``dv/mutants/open.tsv`` until the check decides them.
+After ``opt_merge`` 2,168 points of erc_top and 884 of erc_stream_top were
+left to ``equiv_simple``. The first point tried failed in each build
+(``u_matrix.g_dc[3].foot_r[150].d`` in erc_top and the entry state bit
+``u_matrix.g_ccol[0].g_crow[0].u_core.g_region[3].u_region.g_entry[1].u_entry.state_r[1].d``
+in erc_stream_top), and the check printed ``FAIL M02`` for both builds and
+exited with an error after 760 s, at 2.5 GB, with the netlists of the design
+already made.
 
 M154 sets the second-stage valid bit of the erc_sort BCID table out of reset.
 The mutant then writes one table entry in the cycles that follow a reset edge,
@@ -1471,21 +1609,22 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
 ``unit-region``       16     13       3            0        0      0
-``unit-trig``         25     22       2            0        1      0
+``unit-trig``         25     23       2            0        0      0
 ``unit-guard``        13     12       0            1        0      0
 ``unit-cfg``          4      4        0            0        0      0
-``unit-eoc``          14     13       0            0        1      0
-``unit-dcol``         7      5        0            0        2      0
+``unit-eoc``          14     13       1            0        0      0
+``unit-dcol``         7      5        2            0        0      0
 ``unit-evb``          10     10       0            0        0      0
 ``unit-sort``         28     23       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
-``top-nominal``       5      2        0            0        1      2
+``top-nominal``       4      4        0            0        0      0
+``top-reset_bx``      1      1        0            0        0      0
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      2        2            0        0      0
-Total                 169    142      18           2        5      2
+Total                 169    146      21           2        0      0
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1565,13 +1704,20 @@ of the design written beside it and proves by k-induction that both give the
 same write step and restart. When the strobe instead loads the target one
 crossing off, a bounded run of the same harness fails.
 
-M104 is open. It loads the replace flag of erc_trig_sweep in every state but
-the issue state, so in the first arm cycle of a new tag it still holds the
-abort flag of the tag before, where the design holds 0. The sweep changes
-only when the crossing strobe falls in that cycle, and the mutant survived
-every ``unit-trig`` run. A ``unit-trig`` case that issues a tag right after
-an aborted one at every phase of the crossing should kill it, unless erc_trig
-never lets the two meet, which a proof on erc_trig would then show.
+M104 loads the replace flag of erc_trig_sweep in every state but the issue
+state, so in the first arm cycle of a new tag it still holds the abort flag
+of the tag before, where the design holds 0. The sweep changes only when the
+crossing strobe falls in that cycle. It survived every ``unit-trig`` run
+while the testbench columns reported a sweep done at the crossing strobe,
+which should put the next arm cycle at one fixed phase of the crossing (read
+from the RTL and the testbench, not traced). With
+``+done_skew`` the reports of a crossing are delayed by 0 to 9 cycles, as an
+end-of-column block can finish at any clk_per cycle, and the run fails
+unless a first sweep after an aborted tag has started at each of the 10
+phases. Seeds 61 (64 tags) and 62 (4 tags) saw 106 and 69 such sweeps and
+pass on the design. The mutant fails seed 61 on the form of a sweep start
+(``sw_abort`` where ``sw_en`` is expected), so M104 is killed by
+``unit-trig`` (``MUTANT_RECORD=1 scripts/mutants_run.sh``, 188 s).
 
 M105 survived ``unit-trig``. It runs the column compare loop of
 erc_trig_sweep one index past N_DC. The extra write is out of range and
@@ -1579,13 +1725,13 @@ dropped, and the extra read feeds only that write. The netlist check proves
 it equivalent on the TRIG build, which alone holds the file (59,150 points,
 each settled by ``opt_merge``, 5 min 9 s and 1.9 GB).
 
-M69 is open. While the matrix is in reset its timestamp is loaded from the
-periphery seed, and the mutant seeds it with the count less one where the
-design uses the count plus one. After a matrix reset alone the matrix
-timestamp then runs two crossings behind the count. Read from the case and
-not traced, ``top-nominal`` resets the matrix only before the periphery
-counts, where both seeds are 0, which would explain the survival. ``top-reset_bx``, the case with a matrix reset alone in
-mid-traffic, should kill it and was not run on it.
+M69 seeds the matrix timestamp, which is loaded while the matrix is in
+reset, with the count less one where the design uses the count plus one.
+After a matrix reset alone the matrix timestamp then runs two crossings
+behind the count. It survived ``top-nominal``, which resets the matrix only
+before the periphery counts, where both seeds are 0. Its row now names
+``top-reset_bx``, the case with a matrix reset alone in mid-traffic, which
+kills it: the testbench sees an error block that the model does not send.
 
 M172 survived ``stream-overload``. It ties the sweep input of the STREAM
 end-of-column buffers to all ones, and erc_eoc reads that input only in its
@@ -1593,21 +1739,34 @@ TRIG branch. The netlist check proves it equivalent on the STREAM build,
 which alone holds the file (88,484 points, each settled by ``opt_merge``,
 4 min 28 s and 2.5 GB).
 
-M84 is open. It resets the matrix configuration register to all ones, a
-valid request with the NOP code, where the design resets it to an invalid
-request. erc_core decodes the request only into writes, reads and auto-mask
-clears, and the NOP sets none of them, so no region or response sees the
-change. The netlist check cannot show it because the register itself
-differs during reset, and a k-induction proof on a core behind both
-registers is owed.
+M84 survived ``unit-dcol``. It resets the matrix configuration register to
+all ones, a valid request with the NOP code, where the design resets it to an
+invalid request. erc_core decodes the request only into writes, reads and
+auto-mask clears, and the NOP sets none of them. The netlist check cannot
+show it, because the register itself differs during reset.
+``dv/mutants/M84_equiv.sby`` runs two erc_core copies on the same inputs,
+one behind the register of the design and one behind that of the mutant,
+both written as erc_matrix writes pcfg_r, and its script checks that the
+mutant copy of erc_matrix holds the reset value of the proof. It proves by
+k-induction at depth 2 that the registers differ at most as all zeros
+against all ones, that every register of the two cores stays equal and that
+every core output is equal. The task ``trig`` runs TRIG cores with the spill
+pool and ``stream`` STREAM cores. The core position is a free input, so the
+proof holds for every core of the matrix, and erc_matrix passes pcfg_r to
+its cores only. Both tasks passed, side by side, in 20 min 49 s (7 min 25 s and
+2 min 37 s of CPU time). When a copy of the harness resets the mutant's
+register to a write of all ones to every region instead, and its register
+rule is widened to match, a bounded run on TRIG cores finds the region
+registers and the core outputs apart at step 2.
 
-Rows without a result are owed a run of ``make mutants MUTANT_SET=all`` (see
-the README's known issues). That run has not been made on this tree, because
-it takes about ten lane-hours on the shared machine. The 45 fill rows that
-had no result were run with ``MUTANT_RECORD=1 scripts/mutants_run.sh``, one
-row per run on two lanes, cheapest first, at a load of 19 to 35 on eight
-cores, most of it from jobs at a higher priority. Their wall times are
-listed below.
+``make mutants MUTANT_SET=all`` has not been run on this tree, because it
+takes about ten lane-hours on the shared machine. The 45 fill rows that had
+no result were run with ``MUTANT_RECORD=1 scripts/mutants_run.sh`` on at most
+two lanes, at a load of 19 to 35 on eight cores, most of it from jobs at a
+higher priority. M69 was run again once its row named ``top-reset_bx``, M104
+once ``unit-trig`` had the skewed seeds, and M81 and M95, which had no
+result, after the netlist check. The wall times of these runs are listed
+below, with M69 under both of its tests.
 
 ====================  =====  ==================
 Test                  Rows   Wall time a row
@@ -1615,13 +1774,15 @@ Test                  Rows   Wall time a row
 ``unit-guard``        1      76 s
 ``unit-sort``         16     57 to 335 s
 ``unit-trig``         19     86 to 1,064 s
-``unit-dcol``         3      472 to 542 s
+``unit-dcol``         4      472 to 945 s
+``unit-eoc``          1      54 s
 ``stream-overload``   3      886 to 1,290 s
-``top-nominal``       1      820 s
+``top-nominal``       3      820 to 1,369 s
+``top-reset_bx``      1      1,373 s
 ====================  =====  ==================
 
-M70 and M71 (``top-nominal``) were not started, because a ``top-nominal``
-row takes 14 to 25 minutes and could not finish within the session.
+The rows M69, M70 and M71 ran as one call on two lanes in 2,565 s, M104
+alone in 188 s, and M81 and M95 as one call on one lane in 999 s.
 
 Netlist and layout
 ==================
@@ -1637,7 +1798,11 @@ Gate-level runs
 flow's own synthesis and ``syn/pnr.mk``, at the size of its unit testbench,
 and simulate the netlist with the platform's ASAP7 cell models (the RVT files
 and ``empty.v``) and the register-file model of
-``rtl/erc_ram_fakeregfile_128x64.sv``. The unit testbench runs the netlist in
+``rtl/erc_ram_fakeregfile_128x64.sv``. In the Verilator build of erc_core the
+platform's flip-flops are replaced by the models of ``dv/gate/cells_dff.v``,
+which write with a nonblocking assignment (see below). The build makes a copy
+of the platform's sequential file without those cells, and its latches and
+ICG cells are used as they are. The unit testbench runs the netlist in
 Verilator from a random initial state, with every line of its seeds file
 but the ``+upset`` runs of ``unit-trig``. Those write the BCID table walk by
 its RTL name, which the netlist does not keep, so the gate build defines
@@ -1663,7 +1828,9 @@ with other jobs (load 12 to 27 on eight cores), where a run often had a
 fifth of a core. Every passing netlist run made as many checks as the RTL run
 of the same line. Seeds 1, 2, 3 and 7 come from a ``make gate-trig`` that was
 stopped after its fourth run, and the other runs from invocations with
-``GATE_ONLY``.
+``GATE_ONLY``. The erc_trig runs were made on netlists from before erc_trig
+sent each flush in two crossings, which adds one flop, and have not been
+made again since.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
@@ -1678,17 +1845,22 @@ unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5
 1,000 crossings        TAG_BITS 6
 unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
                        TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
-Reset from X           erc_trig, N_DC 6,           passes, again on this       about 1 min, 0.15 GB
-                       TAG_BITS 6                  tree
+Reset from X           erc_trig, N_DC 6,           passes, again on this       1 min 7 s, 0.15 GB
+                       TAG_BITS 6, 42,693 cells    tree
 Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
-unit-dcol              erc_core, 41,437 cells      seeds 1 to 5 fail at        7 s to 12 s a seed,
-                                                   cycle 11 with the clocks    41 to 42 MB
+Reset from X           erc_core, 41,437 cells,     passes                      2 min 25 s, 0.17 GB
+                       this tree
+unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 fail at        7 s to 12 s a seed,
+                       platform flip-flops         cycle 11 with the clocks    41 to 42 MB
                                                    right, each with fewer
                                                    accepted hits in the
                                                    status of crossing 5 than
                                                    the RTL run
+unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 pass, each     4 min 5 s to 10 min
+                       flip-flops of               with the RTL run's counts   41 s a seed, 18 MB,
+                       ``cells_dff.v``             (32,032 to 33,475 checks)   two at once
 ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
                        8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
                        ICG cell model              checks)
@@ -1727,8 +1899,7 @@ Rebuilt in this order, the netlist still fails all five seeds at cycle 11,
 now at 276,250 ps, the eleventh edge of a 25 ns clk_bx, so the clocks are
 right. Each failure is the first status check after reset. The
 ``accepted`` count of one double column for crossing 5 is lower in the
-netlist than the testbench expects, where ``make unit-dcol`` passes the same
-seeds on the RTL (as last recorded, not run again for this).
+netlist than the testbench expects, where the RTL passes the same seeds.
 The failures are listed below.
 
 ====  ===========  ========  ============
@@ -1741,9 +1912,61 @@ Seed  DC           Expected  Netlist
 5     1            1         0
 ====  ===========  ========  ============
 
-This is a mismatch between the netlist and the RTL in the count path from
-the regions through ``o_st`` (or in the hits the regions accept), and it has
-not been located. No waveform has been taken.
+The cause was found in the simulation of the netlist, not in the netlist
+or the RTL. The ports of the four cores were written on every falling edge
+of clk_bx for the first 400 crossings of RTL runs of seeds 1 to 5, built
+from a copy of ``tb_dcol.sv`` with the record added. These runs pass with
+32,032 to 33,475 checks, as ``make unit-dcol`` last recorded, which was not
+run again. A replay testbench
+drove the recorded inputs of each crossing into four instances of the core
+netlist in Icarus, started from X, with the platform's own cell models, and
+compared every output with the record. For each of seeds 1 to 5 every one
+of the 1,596 recorded port lines matched (399 crossings of four cores, every
+output compared from the second crossing after reset, and seed 5, the one
+timed, in 62 s and 0.65 GB), and the same replay on the RTL core in Verilator matched
+the record of seeds 1 and 3. The netlist therefore gives the RTL's outputs for these
+inputs, including the accepted counts of crossing 5 that the Verilator
+runs got wrong.
+
+The failures fit a netlist that takes the testbench's inputs of a clk_bx
+edge at that same edge, one crossing early and the end of reset with them.
+Its first counted crossing would then see only the pixels that rose at the
+second edge after reset, and the pixels that were high when reset ended
+would fall into the uncounted crossing before. Computed from the recorded
+inputs this way, the first double column that differs and its two counts
+are exactly those of the failed run for each of the five seeds in the table
+above. The testbench drives the pixels and the reset with nonblocking
+assignments, so the early take is a fault of the simulation. In the C++
+that Verilator 5.052 writes for a few platform cells, each UDP flip-flop is
+a process on the clock edge that writes its output at once, and the order
+of these processes against the testbench's write of the same edge is left
+to Verilator's scheduling. In a small test of a few cells the order came out
+right, so the early take was not watched inside the full build, and the
+cause rests on the replay and the computed counts.
+
+The core build therefore reads the platform's sequential file without its
+flip-flops and ``dv/gate/cells_dff.v`` in their place. Each of its eight
+flip-flops (rising and falling edge, with Q or QN) writes with a nonblocking
+assignment, as a flop of the RTL does, and the ICG cells and latches keep the
+platform's models, as in the RTL runs with ``ERC_ASAP7_CG``. The models were
+checked in a small Verilator test for 200 cycles, one of each kind and one
+behind the platform's ICG cell, against flops of the testbench. That test is
+not kept in the suite. No RTL was changed. The trigger table build still uses the platform's
+flip-flops, and its runs pass, but it was not rebuilt with these models.
+
+With these models ``make gate-core GATE_PAR=2`` was run on this tree's
+netlist and passed in 21 min 44 s with its reset check. Seeds 1 to 5 pass, and the PASS line of each run, with its counts of
+checks, words, markers, sweeps, status checks, stalled and full crossings, is
+the same as that of the RTL run of the seed. The reset check from X passes on
+the same netlist.
+
+In a small Verilator test the platform cells changed the values that
+``$urandom`` gave the testbench after the same seed. A gate-level run can
+therefore see other random stimulus than the RTL run of the same line. The
+expected counts in the failed runs were those of the RTL runs' inputs, so
+their first crossings had the same stimulus. The passing runs made the RTL
+runs' counts of checks, words, markers, sweeps and status checks, but their
+stimulus was not compared.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -1785,6 +2008,14 @@ erc_core, this tree        C++ compile, each file alone, two jobs     59 min 57 
                                                                       of about 30
 erc_core, this tree,       Verilator front end and C++ compile,       about 24 min and 28 min, 2.9 GB
 testbench read first       each file alone, two jobs                  in the front end
+erc_core, this tree        synthesis, the same netlist byte for       27 min 30 s, 0.38 GB
+                           byte as the one copied from the layout
+erc_core, this tree        Icarus build of the reset check            1 min 19 s, 0.49 GB
+erc_trig, 64 tags, this    synthesis and Icarus build of the reset    11 min 48 s, 0.43 GB
+tree                       check
+erc_core, flip-flop        Verilator front end and C++ compile,       20 min 26 s in all, of which
+models                     each file alone, two jobs                  8 min 25 s in the front end,
+                                                                      2.2 GB
 =========================  =========================================  ==============================
 
 The erc_core front end was timed from the process list, not with
@@ -1799,13 +2030,94 @@ Layout
 ``make pnr`` lays out one block (``PNR_BLOCK``, erc_trig by default) with
 the stock OpenROAD flow, ``syn/pnr.mk`` and ``syn/pnr.sdc``, and
 ``syn/pnr_report.tcl`` reads the result into a table. Each block is laid out
-flat. erc_trig is laid out at the full chip's 200 DCs with its three register
-files on clk_per at 2,500 ps, and erc_core on clk_bx at 25,000 ps. Every
+flat. erc_core is laid out whole on clk_bx at 25,000 ps. erc_trig is laid out
+on clk_per at 2,500 ps with its three register files, at the reduced size
+of 32 tags on 40 DCs by default (``PNR_SIZE=reduced``) or at the full
+chip's 64 tags on 200 DCs (``PNR_SIZE=full``), from the same config and SDC. Every
 input, reset included, has a maximum delay of 40 % and a minimum delay of 5 %
 of the period, and every output the same, as in the synthesis constraints.
-No path is excepted. The run passes when every net is routed, detailed
-routing ends with no violation, and setup and hold slack of every clock are
-at least zero at both the slow (WC) and fast (BC) corners, with parasitics
-extracted from the routed layout. ``PNR_STAGE`` reports an earlier stage of
-a run that has not finished, with estimated parasitics, and such a report
-always fails. The figures are in the README.
+No path is excepted.
+
+The sizes of erc_trig are given below. ``make pnr-synth`` runs the flow's
+synthesis alone and counts the cells, the three register files included.
+The runs shared the machine with a layout and several simulations.
+
+============  =====================  ======  ==============================
+PNR_SIZE      Parameters             Cells   ``make pnr-synth``, wall time
+                                             and peak memory
+============  =====================  ======  ==============================
+(not a size)  N_DC 40, TAG_BITS 6    43,236  5 min 8 s, 0.39 GB
+full          N_DC 200, TAG_BITS 6   45,483  11 min 55 s, 0.40 GB
+reduced       N_DC 40, TAG_BITS 5    25,341  3 min 43 s, 0.35 GB
+============  =====================  ======  ==============================
+
+Only the done reduction of the sweep sequencer grows with N_DC. It holds one
+compare of the 8-bit sequence number and one flop for each DC, an AND over
+each group of 16 DCs and an AND over the groups, about 14 cells a DC. At 40
+DCs the reduction has three groups, and the last one is half full and padded
+as the thirteenth group is at 200, so every level of the full reduction is
+laid out, and each bit of the sequence register drives 40 compares, which
+the flow must buffer as it must at 200. At 16 DCs, the slice width used for
+the matrix, the reduction would be one group with no level above it. The
+rest of the block is the table, flags and decision logic of the 64 tags,
+which does not depend on N_DC, so 40 DCs alone leave the block above 40,000
+cells (first row). The reduced size therefore also halves the tags. At 32
+tags every tag-indexed structure keeps its form with one select level less,
+so the tag select paths of the reduced layout are one mux level shorter than
+at full size, where ``make synth-periph`` times them before placement. The
+reduced size was counted by ``make pnr-synth`` with its parameters given on
+the command line, before it became the default, and has not been laid out.
+
+The run passes when every net is routed, detailed routing ends with no
+violation, and setup and hold slack of every clock are at least zero at both
+the slow (WC) and fast (BC) corners, with parasitics extracted from the
+routed layout. The report reads the extracted SPEF once for each corner and
+fails unless every driver is annotated at both. A net with two or more pins
+and no wire in the database counts as unrouted. The router's violation count
+is the last one that detailed routing logs, and it must equal the number of
+violations in the router's DRC report. A figure that cannot be found or
+read stops the script, and the target then prints FAIL. ``PNR_STAGE``
+reports an earlier stage of a run that has not finished, with estimated
+parasitics, and such a report always fails. The figures are in the README.
+
+The part of the report that reads a routed layout (the annotation check,
+the unrouted nets and the router DRC count) has not run, because no layout
+has finished. A layout of erc_trig at the size of the 4-tag gate-level
+runs, N_DC 3 and TAG_BITS 2, was started for it with
+``make pnr ERC_PARAMS="N_DC 3 TAG_BITS 2" PNR_CORES=1`` and a ``PNR_DIR`` of
+its own, at low priority beside a layout of erc_core that held 10 to
+13 GB. It was paused whenever less than 6 GB of memory was available, and it
+was stopped in macro placement after 92 minutes, when the available memory
+fell to 1.2 GB. Started again from its floorplan when more memory was
+free, it ran for 31 minutes and was stopped unfinished in the pin access of
+global routing, after 9 minutes there. Its completed steps are listed
+below, with the processor time that each took.
+
+=========================  =====  ============  ==============  ===========
+Step                       Cells  Wall time     Processor time  Peak memory
+=========================  =====  ============  ==============  ===========
+synthesis                  8,163  31 min 38 s   42 s            0.31 GB
+floorplan                         6 min 58 s    26 s            0.35 GB
+macro placement                   6 min 23 s    64 s            0.34 GB
+tap cells and power grid          1 min 44 s    18 s            0.31 GB
+placement                         8 min 56 s    2 min 47 s      0.60 GB
+clock tree                        59 s          58 s            0.38 GB
+=========================  =====  ============  ==============  ===========
+
+At its clock tree stage the report (``make pnr-report PNR_STAGE=4_cts``
+with that run's ``ERC_PARAMS`` and ``PNR_DIR``, 36 s, 0.36 GB) gave setup
+slack of +993.5 ps at WC and +1,106.0 ps at BC and hold slack of +0.1 ps
+at BC and -10.0 ps at WC, on placement estimates with propagated clocks,
+for 8,681 cells and three macros at 51.8 % of a 64.73 um square die. It
+failed on the hold slack at WC and on routing not reached. The flow's hold
+repair after the clock tree left the slow corner negative, which the
+layouts of the full blocks may meet as well.
+
+The rest of the report ran on this tree at the synthesis stage of erc_trig
+at N_DC 40 and TAG_BITS 5 (``make pnr-report PNR_STAGE=1_synth`` with that
+run's ``ERC_PARAMS`` and ``PNR_DIR``, 111 s, 0.40 GB). It gave the slack
+of both corners, the cells, the three macros, the area and the power, and it
+failed as it must, on the hold slack of -1.9 ps at BC with ideal clocks, on
+the missing core area before the floorplan and on routing not reached. On
+the same netlist the SPEF commands of the report were tried with a SPEF of
+one net, and the annotation count of each corner was read.

@@ -54,7 +54,10 @@ erc_trig and erc_evb by erc_sort.
   512-entry BCID table, an age drop at 480 crossings, a 128-slot calendar of
   linked lists in 1R1W RAM with its own free list, release 64 crossings after
   the crossing, a 16-entry insertion sorter and flagged late frames, in
-  which late entries of one crossing that arrive together share a frame.
+  which late entries of one crossing that arrive together share a frame. A
+  frame that cannot be loaded for sending within 512 crossings of its
+  crossing is dropped and counted in SORT_DROP_AGE rather than sent with the
+  flags of a later crossing.
 - Command decoder with its own distance-4 code, sync lock with hysteresis,
   CRC-protected register frames and a report of every slip of the lock.
 - Triplicated global registers, per-column pixel configuration and readback.
@@ -68,7 +71,8 @@ erc_trig and erc_evb by erc_sort.
 The specification is in `doc/` (start at `doc/interface.rst`), the register
 header for software in `sw/erc_regs.h`. The source lists are
 `rtl/erc_trig.f` (top `erc_top`) and `rtl/erc_stream.f` (top
-`erc_stream_top`).
+`erc_stream_top`). `doc/release.rst` gives what release 1.0 holds and which
+release conditions it does not yet meet.
 
 ## Test command
 
@@ -86,23 +90,29 @@ row, which takes several hours on eight cores. `make synth`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
 each takes an hour or more on this machine. `make synth-region` and
 `make gate-cg` take about a minute but need the OpenROAD flow's libraries or
-cell models, so they run outside CI as well. Cases that fail on the design and
-stay in the suite are listed in `KNOWN_FAIL` of the Makefile and print XFAIL
-(the list is empty).
+cell models, so they run outside CI as well, and so does `make pnr-synth`,
+the flow's synthesis of a layout block alone (5 to 12 minutes). Cases that
+fail on the design and stay in the suite are listed in `KNOWN_FAIL` of the
+Makefile and print XFAIL. The list is empty.
 
 ## Measured results
 
-Every figure below was measured by the make target named.
+Every figure below was measured by the make target named. The CI targets
+(lint, test, elab, formal, mutants and coverage) were run by `bash .ci/run`
+on a clean clone of this tree before its last changes, which add two slang
+reads to `make lint` and point mutant row M32 at its moved line. After them
+`make lint` passed again and `scripts/mutants_run.sh` killed M32 by
+unit-sort. A second `make mutants` was stopped unfinished.
 
 | Target | Measured |
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 14 unit testbenches (113 seeded runs, the core hit checks among them), 31 TRIG and 18 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing |
+| `make test` | 14 unit testbenches (115 seeded runs, the core hit checks among them), 36 TRIG and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
 | `make formal` | 27 SymbiYosys tasks, none failed: 25 proved (23 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and two cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 879 s on 8 cores shared with the rest of `make ci`. Over the whole table 142 rows are killed, 18 proved equivalent, 2 waived, 5 open (M69, M81, M84, M95, M104) and 2 have no result yet (M70, M71) (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 18 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`). M81 and M95, which the earlier comparison of netlist items showed unchanged, are listed open until that check decides them. Not run whole (known issues) |
-| `make coverage` | 99.4 % of lines (1,259 of 1,267) and 98.3 % of branches (1,053 of 1,071) over every unit and top-level run of both builds, and 37 of 37 cover point bins. One file is below 90 %: erc_stream_top (its end-of-column FIFO overflow count, which the foot credit should make unreachable, `doc/test_plan.rst`). The checker arms of four assertions in erc_core and erc_pool are excluded, each with its reason |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 879 s on 8 cores shared with the rest of `make ci`. Over the whole table 146 rows are killed, 21 proved equivalent, 2 waived and none open, counted from runs of `scripts/mutants_run.sh` row by row, not from one `make mutants MUTANT_SET=all` (`doc/test_plan.rst`, known issues) |
+| `make mutant-equiv` | 21 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant (20 min 49 s), M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`, M81 in 912 s and M95 in 676 s, 2.5 GB). Not run whole (known issues) |
+| `make coverage` | 99.4 % of lines (1,270 of 1,278) and 98.3 % of branches (1,071 of 1,090) over every unit and top-level run of both builds, and 37 of 37 cover point bins. One file is below 90 %: erc_stream_top (its end-of-column FIFO overflow count, which the foot credit should make unreachable, `doc/test_plan.rst`). The checker arms of four assertions in erc_core and erc_pool are excluded, each with its reason |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
@@ -112,9 +122,9 @@ Every figure below was measured by the make target named.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Not passed. The trigger table (erc_trig, flat, 200 DCs, three 128 x 64 register files, clk_per at 400 MHz) was stopped in global routing and the core (erc_core, clk_bx at 40 MHz) in detailed routing, see the layout table below |
-| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 pass on this tree's netlist (138,888 and 122,910 checks, the counts of RTL runs of those seeds in other builds on this machine, 26 and 25 min, 12 MB). All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset |
-| `make gate-core` | From X in Icarus every control output of the erc_core netlist is known after reset (65 s, 0.18 GB), and again on the netlist after the region reductions (8 min, 0.5 GB). The double-column test on this tree's core netlist (41,437 cells) fails seeds 1 to 5 at cycle 11 (7 s to 12 s a seed, 42 MB): with the testbench clocks now right, each status of crossing 5 counts fewer accepted hits than on the RTL (known issues) |
+| `make pnr` | Not passed. The trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs was stopped in the third iteration of detailed routing with 737 router violations after the second, and at global routing its slack was +966.4 ps for setup at WC and +0.9 ps for hold at BC. The core (erc_core, flat, clk_bx at 40 MHz) was stopped in the second iteration of detailed routing with 19,101 violations after the first. See the layout table below |
+| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 pass on the netlist of the tree before erc_trig sent each flush in two crossings (138,888 and 122,910 checks, the counts of RTL runs of those seeds in other builds on this machine, 26 and 25 min, 12 MB). All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset, again on the netlist of that tree (42,693 cells, 1 min 7 s, 0.15 GB). The erc_trig netlist has not been run since that change, which adds one flop |
+| `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 
 The synthesis figures below are from this tree, except the STREAM periphery
@@ -167,50 +177,81 @@ block has been routed to the end, so the figures below are those of the last
 stage each run finished, with parasitics estimated from placement (erc_trig)
 or from the global routes (erc_core), taken by
 `make pnr-report PNR_STAGE=<stage>`, which prints FAIL because routing was
-not reached. They are not a sign-off result. Most of the time went to the
-router's pin access, which in global routing ran on one thread whatever the
-thread count.
+not reached. They are not a sign-off result.
 
-The trigger table (`make pnr PNR_BLOCK=erc_trig`) is laid out at the full
-chip's 200 DCs with clk_per at 2,500 ps and three 128 x 64 register files,
-on the tree before the periphery reset tree and the region reductions. The
-core (`make pnr PNR_BLOCK=erc_core PNR_CORES=4`) is laid out with clk_bx at
-25,000 ps on the tree after the region reductions, whose erc_core RTL is
-that of this tree.
+The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`). The
+trigger table is past 40,000 cells at full size, so it is laid out at a
+reduced size of 32 tags on 40 DCs with its three 128 x 64 register files
+(`make pnr PNR_BLOCK=erc_trig PNR_CORES=4`, where `PNR_SIZE=reduced` is the
+default), from the same config and SDC as the full size (`PNR_SIZE=full`, 64
+tags on 200 DCs). Only the done reduction of the sweep sequencer grows with
+N_DC, at about 14 cells a DC, so fewer DCs alone leave the block above
+40,000 cells. The reduced size halves the tags, which keeps every
+tag-indexed structure with one select level less, so its tag select paths
+are one mux level shorter than at full size (test plan, section on layout).
+The cell counts below come from the flow's synthesis alone
+(`make pnr-synth`), the register files included, on a machine shared with a
+layout and several simulations.
 
-| Item | erc_trig, clock tree stage | erc_core, global routing stage |
+| Size | Cells after synthesis | Wall time, peak memory |
 |---|---|---|
-| Setup slack at the slow corner (WC) | +816.4 ps | +3,838.5 ps |
-| Setup slack at the fast corner (BC) | +1,004.5 ps | +4,435.6 ps |
-| Hold slack at the fast corner (BC) | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +43.3 ps |
-| Hold slack at the slow corner (WC) | -2.5 ps | +83.5 ps |
-| Global routing | not reached | 42,355 nets, no overflow, 25.0 % of the tracks of M1 to M7 used |
-| Detailed routing, router DRC violations | not reached | not reached |
-| Standard cells | 48,497 (44,736 after synthesis) | 42,434 |
-| Macros | 3 register files, 128 x 64 | none |
-| Cell area, macros included | 6,724.6 um2 | 7,132.4 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
-| Die | 114.08 x 114.08 um | 111.77 x 111.77 um |
-| Utilisation of the core | 53.7 % | 59.3 % |
-| Power, WC and BC | 12.0 mW and 15.1 mW | 0.6 mW and 0.8 mW |
+| `PNR_SIZE=reduced`, N_DC 40, TAG_BITS 5 | 25,341 | `make pnr-synth ERC_PARAMS="N_DC 40 TAG_BITS 5"`, before it became the default, 3 min 43 s, 0.35 GB |
+| N_DC 40, TAG_BITS 6, not a layout size | 43,236 | `make pnr-synth ERC_PARAMS="N_DC 40 TAG_BITS 6"`, 5 min 8 s, 0.39 GB |
+| `PNR_SIZE=full`, N_DC 200, TAG_BITS 6 | 45,483 | `make pnr-synth PNR_SIZE=full`, 11 min 55 s, 0.40 GB |
+
+The table below gives the last runs. The trigger table was laid out at the
+reduced size on this tree, and at the full size on the tree before the
+periphery reset tree and the region reductions, both with clk_per at
+2,500 ps. The core was laid out with clk_bx at 25,000 ps from the netlist of
+this tree's erc_core RTL, which a synthesis of this tree reproduced byte for
+byte.
+
+| Item | erc_trig reduced, global routing stage | erc_trig full, clock tree stage, earlier tree | erc_core, global routing stage |
+|---|---|---|---|
+| Setup slack at the slow corner (WC) | +966.4 ps | +816.4 ps | +3,838.5 ps |
+| Setup slack at the fast corner (BC) | +1,089.0 ps | +1,004.5 ps | +4,435.6 ps |
+| Hold slack at the fast corner (BC) | +0.9 ps | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +43.3 ps |
+| Hold slack at the slow corner (WC) | +28.1 ps | -2.5 ps | +83.5 ps |
+| Global routing | done | not reached | 42,355 nets, no overflow, 25.0 % of the tracks of M1 to M7 used |
+| Detailed routing, router DRC violations | 6,450 after the first iteration and 737 after the second, stopped in the third | not reached | 19,101 after the first of up to 64 iterations (7,803 end-of-line keep-out on M2), not finished |
+| Standard cells | 25,954 | 48,497 (44,736 after synthesis) | 42,434 |
+| Macros | 3 register files, 128 x 64 | 3 register files, 128 x 64 | none |
+| Cell area, macros included | 4,158.4 um2 | 6,724.6 um2 | 7,132.4 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
+| Die | 91.91 x 91.91 um | 114.08 x 114.08 um | 111.77 x 111.77 um |
+| Utilisation of the core | 51.6 % | 53.7 % | 59.3 % |
+| Power, WC and BC | 10.5 mW and 12.7 mW | 12.0 mW and 15.1 mW | 0.6 mW and 0.8 mW |
+
+The reduced erc_trig figures come from `make pnr-report PNR_BLOCK=erc_trig
+PNR_STAGE=5_1_grt` (57 s), with parasitics estimated from the global
+routes.
 
 The flow stages took the times below on a machine shared with other jobs,
-as the flow logs them for each stage. The erc_trig run used four threads and
-was stopped once in macro placement and restarted, and the flow skipped the
-stages already done. It was stopped for good in global routing. The erc_core
-run used four threads at a lower priority than the slice simulations. It was
-stopped in detailed routing after 59 minutes, at 40 % of the first iteration
-with 9.4 GB in use, because it could not finish before the landing and the
-CI run needed the machine. Its earlier run, on the tree before the region
-reductions, had been stopped at 20 % of the first iteration.
+as the flow logs them for each stage. The reduced erc_trig run used four
+threads at a lower priority than a CI run for its first hour, and above the other jobs after that. It was stopped in
+the third iteration of detailed routing, 31 minutes into routing, because
+the time available ran out. The violations fell from 6,450 to 737 in one
+iteration, so this run is the closest to a finished layout.
+full-size erc_trig run used four threads and was stopped once in macro
+placement and restarted, and the flow skipped the stages already done. It
+was stopped for good in global routing. The erc_core
+run used four threads up to global routing. Its detailed routing was started
+twice from the global routes. The first start, on four threads at a lower
+priority than the slice simulations, was stopped at 40 % of the first
+iteration after 59 minutes. The second, on six threads at a higher priority
+than the other jobs, is given in the table. Its first iteration ended with
+19,101 violations after 1 h 47 min, and the second reached 10 % of the
+layout in 27 min, which put the end of routing hours past the time
+available, so it was stopped. The violations are mostly end-of-line
+keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
 
-| Stage | erc_trig wall time, peak memory | erc_core wall time, peak memory |
-|---|---|---|
-| Synthesis | 14 min 2 s, 0.40 GB | 5 min 17 s, 0.40 GB |
-| Floorplan, macro placement, power grid | 10 min 36 s, 0.52 GB | 1 min 49 s, 0.52 GB |
-| Placement | 42 min 19 s, 0.92 GB | 27 min 12 s, 0.99 GB |
-| Clock tree and hold repair | 10 min 34 s, 0.85 GB | 5 min 50 s, 0.97 GB |
-| Global routing | stopped after 44 min, in its pin access step, 0.52 GB | 58 min 55 s (51 min of pin access), 1.47 GB |
-| Detailed routing | not reached | stopped after 59 min, 9.4 GB when stopped |
+| Stage | erc_trig reduced | erc_trig full | erc_core |
+|---|---|---|---|
+| Synthesis | 4 min 37 s, 0.35 GB | 14 min 2 s, 0.40 GB | 5 min 17 s, 0.40 GB |
+| Floorplan, macro placement, power grid | 7 min 57 s, 0.43 GB | 10 min 36 s, 0.52 GB | 1 min 49 s, 0.52 GB |
+| Placement | 9 min 41 s, 0.79 GB | 42 min 19 s, 0.92 GB | 27 min 12 s, 0.99 GB |
+| Clock tree and hold repair | 4 min 45 s, 0.67 GB | 10 min 34 s, 0.85 GB | 5 min 50 s, 0.97 GB |
+| Global routing | 15 min 47 s, 0.92 GB | stopped after 44 min, in its pin access step, 0.52 GB | 58 min 55 s (51 min of pin access), 1.47 GB |
+| Detailed routing | stopped after 31 min on four threads, in the third iteration, about 7 GB in use | not reached | stopped after 2 h 28 min on six threads, in the second iteration, 14.0 GB (first start stopped after 59 min) |
 
 ## Known issues
 
@@ -222,10 +263,10 @@ reductions, had been stopped at 20 % of the first iteration.
   second on a loaded machine). The slice now links a stand-in that stores
   the grant apart and runs on one thread, and `make targets` on it gave the
   same figures at 27.6 crossings per CPU second. Both runs used the slice
-  testbench and RTL of the tree before this landing's stimulus and test
-  changes, which leave the slice's RTL as it was. `make slice-short` and
-  `make targets` stay outside `make test`, because the slice build takes
-  about 30 processor minutes.
+  testbench and RTL of an earlier tree, before stimulus and test changes
+  that leave the slice's RTL as it was, and before the VERSION register.
+  `make slice-short` and `make targets` stay outside `make test`, because
+  the slice build takes about 30 processor minutes.
 - `make stream-slice` is measured as four seeds of 5,000 crossings per case
   on the earlier STREAM slice build, with erc_core as a hierarchical block
   of Verilator, which simulated at 6 to 12 crossings per second and took
@@ -242,9 +283,15 @@ reductions, had been stopped at 20 % of the first iteration.
   after another now share a late frame, which on the 2 x 4 overload case
   (`make stream-overload`) changed 2,622 late frames and 1.409 hits per link
   word into 2,483 and 1.435. Late entries of alternating crossings still cost
-  three output items each. A frame loaded 512 or more crossings after its
-  crossing reads the flags of a later crossing, which only a link held back
-  for hundreds of crossings can cause.
+  three output items each.
+- erc_sort drops a frame that would load 512 or more crossings after its
+  crossing and counts its entries in SORT_DROP_AGE. No STREAM top-level case
+  reaches that age (the largest load age in `make stream-overload` on 2 x 4
+  cores is 368 crossings, measured on a copy with a monitor), so the drop is
+  tested by `make unit-sort` and the sorter proofs only. The erc_sort figures
+  of `make synth-sort` and `make synth-periph` were taken before the drop,
+  which adds a 16-bit age compare to the output buffer load, and have not
+  been taken again.
 - The TRIG region is 2,091 cells alone on ASAP7 with the entry banks behind
   ICG cells (`make synth-region`, 2,623 before the reductions in
   `doc/region.rst`), about 2.3 times the specification's budget of about 900
@@ -256,11 +303,15 @@ reductions, had been stopped at 20 % of the first iteration.
   unit. The largest such loads are erc_guard and the merge tree of erc_evb,
   which meet timing in the TRIG periphery as they are. A third row inside a
   unit has not been built.
-- The STREAM top-level tests run at N_CCOL of 1 or 2 with groups of 8
-  end-of-column FIFOs, so the per-group reset copies of erc_stream_top run
-  with several groups only in lint, `make elab` and synthesis. In TRIG,
-  `make top-reset_per_groups` and `make top-lanes_bx_groups` run the
-  reset tree and the sweep copies with three groups.
+- In STREAM the end-of-column groups carry only the reset, and every root
+  flop of the reset tree holds the same value, so no test at the ports sees
+  which group a FIFO belongs to. `make stream-reset_per_groups` runs
+  erc_stream_top with three groups against the model, and a copy of
+  erc_rst_tree with the group count rounded down passed it. `make lint`
+  catches that copy, because it also reads both tops with slang at groups
+  of 3, where the copy indexes past its root flops. In TRIG,
+  `make top-reset_per_groups` and `make top-lanes_bx_groups` run the reset
+  tree and the sweep copies with three groups.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
   corner before placement, each driven straight from a flop, and are left to
@@ -299,29 +350,49 @@ reductions, had been stopped at 20 % of the first iteration.
   pixel ports of the black box, and at 48 rows the front end passed 13 GB.
   Yosys takes the round-robin pointer of erc_sort for a state machine, and
   its extraction takes most of the STREAM periphery synthesis.
-- No layout has finished. `make pnr PNR_BLOCK=erc_trig` was stopped in
-  global routing, on an earlier tree, and `make pnr PNR_BLOCK=erc_core` at
-  40 % of the first iteration of detailed routing, on a tree whose erc_core
-  RTL is that of this tree, so routing, router DRC and slack on extracted
-  parasitics are not known for either block. The pin access of global
-  routing runs on one thread and takes close to an hour for each block. At the clock tree stage of erc_trig the
-  report script estimates -2.8 ps of hold slack at the fast corner, where
-  the flow's own report after its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the read
-  enable of the event queue register file.
-- The double-column test on the erc_core netlist (`make gate-core`) fails
-  seeds 1 to 5 at cycle 11, in the first status check after reset. The
-  `accepted` count of one double column for crossing 5 is lower than the
-  testbench expects (0 of 2, 0 of 1, 0 of 2, 1 of 2 and 0 of 1 for seeds 1
-  to 5), where the RTL passes the same seeds. This is a netlist mismatch in
-  the accepted-hit count or in the hits the regions take, and it has not
-  been located. An earlier build had its testbench clocks at the cell
-  models' 1 ns unit, because the testbench files were read after the cell
-  models and took their timescale. The build now reads them first, and the
-  failure is at the right clk_bx edge (276,250 ps). The reset check from X
-  was not reached on this tree, because the target stops at the failed
-  runs. The netlist is the one
-  the flow made for the erc_core layout of this tree, with the same
-  parameters.
+- No layout has finished, so routing, router DRC and slack on extracted
+  parasitics are not known for either block, and `make pnr` has not passed.
+  The detailed routing of erc_core, started twice from the global routes of
+  this tree's netlist, ended its first iteration with 19,101 violations on
+  the second start and was stopped in its second iteration after 2 h 28 min
+  (14.0 GB), at a pace that would take hours more. The core sits at 59 %
+  utilisation in a 112 um square, where the 400 x 400 um above it would
+  allow a far lower density, which the next layout should try. erc_trig at
+  its reduced size of 32 tags on 40 DCs reached detailed routing on this
+  tree, where the violations fell from 6,450 after the first iteration to
+  737 after the second, and it was stopped in the third. Its tag select
+  paths are one mux level shorter than at full size. At its full size it
+  was laid out only on an earlier tree and stopped in global routing. At the clock
+  tree stage of that earlier full-size run the report script estimates
+  -2.8 ps of hold slack at the fast corner, where the flow's own report
+  after its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the
+  read enable of the event queue register file.
+- The checks of `syn/pnr_report.tcl` that read a routed layout (the SPEF
+  annotation of each corner, unrouted nets and the router DRC count) have
+  not run, because no layout has finished. A net counts as unrouted only if
+  it has no wire at all. A layout of erc_trig at N_DC 3 and TAG_BITS 2 was
+  started for these checks and stopped unfinished in global routing. At its
+  clock tree stage the report gave -10.0 ps of hold slack at the slow corner
+  (WC) after the flow's hold repair, on placement estimates, and +0.1 ps at
+  the fast corner, so the full blocks may show the same slow-corner hold
+  miss.
+- `make gate-core` simulates the core netlist's flip-flops with the
+  nonblocking models of `dv/gate/cells_dff.v` instead of the platform's UDP
+  models. With the UDP models every seed failed in Verilator at cycle 11,
+  with fewer accepted hits in the first status after reset than the RTL run.
+  Replayed in Icarus from the core ports of the RTL runs, the netlist gave
+  the RTL's outputs on every crossing, and each failure was what a netlist
+  that takes the testbench's inputs one clk_bx edge early would give.
+  Verilator runs each UDP flip-flop as a process that writes its output at
+  once, and leaves its order against the testbench's writes of the same edge
+  to its scheduling. The early take was inferred from the replay and the
+  counts and was not watched inside the Verilator build. No RTL was changed.
+  The trigger table build still uses the platform's flip-flops, and its
+  runs pass, but it was not rebuilt with these models. In a small Verilator
+  test the cell models changed the values that `$urandom` gave the
+  testbench, so a netlist run need not see the stimulus of the RTL run of
+  the same seed. The double-column runs print the RTL runs' counts of
+  checks, words, markers and sweeps, but their stimulus was not compared.
 - A trigger testbench run much shorter than the default 12,000 crossings
   can fail its own coverage checks, because it may see no command slip while
   a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
@@ -374,8 +445,24 @@ reductions, had been stopped at 20 % of the first iteration.
   crossings more. `doc/interface.rst` states both, TRIG from the flush rule
   of `doc/trigger.rst`, and `top-reset_per` and `stream-reset_per` check
   them. The TRIG edge was written into the interface document after a probe
-  run of the RTL had shown it. DROP_FLUSH around a TRIG periphery reset is
-  not specified and not checked.
+  run of the RTL had shown it. The interface document gives DROP_FLUSH
+  around a periphery reset for both builds, in TRIG the hits sampled from
+  e - 4 to e + 4. `top-reset_per_windows`, `top-reset_per_flush` and
+  `top-reset_per_counts` read it after each reset.
+- The region proofs take a broadcast that decides every crossing that
+  carries no flush (`dv/formal/bcast_rules.sv`), while erc_trig decides no
+  crossing before the history-lost point for a latency after each flush.
+  The entries of the crossing allocated where the first `flush_wait` acts,
+  which erc_trig left neither decided nor freed until it sent `flush_wait`
+  in a second crossing, therefore lay outside every proof. Only the unit
+  test of erc_trig and `top-reset_per_flush`, `top-reset_per_counts`,
+  `top-flush_wrap` and `top-reset_bx_wrap` check that second crossing, and
+  no proof covers erc_trig and the regions together.
+- Of the tags in flight at a periphery reset, only those whose last window
+  crossing is decided after the reset starts are checked, and their events
+  must not appear. A tag that is being swept, or whose event is being built
+  or sent, when the reset starts is refused by the model, so no case checks
+  that such an event is lost whole rather than sent in part.
 - The BCID table walk recovers from an upset that puts it ahead of its
   target, which `unit-trig` simulates with flips of the write position. For
   up to 503 crossings after such an upset, triggers of crossings before the
@@ -392,42 +479,45 @@ reductions, had been stopped at 20 % of the first iteration.
   (`make mutants MUTANT_SET=all`) has not been run as one job on this tree,
   because it takes about ten lane-hours on the shared machine. The 45 fill
   rows that had no result were run instead with
-  `MUTANT_RECORD=1 scripts/mutants_run.sh`, one row per run on two lanes,
-  cheapest first, and the script wrote each result into the table. Of those,
-  43 ran: 35 were killed and 8 survived (M69, M84, M104, M105, M109, M164,
-  M165, M172). M70 and M71 (`top-nominal`) were not started, because a
-  `top-nominal` row takes 14 to 25 minutes and could not finish within the
-  session. A row took 57 to 335 s (`unit-sort`), 86 to 1,064 s
-  (`unit-trig`), 472 to 542 s (`unit-dcol`), 76 s (M140, `unit-guard`), 886
-  to 1,290 s (`stream-overload`) and 820 s (M69, `top-nominal`), two at a
-  time at a load of 19 to 35 on eight cores, most of it from jobs at a
-  higher priority. The fill rows of `unit-eoc` and `unit-link`, M80 and M168
-  count as killed from earlier runs whose results were not recorded, and
-  were not rerun. The CI set took 944 s within `make ci` on this tree and
-  was not rerun in this session.
-- Open mutant rows, each with the test or proof that will settle it in
-  `dv/mutants/open.tsv`: M84 resets the matrix configuration register to a
-  valid NOP request, which no core decodes into an action, and needs a
-  k-induction proof because the netlist check fails on the register itself.
-  M104 can change the first crossing of a new tag's sweep after an aborted
-  tag, but only when the crossing strobe falls in that cycle, and it survived
-  every unit-trig run. It needs a unit-trig case that issues a tag right
-  after an aborted one at every phase of the crossing, or a proof that
-  erc_trig never lets the two meet. M69 seeds the matrix timestamp two
-  crossings behind the count after a matrix reset alone, which top-nominal
-  appears not to make, and `top-reset_bx` should kill it but was not run on it.
+  `MUTANT_RECORD=1 scripts/mutants_run.sh`, one or a few rows per run on at
+  most two lanes, and the script wrote each result into the table. All 45
+  ran: 39 were killed and 6 survived (M84, M105, M109, M164, M165, M172),
+  each proved equivalent. M69 counts as killed by `top-reset_bx`, the test
+  its row names since it survived `top-nominal`, and M104 by the `unit-trig`
+  seeds with skewed column reports, which were added for it. M81 and M95,
+  which had no result either, were run the same way after the netlist check
+  and survived. A row took 57 to 335 s (`unit-sort`), 86 to 1,064 s
+  (`unit-trig`), 472 to 945 s (`unit-dcol`), 54 s (M95, `unit-eoc`), 76 s
+  (M140, `unit-guard`), 886 to 1,290 s (`stream-overload`), 820 to 1,369 s
+  (`top-nominal`) and 1,373 s (M69, `top-reset_bx`), at a load of 19 to 35
+  on eight cores, most of it from jobs at a higher priority. The fill rows of `unit-eoc` and `unit-link`,
+  M80 and M168 count as killed from earlier runs whose results were not
+  recorded, and were not rerun. The CI set took 879 s within `make ci` on
+  the tree before these runs.
+- M104 is killed only by the `unit-trig` seeds 61 and 62, whose column
+  reports are delayed by 0 to 9 cycles. With reports at the crossing strobe,
+  as in every other seed, the first sweep after an aborted tag should start
+  at one fixed phase of the crossing, which is not the strobe (read from the
+  RTL and the testbench, not traced). The real end-of-column
+  block reports at any clk_per cycle, but no top-level case was checked for
+  the phases it reaches. `make unit-trig` passed with the two seeds added
+  (20 runs, 57 s), and `make test` was not rerun whole after them.
 - `make mutant-equiv` was not run whole on this tree. The proofs of M164,
   M165 and M109 were run one at a time (59 s, 2 min 13 s and 3 s under
-  load), and those of M53, M169, M123, M124 and M154 in earlier sessions on
-  the same RTL. The netlist equivalence check proved M79 on both builds
-  (22 min, 2.5 GB), M105 on the TRIG build (5 min, 1.9 GB) and M172 on the
-  STREAM build (4.5 min, 2.5 GB). A run on M02,
-  a killed row in the same file, had failed to prove 32 points of erc_top
-  when it was stopped unfinished, so the check has not yet been seen to
-  print its own FAIL verdict. A rerun of M81 proved erc_top (59,150 points)
-  and was stopped before erc_stream_top finished, and one of M95 was stopped
-  before it finished, so both are listed open until the check decides
-  them.
+  load), that of M84 once (both tasks side by side, 20 min 49 s), and those
+  of M53, M169, M123, M124 and M154 in earlier sessions on the same RTL. The
+  netlist equivalence check proved M79 on both builds (22 min, 2.5 GB),
+  M105 on the TRIG build (5 min, 1.9 GB), M172 on the STREAM build
+  (4.5 min, 2.5 GB), and, after it was changed to check the two builds side
+  by side and stop at the first unproved point, M81 (912 s) and M95 (676 s)
+  on both builds. A run on M02, a killed row in the same file, printed
+  `FAIL M02` for both builds at the first point tried after `opt_merge`
+  (760 s, 2.5 GB).
+- The M84 proof runs two copies of the configuration register written as
+  erc_matrix writes pcfg_r, not erc_matrix itself, and its script only
+  checks that the mutant line holds the same reset value. Its harness
+  was seen to fail only in a bounded run of a copy whose mutant register
+  resets to a write to every region, on TRIG cores.
 - M169 is proved equal to the design from the cycle after the first
   periphery reset ends. In that cycle the mutant count still holds its
   power-up value. A status read should not reach it, because the command
