@@ -19,7 +19,6 @@ module M84_equiv
 );
 
   localparam int unsigned NREG = REGIONS_PER_CORE;
-  localparam int unsigned NPIX = PIX_PER_REGION;
 
   // ===========================================================================
   // Configuration registers
