@@ -37,6 +37,11 @@ export MACRO_PLACE_HALO   = 2 2
 else ifeq ($(PNR_BLOCK),erc_core)
 ERC_PARAMS               ?= STREAM 0
 export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+# At 50 % the pin access of the region banks left 19,101 router violations
+# after the first iteration, most of them M2 end-of-line spacing, so the
+# core is spread out. Its area stays far below the 400 x 400 um above it.
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.50
 else
 $(error PNR_BLOCK must be erc_trig or erc_core)
 endif
