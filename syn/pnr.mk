@@ -12,6 +12,11 @@ export SDC_FILE           = $(ERC_ROOT)/syn/pnr.sdc
 # path across its submodules.
 export SYNTH_HIERARCHICAL = 0
 
+# Hold repair works from estimated parasitics and aims 20 ps above zero,
+# because the routed erc_trig lost 10.4 ps of hold slack to extraction at
+# its macro data inputs, which the repair had left at +0.9 ps.
+export HOLD_SLACK_MARGIN  = 20
+
 # -----------------------------------------------------------------------------
 # Blocks
 # -----------------------------------------------------------------------------

@@ -13,12 +13,11 @@ if {[info exists ::env(PNR_STAGE)] && $::env(PNR_STAGE) ne ""} {
 }
 load_design $stage.odb $stage.sdc
 
-# The extracted parasitics are read under a name of their own for each
-# corner, so that the annotation of each corner can be checked below.
+# The extracted parasitics are read as the flow's final report reads them,
+# for every corner. A set read with -name is kept apart and not used for
+# timing.
 if {$stage eq "6_final"} {
-  foreach corner $::env(CORNERS) {
-    read_spef -name spef_$corner -corner $corner $::env(RESULTS_DIR)/6_final.spef
-  }
+  read_spef $::env(RESULTS_DIR)/6_final.spef
   set parasitics "extracted"
 } elseif {[string match {5_*} $stage]} {
   estimate_parasitics -global_routing
@@ -55,19 +54,55 @@ if {[info exists ::env(VERILOG_TOP_PARAMS)] && $::env(VERILOG_TOP_PARAMS) ne ""}
 # -----------------------------------------------------------------------------
 # Parasitics of the routed block
 # -----------------------------------------------------------------------------
-if {$stage eq "6_final"} {
-  foreach corner $::env(CORNERS) {
-    sta::redirect_string_begin
-    report_parasitic_annotation -name spef_$corner
-    set text [sta::redirect_string_end]
-    if {![regexp {Found ([0-9]+) unannotated drivers} $text -> missing]
-        || ![regexp {Found ([0-9]+) partially unannotated drivers} $text -> partial]} {
-      error "no annotation count for the SPEF of corner $corner"
-    }
-    row "Drivers without parasitics $corner" "$missing, and $partial in part"
-    check [expr {$missing == 0 && $partial == 0}] \
-      "$missing drivers without parasitics and $partial in part at $corner"
+# A driver without parasitics fails the check unless its net has no load:
+# unused inputs, unused macro outputs and the dummy loads of the clock tree.
+proc load_count {name} {
+  if {[get_ports -quiet $name] ne ""} {
+    set net [get_nets -quiet $name]
+    set own 0
+  } elseif {[get_pins -quiet $name] ne ""} {
+    set net [get_nets -quiet -of_objects [get_pins $name]]
+    set own 1
+  } else {
+    error "driver '$name' of the annotation report is neither a port nor a pin"
   }
+  if {$net eq "" || $net eq "NULL"} {
+    return 0
+  }
+  return [expr {[llength [get_pins -quiet -of_objects $net]] - $own}]
+}
+
+if {$stage eq "6_final"} {
+  sta::redirect_string_begin
+  report_parasitic_annotation -report_unannotated
+  set text [sta::redirect_string_end]
+  if {![regexp {Found ([0-9]+) unannotated drivers} $text -> missing]
+      || ![regexp {Found ([0-9]+) partially unannotated drivers} $text -> partial]} {
+    error "no annotation count in the parasitics report"
+  }
+  set listed 0
+  set loaded 0
+  set section ""
+  foreach line [split $text "\n"] {
+    set name [string trim $line]
+    if {[regexp {^Found [0-9]+ (partially )?unannotated drivers} $name -> part]} {
+      set section [expr {$part eq "" ? "none" : "part"}]
+      continue
+    }
+    if {$name eq "" || $section eq ""} {
+      continue
+    }
+    incr listed
+    if {[load_count $name] > 0} {
+      incr loaded
+    }
+  }
+  if {$listed != $missing + $partial} {
+    error "annotation report lists $listed drivers for a count of [expr {$missing + $partial}]"
+  }
+  row "Drivers without parasitics" "$missing, of which $loaded drive a load, and $partial in part"
+  check [expr {$loaded == 0 && $partial == 0}] \
+    "$loaded loaded drivers without parasitics and $partial in part"
 }
 
 # -----------------------------------------------------------------------------
