@@ -47,7 +47,8 @@ buffers, erc_trig and erc_evb, and the STREAM top adds the end-of-column
 FIFOs, erc_guard_dec and erc_sort.
 
 Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
-synchronizer, clock gate and RAM, and ``erc_rst_pipe`` holds every flop of
+synchronizer, clock gate and RAM, ``erc_tmr_reg`` holds every triplicated
+register with its vote, and ``erc_rst_pipe`` holds every flop of
 the periphery reset tree. ``erc_ram_1r1w`` maps arrays over 4,096
 bits onto the ASAP7 ``fakeregfile_128x64`` register file, whose behavioural
 model is ``erc_ram_fakeregfile_128x64``.

@@ -115,8 +115,9 @@ and sends no BUDGET error block.
 Triplication
 ------------
 
-Each global register has three copies. The value used by the design and
-returned by a read is the bitwise majority of the copies, and every copy
+Each global register has three copies in one ``erc_tmr_reg``, whose flops
+synthesis keeps apart. The value used by the design and returned by a read
+is the bitwise majority of the copies, and every copy
 reloads that majority (or the written value) at every clk_per cycle, so an
 upset of one copy lasts one cycle. SEU_CORR counts the cycles in which at
 least one copy of any global register differed from the majority, whether

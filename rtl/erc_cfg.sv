@@ -24,7 +24,6 @@ module erc_cfg
     input  logic                   i_rdbk_ready
 );
 
-  localparam int unsigned COPIES = 3;
   localparam int unsigned CNT_W = 16;
   localparam int unsigned RDBK_DEPTH = 4;
   localparam int unsigned RDBK_PTR_W = 2;
@@ -86,13 +85,21 @@ module erc_cfg
   // ---------------------------------------------------------------------------
   // Triplicated global registers
   // ---------------------------------------------------------------------------
-  cfg_t [COPIES-1:0] copy_r;
-  cfg_t              majority;
-  cfg_t              written;
-  logic              mismatch;
+  cfg_t majority;
+  cfg_t written;
+  logic mismatch;
 
-  assign majority = (copy_r[0] & copy_r[1]) | (copy_r[0] & copy_r[2]) | (copy_r[1] & copy_r[2]);
-  assign mismatch = (copy_r[0] != majority) || (copy_r[1] != majority) || (copy_r[2] != majority);
+  // Every copy reloads the written or majority value, so an upset lasts one cycle.
+  erc_tmr_reg #(
+    .WIDTH($bits(cfg_t)),
+    .RESET(CFG_RESET)
+  ) u_global (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_d    (written),
+    .o_q    (majority),
+    .o_corr (mismatch)
+  );
 
   always_comb begin
     written = majority;
@@ -116,15 +123,6 @@ module erc_cfg
         REG_STATUS_PERIOD:   written.status_period = 16'(saturate(req_r.data, 32'hFFFF));
         default:             ;
       endcase
-    end
-  end
-
-  // Every copy reloads the written or majority value, so an upset lasts one cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      copy_r <= {COPIES{CFG_RESET}};
-    end else begin
-      copy_r <= {COPIES{written}};
     end
   end
 

@@ -9,6 +9,7 @@ rtl/erc_rst_sync.sv
 rtl/erc_rst_pipe.sv
 rtl/erc_rst_tree.sv
 rtl/erc_cg_reg.sv
+rtl/erc_tmr_reg.sv
 rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_tbase.sv

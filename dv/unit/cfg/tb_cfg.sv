@@ -415,11 +415,11 @@ module tb_cfg;
   task automatic inject_upset(input int copy, input int bit_index);
     cfg_t value;
     @(negedge clk);
-    value = dut.copy_r[copy];
+    value = dut.u_global.copy_r[copy];
     value = cfg_t'(value ^ (cfg_t'(1) << bit_index));
-    dut.copy_r[copy] = value;
+    dut.u_global.copy_r[copy] = value;
     checks++;
-    if (dut.copy_r[copy] == dut.copy_r[(copy+1)%3]) fail("upset did not reach the copy");
+    if (dut.u_global.copy_r[copy] == dut.u_global.copy_r[(copy+1)%3]) fail("upset did not reach the copy");
     upset_now = 1;
     n_upsets++;
     @(posedge clk);
@@ -526,17 +526,17 @@ module tb_cfg;
       inject_upset(copy, $urandom_range(0, $bits(cfg_t) - 1));
       idle(2);
       for (int other = 0; other < 3; other++) begin
-        expect_eq($sformatf("copy %0d after upset in %0d", other, copy), dut.copy_r[other],
-                  dut.copy_r[(other+1)%3]);
+        expect_eq($sformatf("copy %0d after upset in %0d", other, copy), dut.u_global.copy_r[other],
+                  dut.u_global.copy_r[(other+1)%3]);
       end
     end
     @(negedge clk);
     begin
       cfg_t value;
-      value = dut.copy_r[0];
-      dut.copy_r[0] = cfg_t'(value ^ (cfg_t'(1) << 3));
-      value = dut.copy_r[2];
-      dut.copy_r[2] = cfg_t'(value ^ (cfg_t'(1) << 100));
+      value = dut.u_global.copy_r[0];
+      dut.u_global.copy_r[0] = cfg_t'(value ^ (cfg_t'(1) << 3));
+      value = dut.u_global.copy_r[2];
+      dut.u_global.copy_r[2] = cfg_t'(value ^ (cfg_t'(1) << 100));
       upset_now = 1;
       n_upsets += 2;
     end
