@@ -347,9 +347,13 @@ Data outcomes
   crossings.
 - After a periphery reset TRIG records pixel hits two crossings later than
   STREAM.
-- After an upset of the BCID table walk, triggers can carry a wrong BCID
-  with no flag for up to 503 crossings, and an upset that moves the walk
-  back is not recovered.
+- The BCID table walk corrects an upset of one copy. After an upset of the
+  same bit in two copies in one cycle, triggers can carry a wrong BCID with
+  no flag for up to 503 crossings, and such an upset that moves the walk
+  back is not recovered. The line buffer and the table RAM are single, so
+  an upset there gives one crossing a wrong BCID.
+- The three copies of a triplicated register are not placed apart, so one
+  particle that upsets neighbouring flops of two copies is not corrected.
 
 Verification
 ------------

@@ -48,7 +48,7 @@ o_evq              out  evq_entry_t                    event queue head
 o_evq_valid        out  logic                          head is valid
 o_tag_flags        out  tag_flags_t                    flags of ``i_flag_tag`` one cycle earlier
 o_evq_ovf_err      out  logic                          one pulse per trigger lost to a full queue
-o_stat             out  trig_stat_t                    counters
+o_stat             out  trig_stat_t                    counters and the walk correction pulse
 =================  ===  =============================  ==================================================
 
 The parameters are N_DC (4 to 200 columns) and TAG_BITS (2 to 6). There are
@@ -153,17 +153,60 @@ in at one crossing per cycle. The count never moves back, so the writes
 never run more than one crossing ahead of it. Entries written before a reset
 are not used.
 
-An upset of the walk's write position or target can leave the writes more
-than one crossing ahead of the target. In the next cycle the walk restarts
-at the target, the crossing count less BCID_LAG, and the table is treated
-as empty, as after a reset. Every crossing from the target on is written
-with its right BCID. A trigger of an earlier crossing reads x mod 4096, as
-it would before the first write after a reset, and carries no flag. Such
-triggers can arrive for up to 503 crossings after the upset. An upset that
-moves the write position back is not recovered. The walk then rewrites the
-crossings from there up to its target at one per cycle with the latest BCR,
-and a BCID read meanwhile, or one of a crossing before that BCR, can be
-wrong.
+Upsets of the table walk
+------------------------
+
+The chip sits where single-event upsets are expected, so the state that
+steers the table walk is held in three copies in one ``erc_tmr_reg``. The
+copies hold the fields of ``bcid_walk_t`` listed below, 156 bits in all.
+Every field is read through the bitwise majority of the copies, and every
+copy loads the next value computed from that majority in every clk_per
+cycle. An upset of one copy is therefore outvoted in the cycle it occurs
+and overwritten at the next edge, so it never changes a table entry, a read
+or a BCID. The flops of the copies carry the keep attribute, because
+synthesis would otherwise merge three registers with one input.
+
+==========  ====  ==============================================================
+Field       Bits  Content
+==========  ====  ==============================================================
+started     1     the walk has taken its first crossing after a reset
+target      16    crossing count less BCID_LAG at the last strobe
+w_nxt       16    crossing the next step writes
+span        10    crossings written since the start, up to 512
+line_end    16    last crossing of the last line written to the RAM
+valid       10    crossings the RAM holds back from line_end
+bcr_bx      16    ``bx`` of the BCR in force
+pend_bx     64    ``bx`` of up to four BCRs waiting for their crossing
+pend_wr     2     BCR queue write pointer
+pend_rd     2     BCR queue read pointer
+pend_cnt    3     BCRs waiting
+==========  ====  ==============================================================
+
+The waiting BCRs are triplicated with the pointers, because an upset of one
+of them would give the wrong BCID to every crossing up to the next BCR,
+which can be a whole orbit. The three-entry line buffer and the RAM are not
+triplicated. Each of their bits holds the BCID of one crossing for at most
+512 crossings, so an upset there gives one wrong BCID. The line buffer adds
+36 bits to the 6,144 of the RAM, so its copies would remove less than one
+percent of that exposure.
+
+In every cycle in which the three copies are not all equal, the walk
+reports a correction, and ``o_stat.seu_corr`` is high in the next cycle.
+erc_cfg counts it in SEU_CORR (:doc:`registers`).
+
+An upset of the same bit in two copies in one cycle is not corrected, and
+the vote takes the upset value into all three copies. If it leaves the
+writes more than one crossing ahead of the target, in the next cycle the
+walk restarts at the target, the crossing count less BCID_LAG, and the
+table is treated as empty, as after a reset. Every crossing from the target
+on is written with its right BCID. A trigger of an earlier crossing reads
+x mod 4096, as it would before the first write after a reset, and carries
+no flag. Such triggers can arrive for up to 503 crossings after the upset.
+The restart is kept for this case, and the run of the testbench that upsets
+two copies takes it. An upset of two copies that moves the write position
+back is not recovered. The walk then rewrites the crossings from there up
+to its target at one per cycle with the latest BCR, and a BCID read
+meanwhile, or one of a crossing before that BCR, can be wrong.
 
 Sweep keys
 ==========
@@ -341,7 +384,11 @@ accepted        32    triggers that took a tag
 rej_spacing     16    triggers rejected for spacing
 rej_capacity    16    triggers rejected for capacity
 evq_ovf         16    triggers lost to a full event queue
+seu_corr        1     pulse, a copy of the table walk was corrected
 ==============  ====  ===============================================
+
+``seu_corr`` is not a counter. It is high for one cycle after each cycle in
+which a copy of the walk differed from the majority (section 3.5).
 
 Verification
 ============
@@ -362,13 +409,21 @@ first cycle. Runs with ``+tags=4`` use TAG_BITS = 2, and runs with
 send a BCR in P % of the symbol slots as well, and must see triggers with
 four or more BCRs between their crossing and their symbol. Runs with
 ``+mat_rst_len=N`` hold the matrix reset for N crossings and must free tags
-while it is held. Runs with ``+upset=N`` flip one bit of the walk's write
-position N times, at a crossing with no symbol being taken, so that the walk
-lies at least two crossings past its target. One cycle later the walk must
-stand at the target with an empty table, and every later event must carry
-x mod 4096 for a crossing before the target and the right BCID from the
-target on. Such a run fails unless both kinds of event are seen with a value
-that differs from the other rule. Runs with ``+done_skew`` delay the done
+while it is held. Runs with ``+upset=N`` upset the walk N times at random
+cycles outside reset. Each upset flips one bit in one copy of each of one
+to three walk fields, chosen at random, with a random copy for each field.
+Every event must still match the model, one cycle later the three copies
+must agree and ``o_stat.seu_corr`` must be high, and the run fails unless
+every field of the walk was upset at least once. Runs with
+``+upset_copies=2`` instead set one bit of the write position in two copies
+N times, at a crossing with no symbol being taken, so that the walk lies at
+least two crossings past its target. One cycle later the walk must stand at
+the target with an empty table and agreeing copies, and every later event
+must carry x mod 4096 for a crossing before the target and the right BCID
+from the target on. Such a run fails unless both kinds of event are seen
+with a value that differs from the other rule. Every run counts the
+``seu_corr`` pulses and fails unless there is exactly one for each upset, so
+a run without upsets must see none. Runs with ``+done_skew`` delay the done
 reports of each crossing by 0 to 9 cycles, so that a sweep can end at any
 phase of the crossing, and fail unless the first sweep of a tag that follows
 an aborted tag has started at each of the 10 phases. Every run raises ``i_cmd_anchor`` in every
@@ -391,8 +446,9 @@ seed 33 with BCR bursts (60 %)                     4     99k
 seed 43 with a matrix reset of 150 crossings       64    123k
 seed 45 with a matrix reset of 120 crossings       4     106k
 seed 2 over 1,000 crossings                        64    27k
-seed 51 with three upsets of the walk              64    130k
-seed 52 with three upsets and BCR bursts (20 %)    4     107k
+seed 51 with 40 upsets of one copy of the walk     64    146k
+seed 52 with 40 upsets of one copy, BCR bursts     4     104k
+seed 51 with three upsets of two copies            64    143k
 seed 61 with skewed done reports                   64    138k
 seed 62 with skewed done reports                   4     108k
 =================================================  ====  ===========

@@ -324,6 +324,26 @@ package erc_pkg;
   } tag_flags_t;
 
   // ---------------------------------------------------------------------------
+  // BCID table walk of erc_trig, held in three copies
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BCR_PEND   = 4;
+  localparam int unsigned BCR_PEND_W = 2;
+
+  typedef struct packed {
+    logic                          started;
+    logic [BX_W-1:0]               target;
+    logic [BX_W-1:0]               w_nxt;
+    logic [TS_W:0]                 span;
+    logic [BX_W-1:0]               line_end;
+    logic [TS_W:0]                 valid;
+    logic [BX_W-1:0]               bcr_bx;
+    logic [BCR_PEND-1:0][BX_W-1:0] pend_bx;
+    logic [BCR_PEND_W-1:0]         pend_wr;
+    logic [BCR_PEND_W-1:0]         pend_rd;
+    logic [BCR_PEND_W:0]           pend_cnt;
+  } bcid_walk_t;
+
+  // ---------------------------------------------------------------------------
   // Encoder to link: left-aligned bit chunks, first bit in bit 63
   // ---------------------------------------------------------------------------
   localparam int unsigned CHUNK_W = 64;
@@ -515,6 +535,7 @@ package erc_pkg;
     logic [15:0]           rej_spacing;
     logic [15:0]           rej_capacity;
     logic [15:0]           evq_ovf;
+    logic                  seu_corr;
   } trig_stat_t;
 
   typedef struct packed {

@@ -433,6 +433,7 @@ module erc_trig
   logic       [         4:0] grow;
   logic                      hist_lost;
   logic       [  BCID_W-1:0] bcid;
+  logic                      bcid_corr;
   logic       [        15:0] trig_cnt_r;
   logic       [EV_CNT_W-1:0] evq_lost_r;
   evq_entry_t                entry;
@@ -465,7 +466,8 @@ module erc_trig
     .i_bcr     (i_bcr),
     .i_rd      (tstate_r == T_DIFF),
     .i_x       (x_r),
-    .o_bcid    (bcid)
+    .o_bcid    (bcid),
+    .o_corr    (bcid_corr)
   );
 
   always_comb begin
@@ -628,6 +630,7 @@ module erc_trig
       o_stat.rej_spacing  <= count16(o_stat.rej_spacing, i_cnt_clear, rej_spacing);
       o_stat.rej_capacity <= count16(o_stat.rej_capacity, i_cnt_clear, rej_capacity);
       o_stat.evq_ovf      <= count16(o_stat.evq_ovf, i_cnt_clear, lost);
+      o_stat.seu_corr     <= bcid_corr;
       o_evq_ovf_err       <= lost;
     end
   end

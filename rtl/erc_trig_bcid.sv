@@ -12,7 +12,8 @@ module erc_trig_bcid
   input  bx_cmd_t           i_bcr,
   input  logic              i_rd,
   input  logic [  BX_W-1:0] i_x,
-  output logic [BCID_W-1:0] o_bcid
+  output logic [BCID_W-1:0] o_bcid,
+  output logic              o_corr
 );
 
   // A BCR symbol reaches this unit three crossings after its first nibble,
@@ -25,112 +26,98 @@ module erc_trig_bcid
   localparam int unsigned TABLE = 1 << TS_W;
   localparam int unsigned LINES = TABLE / PER_LINE;
   localparam int unsigned SPAN_W = TS_W + 1;
-  localparam int unsigned PEND = 4;
-  localparam int unsigned PEND_W = 2;
 
   localparam logic [SPAN_W-1:0] SPAN_FULL = SPAN_W'(TABLE);
 
   // ---------------------------------------------------------------------------
+  // Walk state in three copies
+  // ---------------------------------------------------------------------------
+  // Every field is voted and every copy reloads the next value each cycle,
+  // so an upset of one copy is gone at the next edge and never acts.
+  bcid_walk_t walk_r;
+  bcid_walk_t walk_nxt;
+
+  erc_tmr_reg #(
+    .WIDTH($bits(bcid_walk_t))
+  ) u_walk (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_d    (walk_nxt),
+    .o_q    (walk_r),
+    .o_corr (o_corr)
+  );
+
+  // ---------------------------------------------------------------------------
   // Crossing to write
   // ---------------------------------------------------------------------------
-  // w_nxt_r is the crossing the next step writes, kept as a register so
-  // that the BCID subtraction starts from a flop.
-  logic            started_r;
-  logic [BX_W-1:0] target_r;
-  logic [BX_W-1:0] w_nxt_r;
   logic [BX_W-1:0] w_nxt;
   logic [BX_W-1:0] ahead;
   logic            step;
   logic            restart;
 
-  assign w_nxt   = w_nxt_r;
-  assign ahead   = target_r - w_nxt_r;
-  assign step    = started_r && !ahead[BX_W-1];
-  assign restart = started_r && ahead[BX_W-1] && (ahead != '1);
+  assign w_nxt   = walk_r.w_nxt;
+  assign ahead   = walk_r.target - w_nxt;
+  assign step    = walk_r.started && !ahead[BX_W-1];
+  assign restart = walk_r.started && ahead[BX_W-1] && (ahead != '1);
 
   // ---------------------------------------------------------------------------
   // Pending BCRs
   // ---------------------------------------------------------------------------
-  logic [  PEND-1:0][BX_W-1:0] pend_bx_r;
-  logic [PEND_W-1:0]           pend_wr_r;
-  logic [PEND_W-1:0]           pend_rd_r;
-  logic [  PEND_W:0]           pend_cnt_r;
-  logic [  BX_W-1:0]           head_bx;
-  logic [  BX_W-1:0]           head_from;
-  logic                        apply;
-  logic [  BX_W-1:0]           b_r;
-  logic [  BX_W-1:0]           bcr_ahead;
+  logic [BX_W-1:0] head_bx;
+  logic [BX_W-1:0] head_from;
+  logic            apply;
+  logic [BX_W-1:0] bcr_ahead;
 
-  assign head_bx   = pend_bx_r[pend_rd_r];
+  assign head_bx   = walk_r.pend_bx[walk_r.pend_rd];
   assign head_from = w_nxt - head_bx;
-  assign apply     = step && (pend_cnt_r != '0) && !head_from[BX_W-1];
-  assign bcr_ahead = i_bcr.bx - w_nxt_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_bcr.valid) begin
-      pend_bx_r[pend_wr_r] <= i_bcr.bx;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_wr_r  <= '0;
-      pend_rd_r  <= '0;
-      pend_cnt_r <= '0;
-      b_r        <= '0;
-    end else begin
-      pend_wr_r  <= pend_wr_r + PEND_W'(i_bcr.valid);
-      pend_rd_r  <= pend_rd_r + PEND_W'(apply);
-      pend_cnt_r <= pend_cnt_r + (PEND_W + 1)'(i_bcr.valid) - (PEND_W + 1)'(apply);
-      if (apply) begin
-        b_r <= head_bx;
-      end
-    end
-  end
+  assign apply     = step && (walk_r.pend_cnt != '0) && !head_from[BX_W-1];
+  assign bcr_ahead = i_bcr.bx - w_nxt;
 
   // ---------------------------------------------------------------------------
   // Write pointer and span
   // ---------------------------------------------------------------------------
-  // span_r counts the crossings written since the start, up to the table
-  // size. end_r and valid_r describe what the RAM holds after the last line
-  // write.
-  logic [SPAN_W-1:0] span_r;
+  // span counts the crossings written since the start, up to the table size.
+  // line_end and valid describe what the RAM holds after the last line write.
   logic [SPAN_W-1:0] span_nxt;
-  logic [  BX_W-1:0] end_r;
-  logic [SPAN_W-1:0] valid_r;
   logic              line_done;
 
-  assign span_nxt  = (span_r == SPAN_FULL) ? span_r : span_r + 1'b1;
+  assign span_nxt  = (walk_r.span == SPAN_FULL) ? walk_r.span : walk_r.span + 1'b1;
   assign line_done = step && (w_nxt[SLOT_W-1:0] == SLOT_W'(PER_LINE - 1));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= 1'b0;
-      target_r  <= '0;
-      w_nxt_r   <= '0;
-      span_r    <= '0;
-      end_r     <= '0;
-      valid_r   <= '0;
-    end else begin
-      if (i_bx_stb) begin
-        target_r <= i_bx_count - BX_W'(BCID_LAG);
-      end
-      if (i_bx_stb && !started_r) begin
-        started_r <= 1'b1;
-        w_nxt_r   <= i_bx_count - BX_W'(BCID_LAG);
-      end else if (restart) begin
-        // The count only moves forward, so only an upset of w_nxt_r or
-        // target_r gets here. The table is rebuilt from the target.
-        w_nxt_r <= target_r;
-        span_r  <= '0;
-        valid_r <= '0;
-      end else if (step) begin
-        w_nxt_r <= w_nxt_r + 1'b1;
-        span_r  <= span_nxt;
-        if (line_done) begin
-          end_r   <= w_nxt;
-          valid_r <= span_nxt;
-        end
+  always_comb begin
+    walk_nxt = walk_r;
+
+    // BCR queue
+    if (i_bcr.valid) begin
+      walk_nxt.pend_bx[walk_r.pend_wr] = i_bcr.bx;
+    end
+    walk_nxt.pend_wr  = walk_r.pend_wr + BCR_PEND_W'(i_bcr.valid);
+    walk_nxt.pend_rd  = walk_r.pend_rd + BCR_PEND_W'(apply);
+    walk_nxt.pend_cnt = walk_r.pend_cnt + (BCR_PEND_W + 1)'(i_bcr.valid) - (BCR_PEND_W + 1)'(apply);
+    if (apply) begin
+      walk_nxt.bcr_bx = head_bx;
+    end
+
+    // Walk step
+    if (i_bx_stb) begin
+      walk_nxt.target = i_bx_count - BX_W'(BCID_LAG);
+    end
+    if (i_bx_stb && !walk_r.started) begin
+      walk_nxt.started = 1'b1;
+      walk_nxt.w_nxt   = i_bx_count - BX_W'(BCID_LAG);
+    end else if (restart) begin
+      // The count only moves forward and the vote corrects one copy, so only
+      // an upset of two copies of one bit of w_nxt or target gets here. The
+      // table is rebuilt from the target.
+      walk_nxt.w_nxt = walk_r.target;
+      walk_nxt.span  = '0;
+      walk_nxt.valid = '0;
+    end else if (step) begin
+      walk_nxt.w_nxt = w_nxt + 1'b1;
+      walk_nxt.span  = span_nxt;
+      if (line_done) begin
+        walk_nxt.line_end = w_nxt;
+        walk_nxt.valid    = span_nxt;
       end
     end
   end
@@ -150,9 +137,11 @@ module erc_trig_bcid
 
   // Both candidates are formed in parallel with the BCR compare
   assign bcid_new = BCID_W'(w_nxt - head_bx);
-  assign bcid_old = BCID_W'(w_nxt - b_r);
+  assign bcid_old = BCID_W'(w_nxt - walk_r.bcr_bx);
   assign bcid_w   = apply ? bcid_new : bcid_old;
 
+  // The line buffer holds data on its way to the RAM, which has no copies,
+  // so it stays single.
   always_ff @(posedge i_clk) begin
     if (step && !line_done) begin
       slot_r[w_nxt[SLOT_W-1:0]] <= bcid_w;
@@ -177,12 +166,12 @@ module erc_trig_bcid
   // ---------------------------------------------------------------------------
   // A crossing the table does not hold lies before the start after a reset,
   // where no BCR has been seen, so its BCID is the crossing itself.
-  assign rd_back = end_r - i_x;
+  assign rd_back = walk_r.line_end - i_x;
 
   always_ff @(posedge i_clk) begin
     if (i_rd) begin
       rd_slot_r  <= i_x[SLOT_W-1:0];
-      rd_hit_r   <= (rd_back < BX_W'(valid_r));
+      rd_hit_r   <= (rd_back < BX_W'(walk_r.valid));
       rd_plain_r <= i_x[BCID_W-1:0];
     end
   end
@@ -195,23 +184,23 @@ module erc_trig_bcid
 `ifndef SYNTHESIS
   // BCR symbols are at least four crossings apart.
   a_pend_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bcr.valid |-> (pend_cnt_r < (PEND_W + 1)'(PEND)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bcr.valid |-> (walk_r.pend_cnt < (BCR_PEND_W + 1)'(BCR_PEND)));
 
   // Every BCR arrives before its crossing is written.
   a_bcr_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bcr.valid && started_r) |-> !bcr_ahead[BX_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bcr.valid && walk_r.started) |-> !bcr_ahead[BX_W-1]);
 
   // A trigger never reads a crossing that is written but not yet in the RAM.
   a_read_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && (valid_r != '0)) |-> !rd_back[BX_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && (walk_r.valid != '0)) |-> !rd_back[BX_W-1]);
 
   // Writes at most one crossing past the target. A testbench that upsets
-  // the walk sets upset_window for the cycle of the upset, because Verilator
-  // turns off every assertion on $assertoff of one.
+  // two copies of the walk sets upset_window for the cycle of the upset,
+  // because Verilator turns off every assertion on $assertoff of one.
   bit upset_window = 1'b0;
 
   a_target_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || upset_window) started_r |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || upset_window) walk_r.started |->
     (!ahead[BX_W-1] || ahead == '1));
 
   a_no_line_clash :

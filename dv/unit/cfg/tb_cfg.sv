@@ -61,6 +61,8 @@ module tb_cfg;
   reg_req_t               req;
   cmd_stat_t              cmd_stat;
   trig_stat_t             trig_stat;
+  trig_stat_t             trig_stat_in;
+  bit                     walk_corr;
   guard_stat_t            guard_stat;
   evb_stat_t              evb_stat;
   pcfg_rsp_t   pcfg_rsp;
@@ -74,13 +76,19 @@ module tb_cfg;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The trigger table reports its own corrections beside its counters
+  always_comb begin
+    trig_stat_in          = trig_stat;
+    trig_stat_in.seu_corr = walk_corr;
+  end
+
   erc_cfg dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_bx_stb    (bx_stb),
       .i_reg       (req),
       .i_cmd_stat  (cmd_stat),
-      .i_trig_stat (trig_stat),
+      .i_trig_stat (trig_stat_in),
       .i_guard_stat(guard_stat),
       .i_evb_stat  (evb_stat),
       .i_pcfg_rsp  (pcfg_rsp),
@@ -239,6 +247,7 @@ module tb_cfg;
   int       n_writes;
   int       n_drops;
   int       n_upsets;
+  int       n_walk_corr;
   int       n_pcfg;
   int       n_rsp;
   int       pcfg_crossings;
@@ -286,7 +295,7 @@ module tb_cfg;
         if (m_read3) m_read3_word = '{addr: stage2.addr, data: expected_read(stage2.addr)};
 
         // own counters
-        m_seu = count_next(m_seu, m_clear_pulse, upset_now);
+        m_seu = count_next(m_seu, m_clear_pulse, upset_now || walk_corr);
         m_drop = count_next(m_drop, m_clear_pulse, drop_now);
         upset_now = 0;
 
@@ -411,10 +420,9 @@ module tb_cfg;
     endcase
   endfunction
 
-  // Upset one bit of one copy between clock edges.
-  task automatic inject_upset(input int copy, input int bit_index);
+  // Upset one bit of one copy, called between clock edges.
+  task automatic flip_copy(input int copy, input int bit_index);
     cfg_t value;
-    @(negedge clk);
     value = dut.u_global.copy_r[copy];
     value = cfg_t'(value ^ (cfg_t'(1) << bit_index));
     dut.u_global.copy_r[copy] = value;
@@ -422,7 +430,25 @@ module tb_cfg;
     if (dut.u_global.copy_r[copy] == dut.u_global.copy_r[(copy+1)%3]) fail("upset did not reach the copy");
     upset_now = 1;
     n_upsets++;
+  endtask
+
+  task automatic inject_upset(input int copy, input int bit_index);
+    @(negedge clk);
+    flip_copy(copy, bit_index);
     @(posedge clk);
+  endtask
+
+  // One correction pulse of the trigger table walk, held from one falling
+  // edge to the next so that exactly one rising edge samples it. With
+  // with_upset a copy of a global register is upset in the same cycle, and
+  // the two count once.
+  task automatic walk_correction(input bit with_upset);
+    @(negedge clk);
+    walk_corr = 1'b1;
+    if (with_upset) flip_copy($urandom_range(0, 2), $urandom_range(0, $bits(cfg_t) - 1));
+    n_walk_corr++;
+    @(negedge clk);
+    walk_corr = 1'b0;
   endtask
 
   // A pixel request goes out on the next strobe and is answered by one DC.
@@ -484,6 +510,8 @@ module tb_cfg;
     pcfg_rsp      = '0;
     cmd_stat      = '0;
     trig_stat     = '0;
+    walk_corr     = 1'b0;
+    n_walk_corr   = 0;
     guard_stat    = '0;
     evb_stat      = '0;
     rdbk_ready    = 1'b1;
@@ -545,6 +573,15 @@ module tb_cfg;
     issue(1'b0, REG_SEU_CORR, '0);
     drain();
     expect_eq("upsets counted", m_seu, 4);
+
+    // walk corrections, alone and in the cycle of a register upset
+    walk_correction(1'b0);
+    idle(2);
+    walk_correction(1'b1);
+    idle(2);
+    issue(1'b0, REG_SEU_CORR, '0);
+    drain();
+    expect_eq("upsets and walk corrections counted", m_seu, 6);
     expect_eq("no drops before random traffic", m_drop, 2);
 
     // broadcast and single pixel configuration writes and reads
@@ -569,8 +606,10 @@ module tb_cfg;
         issue(1'b0, random_address(), '0);
       end else if (roll < 88) begin
         issue(1'b1, REG_CNT_CLEAR, $urandom);
-      end else if (roll < 92) begin
+      end else if (roll < 91) begin
         inject_upset($urandom_range(0, 2), $urandom_range(0, $bits(cfg_t) - 1));
+      end else if (roll < 92) begin
+        walk_correction($urandom_range(0, 1) == 1);
       end else if (roll < 94) begin
         pixel_config($urandom_range(0, 1) == 1, pcfg_op_e'($urandom_range(0, 3)));
       end else if (roll < 96) begin
@@ -604,11 +643,11 @@ module tb_cfg;
       drain();
     end
 
-    $display("requests: %0d writes, %0d reads, %0d dropped reads, %0d upsets", n_writes, n_reads,
-             n_drops, n_upsets);
+    $display("requests: %0d writes, %0d reads, %0d dropped reads, %0d upsets, %0d walk corrections",
+             n_writes, n_reads, n_drops, n_upsets, n_walk_corr);
     $display("pixel configuration: %0d requests, %0d responses, %0d crossings valid", n_pcfg,
              n_rsp, pcfg_crossings);
-    if (n_drops == 0 || n_upsets == 0 || n_pcfg == 0 || n_rsp == 0)
+    if (n_drops == 0 || n_upsets == 0 || n_walk_corr == 0 || n_pcfg == 0 || n_rsp == 0)
       fail("a case was not exercised");
     if (pcfg_crossings != n_pcfg) fail("a pixel request was not valid for exactly one crossing");
     if (checks == 0) fail("no checks");

@@ -2,6 +2,7 @@
 // files.f : source list of the trig unit test
 // =============================================================================
 rtl/erc_pkg.sv
+rtl/erc_tmr_reg.sv
 rtl/erc_ram_1r1w.sv
 rtl/erc_ram_fakeregfile_128x64.sv
 rtl/erc_trig_evq.sv

@@ -22,6 +22,7 @@ module tb_trig_env
   localparam int unsigned BCR_PERIOD = 3564;
   localparam int unsigned HANG_ABORT = 15;
   localparam int unsigned BCID_LAG = 8;
+  localparam int unsigned WALK_FIELDS = 11;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -101,7 +102,9 @@ module tb_trig_env
   longint      per_rst_at;
   longint      clear_at;
   int unsigned upsets;
+  int unsigned upset_copies;
   longint      upset_next;
+  int unsigned upset_gap;
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -128,6 +131,8 @@ module tb_trig_env
   int unsigned n_slip_flagged;
   int unsigned n_slip_spared;
   int unsigned n_upsets;
+  int unsigned n_corr_seen;
+  int unsigned n_field_upsets [WALK_FIELDS];
   int unsigned n_restarts;
   int unsigned n_upset_plain;
   int unsigned n_upset_right;
@@ -697,6 +702,12 @@ module tb_trig_env
     if (!$value$plusargs("upset=%d", upsets)) begin
       upsets = 0;
     end
+    if (!$value$plusargs("upset_copies=%d", upset_copies)) begin
+      upset_copies = 1;
+    end
+    if ((upset_copies != 1) && (upset_copies != 2)) begin
+      fail($sformatf("+upset_copies=%0d is not 1 or 2", upset_copies));
+    end
     need_full = $test$plusargs("need_full");
     done_skew = $test$plusargs("done_skew");
     void'($urandom(seed));
@@ -713,8 +724,11 @@ module tb_trig_env
     mat_rst_at  = longint'($urandom_range(crossings / 5, crossings / 3));
     per_rst_at  = longint'($urandom_range(crossings / 2, 2 * crossings / 3));
     clear_at    = longint'($urandom_range(crossings / 4, 3 * crossings / 4));
-    if (upsets > 0) begin
+    if ((upsets > 0) && (upset_copies == 2)) begin
       upset_next = longint'($urandom_range(crossings / 8, crossings / 4));
+    end else if (upsets > 0) begin
+      upset_gap  = crossings * BX_DIV / (upsets + 1);
+      upset_next = longint'($urandom_range(1, upset_gap));
     end
     model_reset();
     cyc             = 0;
@@ -739,6 +753,10 @@ module tb_trig_env
     n_slip_spared   = 0;
     n_ovf_pulse     = 0;
     n_upsets        = 0;
+    n_corr_seen     = 0;
+    foreach (n_field_upsets[i]) begin
+      n_field_upsets[i] = 0;
+    end
     n_restarts      = 0;
     n_upset_plain   = 0;
     n_upset_right   = 0;
@@ -781,12 +799,25 @@ module tb_trig_env
   end
 
   // ---------------------------------------------------------------------------
-  // Upset of the BCID table walk
+  // Upsets of the BCID table walk
   // ---------------------------------------------------------------------------
-  // +upset=N flips one bit of the walk's write position N times, away from
-  // symbols and BCRs, so that the walk lies more than one crossing past its
-  // target. The next edge must restart the walk at the target. The netlist
-  // of the gate-level run has no erc_trig_bcid hierarchy to upset.
+  // Every run counts the correction pulses of o_stat, which must match the
+  // upsets made. Before the first edge o_stat holds its random start value.
+  always @(negedge i_clk) begin
+    if (running && (cyc > 0) && stat.seu_corr) begin
+      n_corr_seen++;
+    end
+  end
+
+  // +upset=N upsets the walk N times. With one copy (the default) each upset
+  // flips one bit in one copy of one to three walk fields, at any cycle
+  // outside reset. The vote hides it, so every event stays as the model
+  // predicts, and one cycle later the copies agree again and o_stat carries
+  // the correction. With +upset_copies=2 each upset sets one bit of the write
+  // position in two copies, away from symbols and BCRs, so that the walk lies
+  // more than one crossing past its target, and the next edge must restart
+  // the walk at the target. The netlist of the gate-level run has no
+  // erc_trig_bcid hierarchy to upset.
 `ifdef ERC_GATE_TRIG
   initial begin
     if ($test$plusargs("upset=")) begin
@@ -795,45 +826,141 @@ module tb_trig_env
     end
   end
 `else
+  bit upset_check = 0;
+
   always @(negedge i_clk) begin
-    if (running) begin
-      upset_step();
+    if (running && (upset_copies == 2)) begin
+      upset_two_step();
+    end else if (running) begin
+      upset_one_step();
     end
   end
 
-  task automatic upset_step();
-    logic [BX_W-1:0] target;
+  function automatic bcid_walk_t walk_copy(input int copy);
+    return bcid_walk_t'(u_dut.u_bcid.u_walk.copy_r[copy]);
+  endfunction
+
+  task automatic set_walk_copy(input int copy, input bcid_walk_t value);
+    u_dut.u_bcid.u_walk.copy_r[copy] = value;
+  endtask
+
+  function automatic bcid_walk_t field_mask(input int field);
+    bcid_walk_t mask;
+    mask = '0;
+    case (field)
+      0:       mask.started = '1;
+      1:       mask.target = '1;
+      2:       mask.w_nxt = '1;
+      3:       mask.span = '1;
+      4:       mask.line_end = '1;
+      5:       mask.valid = '1;
+      6:       mask.bcr_bx = '1;
+      7:       mask.pend_bx = '1;
+      8:       mask.pend_wr = '1;
+      9:       mask.pend_rd = '1;
+      default: mask.pend_cnt = '1;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic int field_bit(input int field);
+    bcid_walk_t mask;
+    int         bits[$];
+    mask = field_mask(field);
+    for (int b = 0; b < $bits(bcid_walk_t); b++) begin
+      if (mask[b]) begin
+        bits.push_back(b);
+      end
+    end
+    return bits[$urandom_range(0, bits.size() - 1)];
+  endfunction
+
+  task automatic check_copies_agree(input string when);
+    check((walk_copy(0) == walk_copy(1)) && (walk_copy(1) == walk_copy(2)), $sformatf("walk copies differ %s", when));
+  endtask
+
+  task automatic upset_one_step();
+    int         fields;
+    int         field;
+    int         copy;
+    bcid_walk_t value;
+    bit         taken [WALK_FIELDS];
+
+    if (upset_check) begin
+      check_copies_agree("one cycle after an upset");
+      check(stat.seu_corr, "no correction reported one cycle after an upset");
+      upset_check = 0;
+    end
+    if ((n_upsets >= upsets) || !rst_n || (cyc < upset_next)) begin
+      return;
+    end
+
+    foreach (taken[i]) begin
+      taken[i] = 0;
+    end
+    fields = $urandom_range(1, 3);
+    for (int k = 0; k < fields; k++) begin
+      do begin
+        field = $urandom_range(0, WALK_FIELDS - 1);
+      end while (taken[field]);
+      taken[field] = 1;
+      copy         = $urandom_range(0, 2);
+      value        = walk_copy(copy);
+      value        = value ^ (bcid_walk_t'(1) << field_bit(field));
+      set_walk_copy(copy, value);
+      n_field_upsets[field]++;
+    end
+    upset_check = 1;
+    upset_next  = cyc + longint'($urandom_range(2, upset_gap));
+    n_upsets++;
+  endtask
+
+  task automatic upset_two_step();
+    bcid_walk_t      walk;
+    bcid_walk_t      value;
     logic [BX_W-1:0] position;
     logic [BX_W-1:0] ahead;
     logic [BX_W-1:0] restart_at;
     int              bit_index;
+    int              spared;
 
     if (u_dut.u_bcid.upset_window) begin
+      walk       = u_dut.u_bcid.walk_r;
       restart_at = upset_from[BX_W-1:0];
-      check(u_dut.u_bcid.w_nxt_r == restart_at && u_dut.u_bcid.valid_r == '0 && u_dut.u_bcid.span_r == '0,
+      check(walk.w_nxt == restart_at && walk.valid == '0 && walk.span == '0,
             $sformatf("walk not restarted after the upset: position %0d valid %0d, expected %0d",
-                      u_dut.u_bcid.w_nxt_r, u_dut.u_bcid.valid_r, restart_at));
+                      walk.w_nxt, walk.valid, restart_at));
+      check_copies_agree("after the restart");
+      check(stat.seu_corr, "no correction reported after an upset of two copies");
       u_dut.u_bcid.upset_window = 1'b0;
       n_restarts++;
       return;
     end
+    walk = u_dut.u_bcid.walk_r;
     if ((n_upsets >= upsets) || !rst_n || !traffic || (phase != 5) || bcr.valid || trig.valid
-        || (cyc - last_trig_cyc <= longint'(QUIET)) || ((abs_c - start_c) < upset_next) || !u_dut.u_bcid.started_r) begin
+        || (cyc - last_trig_cyc <= longint'(QUIET)) || ((abs_c - start_c) < upset_next) || !walk.started) begin
       return;
     end
 
-    target   = u_dut.u_bcid.target_r;
-    position = u_dut.u_bcid.w_nxt_r;
-    check(target == BX_W'(abs_c - BCID_LAG), $sformatf("walk target %0d at crossing %0d", target, abs_c));
+    position = walk.w_nxt;
+    check(walk.target == BX_W'(abs_c - BCID_LAG), $sformatf("walk target %0d at crossing %0d", walk.target, abs_c));
     bit_index = $urandom_range(1, 14);
     if (position[bit_index]) begin
       return;
     end
     position[bit_index] = 1'b1;
-    ahead = target - position;
+    ahead = walk.target - position;
     check(ahead[BX_W-1] && (ahead != '1), $sformatf("upset of bit %0d leaves the walk %0d ahead", bit_index, ahead));
 
-    u_dut.u_bcid.w_nxt_r      = position;
+    // The same bit in two copies, so that the vote takes it
+    spared = $urandom_range(0, 2);
+    for (int copy = 0; copy < 3; copy++) begin
+      if (copy != spared) begin
+        value       = walk_copy(copy);
+        value.w_nxt = position;
+        set_walk_copy(copy, value);
+      end
+    end
     u_dut.u_bcid.upset_window = 1'b1;
     upset_seen                = 1;
     upset_from                = abs_c - longint'(BCID_LAG);
@@ -1185,9 +1312,15 @@ module tb_trig_env
     if (mat_rst_len > 0) begin
       check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
     end
-    if (upsets > 0) begin
-      check((n_upsets == upsets) && (n_restarts == upsets), $sformatf("%0d upsets and %0d restarts of %0d", n_upsets,
-            n_restarts, upsets));
+    check(n_upsets == upsets, $sformatf("%0d walk upsets of %0d", n_upsets, upsets));
+    check(n_corr_seen == n_upsets, $sformatf("%0d walk corrections reported for %0d upsets", n_corr_seen, n_upsets));
+    if ((upsets > 0) && (upset_copies == 1)) begin
+      foreach (n_field_upsets[i]) begin
+        check(n_field_upsets[i] > 0, $sformatf("walk field %0d never upset", i));
+      end
+    end
+    if ((upsets > 0) && (upset_copies == 2)) begin
+      check(n_restarts == upsets, $sformatf("%0d restarts for %0d upsets", n_restarts, upsets));
       check((n_upset_plain > 0) && (n_upset_right > 0), $sformatf(
             "after an upset %0d events read behind the restart, %0d past it", n_upset_plain, n_upset_right));
     end
@@ -1219,8 +1352,15 @@ module tb_trig_env
     if (done_skew) begin
       $display("first sweeps after an aborted tag %0d", n_after_abort);
     end
-    if (upsets > 0) begin
-      $display("walk upsets %0d, events behind the restart %0d, past it %0d", n_upsets, n_upset_plain, n_upset_right);
+    if ((upsets > 0) && (upset_copies == 1)) begin
+      $display("walk upsets of one copy %0d, corrections %0d, by field: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+               n_upsets, n_corr_seen, n_field_upsets[0], n_field_upsets[1], n_field_upsets[2], n_field_upsets[3],
+               n_field_upsets[4], n_field_upsets[5], n_field_upsets[6], n_field_upsets[7], n_field_upsets[8],
+               n_field_upsets[9], n_field_upsets[10]);
+    end
+    if ((upsets > 0) && (upset_copies == 2)) begin
+      $display("walk upsets of two copies %0d, corrections %0d, events behind the restart %0d, past it %0d", n_upsets,
+               n_corr_seen, n_upset_plain, n_upset_right);
     end
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
