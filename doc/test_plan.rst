@@ -1696,13 +1696,13 @@ proves by k-induction that the mutant counts a stall in exactly the cycles
 where the design would. When the clear at a load is mutated instead, the
 induction fails.
 
-M109 survived ``unit-trig``. It sets the target crossing of the erc_trig
-BCID table out of reset, but the target is read only once the first crossing
-strobe has started the writes, and that strobe loads it in both copies.
-``dv/mutants/M109_equiv.sby`` runs the mutant copy with the target register
-of the design written beside it and proves by k-induction that both give the
-same write step and restart. When the strobe instead loads the target one
-crossing off, a bounded run of the same harness fails.
+M109 survived ``unit-trig`` and was proved equivalent by k-induction on an
+earlier tree. Its line is gone since the BCID table walk is held in the
+triplicated register wrapper, whose reset value covers the whole walk, so
+the row has left the table (``dv/mutants/removed.tsv``) with its proof.
+M07 and M18 follow the vote of erc_cfg into ``rtl/erc_tmr_reg.sv``, and
+M107 and M108 follow the walk's reset and BCR compare
+(``dv/mutants/moved.tsv``).
 
 M104 loads the replace flag of erc_trig_sweep in every state but the issue
 state, so in the first arm cycle of a new tag it still holds the abort flag
