@@ -33,7 +33,7 @@ o_sync            out  bx_cmd_t         exact sync symbol while locked, pulse
 o_reg             out  reg_req_t        register write or read with good CRC, pulse
 o_cal             out  logic            calibration level, one crossing long
 o_anchor          out  logic            good sync at the lock alignment, pulse
-o_slip            out  cmd_slip_t       move or loss of the lock with its report, pulse
+o_slip            out  cmd_slip_t       slip report of a move, a loss or a held lock, pulse
 o_stat            out  cmd_stat_t       lock state and error counters
 ================  ===  ===============  ==========================================================
 
@@ -162,7 +162,9 @@ the old alignment, and one that happens to be a codeword acts as that
 symbol. No framing based on sync symbols can tell these windows from good
 symbols before the next sync, so every move and loss is reported with the
 interval in which such windows may have acted, as given in the next
-section.
+section. A slip followed by a slip back before the next sync leaves the
+lock where it was, and the interval is then reported when it held an
+invalid symbol and a command acted in it.
 
 Slip reports
 ------------
@@ -185,8 +187,10 @@ acted after the last good sync.
 =====================  =====  ===========================================================
 Field                  Bits   Contents
 =====================  =====  ===========================================================
-valid                  1      pulse, a move or a loss is declared
-loss                   1      1 for a loss, 0 for a move
+valid                  1      pulse, a move, a loss or a held lock is declared
+loss                   1      1 for a loss, 0 for a move or a held lock
+held                   1      1 when the lock held at the sync but the interval held an
+                              invalid symbol, 0 for a move or a loss
 first                  16     crossing count of the first nibble of the last good sync
 span                   9      crossings from ``first`` to the first nibble of the
                               declaring window, modulo 2^16 and saturating at 511
@@ -220,6 +224,43 @@ flag. For those, and for the empty events of rejected triggers, the error
 block alone carries the report. In the STREAM build, which has no
 triggers, the error block is the only report, and the frames are not
 flagged.
+
+Held lock reports
+-----------------
+
+While locked, every symbol at the lock alignment that counts in
+``invalid_sym`` marks the interval of the last good sync as suspect. This
+holds for non-codewords and reserved codewords alike, inside or outside a
+register frame. The sync-like window at the slot is decoded before the slot
+is judged, so a slot window that is not exactly SYNC marks the interval that
+it ends.
+
+When the first row of the lock table holds at a sync slot (the slot window
+is sync-like), the interval is suspect and ``acted`` is not zero, the
+decoder raises ``o_slip.valid`` with ``held`` set and ``loss`` clear. The
+report is declared at the nibble that follows the slot's last nibble and is
+raised in the cycle given above for a move declared at that slot. Its
+``first`` is the crossing count of the good sync that opened the interval,
+so its span is 129 when that sync was at the previous slot, and 257 when the
+slot in between was missed. The ``acted`` field holds the kinds that acted
+up to the slot. The slot sync raises ``o_anchor`` one nibble before the
+report and becomes the last good sync as usual, and the kinds and the
+suspect mark are cleared for the interval that it opens. A move or a loss
+clears the suspect mark as well, and its ``held`` bit is always 0.
+
+A suspect interval in which no command acted sends nothing. Its misaligned
+windows could only have been lost as invalid symbols, which ``invalid_sym``
+already counts. A slip and a slip back whose misaligned windows are all
+codewords leave no mark and are not detected. This is the same class of
+fault as an error of four or more bits in one symbol, which is beyond the
+distance of the code.
+
+A bit error anywhere in the interval marks it as well, so held reports are
+not limited to slips. At a bit-error rate of 1e-4 about 5 % of sync
+intervals hold an invalid symbol, and about that share of the intervals in
+which a command acted are reported, with their waiting events flagged
+(:doc:`trigger`) in the same way as for a move. At the error rates of
+normal operation such reports are rare.
 
 Relock figure
 -------------
@@ -353,6 +394,6 @@ Reset
 
 ``i_rst_n`` is the periphery reset. In reset every output is low, every
 counter is zero, the decoder is unlocked, every hunter is without an
-anchor and the kinds of the slip report are clear. The first nibble after reset is nibble 0 of the decoder's count.
+anchor and the kinds and the suspect mark of the slip report are clear. The first nibble after reset is nibble 0 of the decoder's count.
 Lock needs two syncs after reset, so no command acts in the first sync
 interval.

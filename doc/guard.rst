@@ -29,7 +29,7 @@ i_cfg           in   cfg_t                   global registers
 i_sync          in   bx_cmd_t                sync symbol with the count of its first nibble
 i_bcr           in   bx_cmd_t                BCR symbol with the count of its first nibble
 i_evq_ovf_err   in   logic                   a trigger found the event queue full (pulse)
-i_cmd_slip      in   cmd_slip_t              move or loss of the command lock with its report
+i_cmd_slip      in   cmd_slip_t              slip report of the command decoder
 i_cnt_clear     in   logic                   clear every counter (pulse)
 o_bc            out  bc_guard_t              guard broadcast to the matrix
 o_xflags        out  xflags_t                storm and drop flags of one crossing

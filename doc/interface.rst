@@ -159,10 +159,15 @@ the last good sync and that move or loss may have been misaligned windows
 (:doc:`command`). Every move and loss therefore sends a CMD_SLIP error block
 with the crossing count of the last good sync, the crossings from it to the
 declaration and the kinds of command that acted in between
-(:doc:`link_format`). In the TRIG build, every event of a trigger accepted
-in that interval whose end item has not yet been built carries the cmd_slip
-flag. Events of the interval that have already left, and the empty events
-of rejected triggers, are reported by the error block alone.
+(:doc:`link_format`). A slip and a slip back within one sync interval leave
+the lock in place. When such an interval held an invalid symbol and a
+command acted in it, the decoder sends a CMD_SLIP block with the held bit
+set at the next sync. A bit error marks the interval in the same way, so at
+a bit-error rate of 1e-4 about 5 % of the intervals with a command are
+reported. In the TRIG build, every event of a trigger accepted in a reported
+interval whose end item has not yet been built carries the cmd_slip flag.
+Events of the interval that have already left, and the empty events of
+rejected triggers, are reported by the error block alone.
 
 Lanes
 -----

@@ -238,11 +238,13 @@ CMD_SLIP     35:20        crossing count of the last good sync
              7            a BCR acted in the interval
              6            an ECR acted in the interval
              5            a register frame acted in the interval
+             4            1 when the lock held at the sync but the
+                          interval held an invalid symbol
 ===========  ===========  ===========================================
 
 A region whose flag kind is BOTH is reported with kind HOT. The CMD_SLIP
-fields are the ``first``, ``span``, ``loss`` and ``acted`` fields of the
-decoder's slip report (:doc:`command`).
+fields are the ``first``, ``span``, ``loss``, ``acted`` and ``held`` fields
+of the decoder's slip report (:doc:`command`).
 
 Reset
 =====

@@ -340,7 +340,8 @@ Data outcomes
   which no sweep can reach.
 - After a nibble slip, events that leave before the lock moves carry no
   cmd_slip flag and rely on the CMD_SLIP error block. A slip and a slip back
-  within one sync interval are not reported.
+  within one sync interval are reported only when a misaligned window was an
+  invalid symbol and a command acted in the interval.
 - With the error queue full, an EVQ_OVF block is dropped and only an
   ERRQ_OVF block reports the loss.
 - The STREAM periphery reset outcome is shown only for resets of 8 or more

@@ -41,7 +41,8 @@ i_abort            in   logic                          abort request, pulse
 i_abort_seq        in   [SEQ_W-1:0]                    sweep the abort is meant for
 i_cnt_clear        in   logic                          clear every counter
 i_cmd_anchor       in   logic                          good sync of the command decoder, pulse
-i_cmd_slip         in   logic                          move or loss of the command lock, pulse
+i_cmd_slip         in   logic                          slip report of the command decoder, pulse
+i_cmd_held         in   logic                          the slip report is of a held lock, with ``i_cmd_slip``
 o_bc               out  bc_trig_t                      broadcast, changes only at the end of a bx_stb cycle
 o_sweep            out  sweep_desc_t                   sweep descriptor, ``start`` is a pulse
 o_evq              out  evq_entry_t                    event queue head
@@ -310,7 +311,7 @@ Command slips
 -------------
 
 The cmd_slip flag marks the tags whose trigger symbol may have been a
-misaligned window (:doc:`command`). The unit keeps the set of tags
+misaligned window (:doc:`command`). The unit keeps the open set of tags
 accepted since the last ``i_cmd_anchor`` or ``i_cmd_slip`` pulse, or since
 reset. A pulse of ``i_cmd_slip`` in cycle N sets cmd_slip on every tag of
 that set and empties the set, and ``o_tag_flags`` shows the flag from cycle
@@ -320,12 +321,21 @@ being taken in cycle N, gets cmd_slip at its allocation and does not join
 the set. A tag of a set that has already been freed is not affected, and
 its next allocation clears the flag as usual.
 
+A held lock is reported one crossing after the sync that ends its interval,
+and that sync has already emptied the open set. A pulse of ``i_cmd_anchor``
+therefore keeps the tags of the open set as the closed set, and a pulse of
+``i_cmd_slip`` with ``i_cmd_held`` high marks the closed set as well as the
+open one. Every ``i_cmd_slip`` pulse empties the closed set, and a tag that
+is allocated again leaves it. A move or a loss never marks the closed set.
+
 Neither pulse comes in the cycle of ``i_trig.valid``. ``i_cmd_anchor``
 never comes while a symbol is being taken, because the decoder gives the
 outputs of successive symbols at its alignment 40 cycles apart and a symbol
 is taken in at most 14 cycles. A slip can be declared one crossing after
-a trigger symbol, so ``i_cmd_slip`` can come while a symbol is taken. Rejected
-triggers take no tag, so their empty events are never marked.
+a trigger symbol, so ``i_cmd_slip`` can come while a symbol is taken. A held
+lock report comes 50 cycles after the last symbol at the alignment, so no
+symbol is being taken then. Rejected triggers take no tag, so their empty
+events are never marked.
 
 Counters
 ========
