@@ -246,7 +246,9 @@ slot in between was missed. The ``acted`` field holds the kinds that acted
 up to the slot. The slot sync raises ``o_anchor`` one nibble before the
 report and becomes the last good sync as usual, and the kinds and the
 suspect mark are cleared for the interval that it opens. A move or a loss
-clears the suspect mark as well, and its ``held`` bit is always 0.
+clears the suspect mark as well, and its ``held`` bit is always 0. A held
+lock report is not counted in ``lock_loss`` and does not discard a register
+frame in progress.
 
 A suspect interval in which no command acted sends nothing. Its misaligned
 windows could only have been lost as invalid symbols, which ``invalid_sym``

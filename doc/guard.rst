@@ -212,7 +212,8 @@ block and the counters. A run is about 3,100 crossings. Every run contains
 storms, crossings one below and at the threshold, BCID slips, a stall of
 the queue that loses blocks, a counter clear, a reset in mid-traffic and
 slip reports with random fields 128 to 700 crossings apart, each expected as
-a CMD_SLIP block. A run fails if it sees no slip report, no BCID error, no
+a CMD_SLIP block. A run fails if it sees no slip report, no report with
+the held bit and none without it, no BCID error, no
 storm while the detector is on, or no budget exhaustion while
 AUTOMASK_BUDGET is not 0. The results of the seeds are listed below.
 

@@ -105,9 +105,11 @@ module erc_cmd
   logic       lock_event;
   logic       lock_loss;
   logic       lock_back;
+  logic       lock_hold;
   logic       anchor;
   logic       at_lock;
   logic       act;
+  logic       invalid_now;
   logic       drop;
   logic       action_kind;
 
@@ -122,12 +124,14 @@ module erc_cmd
       .o_event    (lock_event),
       .o_loss     (lock_loss),
       .o_back     (lock_back),
+      .o_hold     (lock_hold),
       .o_anchor   (anchor)
   );
 
   assign at_lock     = s2_valid_r && (s2_phase_r == lock_phase);
   assign act         = at_lock && locked && !lock_event;
   assign action_kind = !(s2_kind_r inside {SYM_INVALID, SYM_IDLE, SYM_SYNC});
+  assign invalid_now = act && (s2_kind_r == SYM_INVALID);
   assign drop        = at_lock && !locked && action_kind;
 
   logic frame_crc_err;
@@ -189,6 +193,13 @@ module erc_cmd
   logic       [BX_W-1:0] anchor_bx_r;
   cmd_acted_t            acted_r;
   cmd_acted_t            acted_now;
+  cmd_acted_t            acted_all;
+  logic                  suspect_r;
+  logic                  held_pend_r;
+  logic       [BX_W-1:0] held_first_r;
+  cmd_acted_t            held_acted_r;
+  logic                  held;
+  logic       [BX_W-1:0] report_first;
   logic       [BX_W-1:0] span_full;
   logic                  anchor_r;
   cmd_slip_t             slip_r;
@@ -199,7 +210,36 @@ module erc_cmd
   assign acted_now.ecr       = act && (s2_kind_r == SYM_ECR);
   assign acted_now.reg_frame = o_reg.valid;
 
-  assign span_full           = s2_bx_r - anchor_bx_r;
+  assign acted_all           = acted_r | acted_now;
+
+  // A held lock is judged one nibble after its slot sync, which has already
+  // restarted the interval, so the closing interval is kept for the report.
+  assign held                = lock_hold && held_pend_r;
+  assign report_first        = held ? held_first_r : anchor_bx_r;
+  assign span_full           = s2_bx_r - report_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      suspect_r    <= 1'b0;
+      held_pend_r  <= 1'b0;
+      held_first_r <= '0;
+      held_acted_r <= '0;
+    end else begin
+      if (anchor || lock_event) begin
+        suspect_r <= 1'b0;
+      end else if (invalid_now) begin
+        suspect_r <= 1'b1;
+      end
+
+      if (anchor) begin
+        held_pend_r  <= locked && (suspect_r || invalid_now) && (acted_all != '0);
+        held_first_r <= anchor_bx_r;
+        held_acted_r <= acted_all;
+      end else if (s2_valid_r) begin
+        held_pend_r <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,16 +249,17 @@ module erc_cmd
       slip_r      <= '0;
     end else begin
       anchor_r     <= anchor;
-      slip_r.valid <= lock_event;
+      slip_r.valid <= lock_event || held;
       slip_r.loss  <= lock_loss;
-      slip_r.first <= anchor_bx_r;
+      slip_r.held  <= held;
+      slip_r.first <= report_first;
       slip_r.span  <= (span_full > SPAN_MAX) ? SLIP_SPAN_W'(SPAN_MAX) : span_full[SLIP_SPAN_W-1:0];
-      slip_r.acted <= acted_r | acted_now;
+      slip_r.acted <= held ? held_acted_r : acted_all;
 
       if (anchor || lock_event) begin
         acted_r <= '0;
       end else begin
-        acted_r <= acted_r | acted_now;
+        acted_r <= acted_all;
       end
 
       // The sync of a move to a - 1 ended two nibbles before this window.
@@ -287,7 +328,7 @@ module erc_cmd
       lock_loss_inc_r <= 1'b0;
       unlocked_inc_r  <= 1'b0;
     end else begin
-      invalid_inc_r   <= act && (s2_kind_r == SYM_INVALID);
+      invalid_inc_r   <= invalid_now;
       lock_loss_inc_r <= lock_event;
       unlocked_inc_r  <= drop;
     end
@@ -340,6 +381,20 @@ module erc_cmd
   // Every slip is reported in the cycle of the command pulses of its window.
   a_slip_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.valid |-> $past(s2_valid_r));
+
+  // A held lock is reported only where the slot kept the lock, and only for
+  // an interval in which a command acted.
+  a_held_at_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> lock_hold && locked && !lock_event);
+
+  a_held_not_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.held |-> o_slip.valid && !o_slip.loss);
+
+  a_held_acted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.held |-> o_slip.acted != '0);
+
+  a_held_pend_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_pend_r |-> locked);
 
   a_slip_no_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.valid |-> !(o_trig.valid || o_bcr.valid || o_ecr.valid || o_sync.valid));

@@ -15,6 +15,7 @@ module erc_cmd_align
     output logic       o_event,
     output logic       o_loss,
     output logic       o_back,
+    output logic       o_hold,
     output logic       o_anchor
 );
 
@@ -178,6 +179,7 @@ module erc_cmd_align
   assign o_event  = event_nxt;
   assign o_loss   = event_nxt && !locked_nxt;
   assign o_back   = back_nxt;
+  assign o_hold   = i_step && judge_r && slot_seen_r;
 
   // Good syncs that keep or start a lock; a move is its own anchor
   assign o_anchor = i_step && i_sync_like && ((locked_r && at_slot) || (!locked_r && confirm));
@@ -208,6 +210,9 @@ module erc_cmd_align
 
   a_anchor_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_anchor |-> !event_nxt);
+
+  a_hold_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> !event_nxt && locked_nxt);
 
   a_back_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_back || o_loss) |-> event_nxt);

@@ -188,7 +188,7 @@ module erc_guard_err
       bcid_spec_r <= {i_bcid_expected, i_bcid_seen, 22'd0};
     end
     if (i_slip.valid) begin
-      slip_spec_r <= {i_slip.first, i_slip.span, i_slip.loss, i_slip.acted, 5'd0};
+      slip_spec_r <= {i_slip.first, i_slip.span, i_slip.loss, i_slip.acted, i_slip.held, 4'd0};
     end
   end
 

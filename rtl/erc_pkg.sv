@@ -389,8 +389,8 @@ package erc_pkg;
     logic [31:0]       data;
   } reg_req_t;
 
-  // Move or loss of the command lock, with the interval since the last good
-  // sync and the kinds of command that acted in it
+  // Move, loss or held lock of the command decoder, with the interval since
+  // the last good sync and the kinds of command that acted in it
   localparam int unsigned SLIP_SPAN_W = 9;
 
   typedef struct packed {
@@ -404,6 +404,7 @@ package erc_pkg;
   typedef struct packed {
     logic                    valid;
     logic                    loss;
+    logic                    held;
     logic [BX_W-1:0]         first;
     logic [SLIP_SPAN_W-1:0]  span;
     cmd_acted_t              acted;

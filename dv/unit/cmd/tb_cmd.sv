@@ -55,6 +55,7 @@ module tb_cmd;
     bit          anchor;
     bit          slip;
     bit          slip_loss;
+    bit          slip_held;
     logic [15:0] slip_first;
     logic [8:0]  slip_span;
     logic [4:0]  slip_acted;
@@ -241,6 +242,10 @@ module tb_cmd;
   logic [15:0] m_cal_pending;
   logic [15:0] m_anchor_bx;
   logic [ 4:0] m_acted;
+  bit          m_suspect;
+  bit          m_held_pend;
+  logic [15:0] m_held_first;
+  logic [ 4:0] m_held_acted;
   int          m_confirm_moves;
 
   task automatic model_reset();
@@ -258,6 +263,10 @@ module tb_cmd;
     m_cal_pending  = '0;
     m_anchor_bx    = '0;
     m_acted        = '0;
+    m_suspect      = 0;
+    m_held_pend    = 0;
+    m_held_first   = '0;
+    m_held_acted   = '0;
     for (int a = 0; a < 4; a++) begin
       m_symbols[a]      = 0;
       m_anchor_valid[a] = 0;
@@ -284,10 +293,12 @@ module tb_cmd;
     logic  [ 9:0] payload;
     int           distance;
     bit           back;
+    bit           hold;
     logic  [15:0] span;
 
     rec      = '{default: 0};
     back     = 0;
+    hold     = 0;
     m_window = {m_window[11:0], nib};
     align    = m_count % 4;
     m_count++;
@@ -323,6 +334,7 @@ module tb_cmd;
       m_judge = 0;
       if (m_slot_seen) begin
         m_miss = 0;
+        hold   = 1;
       end else if (m_early) begin
         model_move((m_phase + 3) % 4, rec);
         back = 1;
@@ -358,6 +370,25 @@ module tb_cmd;
       m_acted        = '0;
       if (m_locked) m_anchor_bx = back ? rec.bx - 16'd2 : rec.bx;
     end
+
+    // held lock: the interval closed by this slot sync is judged at the next
+    // nibble, and the slot window itself belongs to that interval
+    if (hold && m_held_pend) begin
+      span           = rec.bx - m_held_first;
+      rec.slip       = 1;
+      rec.slip_held  = 1;
+      rec.slip_first = m_held_first;
+      rec.slip_span  = (span > 16'd511) ? 9'd511 : span[8:0];
+      rec.slip_acted = m_held_acted;
+    end
+    m_held_pend = 0;
+    if (rec.anchor && was_locked) begin
+      m_held_pend  = (m_suspect || kind == K_INV) && (m_acted != 0);
+      m_held_first = m_anchor_bx;
+      m_held_acted = m_acted;
+    end
+    if (rec.anchor || rec.inc_loss) m_suspect = 0;
+
     if (rec.anchor) begin
       m_anchor_bx = rec.bx;
       m_acted     = '0;
@@ -384,6 +415,7 @@ module tb_cmd;
       case (kind)
         K_INV: begin
           rec.inc_invalid = 1;
+          if (!rec.anchor) m_suspect = 1;
           if (m_open) rec.inc_malformed = 1;
           m_open = 0;
         end
@@ -778,6 +810,8 @@ module tb_cmd;
   int      slip_reports;
   int      slip_losses;
   int      slip_triggers;
+  int      held_reports;
+  int      held_triggers;
   longint  clear_at;
   longint  clear_check_at;
   bit      clear_with_invalid;
@@ -804,12 +838,18 @@ module tb_cmd;
     if (!valid) return;
     if (rec.slip) begin
       expect_eq("o_slip.loss", slip.loss, rec.slip_loss);
+      expect_eq("o_slip.held", slip.held, rec.slip_held);
       expect_eq("o_slip.first", slip.first, rec.slip_first);
       expect_eq("o_slip.span", slip.span, rec.slip_span);
       expect_eq("o_slip.acted", slip.acted, rec.slip_acted);
-      slip_reports++;
-      slip_losses += rec.slip_loss;
-      if (rec.slip_acted[4]) slip_triggers++;
+      if (rec.slip_held) begin
+        held_reports++;
+        if (rec.slip_acted[4]) held_triggers++;
+      end else begin
+        slip_reports++;
+        slip_losses += rec.slip_loss;
+        if (rec.slip_acted[4]) slip_triggers++;
+      end
     end
     if (rec.trig) begin
       expect_eq("o_trig.pattern", trig.pattern, rec.pattern);
@@ -1025,6 +1065,131 @@ module tb_cmd;
     while (crossing < target) @(posedge clk);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Slip and slip back within one sync interval
+  // ---------------------------------------------------------------------------
+  cmd_slip_t seen_slip;
+  int        seen_slips;
+  trig_cmd_t seen_trig;
+  int        seen_trigs;
+  int        seen_anchors;
+
+  always @(posedge clk) begin
+    if (running && !in_reset) begin
+      if (slip.valid) begin
+        seen_slip = slip;
+        seen_slips++;
+      end
+      if (trig.valid) begin
+        seen_trig = trig;
+        seen_trigs++;
+      end
+      seen_anchors += anchor;
+    end
+  end
+
+  // Trigger codeword A whose last three nibbles and the first nibble of IDLE
+  // form another trigger codeword, so the window after a lost first nibble of
+  // A acts as a trigger.
+  task automatic pick_shifted_trigger(output logic [15:0] picked);
+    logic [15:0] found[$];
+    logic [15:0] word;
+    for (int d = 0; d < 1024; d++) begin
+      word = encode({1'b1, 10'(d)});
+      if (kind_tab[word] == K_TRIG && kind_tab[{word[11:0], IDLE[15:12]}] == K_TRIG) begin
+        found.push_back(word);
+      end
+    end
+    if (found.size() == 0) fail("no trigger codeword gives a trigger one nibble later");
+    picked = found[$urandom_range(0, found.size() - 1)];
+  endtask
+
+  // One interval of IDLE in which the first nibble of symbol drop_at is lost
+  // and the last nibble before symbol back_at is repeated, so the lock is back
+  // in place at the next sync. With a trigger, symbol drop_at is the trigger
+  // codeword A and its misaligned window acts.
+  task automatic slip_and_back(input bit with_trigger);
+    int          drop_at;
+    int          back_at;
+    logic [15:0] word;
+    logic [15:0] trig_word;
+    logic [15:0] acting;
+    longint      sync_first;
+    int          slips_before;
+    int          trigs_before;
+    int          anchors_before;
+    int          invalid_before;
+    int          loss_before;
+    int          invalid_windows;
+    record_t     none;
+    string       name;
+
+    name = with_trigger ? "slip back with a trigger" : "slip back without a command";
+    none = '{default: 0};
+    while (frame_q.size() > 0) @(posedge clk);
+    while (sym_index % SYMBOLS_PER_SYNC != 1) @(posedge clk);
+    while (tx_q.size() > 0) @(posedge clk);
+    if (sym_index % SYMBOLS_PER_SYNC != 1) fail($sformatf("%s: sender passed the sync", name));
+    sync_first = sent_nibbles - 4;
+
+    drop_at   = $urandom_range(2, 12);
+    back_at   = drop_at + $urandom_range(3, 15);
+    trig_word = IDLE;
+    if (with_trigger) pick_shifted_trigger(trig_word);
+    acting    = {trig_word[11:0], IDLE[15:12]};
+    if (kind_tab[{IDLE[11:0], IDLE[15:12]}] != K_INV || kind_tab[{IDLE[11:0], IDLE[3:0]}] != K_INV) begin
+      fail($sformatf("%s: misaligned IDLE windows are codewords", name));
+    end
+
+    for (int k = 1; k < SYMBOLS_PER_SYNC; k++) begin
+      word = (k == drop_at) ? trig_word : IDLE;
+      if (k == back_at) begin
+        tx_q.push_back('{value: IDLE[3:0], last: 0, symbol: sym_index});
+        sent_nibbles++;
+      end
+      for (int n = (k == drop_at) ? 1 : 0; n < 4; n++) begin
+        tx_q.push_back('{value: word[15-4*n-:4], last: (n == 3), symbol: sym_index});
+        sent_nibbles++;
+      end
+      sym_index++;
+    end
+    push_symbol(SYNC, 0, none);
+    push_symbol(IDLE, 0, none);
+    push_symbol(IDLE, 0, none);
+
+    // the report of the previous interval is judged at the first nibble
+    wait_crossings(2);
+    slips_before   = seen_slips;
+    trigs_before   = seen_trigs;
+    anchors_before = seen_anchors;
+    invalid_before = stat.invalid_sym;
+    loss_before    = stat.lock_loss;
+
+    // the two IDLE after the sync keep the sender's own traffic out of the check
+    while (tx_q.size() > 0) @(posedge clk);
+    wait_crossings(2);
+    invalid_windows = back_at - drop_at - (with_trigger ? 1 : 0);
+    expect_eq({name, ": locked"}, stat.locked, 1);
+    expect_eq({name, ": no move or loss"}, stat.lock_loss - loss_before, 0);
+    expect_eq({name, ": invalid windows"}, stat.invalid_sym - invalid_before, invalid_windows);
+    expect_eq({name, ": anchor at the sync"}, seen_anchors - anchors_before, 1);
+    expect_eq({name, ": triggers"}, seen_trigs - trigs_before, with_trigger ? 1 : 0);
+    if (with_trigger) begin
+      expect_eq({name, ": trigger pattern"}, seen_trig.pattern, acting[14:11]);
+      expect_eq({name, ": trigger id"}, seen_trig.id, acting[10:5]);
+      expect_eq({name, ": one report"}, seen_slips - slips_before, 1);
+      expect_eq({name, ": held"}, seen_slip.held, 1);
+      expect_eq({name, ": loss"}, seen_slip.loss, 0);
+      expect_eq({name, ": first"}, seen_slip.first, 16'(bx_base + 16'(sync_first)));
+      expect_eq({name, ": span"}, seen_slip.span, INTERVAL + 1);
+      expect_eq({name, ": acted"}, seen_slip.acted, 5'b10000);
+    end else begin
+      expect_eq({name, ": no report"}, seen_slips - slips_before, 0);
+    end
+    $display("%s: nibble lost at symbol %0d, repeated before symbol %0d, %0d invalid windows",
+             name, drop_at, back_at, invalid_windows);
+  endtask
+
   initial begin
     int lead;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1182,6 +1347,10 @@ module tb_cmd;
     wait_crossings(2 * INTERVAL);
     expect_eq("after reset: locked again", stat.locked, 1);
 
+    // slip and slip back inside one interval, with and without an action
+    slip_and_back(1'b1);
+    slip_and_back(1'b0);
+
     // noisy run with bursts and slips
     noisy      = 1;
     next_event = decoder_nibbles + 600;
@@ -1203,9 +1372,12 @@ module tb_cmd;
     $display("misaligned lock outside slips: %0d crossings", misaligned_crossings);
     $display("slip reports: %0d, %0d of them losses, %0d with a trigger in the interval",
              slip_reports, slip_losses, slip_triggers);
+    $display("held lock reports: %0d, %0d with a trigger in the interval", held_reports,
+             held_triggers);
     if (slip_reports == slip_losses || slip_losses == 0 || slip_triggers == 0) begin
       fail("slip reports miss a move, a loss or a trigger in the interval");
     end
+    if (held_triggers == 0) fail("no held lock report with a trigger in the interval");
     if (clear_checks != 1) fail("clear with increment was not exercised");
     if (checks == 0) fail("no checks");
     $display("PASS tb_cmd seed %0d: %0d checks, %0d commands", seed, checks, n_cmd);

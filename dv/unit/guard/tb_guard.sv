@@ -109,6 +109,7 @@ module tb_guard;
   int unsigned n_storm_starts;
   int unsigned n_bcid;
   int unsigned n_slip;
+  int unsigned n_slip_held;
   int unsigned n_budget;
   int unsigned n_status;
   int unsigned n_lost;
@@ -583,9 +584,20 @@ module tb_guard;
         m_evq++;
       end
       if (cmd_slip.valid) begin
-        expect_err(ERR_CMD_SLIP, {cmd_slip.first, cmd_slip.span, cmd_slip.loss, cmd_slip.acted, 5'd0
-                   });
+        logic [35:0] slip_spec;
+        slip_spec        = '0;
+        slip_spec[35:20] = cmd_slip.first;
+        slip_spec[19:11] = cmd_slip.span;
+        slip_spec[10]    = cmd_slip.loss;
+        slip_spec[9]     = cmd_slip.acted.trig;
+        slip_spec[8]     = cmd_slip.acted.cal;
+        slip_spec[7]     = cmd_slip.acted.bcr;
+        slip_spec[6]     = cmd_slip.acted.ecr;
+        slip_spec[5]     = cmd_slip.acted.reg_frame;
+        slip_spec[4]     = cmd_slip.held;
+        expect_err(ERR_CMD_SLIP, slip_spec);
         n_slip++;
+        n_slip_held += cmd_slip.held;
       end
       if (bcr.valid) begin
         m_have_bcr  = 1'b1;
@@ -881,6 +893,7 @@ module tb_guard;
     n_storm_starts = 0;
     n_bcid = 0;
     n_slip = 0;
+    n_slip_held = 0;
     n_budget = 0;
     n_status = 0;
     n_lost = 0;
@@ -955,10 +968,11 @@ module tb_guard;
     drain_blocks("after reset");
 
     $display(
-        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d budget %0d status %0d lost %0d",
-        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_budget, n_status,
-        n_lost);
+        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d held %0d budget %0d status %0d lost %0d",
+        xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_slip_held, n_budget,
+        n_status, n_lost);
     if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0 || n_slip == 0
+        || n_slip_held == 0 || n_slip_held == n_slip
         || (cfg.automask_budget != 0 && n_budget == 0)
         || (cfg.storm_thr != 0 && n_storm_starts == 0)) begin
       fail("too little checked");
