@@ -384,8 +384,11 @@ phase of the crossing, and fail unless the first sweep of a tag that follows
 an aborted tag has started at each of the 10 phases. Every run raises ``i_cmd_anchor`` in every
 32nd symbol slot and ``i_cmd_slip`` in about one crossing in 500, often one
 crossing after a trigger symbol, and checks the cmd_slip flag of every freed
-tag. A run fails unless it sees a slip while a symbol is being taken, a
-flagged tag and a tag in flight that a slip spares.
+tag. One crossing after half of the anchors, chosen by a generator of their
+own, it raises ``i_cmd_slip`` with ``i_cmd_held``. A run fails unless it
+sees a slip while a symbol is being taken, a flagged tag, a tag in flight
+that a slip spares, a held lock report and a tag in flight that such a
+report marks.
 
 The unit test runs are listed below. Every run passed with assertions on
 and random initial state. On a copy of erc_trig that sends each flush in one

@@ -31,6 +31,7 @@ module erc_periph
   output bx_cmd_t                      o_ecr,
   output logic                         o_cmd_anchor,
   output logic                         o_cmd_slip,
+  output logic                         o_cmd_held,
   output cfg_t                         o_cfg,
   output logic                         o_cnt_clear,
   output pcfg_req_t                    o_pcfg,
@@ -182,6 +183,7 @@ module erc_periph
   );
 
   assign o_cmd_slip = cmd_slip.valid;
+  assign o_cmd_held = cmd_slip.held;
 
   erc_cfg u_cfg (
     .i_clk        (i_clk_per),

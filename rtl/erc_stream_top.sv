@@ -40,6 +40,7 @@ module erc_stream_top
   bx_cmd_t                ecr;
   logic                   cmd_anchor;
   logic                   cmd_slip;
+  logic                   cmd_held;
   /* verilator lint_on UNUSEDSIGNAL */
   bx_cmd_t                bcr;
   // The end-of-column FIFOs read only the column limit.
@@ -79,6 +80,7 @@ module erc_stream_top
     .o_ecr         (ecr),
     .o_cmd_anchor  (cmd_anchor),
     .o_cmd_slip    (cmd_slip),
+    .o_cmd_held    (cmd_held),
     .o_cfg         (cfg),
     .o_cnt_clear   (cnt_clear),
     .o_pcfg        (pcfg),

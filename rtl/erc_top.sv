@@ -40,6 +40,7 @@ module erc_top
   bx_cmd_t                ecr;
   logic                   cmd_anchor;
   logic                   cmd_slip;
+  logic                   cmd_held;
   cfg_t                   cfg;
   logic                   cnt_clear;
   pcfg_req_t              pcfg;
@@ -76,6 +77,7 @@ module erc_top
     .o_ecr         (ecr),
     .o_cmd_anchor  (cmd_anchor),
     .o_cmd_slip    (cmd_slip),
+    .o_cmd_held    (cmd_held),
     .o_cfg         (cfg),
     .o_cnt_clear   (cnt_clear),
     .o_pcfg        (pcfg),
@@ -228,6 +230,7 @@ module erc_top
     .i_cnt_clear    (cnt_clear),
     .i_cmd_anchor   (cmd_anchor),
     .i_cmd_slip     (cmd_slip),
+    .i_cmd_held     (cmd_held),
     .o_bc           (bc_trig),
     .o_sweep        (sweep),
     .o_evq          (evq),

@@ -10,6 +10,7 @@ module erc_trig_slip #(
     input  logic                i_rst_n,
     input  logic                i_anchor,
     input  logic                i_slip,
+    input  logic                i_held,
     input  logic                i_sym_start,
     input  logic                i_sym_busy,
     input  logic                i_accept,
@@ -22,6 +23,7 @@ module erc_trig_slip #(
   // Tags since the last good sync
   // ---------------------------------------------------------------------------
   logic [TAGS-1:0] since_r;
+  logic [TAGS-1:0] closed_r;
   logic [TAGS-1:0] mark_r;
   logic            sym_slip_r;
   logic            mark_now;
@@ -40,21 +42,30 @@ module erc_trig_slip #(
     end
   end
 
+  // A held lock is reported one crossing after the sync that closed its
+  // interval, so the tags of that interval are kept until the next report.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      since_r <= '0;
-      mark_r  <= '0;
+      since_r  <= '0;
+      closed_r <= '0;
+      mark_r   <= '0;
     end else begin
       if (i_slip) begin
-        mark_r <= mark_r | since_r;
+        mark_r <= mark_r | since_r | (i_held ? closed_r : '0);
       end
       if (i_slip || i_anchor) begin
         since_r <= '0;
       end
+      if (i_slip) begin
+        closed_r <= '0;
+      end else if (i_anchor) begin
+        closed_r <= since_r;
+      end
 
       if (i_accept) begin
-        mark_r[i_tag]  <= mark_now;
-        since_r[i_tag] <= !mark_now;
+        mark_r[i_tag]   <= mark_now;
+        since_r[i_tag]  <= !mark_now;
+        closed_r[i_tag] <= 1'b0;
       end
     end
   end
@@ -68,6 +79,7 @@ module erc_trig_slip #(
   always_ff @(posedge i_clk) begin
     if (i_rst_n && $past(i_rst_n)) begin
       assert ((since_r & mark_r) == '0);
+      assert ((closed_r & (mark_r | since_r)) == '0);
     end
   end
 `endif
@@ -82,12 +94,22 @@ module erc_trig_slip #(
   a_slip_not_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slip |-> !i_sym_start);
 
+  a_held_with_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_held |-> i_slip);
+
+  // The decoder reports a held lock one crossing after the sync at its slot.
+  a_held_between_symbols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_held |-> !i_sym_busy);
+
   a_accept_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> i_sym_busy);
 
   // A tag is either waiting in the current interval or already marked.
   a_since_unmarked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (since_r & mark_r) == '0);
+
+  a_closed_unmarked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (closed_r & (mark_r | since_r)) == '0);
 `endif
 
 endmodule

@@ -23,7 +23,8 @@ module trig_accept
   input logic      [SEQ_W-1:0] i_abort_seq,
   input logic                  i_cnt_clear,
   input logic                  i_cmd_anchor,
-  input logic                  i_cmd_slip
+  input logic                  i_cmd_slip,
+  input logic                  i_cmd_held
 );
 
   localparam int unsigned SYMBOL_GAP = 16;
@@ -59,6 +60,7 @@ module trig_accept
     .i_cnt_clear  (i_cnt_clear),
     .i_cmd_anchor (i_cmd_anchor),
     .i_cmd_slip   (i_cmd_slip),
+    .i_cmd_held   (i_cmd_held),
     .o_bc         (bc),
     .o_sweep      (sweep),
     .o_evq        (evq),

@@ -44,6 +44,7 @@ module tb_trig_env
   logic                               cnt_clear;
   logic                               cmd_anchor;
   logic                               cmd_slip;
+  logic                               cmd_held;
   bc_trig_t                           bc;
   sweep_desc_t                        sweep;
   evq_entry_t                         evq;
@@ -75,6 +76,7 @@ module tb_trig_env
     .i_cnt_clear  (cnt_clear),
     .i_cmd_anchor (cmd_anchor),
     .i_cmd_slip   (cmd_slip),
+    .i_cmd_held   (cmd_held),
     .o_bc         (bc),
     .o_sweep      (sweep),
     .o_evq        (evq),
@@ -127,6 +129,11 @@ module tb_trig_env
   int unsigned n_slip_busy;
   int unsigned n_slip_flagged;
   int unsigned n_slip_spared;
+  int unsigned n_held;
+  int unsigned n_held_in_flight;
+  // Held reports draw from their own generator, so that the stimulus of the
+  // other checks stays as it was.
+  logic [31:0] held_rng;
   int unsigned n_upsets;
   int unsigned n_restarts;
   int unsigned n_upset_plain;
@@ -170,6 +177,8 @@ module tb_trig_env
   bit         [1:0] xfl             [longint];
   longint           bcr_list        [$];
   int               since_sync      [$];
+  int               since_closed    [$];
+  longint           anchor_c;
 
   int               key_next;
   int               pop_tag_idx;
@@ -251,6 +260,8 @@ module tb_trig_env
     keymap.delete();
     bcr_list.delete();
     since_sync.delete();
+    since_closed.delete();
+    anchor_c        = -1;
     key_next        = 0;
     pop_tag_idx     = 0;
     dec_idx         = 0;
@@ -665,6 +676,7 @@ module tb_trig_env
     trig      = '0;
     cmd_anchor = 1'b0;
     cmd_slip  = 1'b0;
+    cmd_held  = 1'b0;
     bcr       = '0;
     ecr       = '0;
     cfg       = '0;
@@ -700,6 +712,7 @@ module tb_trig_env
     need_full = $test$plusargs("need_full");
     done_skew = $test$plusargs("done_skew");
     void'($urandom(seed));
+    held_rng = 32'(seed) ^ 32'h5EED_4E1D;
     watchdog    = (crossings + 6000) * BX_DIV;
     seg_len     = 1500;
     seg_next    = 0;
@@ -737,6 +750,8 @@ module tb_trig_env
     n_slip_busy     = 0;
     n_slip_flagged  = 0;
     n_slip_spared   = 0;
+    n_held          = 0;
+    n_held_in_flight = 0;
     n_ovf_pulse     = 0;
     n_upsets        = 0;
     n_restarts      = 0;
@@ -886,6 +901,8 @@ module tb_trig_env
 
   task automatic edge_step();
     bit strobe_now;
+    bit slip_roll;
+    bit held_roll;
     cyc++;
     strobe_now = bx_stb;
 
@@ -893,6 +910,7 @@ module tb_trig_env
     trig      <= '0;
     cmd_anchor <= 1'b0;
     cmd_slip  <= 1'b0;
+    cmd_held  <= 1'b0;
     bcr       <= '0;
     ecr       <= '0;
     xflags    <= '0;
@@ -1016,7 +1034,9 @@ module tb_trig_env
       if ((slot_cnt % 32) == 0) begin
         // a good sync of the command decoder
         cmd_anchor <= 1'b1;
+        since_closed = since_sync;
         since_sync.delete();
+        anchor_c = abs_c;
       end else if ((abs_c >= next_bcr) || ((bcr_pct > 0) && ($urandom_range(0, 99) < bcr_pct))) begin
         bcr.valid <= 1'b1;
         bcr.bx    <= BX_W'(abs_c - 3);
@@ -1043,10 +1063,33 @@ module tb_trig_env
       end
     end
 
-    // ---- command slips, often one crossing after a trigger symbol -----------------
-    // Every tag accepted since the last good sync is marked, also those of a
-    // symbol still being taken, and older tags in flight are spared.
-    if ((phase == 3) && ((abs_c % 4) == 1) && traffic && ($urandom_range(0, 999) < 8)) begin
+    // ---- held lock reports, one crossing after a good sync ----------------------
+    // The interval that the sync closed is marked as a whole.
+    slip_roll = (phase == 3) && ((abs_c % 4) == 1) && traffic && ($urandom_range(0, 999) < 8);
+    held_roll = 1'b0;
+    if ((phase == 3) && (abs_c == anchor_c + 1) && traffic) begin
+      held_rng  = held_rng * 32'd1664525 + 32'd1013904223;
+      held_roll = held_rng[31];
+    end
+    if (held_roll) begin
+      cmd_slip <= 1'b1;
+      cmd_held <= 1'b1;
+      n_held++;
+      foreach (since_closed[i]) begin
+        mtags[since_closed[i]].slip = 1;
+        if (since_closed[i] >= free_idx) begin
+          n_held_in_flight++;
+        end
+      end
+      foreach (since_sync[i]) begin
+        mtags[since_sync[i]].slip = 1;
+      end
+      since_closed.delete();
+      since_sync.delete();
+    end else if (slip_roll) begin
+      // ---- command slips, often one crossing after a trigger symbol ---------------
+      // Every tag accepted since the last good sync is marked, also those of a
+      // symbol still being taken, and older tags in flight are spared.
       cmd_slip <= 1'b1;
       n_slips++;
       if (cyc - last_trig_cyc < 14) begin
@@ -1060,6 +1103,7 @@ module tb_trig_env
           n_slip_spared++;
         end
       end
+      since_closed.delete();
       since_sync.delete();
     end
 
@@ -1203,6 +1247,8 @@ module tb_trig_env
     check((n_slip_busy > 0) && (n_slip_flagged > 0) && (n_slip_spared > 0), $sformatf(
           "command slips: %0d during a symbol, %0d tags flagged, %0d spared", n_slip_busy, n_slip_flagged,
           n_slip_spared));
+    check((n_held > 0) && (n_held_in_flight > 0), $sformatf(
+          "held lock reports: %0d, %0d tags in flight marked", n_held, n_held_in_flight));
     if (checks == 0 || n_events == 0) begin
       fail("no checks done");
     end
@@ -1216,6 +1262,7 @@ module tb_trig_env
              n_free_mat_rst);
     $display("command slips %0d, %0d during a symbol, tags flagged %0d, tags in flight spared %0d", n_slips,
              n_slip_busy, n_slip_flagged, n_slip_spared);
+    $display("held lock reports %0d, tags in flight marked %0d", n_held, n_held_in_flight);
     if (done_skew) begin
       $display("first sweeps after an aborted tag %0d", n_after_abort);
     end
