@@ -15,7 +15,7 @@ module M123_M124_equiv
   // ===========================================================================
   // Original and mutants
   // ===========================================================================
-  localparam int unsigned OUT_W = 7;
+  localparam int unsigned OUT_W = 8;
 
   logic [OUT_W-1:0] orig_out;
   logic [OUT_W-1:0] m123_out;
@@ -32,6 +32,7 @@ module M123_M124_equiv
     .o_event    (orig_out[3]),
     .o_loss     (orig_out[4]),
     .o_back     (orig_out[5]),
+    .o_hold     (orig_out[7]),
     .o_anchor   (orig_out[6])
   );
 
@@ -46,6 +47,7 @@ module M123_M124_equiv
     .o_event    (m123_out[3]),
     .o_loss     (m123_out[4]),
     .o_back     (m123_out[5]),
+    .o_hold     (m123_out[7]),
     .o_anchor   (m123_out[6])
   );
 
@@ -60,6 +62,7 @@ module M123_M124_equiv
     .o_event    (m124_out[3]),
     .o_loss     (m124_out[4]),
     .o_back     (m124_out[5]),
+    .o_hold     (m124_out[7]),
     .o_anchor   (m124_out[6])
   );
 
