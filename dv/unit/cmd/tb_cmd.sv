@@ -1104,6 +1104,64 @@ module tb_cmd;
     picked = found[$urandom_range(0, found.size() - 1)];
   endtask
 
+  // Counts taken before an interval is judged
+  typedef struct {
+    int slips;
+    int trigs;
+    int anchors;
+    int invalid;
+    int loss;
+  } counts_t;
+
+  function automatic counts_t take_counts();
+    counts_t counts;
+    counts.slips   = seen_slips;
+    counts.trigs   = seen_trigs;
+    counts.anchors = seen_anchors;
+    counts.invalid = stat.invalid_sym;
+    counts.loss    = stat.lock_loss;
+    return counts;
+  endfunction
+
+  // Waits until the sync that opens an interval has been sent in full.
+  task automatic open_interval(input string name, output longint sync_first);
+    while (frame_q.size() > 0) @(posedge clk);
+    while (sym_index % SYMBOLS_PER_SYNC != 1) @(posedge clk);
+    while (tx_q.size() > 0) @(posedge clk);
+    if (sym_index % SYMBOLS_PER_SYNC != 1) fail($sformatf("%s: sender passed the sync", name));
+    sync_first = sent_nibbles - 4;
+  endtask
+
+  // Sends the closing sync and two IDLE, which keep the sender's own traffic
+  // out of the check, and returns once the closing sync is judged.
+  task automatic close_interval(input string name, input logic [15:0] closing, input int invalid_windows,
+                                output counts_t start);
+    record_t none;
+    none = '{default: 0};
+    push_symbol(closing, 0, none);
+    push_symbol(IDLE, 0, none);
+    push_symbol(IDLE, 0, none);
+
+    // the report of the previous interval is judged at the first nibble
+    wait_crossings(2);
+    start = take_counts();
+    while (tx_q.size() > 0) @(posedge clk);
+    wait_crossings(2);
+    expect_eq({name, ": locked"}, stat.locked, 1);
+    expect_eq({name, ": no move or loss"}, stat.lock_loss - start.loss, 0);
+    expect_eq({name, ": invalid windows"}, stat.invalid_sym - start.invalid, invalid_windows);
+    expect_eq({name, ": anchor at the sync"}, seen_anchors - start.anchors, 1);
+  endtask
+
+  task automatic expect_held(input string name, input counts_t start, input longint sync_first);
+    expect_eq({name, ": one report"}, seen_slips - start.slips, 1);
+    expect_eq({name, ": held"}, seen_slip.held, 1);
+    expect_eq({name, ": loss"}, seen_slip.loss, 0);
+    expect_eq({name, ": first"}, seen_slip.first, 16'(bx_base + 16'(sync_first)));
+    expect_eq({name, ": span"}, seen_slip.span, INTERVAL + 1);
+    expect_eq({name, ": acted"}, seen_slip.acted, 5'b10000);
+  endtask
+
   // One interval of IDLE in which the first nibble of symbol drop_at is lost
   // and the last nibble before symbol back_at is repeated, so the lock is back
   // in place at the next sync. With a trigger, symbol drop_at is the trigger
@@ -1115,28 +1173,18 @@ module tb_cmd;
     logic [15:0] trig_word;
     logic [15:0] acting;
     longint      sync_first;
-    int          slips_before;
-    int          trigs_before;
-    int          anchors_before;
-    int          invalid_before;
-    int          loss_before;
+    counts_t     start;
     int          invalid_windows;
-    record_t     none;
     string       name;
 
     name = with_trigger ? "slip back with a trigger" : "slip back without a command";
-    none = '{default: 0};
-    while (frame_q.size() > 0) @(posedge clk);
-    while (sym_index % SYMBOLS_PER_SYNC != 1) @(posedge clk);
-    while (tx_q.size() > 0) @(posedge clk);
-    if (sym_index % SYMBOLS_PER_SYNC != 1) fail($sformatf("%s: sender passed the sync", name));
-    sync_first = sent_nibbles - 4;
+    open_interval(name, sync_first);
 
     drop_at   = $urandom_range(2, 12);
     back_at   = drop_at + $urandom_range(3, 15);
     trig_word = IDLE;
     if (with_trigger) pick_shifted_trigger(trig_word);
-    acting    = {trig_word[11:0], IDLE[15:12]};
+    acting = {trig_word[11:0], IDLE[15:12]};
     if (kind_tab[{IDLE[11:0], IDLE[15:12]}] != K_INV || kind_tab[{IDLE[11:0], IDLE[3:0]}] != K_INV) begin
       fail($sformatf("%s: misaligned IDLE windows are codewords", name));
     end
@@ -1153,41 +1201,49 @@ module tb_cmd;
       end
       sym_index++;
     end
-    push_symbol(SYNC, 0, none);
-    push_symbol(IDLE, 0, none);
-    push_symbol(IDLE, 0, none);
-
-    // the report of the previous interval is judged at the first nibble
-    wait_crossings(2);
-    slips_before   = seen_slips;
-    trigs_before   = seen_trigs;
-    anchors_before = seen_anchors;
-    invalid_before = stat.invalid_sym;
-    loss_before    = stat.lock_loss;
-
-    // the two IDLE after the sync keep the sender's own traffic out of the check
-    while (tx_q.size() > 0) @(posedge clk);
-    wait_crossings(2);
     invalid_windows = back_at - drop_at - (with_trigger ? 1 : 0);
-    expect_eq({name, ": locked"}, stat.locked, 1);
-    expect_eq({name, ": no move or loss"}, stat.lock_loss - loss_before, 0);
-    expect_eq({name, ": invalid windows"}, stat.invalid_sym - invalid_before, invalid_windows);
-    expect_eq({name, ": anchor at the sync"}, seen_anchors - anchors_before, 1);
-    expect_eq({name, ": triggers"}, seen_trigs - trigs_before, with_trigger ? 1 : 0);
+    close_interval(name, SYNC, invalid_windows, start);
+
+    expect_eq({name, ": triggers"}, seen_trigs - start.trigs, with_trigger ? 1 : 0);
     if (with_trigger) begin
       expect_eq({name, ": trigger pattern"}, seen_trig.pattern, acting[14:11]);
       expect_eq({name, ": trigger id"}, seen_trig.id, acting[10:5]);
-      expect_eq({name, ": one report"}, seen_slips - slips_before, 1);
-      expect_eq({name, ": held"}, seen_slip.held, 1);
-      expect_eq({name, ": loss"}, seen_slip.loss, 0);
-      expect_eq({name, ": first"}, seen_slip.first, 16'(bx_base + 16'(sync_first)));
-      expect_eq({name, ": span"}, seen_slip.span, INTERVAL + 1);
-      expect_eq({name, ": acted"}, seen_slip.acted, 5'b10000);
+      expect_held(name, start, sync_first);
     end else begin
-      expect_eq({name, ": no report"}, seen_slips - slips_before, 0);
+      expect_eq({name, ": no report"}, seen_slips - start.slips, 0);
     end
     $display("%s: nibble lost at symbol %0d, repeated before symbol %0d, %0d invalid windows",
              name, drop_at, back_at, invalid_windows);
+  endtask
+
+  // An aligned interval with one trigger, closed by a sync with one bit
+  // flipped or by an exact sync. The flipped slot window still keeps the
+  // lock, and as an invalid symbol it marks the interval that it closes.
+  task automatic interval_with_trigger(input bit flip_sync, output counts_t start, output longint sync_first);
+    logic    [15:0] closing;
+    int             trig_at;
+    record_t        none;
+
+    none = '{default: 0};
+    open_interval("flipped sync", sync_first);
+    trig_at = $urandom_range(1, SYMBOLS_PER_SYNC - 1);
+    closing = flip_sync ? SYNC ^ (16'h1 << $urandom_range(0, 15)) : SYNC;
+    for (int k = 1; k < SYMBOLS_PER_SYNC; k++) begin
+      push_symbol((k == trig_at) ? encode({1'b1, 4'($urandom_range(1, 15)), 6'($urandom)}) : IDLE, 0, none);
+    end
+    close_interval("flipped sync", closing, flip_sync ? 1 : 0, start);
+    expect_eq("flipped sync: triggers", seen_trigs - start.trigs, 1);
+  endtask
+
+  task automatic flipped_sync();
+    counts_t start;
+    longint  sync_first;
+
+    interval_with_trigger(1'b1, start, sync_first);
+    expect_held("flipped sync", start, sync_first);
+    interval_with_trigger(1'b0, start, sync_first);
+    expect_eq("flipped sync: no report for the next interval", seen_slips - start.slips, 0);
+    $display("flipped sync: held report for the closed interval, none for the next");
   endtask
 
   initial begin
@@ -1350,6 +1406,7 @@ module tb_cmd;
     // slip and slip back inside one interval, with and without an action
     slip_and_back(1'b1);
     slip_and_back(1'b0);
+    flipped_sync();
 
     // noisy run with bursts and slips
     noisy      = 1;
