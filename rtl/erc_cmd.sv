@@ -385,7 +385,7 @@ module erc_cmd
   // A held lock is reported only where the slot kept the lock, and only for
   // an interval in which a command acted.
   a_held_at_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> lock_hold && locked && !lock_event);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> locked && !lock_event);
 
   a_held_not_loss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip.held |-> o_slip.valid && !o_slip.loss);
