@@ -29,7 +29,7 @@ i_cfg           in   cfg_t                   global registers
 i_sync          in   bx_cmd_t                sync symbol with the count of its first nibble
 i_bcr           in   bx_cmd_t                BCR symbol with the count of its first nibble
 i_evq_ovf_err   in   logic                   a trigger found the event queue full (pulse)
-i_cmd_slip      in   cmd_slip_t              move or loss of the command lock with its report
+i_cmd_slip      in   cmd_slip_t              slip report of the command decoder
 i_cnt_clear     in   logic                   clear every counter (pulse)
 o_bc            out  bc_guard_t              guard broadcast to the matrix
 o_xflags        out  xflags_t                storm and drop flags of one crossing
@@ -212,7 +212,8 @@ block and the counters. A run is about 3,100 crossings. Every run contains
 storms, crossings one below and at the threshold, BCID slips, a stall of
 the queue that loses blocks, a counter clear, a reset in mid-traffic and
 slip reports with random fields 128 to 700 crossings apart, each expected as
-a CMD_SLIP block. A run fails if it sees no slip report, no BCID error, no
+a CMD_SLIP block. A run fails if it sees no slip report, no report with
+the held bit and none without it, no BCID error, no
 storm while the detector is on, or no budget exhaustion while
 AUTOMASK_BUDGET is not 0. The results of the seeds are listed below.
 
