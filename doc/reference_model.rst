@@ -136,6 +136,15 @@ Command errors             Predicted. The decoder of the command document runs
                            BCID check of the guard at every sync.
 =========================  =====================================================
 
+The decoder model keeps a suspect mark for the interval of the last good
+sync. Every symbol at the lock alignment that counts in CMD_INVALID sets it,
+an inexact sync at the slot included, and every good sync, move and loss
+clears it. When the slot window is sync-like while the mark is set and a
+command has acted in the interval, the model records a held report at the
+nibble after the slot, with the ``first``, ``span`` and kinds that a move
+at that slot would have. gen.py sends it as a CMD_SLIP block with bit 4 set
+and marks the accepted events of the interval as it does for a move.
+
 Event queue overflow is not modelled, and every case keeps the queue below
 its depth. Status blocks are predicted only in the quiet tail of the
 noisy_stuck case, where every one carries the final counts and their number
@@ -454,6 +463,12 @@ Decoder                                    lock after two syncs with clean
                                            symbols acting, loss at the second
                                            missed sync and relock one interval
                                            later, a lost nibble moving the lock
+HeldLock                                   a held report after a slip and a slip
+                                           back around a trigger, after a single
+                                           bit error or an inexact slot sync in
+                                           an interval with a command, span 257
+                                           after a missed slot, none without a
+                                           command, held clear on a move
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm

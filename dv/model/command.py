@@ -217,6 +217,7 @@ class Decoder:
         self.locks = []
         self.good = None
         self.kinds = set()
+        self.suspect = False
         self.slips = []
 
     def run(self, nibbles, snapshot_at=None):
@@ -248,16 +249,25 @@ class Decoder:
     def _good_sync(self, first):
         self.good = first
         self.kinds = set()
+        self.suspect = False
+
+    def _report(self, edge, loss=False, held=False):
+        """Slip report declared by the window that ends at edge."""
+        declared = edge - 3
+        self.slips.append({"edge": edge, "loss": loss, "held": held, "first": self.good,
+                           "span": min((declared - self.good) % (1 << 16), 511),
+                           "kinds": frozenset(self.kinds)})
+
+    def _invalid(self):
+        self.count["invalid"] += 1
+        self.suspect = True
 
     def _lose(self, edge, moved, sync_first=None):
         """Loss or move declared by the window that ends at edge. A move
         makes its own sync, whose first nibble is sync_first, the last good
         one."""
-        declared = edge - 3
-        self.slips.append({"edge": edge, "loss": not moved, "first": self.good,
-                           "span": min((declared - self.good) % (1 << 16), 511),
-                           "kinds": frozenset(self.kinds)})
-        self._good_sync(declared if sync_first is None else sync_first)
+        self._report(edge, loss=not moved)
+        self._good_sync(edge - 3 if sync_first is None else sync_first)
         self.count["lock_loss"] += 1
         if self.frame is not None:
             self.count["malformed"] += 1
@@ -288,10 +298,14 @@ class Decoder:
         if edge == self.slot_end + 1:
             slot = self.windows[self.slot_end]
             if sync_like(slot):
-                self._good_sync(self.slot_end - 3)
+                # An inexact slot sync counts before the judgement, so it
+                # marks the interval that it ends
                 if slot != SYNC:
-                    self.count["invalid"] += 1
-                else:
+                    self._invalid()
+                if self.suspect and self.kinds:
+                    self._report(edge, held=True)
+                self._good_sync(self.slot_end - 3)
+                if slot == SYNC:
                     self.acted.append((self.slot_end - 3, "sync", None))
                 self.slot_end += SYNC_INTERVAL_NIBBLES
                 self.miss = False
@@ -323,7 +337,7 @@ class Decoder:
         first = edge - 3
         kind = classify(window)
         if kind == "invalid" or (kind == "sync" and window != SYNC) or sync_like(window) and window != SYNC:
-            self.count["invalid"] += 1
+            self._invalid()
             if self.frame is not None:
                 self.count["malformed"] += 1
                 self.frame = None

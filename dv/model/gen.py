@@ -2090,9 +2090,9 @@ def decoded_triggers(b, decoder):
 
 
 def slip_reports(b, decoder):
-    """CMD_SLIP block of every move and loss of the lock, with its time and
-    kind for ordering, and the cmd_slip flag of the accepted events of its
-    interval. An event cannot have been built before its last window
+    """CMD_SLIP block of every slip report (move, loss or held lock), with
+    its time and kind for ordering, and the cmd_slip flag of the accepted
+    events of its interval. An event cannot have been built before its last window
     crossing is decided and swept, at least 8 + 2 W crossings after its
     trigger, so the flag is certain for a trigger that close to the
     declaration and free otherwise, because the event may have left."""
@@ -2103,8 +2103,8 @@ def slip_reports(b, decoder):
         kinds = slip["kinds"]
         value = (ERR_CMD_SLIP << 52 | slip["span"] << 11 | int(slip["loss"]) << 10
                  | ("trig" in kinds) << 9 | ("cal" in kinds) << 8 | ("bcr" in kinds) << 7
-                 | ("ecr" in kinds) << 6 | ("reg" in kinds) << 5)
-        timed.append((slip["edge"], ERR_CMD_SLIP, ("ERR", value, 0xF << 52 | 0x1FF << 11 | 0x3F << 5)))
+                 | ("ecr" in kinds) << 6 | ("reg" in kinds) << 5 | int(slip["held"]) << 4)
+        timed.append((slip["edge"], ERR_CMD_SLIP, ("ERR", value, 0xF << 52 | 0x1FF << 11 | 0x7F << 4)))
 
     def mark(b):
         for trig, event in b.pairs:

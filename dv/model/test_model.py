@@ -84,12 +84,17 @@ class CommandCode(unittest.TestCase):
             self.assertEqual(symbol == command.SYNC, slot % 32 == 0)
 
 
+def symbol_stream(slots):
+    """Nibbles from edge 6, slot 0 at edge 16, with symbols in the given slots."""
+    stream = command.CommandStream(16)
+    for slot, symbol in slots.items():
+        stream.slots[slot] = (symbol, ("test",))
+    return [(e, 0) for e in range(6, 16)] + list(stream.nibble_stream(32 * 12))
+
+
 class Decoder(unittest.TestCase):
     def _stream(self, slots):
-        stream = command.CommandStream(16)
-        for slot, symbol in slots.items():
-            stream.slots[slot] = (symbol, ("test",))
-        return [(e, 0) for e in range(6, 16)] + list(stream.nibble_stream(32 * 12))
+        return symbol_stream(slots)
 
     def test_lock_after_two_syncs_and_clean_symbols(self):
         nibbles = self._stream({100: command.trigger(0x5, 9), 101: command.BCR})
@@ -118,6 +123,96 @@ class Decoder(unittest.TestCase):
         decoder = command.Decoder().run(nibbles)
         self.assertEqual(decoder.count["lock_loss"], 1)
         self.assertEqual(decoder.losses, [])
+
+
+class HeldLock(unittest.TestCase):
+    """Slip reports of an interval whose lock holds at the closing sync. The
+    interval opens with the sync of slot 96 and is judged at slot 128."""
+
+    OPEN  = 16 + 4 * 96
+    JUDGE = 16 + 4 * 128 + 4
+
+    # Trigger(3, 40) with the first nibble of IDLE behind it reads as
+    # trigger(10, 5) one nibble late
+    SENT       = command.trigger(3, 40)
+    MISALIGNED = (10, 5)
+
+    def _nibbles(self, slots, drop=None, repeat=None, flips=()):
+        """Symbol stream with one nibble lost at edge drop, one nibble
+        repeated at edge repeat, and (edge, mask) bit flips."""
+        nibbles = symbol_stream(slots)
+        start = nibbles[0][0]
+        values = [v for _, v in nibbles]
+        for edge, mask in flips:
+            values[edge - start] ^= mask
+        if drop is not None:
+            del values[drop - start]
+            values.append(values[-4])
+        if repeat is not None:
+            values.insert(repeat - start, values[repeat - start])
+            del values[-1]
+        return [(start + i, v) for i, v in enumerate(values)]
+
+    def _held(self, decoder):
+        return [s for s in decoder.slips if s["held"]]
+
+    def test_slip_and_slip_back_around_a_trigger_give_one_held_report(self):
+        nibbles = self._nibbles({110: self.SENT}, drop=16 + 4 * 100 + 1, repeat=16 + 4 * 120 + 1)
+        decoder = command.Decoder().run(nibbles)
+        triggers = [detail for _, kind, detail in decoder.acted if kind == "trigger"]
+        self.assertEqual(triggers, [self.MISALIGNED])
+        self.assertEqual(decoder.count["lock_loss"], 0)
+        self.assertGreater(decoder.count["invalid"], 0)
+        self.assertEqual(len(decoder.slips), 1)
+        slip = decoder.slips[0]
+        self.assertEqual((slip["held"], slip["loss"]), (True, False))
+        self.assertEqual((slip["edge"], slip["first"], slip["span"]), (self.JUDGE, self.OPEN, 129))
+        self.assertEqual(slip["kinds"], {"trig"})
+
+    def test_slip_and_slip_back_without_a_command_give_no_report(self):
+        nibbles = self._nibbles({}, drop=16 + 4 * 100 + 1, repeat=16 + 4 * 120 + 1)
+        decoder = command.Decoder().run(nibbles)
+        self.assertGreater(decoder.count["invalid"], 0)
+        self.assertEqual(decoder.count["lock_loss"], 0)
+        self.assertEqual(decoder.slips, [])
+
+    def test_single_bit_error_with_a_trigger_gives_a_held_report(self):
+        slots = {105: command.trigger(0x5, 9), 130: command.trigger(0x1, 2)}
+        nibbles = self._nibbles(slots, flips=[(16 + 4 * 112 + 2, 0b0100)])
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["invalid"], 1)
+        self.assertEqual(len(decoder.slips), 1)
+        slip = decoder.slips[0]
+        self.assertEqual((slip["held"], slip["loss"], slip["edge"], slip["span"]), (True, False, self.JUDGE, 129))
+        self.assertEqual(slip["kinds"], {"trig"})
+
+        # Without the trigger, or with the error in the next interval, nothing
+        decoder = command.Decoder().run(self._nibbles({}, flips=[(16 + 4 * 112 + 2, 0b0100)]))
+        self.assertEqual((decoder.count["invalid"], decoder.slips), (1, []))
+        decoder = command.Decoder().run(self._nibbles({105: command.trigger(0x5, 9)},
+                                                      flips=[(16 + 4 * 140 + 2, 0b0100)]))
+        self.assertEqual((decoder.count["invalid"], decoder.slips), (1, []))
+
+    def test_inexact_slot_sync_marks_the_interval_it_ends(self):
+        nibbles = self._nibbles({105: command.BCR}, flips=[(16 + 4 * 128 + 1, 0b0010)])
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["invalid"], 1)
+        self.assertEqual([(s["held"], s["edge"], s["kinds"]) for s in decoder.slips],
+                         [(True, self.JUDGE, {"bcr"})])
+
+    def test_missed_slot_reports_at_the_next_sync_with_span_257(self):
+        nibbles = self._nibbles({105: command.ECR}, flips=[(16 + 4 * 128 + 1, 0b0110)])
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["lock_loss"], 0)
+        self.assertEqual([(s["held"], s["first"], s["span"], s["kinds"]) for s in decoder.slips],
+                         [(True, self.OPEN, 257, {"ecr"})])
+
+    def test_move_has_held_clear_and_clears_the_mark(self):
+        slots = {105: command.trigger(0x5, 9), 140: command.trigger(0x2, 3)}
+        nibbles = self._nibbles(slots, drop=16 + 4 * 110 + 1, flips=[(16 + 4 * 100 + 2, 0b0100)])
+        decoder = command.Decoder().run(nibbles)
+        self.assertEqual(decoder.count["lock_loss"], 1)
+        self.assertEqual([(s["held"], s["loss"], s["span"]) for s in decoder.slips], [(False, False, 129)])
 
 
 # =============================================================================

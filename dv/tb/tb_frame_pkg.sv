@@ -596,7 +596,8 @@ package tb_frame_pkg;
       4'd6: return $sformatf("ERR STORM %0d %0d", payload[35:20], payload[19:11]);
       4'd7: return $sformatf("ERR ERRQ_OVF %0d", payload[35:20]);
       4'd8:
-      return $sformatf("ERR CMD_SLIP %0d %0d %0d %02h", payload[35:20], payload[19:11], payload[10], payload[9:5]);
+      return $sformatf("ERR CMD_SLIP %0d %0d %0d %02h %0d", payload[35:20], payload[19:11], payload[10],
+                       payload[9:5], payload[4]);
       default: return $sformatf("ERR KIND%0d %h", payload[55:52], payload[35:0]);
     endcase
   endfunction
