@@ -152,12 +152,16 @@ error ends in a flagged outcome. The finding is listed below.
 ID     Severity  Failing case                                    Fix                                             Test or run
 =====  ========  ==============================================  ==============================================  =================================================
 C1     high      A nibble is lost in the command input, and      The decoder reports every move and loss with    unit-cmd (slip reports after lost and repeated
-                 before the lock moves at the next sync slot a   the crossing of the last good sync and the      nibbles and losses, single and double flips
-                 misaligned window decodes as a trigger. The     kinds of command that acted since. erc_trig     never change an action), unit-trig (tags since
-                 trigger takes a tag and its event leaves with   flags cmd_slip on the events of the tags        the last good sync flagged and older ones not, at
-                 no flag.                                        accepted since that sync that have not yet      64 and 4 tags), top-cmd_slip (a lost nibble
-                                                                 left, and the guard sends a CMD_SLIP error      after a trigger symbol: the CMD_SLIP block and
-                                                                 block.                                          the flag on both events of that trigger).
+                 before the lock moves at the next sync slot a   the crossing of the last good sync and the      nibbles and losses, single and double flips never
+                 misaligned window decodes as a trigger. The     kinds of command that acted since. erc_trig     change an action), unit-trig (tags since the last
+                 trigger takes a tag and its event leaves with   flags cmd_slip on the events of the tags        good sync flagged and older ones not, at 64 and 4
+                 no flag.                                        accepted since that sync that have not yet      tags), top-cmd_slip (a lost nibble after a
+                                                                 left, and the guard sends a CMD_SLIP error      trigger symbol: the CMD_SLIP block and the flag
+                                                                 block. When the lock holds at a sync but the    on both events of that trigger),
+                                                                 interval held an invalid symbol and a command   top-cmd_slip_back (a lost and a repeated nibble
+                                                                 acted, the decoder sends a held report in the   around a trigger symbol read one nibble late: the
+                                                                 same way.                                       held CMD_SLIP block and the flag on the waiting
+                                                                                                                 events).
 =====  ========  ==============================================  ==============================================  =================================================
 
 Review of the DC bus chain timing

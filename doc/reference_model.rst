@@ -360,6 +360,10 @@ cmd_errors         20,000 crossings of bit errors at 1e-4, a lost and a
                    repeated nibble, a burst over two syncs with triggers in
                    every other slot around it, a write with a bad CRC and one
                    with a flipped bit, and every command error counter
+cmd_slip_back      a lost and a repeated command nibble 12 slots apart in one
+                   sync interval, a trigger symbol between them read one
+                   nibble late, triggers before, early and late in the
+                   interval and after it, and the command error counters
 bcr_burst          BCR symbols in 30 % to all free slots around triggered
                    crossings (at least 12 BCRs within each latency), and BCRs
                    on triggered crossings

@@ -77,8 +77,10 @@ noisy_stuck         hot and stuck pixels auto-masked under the budget           
 lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
 lanes_bx_groups     lanes_reset_bx with seed 2 on three end-of-column groups    passes
                     (EOC_GROUP 3)
-cmd_errors          command bit errors, nibble slips and a sync burst, a        passes
-                    CMD_SLIP block for every move and loss of the lock
+cmd_errors          command bit errors, nibble slips and a sync burst, a        fails (no
+                    CMD_SLIP block for every move and loss of the lock and      held
+                    for every held lock whose interval had an invalid symbol    report)
+                    and a command
 bcr_burst           four or more BCRs within one latency                        passes
 evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
                     every crossing fill the event queue, triggers lost,
@@ -93,6 +95,9 @@ clear_hold_early    the same, CLR_HOLD - 1 crossings after                      
 clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
 cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
                     symbol a trigger, cmd_slip flag and CMD_SLIP block
+cmd_slip_back       a lost and a repeated nibble in one sync interval, a        fails (no
+                    trigger symbol between them read one nibble late, held      held
+                    CMD_SLIP block and cmd_slip flag                            report)
 ==================  ==========================================================  ===========
 
 The checks that each bad-input case adds are given below.
@@ -155,6 +160,17 @@ cmd_slip              The CMD_SLIP block with span 129, the move flag clear and 
                       move records the new phase, and BCID_ERR counts them. In cmd_errors the flag is
                       required where it is certain in the same way and free on other
                       events of an interval that ends in a move or loss.
+cmd_slip_back         The lock holds, so CMD_LOCK_LOSS reads 0 and no BCID block comes.
+                      The misaligned trigger acts, and CMD_INVALID counts the invalid
+                      windows between the two slips. One CMD_SLIP block with the held
+                      bit set, the move and loss bit clear, span 129 and the trigger
+                      kind comes at the closing sync. The cmd_slip flag is required on
+                      both events of the trigger symbol two slots before that sync
+                      (certain, because they cannot be built before the report). It is
+                      free on the other events of the interval, whose departure the
+                      model cannot time, and absent on the triggers of the intervals
+                      before and after. In cmd_errors the flag follows the same rule
+                      for every held report.
 reset_per             The events of window-1 triggers for crossings from 60 before the
                       reset to 8 after its last low edge e, sent after the relock.
                       Every crossing before edge e + 5 gives an event with hist_lost
@@ -205,7 +221,8 @@ reset_bx_wrap         Matrix resets alone of 2 and 4 edges, each with a one-pixe
 
 Every case runs its command stream to the end of the run in SYNC and IDLE
 symbols (:doc:`testbench`), so a CMD_SLIP block is expected only where the
-case moves or loses the lock itself.
+case moves or loses the lock itself, or corrupts an interval in which a
+command acts.
 
 STREAM cases
 ============

@@ -203,7 +203,8 @@ seen after the last expected one fail the run.
 
 The command stream of every case runs on in SYNC and IDLE symbols from its
 K record to the end of the run, so the decoder keeps its lock. A CMD_SLIP
-block is expected only where the case itself moves or loses the lock.
+block is expected only where the case itself moves or loses the lock, or
+corrupts an interval in which a command acts (a held lock report).
 
 Relations
 ---------

@@ -816,6 +816,14 @@ def trigger_edge(b, crossing):
     return crossing + b.regs["LATENCY"] - params.DEC_PIPE
 
 
+def sync_slot_at(b, edge):
+    """First sync slot whose first nibble is at or after edge."""
+    slot = b.stream.slot_at(edge)
+    while not b.stream.is_sync_slot(slot):
+        slot += 1
+    return slot
+
+
 def crossing_after_sync(b, edge):
     """Crossing whose trigger nibble is the first nibble after a sync slot at or after edge."""
     slot = b.stream.slot_at(edge)
@@ -2130,10 +2138,7 @@ def case_cmd_slip(b):
     interval = params.SYNC_INTERVAL
 
     # Trigger symbol in the last slots before a sync, idle behind it
-    slot = b.stream.slot_at(start + 2 * latency)
-    while not b.stream.is_sync_slot(slot):
-        slot += 1
-    good = slot
+    good = sync_slot_at(b, start + 2 * latency)
     symbol_slot = good + interval - cfg.get("before_sync", 2)
     pattern, trig_id = cfg.get("symbol", (3, 40))
     if any(s in b.stream.slots for s in range(good - 2, good + interval)):
@@ -2180,6 +2185,79 @@ def case_cmd_slip(b):
     b.bcr_edges = [first for first, kind, _ in decoder.acted if kind == "bcr"]
     timed = bcid_blocks(decoder, keep)
     b.bcid_times = [t for t, _, _ in timed]
+    timed += slip_reports(b, decoder)
+    b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
+
+
+def case_cmd_slip_back(b):
+    """A lost nibble and a repeated one in the same sync interval leave the
+    lock where it was. A trigger symbol between them reads as another
+    trigger at the old alignment and acts, and the idle windows around it
+    are invalid, so the decoder sends a held report at the closing sync.
+    The events of the triggers near that sync are still waiting and carry
+    the cmd_slip flag, and those of the intervals before and after do not."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    interval = params.SYNC_INTERVAL
+
+    good = sync_slot_at(b, start + 2 * latency) + interval
+    if any(s in b.stream.slots for s in range(good - interval, good + 2 * interval)):
+        raise CaseError("the slip interval and its neighbours must hold no other command")
+
+    # Ordinary triggers before, in and after the interval
+    def trigger_at(slot, bit):
+        crossing = b.stream.edge(slot, bit) - latency + params.DEC_PIPE
+        cluster(b, crossing, 2 + 2 * bit, 4 + 2 * bit)
+        return b.trigger(crossing)
+
+    for slot, bit in [(good - 6, 0), (good + 3, 1)] + [(good + k, bit) for k, bit in cfg["late"]] \
+            + [(good + interval + 4, 2)]:
+        trigger_at(slot, bit)
+
+    # Trigger symbol to be read one nibble late, idle behind it
+    drop, symbol_slot, repeat = (good + k for k in cfg["slots"])
+    if not drop < symbol_slot < repeat < good + interval or any(
+            s in b.stream.slots for s in range(drop - 1, repeat + 2)):
+        raise CaseError("the drop, the symbol and the repeat must lie in an idle stretch of the interval")
+    pattern, trig_id = cfg.get("symbol", (3, 40))
+    b.stream.slots[symbol_slot] = (command.trigger(pattern, trig_id), ("misaligned", pattern, trig_id))
+    first = b.stream.edge(symbol_slot)
+    for bit in range(params.NIBBLES):
+        cluster(b, first + bit - latency + params.DEC_PIPE, 8 + 2 * bit, 2 + 2 * bit)
+
+    end = after_events(b)
+    b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.05))
+    reads_from = end
+    for name in ("CMD_LOCK_LOSS", "CMD_INVALID", "CMD_MALFORMED", "BCID_ERR"):
+        end = b.read(end, name, lambda b, e, name=name: b.decoder_counts[name])
+
+    # The stream with the nibble lost and repeated
+    clean = list(b.stream.nibble_stream(b.sync_end()))
+    first_edge = clean[0][0]
+    values = [v for _, v in clean]
+    lost = b.stream.edge(drop, 1) - first_edge
+    del values[lost]
+    again = b.stream.edge(repeat, 1) - first_edge
+    values.insert(again, values[again])
+    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(f"nibble lost at edge {first_edge + lost}, repeated at edge {first_edge + again}")
+
+    decoder, keep = run_decoder(b, reads_from)
+    open_edge, close_edge = b.stream.edge(good), b.stream.edge(good + interval)
+    misaligned = [a for a in decoder.acted if a[1] == "trigger" and b.stream.edge(drop) < a[0] < b.stream.edge(repeat)]
+    held = [s for s in decoder.slips if s["held"]]
+    if decoder.count["lock_loss"] or len(decoder.slips) != 1 or len(held) != 1:
+        raise CaseError(f"expected one held report and no move, got {decoder.slips}")
+    if len(misaligned) != 1 or held[0]["first"] != open_edge or held[0]["edge"] != close_edge + params.NIBBLES:
+        raise CaseError(f"expected one misaligned trigger in the interval, got {misaligned} and {held}")
+    b.notes.append(f"misaligned trigger {misaligned[0]}, held report {held[0]}")
+    b.decoder_counts = {"CMD_LOCK_LOSS": decoder.snapshot["lock_loss"], "CMD_INVALID": decoder.snapshot["invalid"],
+                        "CMD_MALFORMED": decoder.snapshot["malformed"]}
+    b.notes.append(f"decoder counts {decoder.snapshot}")
+    b.triggers = decoded_triggers(b, decoder)
+    timed = bcid_blocks(decoder, keep)
+    b.decoder_counts["BCID_ERR"] = len(timed)
     timed += slip_reports(b, decoder)
     b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
 
@@ -2312,6 +2390,7 @@ CASES = {
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
     "cmd_slip":         case_cmd_slip,
+    "cmd_slip_back":    case_cmd_slip_back,
 }
 
 

@@ -468,7 +468,7 @@ class Cases(unittest.TestCase):
                 self.assertEqual(lines[-1][0], "E")
 
     def test_stream_runs_to_the_end(self):
-        for name in ("nominal", "cmd_slip"):
+        for name in ("nominal", "cmd_slip", "cmd_slip_back"):
             with self.subTest(case=name):
                 builder, _, out = self._generate(name)
                 with open(os.path.join(out, "stim.txt")) as f:
@@ -482,6 +482,22 @@ class Cases(unittest.TestCase):
                     values = [int(line.split()[1], 16) for line in f if line.startswith("ERR ")]
                 losses = [v for v in values if v >> 52 == gen.ERR_CMD_SLIP and v >> 10 & 1]
                 self.assertEqual(losses, [])
+
+    def test_cmd_slip_back_held_report(self):
+        builder, _, out = self._generate("cmd_slip_back")
+        with open(os.path.join(out, "blocks.txt")) as f:
+            values = [int(line.split()[1], 16) for line in f if line.startswith("ERR ")]
+        self.assertEqual([(v >> 52, v >> 11 & 0x1FF, v >> 4 & 0x7F) for v in values],
+                         [(gen.ERR_CMD_SLIP, 129, 0b0100001)])
+        open_edge = builder.stream.edge(gen.sync_slot_at(builder, builder.triggers[0].arrival))
+        close_edge = open_edge + params.SYNC_INTERVAL * params.NIBBLES
+        inside = [(trig, event) for trig, event in builder.pairs
+                  if open_edge < trig.arrival - trig.bit < close_edge]
+        outside = [event for trig, event in builder.pairs if (trig, event) not in inside]
+        certain = [event for _, event in inside if "cmd_slip" not in event.loss]
+        self.assertEqual((len(inside), len(outside), len(certain)), (6, 2, 2))
+        self.assertTrue(all(event.flags["cmd_slip"] for _, event in inside))
+        self.assertFalse(any(event.flags["cmd_slip"] or "cmd_slip" in event.loss for event in outside))
 
     def test_periphery_reset_outcome(self):
         builder, events, out = self._generate("reset_per")
