@@ -143,7 +143,9 @@ clears it. When the slot window is sync-like while the mark is set and a
 command has acted in the interval, the model records a held report at the
 nibble after the slot, with the ``first``, ``span`` and kinds that a move
 at that slot would have. gen.py sends it as a CMD_SLIP block with bit 4 set
-and marks the accepted events of the interval as it does for a move.
+and marks the accepted events of the interval as it does for a move. A case
+that does not run the decoder model itself is run through it once after it
+is built, and is refused when the model gives a slip report there.
 
 Event queue overflow is not modelled, and every case keeps the queue below
 its depth. Status blocks are predicted only in the quiet tail of the
@@ -302,7 +304,8 @@ regs               chip ID, write and read of seven registers, out-of-range
                    values and their limits, writes to CHIP_ID and VERSION,
                    an unlisted address, the lock bit, a read in the frame
                    after a write, a frame with a bad CRC, a stray DATA
-                   symbol, a non-codeword, the error counters and CNT_CLEAR
+                   symbol, a non-codeword with the held report of its
+                   interval, the error counters and CNT_CLEAR
 pixcfg             injection enables and their readback, calibration injection
                    triggered at its crossing, a pixel masked while its hit
                    waits and then unmasked, a broadcast mask of every pixel,
@@ -490,8 +493,10 @@ Cases                                      every case generates all its files,
                                            windows and DROP_FLUSH counts of
                                            the three reset window cases, the
                                            flush_wrap and reset_bx_wrap
-                                           triggers, and the nominal events
-                                           through the lanes
+                                           triggers, the cmd_slip_back held
+                                           block and its flagged events, and
+                                           the nominal events through the
+                                           lanes
 =========================================  =====================================
 
 Where the specification leaves a field open, the model writes ``*`` in its

@@ -37,8 +37,9 @@ nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      
                     3,564 crossings, timestamp and tag wrap at full load
 overlap             windows 2 to 8 with spacing 1, shared hits                  passes
 spacing_capacity    triggers too close and beyond the tags in flight            passes
-regs                register writes and reads through the command input and     passes
-                    the lanes, chip ID and VERSION
+regs                register writes and reads through the command input and     fails (no
+                    the lanes, chip ID and VERSION, a held CMD_SLIP block for   held
+                    the interval of its non-codeword                            report)
 pixcfg              mask and injection configuration, calibration injection     passes
 tot_drop            events without ToT                                          passes
 reset_bx            matrix reset alone in mid-traffic, an access in the first   passes

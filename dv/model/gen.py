@@ -135,6 +135,7 @@ class Builder:
         self.nibble_override = None
         self.nibble_shift = 0
         self.decoder_counts = {}
+        self.decoder_run = False
         self.after_run = []
 
     # -------------------------------------------------------------------------
@@ -1265,6 +1266,11 @@ def case_regs(b):
         edge = b.read(edge, name, 0)
     edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
 
+    # The non-codeword marks its interval, so the frames that act in it give
+    # a held lock report at the next sync
+    decoder, _ = run_decoder(b)
+    b.blocks += [block for _, _, block in sorted(slip_reports(b, decoder), key=lambda t: t[:2])]
+
 
 def expiry_crossing(b, first, bit):
     """First crossing from first whose trigger takes pattern bit `bit`, with
@@ -2052,6 +2058,7 @@ def run_decoder(b, snapshot_at=None):
     """Decoder model over the played stream. Returns it and the edge of K."""
     played, keep = b.played_nibbles()
     decoder = command.Decoder().run(played, snapshot_at=snapshot_at)
+    b.decoder_run = True
     late = [slip for slip in decoder.slips if slip["edge"] >= keep]
     if late:
         raise CaseError(f"the decoder model loses or moves its lock in the kept stream at {late[0]['edge']}")
@@ -2400,6 +2407,11 @@ CASES = {
 def generate(case, out):
     builder = Builder(case)
     CASES[case.get("kind", case["name"])](builder)
+    if not builder.decoder_run:
+        slips = run_decoder(builder)[0].slips
+        if slips:
+            raise CaseError(f"the command stream gives a slip report at edge {slips[0]['edge']}, "
+                            f"which the case does not predict")
     events = builder.run_model()
     tot_drop = bool(case.get("registers", {}).get("CTRL", 0) & 1)
     last = builder.write_files(out, events, tot_drop)
