@@ -144,8 +144,9 @@ command has acted in the interval, the model records a held report at the
 nibble after the slot, with the ``first``, ``span`` and kinds that a move
 at that slot would have. gen.py sends it as a CMD_SLIP block with bit 4 set
 and marks the accepted events of the interval as it does for a move. A case
-that does not run the decoder model itself is run through it once after it
-is built, and is refused when the model gives a slip report there.
+of either build that does not run the decoder model itself is run through it
+once after it is built, and is refused when the model gives a slip report
+there.
 
 Event queue overflow is not modelled, and every case keeps the queue below
 its depth. Status blocks are predicted only in the quiet tail of the

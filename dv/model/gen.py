@@ -2065,6 +2065,16 @@ def run_decoder(b, snapshot_at=None):
     return decoder, keep
 
 
+def refuse_unpredicted_slips(b):
+    """Decoder model over the stream of a case that did not run it."""
+    if b.decoder_run:
+        return
+    slips = run_decoder(b)[0].slips
+    if slips:
+        raise CaseError(f"the command stream gives a slip report at edge {slips[0]['edge']}, "
+                        f"which the case does not predict")
+
+
 def bcid_blocks(decoder, keep):
     """BCID check of the guard on the syncs that acted: the phase of the
     first sync after the last BCR, compared at every later sync. Returns the
@@ -2407,11 +2417,7 @@ CASES = {
 def generate(case, out):
     builder = Builder(case)
     CASES[case.get("kind", case["name"])](builder)
-    if not builder.decoder_run:
-        slips = run_decoder(builder)[0].slips
-        if slips:
-            raise CaseError(f"the command stream gives a slip report at edge {slips[0]['edge']}, "
-                            f"which the case does not predict")
+    refuse_unpredicted_slips(builder)
     events = builder.run_model()
     tot_drop = bool(case.get("registers", {}).get("CTRL", 0) & 1)
     last = builder.write_files(out, events, tot_drop)

@@ -878,6 +878,7 @@ def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48):
 def generate(case, out, lanes=False, faults=False):
     builder = StreamBuilder(case)
     CASES[case.get("kind", case["name"])](builder)
+    gen.refuse_unpredicted_slips(builder)
     frames, flags = builder.run_stream()
     last = builder.write_stream_files(out, frames, flags, lanes, faults)
     return builder, frames, last
