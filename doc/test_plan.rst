@@ -134,8 +134,10 @@ lanes_reset_bx        Every event leaves once and in order. An event in flight a
                       reset may lose hits only with hist_lost.
 cmd_errors            The triggers that act, every command error counter, the lock
                       lost and regained within two sync intervals (127 crossings),
-                      a write with a bad CRC that has no effect, and a BCID block at
-                      every sync between the lost and the repeated nibble.
+                      a write with a bad CRC that has no effect, a BCID block at
+                      every sync between the lost and the repeated nibble, and a held
+                      CMD_SLIP block for every interval with an invalid symbol and a
+                      command that ends in a kept lock (nine at seed 1).
 bcr_burst             Every BCID from the latest BCR at or before its crossing.
 evq_overflow          Every trigger that may find the event queue full is an optional
                       event, and an absent one must be counted in the evq_lost of the
