@@ -136,6 +136,18 @@ Command errors             Predicted. The decoder of the command document runs
                            BCID check of the guard at every sync.
 =========================  =====================================================
 
+The decoder model keeps a suspect mark for the interval of the last good
+sync. Every symbol at the lock alignment that counts in CMD_INVALID sets it,
+an inexact sync at the slot included, and every good sync, move and loss
+clears it. When the slot window is sync-like while the mark is set and a
+command has acted in the interval, the model records a held report at the
+nibble after the slot, with the ``first``, ``span`` and kinds that a move
+at that slot would have. gen.py sends it as a CMD_SLIP block with bit 4 set
+and marks the accepted events of the interval as it does for a move. A case
+of either build that does not run the decoder model itself is run through it
+once after it is built, and is refused when the model gives a slip report
+there.
+
 Event queue overflow is not modelled, and every case keeps the queue below
 its depth. Status blocks are predicted only in the quiet tail of the
 noisy_stuck case, where every one carries the final counts and their number
@@ -293,7 +305,8 @@ regs               chip ID, write and read of seven registers, out-of-range
                    values and their limits, writes to CHIP_ID and VERSION,
                    an unlisted address, the lock bit, a read in the frame
                    after a write, a frame with a bad CRC, a stray DATA
-                   symbol, a non-codeword, the error counters and CNT_CLEAR
+                   symbol, a non-codeword with the held report of its
+                   interval, the error counters and CNT_CLEAR
 pixcfg             injection enables and their readback, calibration injection
                    triggered at its crossing, a pixel masked while its hit
                    waits and then unmasked, a broadcast mask of every pixel,
@@ -351,6 +364,10 @@ cmd_errors         20,000 crossings of bit errors at 1e-4, a lost and a
                    repeated nibble, a burst over two syncs with triggers in
                    every other slot around it, a write with a bad CRC and one
                    with a flipped bit, and every command error counter
+cmd_slip_back      a lost and a repeated command nibble 12 slots apart in one
+                   sync interval, a trigger symbol between them read one
+                   nibble late, triggers before, early and late in the
+                   interval and after it, and the command error counters
 bcr_burst          BCR symbols in 30 % to all free slots around triggered
                    crossings (at least 12 BCRs within each latency), and BCRs
                    on triggered crossings
@@ -454,6 +471,12 @@ Decoder                                    lock after two syncs with clean
                                            symbols acting, loss at the second
                                            missed sync and relock one interval
                                            later, a lost nibble moving the lock
+HeldLock                                   a held report after a slip and a slip
+                                           back around a trigger, after a single
+                                           bit error or an inexact slot sync in
+                                           an interval with a command, span 257
+                                           after a missed slot, none without a
+                                           command, held clear on a move
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm
@@ -471,8 +494,10 @@ Cases                                      every case generates all its files,
                                            windows and DROP_FLUSH counts of
                                            the three reset window cases, the
                                            flush_wrap and reset_bx_wrap
-                                           triggers, and the nominal events
-                                           through the lanes
+                                           triggers, the cmd_slip_back held
+                                           block and its flagged events, and
+                                           the nominal events through the
+                                           lanes
 =========================================  =====================================
 
 Where the specification leaves a field open, the model writes ``*`` in its

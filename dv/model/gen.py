@@ -135,6 +135,7 @@ class Builder:
         self.nibble_override = None
         self.nibble_shift = 0
         self.decoder_counts = {}
+        self.decoder_run = False
         self.after_run = []
 
     # -------------------------------------------------------------------------
@@ -816,6 +817,14 @@ def trigger_edge(b, crossing):
     return crossing + b.regs["LATENCY"] - params.DEC_PIPE
 
 
+def sync_slot_at(b, edge):
+    """First sync slot whose first nibble is at or after edge."""
+    slot = b.stream.slot_at(edge)
+    while not b.stream.is_sync_slot(slot):
+        slot += 1
+    return slot
+
+
 def crossing_after_sync(b, edge):
     """Crossing whose trigger nibble is the first nibble after a sync slot at or after edge."""
     slot = b.stream.slot_at(edge)
@@ -1256,6 +1265,11 @@ def case_regs(b):
     for name in ("CMD_CRC", "CMD_MALFORMED", "CMD_INVALID"):
         edge = b.read(edge, name, 0)
     edge = b.read(edge, "CHIP_ID", CHIP_ID_VALUE)
+
+    # The non-codeword marks its interval, so the frames that act in it give
+    # a held lock report at the next sync
+    decoder, _ = run_decoder(b)
+    b.blocks += [block for _, _, block in sorted(slip_reports(b, decoder), key=lambda t: t[:2])]
 
 
 def expiry_crossing(b, first, bit):
@@ -2044,10 +2058,21 @@ def run_decoder(b, snapshot_at=None):
     """Decoder model over the played stream. Returns it and the edge of K."""
     played, keep = b.played_nibbles()
     decoder = command.Decoder().run(played, snapshot_at=snapshot_at)
+    b.decoder_run = True
     late = [slip for slip in decoder.slips if slip["edge"] >= keep]
     if late:
         raise CaseError(f"the decoder model loses or moves its lock in the kept stream at {late[0]['edge']}")
     return decoder, keep
+
+
+def refuse_unpredicted_slips(b):
+    """Decoder model over the stream of a case that did not run it."""
+    if b.decoder_run:
+        return
+    slips = run_decoder(b)[0].slips
+    if slips:
+        raise CaseError(f"the command stream gives a slip report at edge {slips[0]['edge']}, "
+                        f"which the case does not predict")
 
 
 def bcid_blocks(decoder, keep):
@@ -2090,9 +2115,9 @@ def decoded_triggers(b, decoder):
 
 
 def slip_reports(b, decoder):
-    """CMD_SLIP block of every move and loss of the lock, with its time and
-    kind for ordering, and the cmd_slip flag of the accepted events of its
-    interval. An event cannot have been built before its last window
+    """CMD_SLIP block of every slip report (move, loss or held lock), with
+    its time and kind for ordering, and the cmd_slip flag of the accepted
+    events of its interval. An event cannot have been built before its last window
     crossing is decided and swept, at least 8 + 2 W crossings after its
     trigger, so the flag is certain for a trigger that close to the
     declaration and free otherwise, because the event may have left."""
@@ -2103,8 +2128,8 @@ def slip_reports(b, decoder):
         kinds = slip["kinds"]
         value = (ERR_CMD_SLIP << 52 | slip["span"] << 11 | int(slip["loss"]) << 10
                  | ("trig" in kinds) << 9 | ("cal" in kinds) << 8 | ("bcr" in kinds) << 7
-                 | ("ecr" in kinds) << 6 | ("reg" in kinds) << 5)
-        timed.append((slip["edge"], ERR_CMD_SLIP, ("ERR", value, 0xF << 52 | 0x1FF << 11 | 0x3F << 5)))
+                 | ("ecr" in kinds) << 6 | ("reg" in kinds) << 5 | int(slip["held"]) << 4)
+        timed.append((slip["edge"], ERR_CMD_SLIP, ("ERR", value, 0xF << 52 | 0x1FF << 11 | 0x7F << 4)))
 
     def mark(b):
         for trig, event in b.pairs:
@@ -2130,10 +2155,7 @@ def case_cmd_slip(b):
     interval = params.SYNC_INTERVAL
 
     # Trigger symbol in the last slots before a sync, idle behind it
-    slot = b.stream.slot_at(start + 2 * latency)
-    while not b.stream.is_sync_slot(slot):
-        slot += 1
-    good = slot
+    good = sync_slot_at(b, start + 2 * latency)
     symbol_slot = good + interval - cfg.get("before_sync", 2)
     pattern, trig_id = cfg.get("symbol", (3, 40))
     if any(s in b.stream.slots for s in range(good - 2, good + interval)):
@@ -2180,6 +2202,79 @@ def case_cmd_slip(b):
     b.bcr_edges = [first for first, kind, _ in decoder.acted if kind == "bcr"]
     timed = bcid_blocks(decoder, keep)
     b.bcid_times = [t for t, _, _ in timed]
+    timed += slip_reports(b, decoder)
+    b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
+
+
+def case_cmd_slip_back(b):
+    """A lost nibble and a repeated one in the same sync interval leave the
+    lock where it was. A trigger symbol between them reads as another
+    trigger at the old alignment and acts, and the idle windows around it
+    are invalid, so the decoder sends a held report at the closing sync.
+    The events of the triggers near that sync are still waiting and carry
+    the cmd_slip flag, and those of the intervals before and after do not."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    interval = params.SYNC_INTERVAL
+
+    good = sync_slot_at(b, start + 2 * latency) + interval
+    if any(s in b.stream.slots for s in range(good - interval, good + 2 * interval)):
+        raise CaseError("the slip interval and its neighbours must hold no other command")
+
+    # Ordinary triggers before, in and after the interval
+    def trigger_at(slot, bit):
+        crossing = b.stream.edge(slot, bit) - latency + params.DEC_PIPE
+        cluster(b, crossing, 2 + 2 * bit, 4 + 2 * bit)
+        return b.trigger(crossing)
+
+    for slot, bit in [(good - 6, 0), (good + 3, 1)] + [(good + k, bit) for k, bit in cfg["late"]] \
+            + [(good + interval + 4, 2)]:
+        trigger_at(slot, bit)
+
+    # Trigger symbol to be read one nibble late, idle behind it
+    drop, symbol_slot, repeat = (good + k for k in cfg["slots"])
+    if not drop < symbol_slot < repeat < good + interval or any(
+            s in b.stream.slots for s in range(drop - 1, repeat + 2)):
+        raise CaseError("the drop, the symbol and the repeat must lie in an idle stretch of the interval")
+    pattern, trig_id = cfg.get("symbol", (3, 40))
+    b.stream.slots[symbol_slot] = (command.trigger(pattern, trig_id), ("misaligned", pattern, trig_id))
+    first = b.stream.edge(symbol_slot)
+    for bit in range(params.NIBBLES):
+        cluster(b, first + bit - latency + params.DEC_PIPE, 8 + 2 * bit, 2 + 2 * bit)
+
+    end = after_events(b)
+    b.random_hits(start, end - 2 * COUNT_SETTLE, cfg.get("rate_scale", 0.05))
+    reads_from = end
+    for name in ("CMD_LOCK_LOSS", "CMD_INVALID", "CMD_MALFORMED", "BCID_ERR"):
+        end = b.read(end, name, lambda b, e, name=name: b.decoder_counts[name])
+
+    # The stream with the nibble lost and repeated
+    clean = list(b.stream.nibble_stream(b.sync_end()))
+    first_edge = clean[0][0]
+    values = [v for _, v in clean]
+    lost = b.stream.edge(drop, 1) - first_edge
+    del values[lost]
+    again = b.stream.edge(repeat, 1) - first_edge
+    values.insert(again, values[again])
+    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(f"nibble lost at edge {first_edge + lost}, repeated at edge {first_edge + again}")
+
+    decoder, keep = run_decoder(b, reads_from)
+    open_edge, close_edge = b.stream.edge(good), b.stream.edge(good + interval)
+    misaligned = [a for a in decoder.acted if a[1] == "trigger" and b.stream.edge(drop) < a[0] < b.stream.edge(repeat)]
+    held = [s for s in decoder.slips if s["held"]]
+    if decoder.count["lock_loss"] or len(decoder.slips) != 1 or len(held) != 1:
+        raise CaseError(f"expected one held report and no move, got {decoder.slips}")
+    if len(misaligned) != 1 or held[0]["first"] != open_edge or held[0]["edge"] != close_edge + params.NIBBLES:
+        raise CaseError(f"expected one misaligned trigger in the interval, got {misaligned} and {held}")
+    b.notes.append(f"misaligned trigger {misaligned[0]}, held report {held[0]}")
+    b.decoder_counts = {"CMD_LOCK_LOSS": decoder.snapshot["lock_loss"], "CMD_INVALID": decoder.snapshot["invalid"],
+                        "CMD_MALFORMED": decoder.snapshot["malformed"]}
+    b.notes.append(f"decoder counts {decoder.snapshot}")
+    b.triggers = decoded_triggers(b, decoder)
+    timed = bcid_blocks(decoder, keep)
+    b.decoder_counts["BCID_ERR"] = len(timed)
     timed += slip_reports(b, decoder)
     b.blocks += [block for _, _, block in sorted(timed, key=lambda t: t[:2])]
 
@@ -2312,6 +2407,7 @@ CASES = {
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
     "cmd_slip":         case_cmd_slip,
+    "cmd_slip_back":    case_cmd_slip_back,
 }
 
 
@@ -2321,6 +2417,7 @@ CASES = {
 def generate(case, out):
     builder = Builder(case)
     CASES[case.get("kind", case["name"])](builder)
+    refuse_unpredicted_slips(builder)
     events = builder.run_model()
     tot_drop = bool(case.get("registers", {}).get("CTRL", 0) & 1)
     last = builder.write_files(out, events, tot_drop)
