@@ -25,9 +25,7 @@ TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 # prints XFAIL and does not fail the target, and one that passes prints XPASS.
 # The log tail of a failed case is indented, because the CI script counts
 # every line that starts with FAIL.
-# top-cmd_errors, top-cmd_slip_back and top-regs expect the held-lock
-# CMD_SLIP block and its cmd_slip flags, which erc_cmd does not send yet.
-KNOWN_FAIL   := top-cmd_errors top-cmd_slip_back top-regs
+KNOWN_FAIL   :=
 
 known_fail = case " $(KNOWN_FAIL) " in *" $(1) "*) echo "XFAIL $(1) (known issue)" ;; \
                *) echo "FAIL $(1)"; exit 1 ;; esac

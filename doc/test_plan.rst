@@ -37,9 +37,9 @@ nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      
                     3,564 crossings, timestamp and tag wrap at full load
 overlap             windows 2 to 8 with spacing 1, shared hits                  passes
 spacing_capacity    triggers too close and beyond the tags in flight            passes
-regs                register writes and reads through the command input and     fails (no
-                    the lanes, chip ID and VERSION, a held CMD_SLIP block for   held
-                    the interval of its non-codeword                            report)
+regs                register writes and reads through the command input and     passes
+                    the lanes, chip ID and VERSION, a held CMD_SLIP block for
+                    the interval of its non-codeword
 pixcfg              mask and injection configuration, calibration injection     passes
 tot_drop            events without ToT                                          passes
 reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
@@ -78,9 +78,9 @@ noisy_stuck         hot and stuck pixels auto-masked under the budget           
 lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
 lanes_bx_groups     lanes_reset_bx with seed 2 on three end-of-column groups    passes
                     (EOC_GROUP 3)
-cmd_errors          command bit errors, nibble slips and a sync burst, a        fails (no
-                    CMD_SLIP block for every move and loss of the lock and      held
-                    for every held lock whose interval had an invalid symbol    report)
+cmd_errors          command bit errors, nibble slips and a sync burst, a        passes
+                    CMD_SLIP block for every move and loss of the lock and
+                    for every held lock whose interval had an invalid symbol
                     and a command
 bcr_burst           four or more BCRs within one latency                        passes
 evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
@@ -96,9 +96,9 @@ clear_hold_early    the same, CLR_HOLD - 1 crossings after                      
 clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
 cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
                     symbol a trigger, cmd_slip flag and CMD_SLIP block
-cmd_slip_back       a lost and a repeated nibble in one sync interval, a        fails (no
-                    trigger symbol between them read one nibble late, held      held
-                    CMD_SLIP block and cmd_slip flag                            report)
+cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
+                    trigger symbol between them read one nibble late, held
+                    CMD_SLIP block and cmd_slip flag
 ==================  ==========================================================  ===========
 
 The checks that each bad-input case adds are given below.
