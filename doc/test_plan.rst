@@ -950,10 +950,13 @@ erc_pool            branches 287, 299,   Excluded. Each arm returns 0 from the c
                                          ``a_one_decided`` and ``a_alloc_one_each``, which
                                          then fails and stops the run. The key rule is also
                                          proved by ``formal-region_keys``.
-erc_stream_top      lines 195 and 196,   Open. The end-of-column FIFO overflow count. The
-                    branch 197           feet grant from a credit count, so no legal stimulus
-                                         should overflow a FIFO (``formal-dcol_eoc_credit``,
-                                         bounded at depth 28)
+erc_stream_top      lines 195 and 196,   Branch 197 excluded. Its arm counts a word lost to
+                    branch 197           a full end-of-column FIFO, and
+                                         ``formal-eoc_fifo_credit`` proves by k-induction
+                                         that the foot credit never lets a word meet a full
+                                         FIFO. Lines 195 and 196 clear the same count on a
+                                         CNT_CLEAR write, which no STREAM case makes, so
+                                         they stay open.
 erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it
                     to 126               lies more than one crossing past its target. The
                                          count never moves back, so only an upset of the
@@ -971,7 +974,8 @@ erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table 
                                          event's BCID.
 ==================  ===================  ====================================================
 
-An excluded arm is taken only when its assertion fails. The assertions are
+The overflow arm of erc_stream_top is excluded on its proof, and every
+other excluded arm is taken only when its assertion fails. The assertions are
 off in reset, but from the first clock edge of a reset every entry is free
 and no excluded arm is taken, and the random state before that edge is no
 stimulus. Each exclusion in ``scripts/coverage_report.py`` names the line of
@@ -1015,8 +1019,10 @@ beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
 ``region_contract`` from ``make formal-<task>`` run alone on the same shared
 machine at a load average of 15 to 35. The eight erc_sort rows give
 ``make formal-<task>`` run again after the frame drop of erc_sort, one after
-another beside a simulator build, at a load average of about 20. Peak memory
-is that of the largest process of the task.
+another beside a simulator build, at a load average of about 20. The two
+eoc_fifo rows give ``make formal-<task>`` run alone beside simulator builds
+at a load average of about 15. Peak memory is that of the largest process
+of the task.
 
 ======================  ======================  =================  ==========  ===========
 Task                    Result                  Engine             Wall time   Peak memory
@@ -1030,6 +1036,8 @@ dcol_eoc                bounded at 28           smtbmc boolector   13 s        4
 dcol_eoc_credit         bounded at 28           smtbmc boolector   13 s        48 MB
 dcol_eoc_order          proved                  smtbmc yices       23 s        41 MB
 dcol_eoc_order_credit   proved                  smtbmc yices       3 s         40 MB
+eoc_fifo_credit         proved                  smtbmc yices       1 s         39 MB
+eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       759 s       40 MB
 evb_node                proved                  abc pdr            96 s        179 MB
 evb_order               proved                  abc pdr            417 s       430 MB
 guard_errq              proved                  smtbmc yices       4 s         39 MB
@@ -1051,9 +1059,9 @@ trig_evq                proved                  abc pdr            4 s         6
 core_hits               outside, not run        smtbmc yices       -           -
 ======================  ======================  =================  ==========  ===========
 
-Each proved task is unbounded (abc pdr or k-induction), and sort_reach and
-core_split_reach are cover runs whose cover statements are all reached,
-within 15 and 12 cycles. The report of the CI run printed five of five for
+Each proved task is unbounded (abc pdr or k-induction), and sort_reach,
+core_split_reach and eoc_fifo_reach are cover runs whose cover statements
+are all reached, within 15, 12 and 185 cycles. The report of the CI run printed five of five for
 sort_reach, which then had six, because the SymbiYosys summary lists five
 traces at most. ``scripts/formal_report.py`` now counts the engine's own
 lines, and ``make formal-sort_reach`` run alone reports all eight reached. The
@@ -1123,6 +1131,45 @@ cycles. Within 28 cycles (seven crossings) a sweep sends only a few words
 and, as noted in :doc:`readout`, a buffer of 4 does not fill. The bound
 therefore covers the first sweeps after reset only, which is enough to catch
 a credit that forgets the word sent at the edge before.
+
+STREAM end-of-column FIFO
+-------------------------
+
+The harness ``dv/formal/eoc_fifo_credit.sv`` drives erc_eoc_fifo at the
+product depth of 16 and the product crossing of ten clk_per cycles, with the
+strobe in the third cycle after the shared edge as erc_tbase gives it. The
+foot of erc_matrix is modelled by ``dv/formal/foot_credit.sv``, which the
+M169 proof shares. It takes the free count at every clk_bx edge and grants
+while the count exceeds the word on the foot and the word before it. Requests, the
+reader's ready, the periphery reset, the matrix reset and the crossing at
+which strobes resume after a periphery reset are free inputs, so every grant
+pattern the matrix can make, every stall of erc_sort and every reset of
+either domain is included. ``formal-eoc_fifo_credit`` proves by k-induction
+at depth 4 that no sampled word meets a full FIFO and that ``o_ovf`` never
+rises. The induction holds with the following invariants:
+
+- The occupancy equals the RAM count plus the read in flight plus the output
+  slots, none of them exceeds the depth, and the write pointer equals the
+  read pointer plus the RAM count.
+- A sample is in the cycle after its strobe, with its word still on the
+  foot, and a FIFO without a strobe since its reset is empty and offers 0.
+- The words held, being written, or on the foot before the strobe never
+  exceed the depth, and with the count the foot took at the last edge they
+  never exceed the depth plus the words sent at that edge and the one
+  before.
+- After the strobe, the words held and being written plus the new free
+  count never exceed the depth plus the word on the foot.
+
+The argument does not depend on the depth, because each invariant states
+the depth as a bound on sums and the credit subtracts exactly the two words
+that the free count cannot yet hold. Two deliberate test faults, applied to
+copies, make the proof fail. A foot credit that forgets the word sent at the
+edge before leaves the induction step open, and a bounded run of that copy
+to 200 cycles breaks the bound on words held and on their way at cycle 191.
+A free count one too high in a copy of erc_eoc_fifo leaves the induction
+step open.
+``formal-eoc_fifo_reach`` covers a full FIFO behind a stalled reader, so the
+proof is not vacuous.
 
 Core hit proof
 ==============

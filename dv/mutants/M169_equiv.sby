@@ -13,7 +13,7 @@ smtbmc bitwuzla
 !sed -n '/^  logic        eoc_ovf_any_r;$/,/^  end$/p' erc_stream_top.sv > M169_count_design.svh
 !sed -n '/^  logic        eoc_ovf_any_r;$/,/^  end$/p' erc_stream_top_m169.sv > M169_count_mutant.svh
 !! cmp -s M169_count_design.svh M169_count_mutant.svh
-read_slang -D SYNTHESIS --top M169_equiv erc_pkg.sv erc_ram_1r1w.sv erc_eoc_buf.sv erc_eoc_fifo.sv M169_count.sv M169_equiv.sv
+read_slang -D SYNTHESIS --top M169_equiv erc_pkg.sv erc_ram_1r1w.sv erc_eoc_buf.sv erc_eoc_fifo.sv foot_credit.sv M169_count.sv M169_equiv.sv
 prep -top M169_equiv
 memory_map
 
@@ -22,6 +22,7 @@ memory_map
 ../../rtl/erc_ram_1r1w.sv
 ../../rtl/erc_eoc_buf.sv
 ../../rtl/erc_eoc_fifo.sv
+../formal/foot_credit.sv
 ../../rtl/erc_stream_top.sv
 table.tsv
 mutate.awk

@@ -38,32 +38,24 @@ module M169_equiv
   // ===========================================================================
   // Foot and credit
   // ===========================================================================
-  // The foot registers and the bus enable of erc_matrix, in clk_bx. The bus
-  // grants at most one word per crossing, and only while enabled.
+  // The foot registers and the bus enable of erc_matrix, in clk_bx
   logic      [EOC_FREE_W-1:0] free;
   logic      [EOC_FREE_W-1:0] foot_free_r;
   logic                       foot_valid_r;
   logic                       sent_r;
-  logic      [           1:0] in_flight;
-  logic                       bus_en;
   bus_word_t                  foot_word;
 
-  assign in_flight = 2'(foot_valid_r) + 2'(sent_r);
-  assign bus_en    = foot_free_r > EOC_FREE_W'(in_flight);
-
-  always_ff @(posedge i_clk) begin
-    if (bx_edge) begin
-      if (!i_rst_mat_n) begin
-        foot_free_r  <= '0;
-        foot_valid_r <= 1'b0;
-        sent_r       <= 1'b0;
-      end else begin
-        foot_free_r  <= free;
-        foot_valid_r <= bus_en && i_req;
-        sent_r       <= foot_valid_r;
-      end
-    end
-  end
+  foot_credit u_foot (
+      .i_clk      (i_clk),
+      .i_clear    (1'b0),
+      .i_edge     (bx_edge),
+      .i_rst_n    (i_rst_mat_n),
+      .i_req      (i_req),
+      .i_free     (free),
+      .o_free_edge(foot_free_r),
+      .o_sent     (sent_r),
+      .o_valid    (foot_valid_r)
+  );
 
   always_comb begin
     foot_word       = '0;
