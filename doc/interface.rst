@@ -103,7 +103,7 @@ however many BCR symbols arrive within one latency. A matrix reset does not
 disturb BCIDs. A periphery reset clears the BCR history, so until the first
 BCR after it the BCID of crossing x is C(x) mod 4096, where C is the
 crossing count given below. An event for a crossing x from before a
-periphery reset whose last low edge is e takes the count
+periphery reset that ends at edge e (Crossing count) takes the count
 C(x) = C(e + 3) - (e + 3 - x), counted back from the first edge at which C
 is defined again. The same rules give the BCID after the reset at power-up.
 
@@ -117,8 +117,10 @@ can be used. C is tied to the edges by the rules below.
 
 * C(n + 1) = C(n) + 1 modulo 65536 at every edge at which C is defined.
 * A matrix reset alone never changes C.
-* After a periphery reset, C is defined from edge e + 3, where e is the
-  last edge at which ``i_rst_per_n`` is sampled low.
+* After a periphery reset, C is defined from edge e + 3. The reset ends at
+  edge e, the last edge at which ``i_rst_per_n`` is sampled low or the
+  seventh edge after the first one, whichever is later. A periphery reset
+  shorter than eight edges is held inside until edge e.
 * If ``i_rst_bx_n`` is sampled low at edge e + 2 or later, C(e + 3) is 1.
   Otherwise C(e + 3) is the number from 1 to 512 that equals M(e + 3)
   modulo 512.
@@ -133,11 +135,11 @@ The cases that follow from these rules are listed below.
 =========================================  =====================================================
 Reset                                      Crossing count afterwards
 =========================================  =====================================================
-Both resets, last sampled low at edge R    C(n) = n - R - 2, so C(R + 3) = 1
-Both resets, periphery last low at e and   C(n) = n - b - 2
+Both resets, ending at edge R              C(n) = n - R - 2, so C(R + 3) = 1
+Both resets, periphery ending at e and     C(n) = n - b - 2
 matrix at b < e, e - b below 512
 Matrix reset alone                         unchanged
-Periphery reset alone, last low at e       C(n) = C'(n) - 512 k from edge e + 3, where C' is the
+Periphery reset alone, ending at e         C(n) = C'(n) - 512 k from edge e + 3, where C' is the
                                            count without the reset and k is chosen so that
                                            C(e + 3) lies in 1 to 512
 =========================================  =====================================================
@@ -192,11 +194,11 @@ i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
                    flight are lost. After the reset the command decoder
                    must lock again and the registers hold their reset
                    values. Pixel hits sampled at edges up to e + 4 are
-                   freed, where e is the last edge at which the input is
-                   sampled low, and hits from edge e + 5 are recorded. Every
-                   event whose window starts before edge e + 5 carries the
-                   history-lost flag and holds only the hits of its
-                   crossings from e + 5 on.
+                   freed, where e is the edge at which the reset ends
+                   (Crossing count), and hits from edge e + 5 are recorded.
+                   Every event whose window starts before edge e + 5
+                   carries the history-lost flag and holds only the hits of
+                   its crossings from e + 5 on.
 =================  ===========================================================
 
 The periphery restarts with a flush at the first counted crossing, edge
@@ -361,8 +363,8 @@ i_rst_bx_n alone   Regions, masks and DC buses return to their reset state.
 i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
                    and every region frees its entries while the reset lasts.
                    Pixel hits sampled at edges up to e + 2 are not sent,
-                   where e is the last edge at which the input is sampled
-                   low, and hits from edge e + 3 are recorded. Frames in
+                   where e is the edge at which the reset ends, as in TRIG,
+                   and hits from edge e + 3 are recorded. Frames in
                    the periphery are lost, no command is accepted and the
                    lanes carry 0. The crossing count continues as given
                    above. The first frame after the reset has a full
@@ -375,7 +377,9 @@ hits that the reset freed. A hit sampled at an edge from e - 3 to e + 2 is
 counted in HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in
 DROP_FLUSH alone, and a hit sampled earlier in neither.
 
-The outcome of a periphery reset holds when ``i_rst_per_n`` is sampled low
-at 8 or more consecutive edges, which lets the words already on the DC buses
-drain under the flush. A shorter periphery reset can let part of a crossing
-from before it reach a frame.
+A periphery reset sampled low at fewer than eight edges is held inside to
+the seventh edge after its first low edge in both builds. Its first flush
+frees every entry of the regions at once, and the counts of that flush must
+reach the periphery while it is still in reset, or DROP_FLUSH would also
+count hits from before edge e - 4. A second reset that starts while the
+first is held restarts the eight edges from its own first low edge.

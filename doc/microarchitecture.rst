@@ -41,10 +41,10 @@ erc_link          clk_per    packer, control blocks, scramblers, gearboxes
 ================  =========  ==========================================================
 
 Each top holds erc_matrix, erc_periph and the units of its own build.
-erc_periph contains the reset synchronizers, erc_tbase, erc_bx_io, erc_cmd,
-erc_cfg, erc_guard, erc_enc and erc_link. The TRIG top adds the end-of-column
-buffers, erc_trig and erc_evb, and the STREAM top adds the end-of-column
-FIFOs, erc_guard_dec and erc_sort.
+erc_periph contains the reset stretch and synchronizers, erc_tbase,
+erc_bx_io, erc_cmd, erc_cfg, erc_guard, erc_enc and erc_link. The TRIG top
+adds the end-of-column buffers, erc_trig and erc_evb, and the STREAM top
+adds the end-of-column FIFOs, erc_guard_dec and erc_sort.
 
 Wrappers ``erc_rst_sync``, ``erc_cg_reg`` and ``erc_ram_1r1w`` hold every
 synchronizer, clock gate and RAM, and ``erc_rst_pipe`` holds every flop of
@@ -138,6 +138,24 @@ that copy, not the matrix reset, resets the strobe toggle flop, the command
 nibble register, the calibration register and the lane word registers, so
 a matrix reset alone leaves the command input and the lanes running.
 
+Before its synchronizers the periphery reset passes ``erc_rst_stretch`` in
+clk_bx. A pin sampled low at fewer than eight edges is held low inside until
+the seventh edge after its first low edge. The first flush of a periphery
+reset frees every waiting entry of the matrix at once, and the hold lets the
+counts of that flush reach the periphery while its counters are still in
+reset. The pin asserts the output at once, and a single hold flop releases
+it just after a clk_bx edge, so the output never glitches and its release
+meets the 15 ns rule below. The stretched pin replaces ``i_rst_per_n`` at
+both synchronizers and at every flop of the clk_per reset tree, so every
+unit still leaves reset on the same edge.
+
+The hold and count flops of ``erc_rst_stretch`` have no reset, because they
+count while the pin is low. They sample the pin like the clk_bx flops that
+take the asynchronously asserted periphery reset. A state they wake up in
+ends its hold within eight edges, so a power-up reset shorter than eight
+edges ends anywhere from its last low edge to the seventh edge after its
+first.
+
 The periphery's view of the matrix reset (``mat_rst``) is sampled in clk_per
 from the last flop of the matrix reset synchronizer, ahead of the gate that
 drives every matrix flop, so the crossing runs from one flop to one flop.
@@ -161,7 +179,7 @@ root   one per unit, one per group of EOC_GROUP     one leaf, or the leaves of i
 leaf   one per unit, one per end-of-column buffer   the reset of that one unit or buffer
 =====  ===========================================  ===========================================
 
-Every tree flop is also cleared by ``i_rst_per_n`` at once, as the
+Every tree flop is also cleared by the stretched pin at once, as the
 synchronizer is, so the periphery is in reset before the first clock edge and
 only the release passes through the rows. Every clk_per unit therefore leaves
 reset on the same edge, two clk_per cycles after the synchronizer releases

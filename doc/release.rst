@@ -343,8 +343,8 @@ Data outcomes
   within one sync interval are not reported.
 - With the error queue full, an EVQ_OVF block is dropped and only an
   ERRQ_OVF block reports the loss.
-- The STREAM periphery reset outcome is shown only for resets of 8 or more
-  crossings.
+- A periphery reset shorter than eight crossings is held to eight inside,
+  so it frees the hits of up to seven more crossings than its pin shows.
 - After a periphery reset TRIG records pixel hits two crossings later than
   STREAM.
 - After an upset of the BCID table walk, triggers can carry a wrong BCID

@@ -950,11 +950,11 @@ erc_pool            branches 287, 299,   Excluded. Each arm returns 0 from the c
                                          ``a_one_decided`` and ``a_alloc_one_each``, which
                                          then fails and stops the run. The key rule is also
                                          proved by ``formal-region_keys``.
-erc_stream_top      lines 195 and 196,   Branch 197 excluded. Its arm counts a word lost to
-                    branch 197           a full end-of-column FIFO, and
+erc_stream_top      lines 197 and 198,   Branch 199 excluded. Its arm counts a word lost to
+                    branch 199           a full end-of-column FIFO, and
                                          ``formal-eoc_fifo_credit`` proves by k-induction
                                          that the foot credit never lets a word meet a full
-                                         FIFO. Lines 195 and 196 clear the same count on a
+                                         FIFO. Lines 197 and 198 clear the same count on a
                                          CNT_CLEAR write, which no STREAM case makes, so
                                          they stay open.
 erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it

@@ -19,6 +19,7 @@ module erc_periph
 
   // Resets and time base
   output logic                         o_rst_bx_n,
+  output logic                         o_rst_per_pin_n,
   output logic                         o_rst_per_sync_n,
   output logic [TS_W-1:0]              o_ts,
   output logic                         o_bx_stb,
@@ -56,6 +57,7 @@ module erc_periph
   // ---------------------------------------------------------------------------
   logic rst_bx_n;
   logic rst_bx_flop_n;
+  logic rst_per_pin_n;
   logic rst_per_sync_n;
   logic rst_per_bx_n;
   // Only the matrix reset crosses from its synchronizer flop.
@@ -63,6 +65,17 @@ module erc_periph
   logic rst_per_flop_n;
   logic rst_per_bx_flop_n;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A periphery reset shorter than eight crossings is held to eight, because
+  // the first flush of the matrix frees every waiting entry and its counts
+  // must reach the periphery while it is still in reset.
+  erc_rst_stretch #(
+    .EDGES (8)
+  ) u_rst_per_stretch (
+    .i_clk   (i_clk_bx),
+    .i_rst_n (i_rst_per_n),
+    .o_rst_n (rst_per_pin_n)
+  );
 
   erc_rst_sync u_rst_bx (
     .i_clk        (i_clk_bx),
@@ -73,14 +86,14 @@ module erc_periph
 
   erc_rst_sync u_rst_per (
     .i_clk        (i_clk_per),
-    .i_rst_n      (i_rst_per_n),
+    .i_rst_n      (rst_per_pin_n),
     .o_rst_n      (rst_per_sync_n),
     .o_rst_flop_n (rst_per_flop_n)
   );
 
   erc_rst_sync u_rst_per_bx (
     .i_clk        (i_clk_bx),
-    .i_rst_n      (i_rst_per_n),
+    .i_rst_n      (rst_per_pin_n),
     .o_rst_n      (rst_per_bx_n),
     .o_rst_flop_n (rst_per_bx_flop_n)
   );
@@ -103,7 +116,7 @@ module erc_periph
     .COPIES (PERIPH_UNITS)
   ) u_rst_per_root (
     .i_clk       (i_clk_per),
-    .i_rst_pin_n (i_rst_per_n),
+    .i_rst_pin_n (rst_per_pin_n),
     .i_rst_n     ({PERIPH_UNITS{rst_per_sync_n}}),
     .o_rst_n     (rst_root_n)
   );
@@ -112,7 +125,7 @@ module erc_periph
     .COPIES (PERIPH_UNITS)
   ) u_rst_per_leaf (
     .i_clk       (i_clk_per),
-    .i_rst_pin_n (i_rst_per_n),
+    .i_rst_pin_n (rst_per_pin_n),
     .i_rst_n     (rst_root_n),
     .o_rst_n     ({rst_tbase_n, rst_cmd_n, rst_cfg_n, rst_guard_n, rst_enc_n, rst_link_n})
   );
@@ -131,6 +144,7 @@ module erc_periph
   );
 
   assign o_rst_bx_n       = rst_bx_n;
+  assign o_rst_per_pin_n  = rst_per_pin_n;
   assign o_rst_per_sync_n = rst_per_sync_n;
 
   // ---------------------------------------------------------------------------

@@ -5,6 +5,7 @@ rtl/erc_pkg.sv
 rtl/erc_cmd_pkg.sv
 rtl/erc_enc_pkg.sv
 rtl/erc_sort_pkg.sv
+rtl/erc_rst_stretch.sv
 rtl/erc_rst_sync.sv
 rtl/erc_rst_pipe.sv
 rtl/erc_rst_tree.sv

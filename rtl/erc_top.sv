@@ -30,6 +30,7 @@ module erc_top
   // Shared periphery
   // ---------------------------------------------------------------------------
   logic                   rst_bx_n;
+  logic                   rst_per_pin_n;
   logic                   rst_per_sync_n;
   logic [TS_W-1:0]        ts;
   logic                   bx_stb;
@@ -66,6 +67,7 @@ module erc_top
     .o_cal         (o_cal),
     .o_lane        (o_lane),
     .o_rst_bx_n    (rst_bx_n),
+    .o_rst_per_pin_n  (rst_per_pin_n),
     .o_rst_per_sync_n (rst_per_sync_n),
     .o_ts          (ts),
     .o_bx_stb      (bx_stb),
@@ -105,7 +107,7 @@ module erc_top
     .UNITS (2)
   ) u_rst_tree (
     .i_clk        (i_clk_per),
-    .i_rst_pin_n  (i_rst_per_n),
+    .i_rst_pin_n  (rst_per_pin_n),
     .i_rst_n      (rst_per_sync_n),
     .o_rst_buf_n  (rst_eoc_n),
     .o_rst_unit_n ({rst_trig_n, rst_evb_n})

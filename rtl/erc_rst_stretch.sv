@@ -1,0 +1,51 @@
+// =============================================================================
+// erc_rst_stretch.sv : periphery reset held for a minimum of crossings
+// =============================================================================
+
+module erc_rst_stretch #(
+  parameter int unsigned EDGES = 8
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  output logic o_rst_n
+);
+
+  localparam int unsigned COUNT_W = $clog2(EDGES);
+
+  // The flops have no reset, because they must count while the pin is low.
+  // Any state they wake up in ends its hold within EDGES edges.
+  logic               high_r;
+  logic               hold_r;
+  logic [COUNT_W-1:0] count_r;
+
+  // Edges from the first one sampled low
+  always_ff @(posedge i_clk) begin
+    high_r <= i_rst_n;
+    if (!i_rst_n && high_r) begin
+      hold_r  <= 1'b1;
+      count_r <= COUNT_W'(1);
+    end else if (hold_r) begin
+      hold_r  <= (count_r != COUNT_W'(EDGES - 1));
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // The pin asserts at once, and the hold flop alone releases a short reset
+  // just after a clk_bx edge, so the output never glitches high.
+  assign o_rst_n = i_rst_n && !hold_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The output stays low at every edge up to the last of the minimum
+  a_hold_length :
+  assert property (@(posedge i_clk) (!i_rst_n && high_r) |=> (!o_rst_n) [* (EDGES - 1)]);
+`endif
+
+  // Parameter checks
+  if (EDGES < 2) begin : g_edges
+    $error("EDGES must be at least 2");
+  end
+
+endmodule
