@@ -1037,7 +1037,7 @@ dcol_eoc_credit         bounded at 28           smtbmc boolector   13 s        4
 dcol_eoc_order          proved                  smtbmc yices       23 s        41 MB
 dcol_eoc_order_credit   proved                  smtbmc yices       3 s         40 MB
 eoc_fifo_credit         proved                  smtbmc yices       1 s         39 MB
-eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       759 s       40 MB
+eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       929 s       39 MB
 evb_node                proved                  abc pdr            96 s        179 MB
 evb_order               proved                  abc pdr            417 s       430 MB
 guard_errq              proved                  smtbmc yices       4 s         39 MB
