@@ -140,13 +140,19 @@ class Builder:
     # -------------------------------------------------------------------------
     # Command stream
     # -------------------------------------------------------------------------
-    def _lock_after(self, edge):
-        """First edge at which a command can act, LOCK_SYNCS syncs after edge."""
+    def _lock_after(self, edge, syncs=LOCK_SYNCS):
+        """First edge at which a command can act, `syncs` syncs after edge."""
         slot = self.stream.slot_at(edge)
         while not self.stream.is_sync_slot(slot):
             slot += 1
-        slot += (LOCK_SYNCS - 1) * params.SYNC_INTERVAL + 1
+        slot += (syncs - 1) * params.SYNC_INTERVAL + 1
         return self.stream.edge(slot)
+
+    def relock_after(self, end):
+        """First edge at which a command can act after a periphery reset
+        ending at end. A case with relock_syncs 2 takes the earliest one that
+        the command document allows, the slot after the confirming sync."""
+        return self._lock_after(end + params.RESET_SYNC_EDGES, self.case.get("relock_syncs", LOCK_SYNCS))
 
     def _check_locked(self, edge):
         if edge < self.lock_edge:
@@ -356,7 +362,7 @@ class Builder:
         self.resets.append((n, "per", length))
         self.wipes.append(Wipe(n, first - 1, "reset_per"))
         self.history.append(HistoryPoint(n, first, first))
-        self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
+        self.lock_edge = self.relock_after(end)
         self.reg_log.append((n, end + params.RESET_SYNC_EDGES, "*", None))
         for name, value in RESET_REGS.items():
             self.reg_log.append((n, end + params.RESET_SYNC_EDGES, name, value))
@@ -1012,14 +1018,16 @@ def reset_window_segment(b, edge, window, cfg):
     n = after_events(b) + 2 * POINT_MARGIN
     while True:
         n += 1
-        if (n + length - STREAM_START) % params.NIBBLES or (n - STREAM_START) % params.NIBBLES:
+        if (n + length - STREAM_START) % params.NIBBLES:
+            continue
+        if length % params.NIBBLES == 0 and (n - STREAM_START) % params.NIBBLES:
             continue
 
         # The earliest tag whose last window crossing is decided after the
         # reset starts, whose first ones are decided before it for a wide
         # window, and the latest tag whose symbol is taken before it
         lost = (n + RESET_LOST_SLACK - window - params.DEC_PIPE + 1, n - params.NIBBLES - 1)
-        lock = b._lock_after(n + length + params.RESET_SYNC_EDGES)
+        lock = b.relock_after(n + length)
         if (all(b.trigger_slot_free(a - latency + params.DEC_PIPE) for a in lost)
                 and b.stream.free(b.stream.slot_at(n + length))
                 and not b.stream.is_sync_slot(b.stream.slot_at(n + length) + 1)
@@ -1044,8 +1052,9 @@ def reset_window_segment(b, edge, window, cfg):
     slot = b.stream.slot_at(end)
     b.stream.slots[slot] = (command.trigger(0xF, 63), ("ignored trigger",))
 
-    # Relock, the window first unless it is the reset value, then triggers
-    # across the reset, a read of LATENCY at its reset value, BCR and the
+    # Relock, the window first unless it is the reset value, and a read of
+    # LATENCY at its reset value, the first of them from the first edge at
+    # which a command can act. Then triggers across the reset, BCR and the
     # case's other registers
     act = after = b.lock_edge
     if window != RESET_REGS["WINDOW"]:
@@ -1053,14 +1062,18 @@ def reset_window_segment(b, edge, window, cfg):
         point = b.history[-1]
         b.quiet.append((point.lo, point.hi + 2))
         after = point.hi + 2 * POINT_MARGIN
+    relock = b.read(act, "LATENCY", RESET_REGS["LATENCY"])
+    slot = b.stream.slot_at(b.lock_edge)
+    _, what = b.stream.slots.get(slot, (None, ("none",)))
+    if b.stream.edge(slot) != b.lock_edge or what[0] not in ("write", "read"):
+        raise CaseError(f"the register access after the relock does not start at edge {b.lock_edge}")
     for offset in offsets:
         b.trigger(n + offset)
     taken = {n + offset for offset in offsets}
     for x in stimulus.draw_trigger_crossings(b.rng, after, after + traffic, trig_rate):
         if x not in taken:
             b.trigger(x, required=False)
-    edge = b.read(act, "LATENCY", RESET_REGS["LATENCY"])
-    edge = b.bcr(edge)
+    edge = b.bcr(relock)
     for name, value in cfg["registers"].items():
         if name not in RESET_REGS:
             edge = b.write(edge, name, int(value))
@@ -1088,8 +1101,12 @@ def case_reset_per_windows(b):
         if cfg["registers"].get(name, RESET_REGS[name]) != RESET_REGS[name]:
             raise CaseError(f"{name} must keep its reset value across the periphery reset")
     edge = start
-    for window in cfg.get("windows", (8, 4)):
-        edge = reset_window_segment(b, edge, window, cfg)
+    windows = cfg.get("windows", (8, 4))
+    lengths = cfg.get("reset_lengths", [cfg.get("reset_edges", 20)] * len(windows))
+    if len(lengths) != len(windows):
+        raise CaseError("reset_lengths and windows differ in length")
+    for window, length in zip(windows, lengths):
+        edge = reset_window_segment(b, edge, window, dict(cfg, reset_edges=length))
     b.random_hits(start, edge, cfg.get("rate_scale", 0.5))
 
 

@@ -175,7 +175,7 @@ class StreamBuilder(gen.Builder):
         end = n + length
         self.resets.append((n, "per", length))
         self.per_spans.append(ResetSpan(n, end))
-        self.lock_edge = self._lock_after(end + params.RESET_SYNC_EDGES)
+        self.lock_edge = self.relock_after(end)
         for name in list(self.regs):
             self.regs[name] = None
         return end
