@@ -545,7 +545,9 @@ range and requires it only from SORT_RELEASE - RELEASE_SLACK crossings
 before the reset on. Around a periphery reset the hits sampled up to two
 edges after its last low edge are lost, the frame of the third carries
 hist_lost, and earlier hits whose frames may still be in the chip may be
-wiped.
+wiped. A crossing less than SORT_RELEASE crossings before the first low
+edge cannot have been released when the reset starts, so its hits are lost
+as well, whatever the length of the reset.
 
 A case is exact when every hit is certain to be sent on time. The model
 then writes every expected frame, and refuses the case with the reason when

@@ -215,9 +215,11 @@ class StreamBuilder(gen.Builder):
                 if key[0] < span.start <= latest:
                     for hit in entries[key]:
                         hit.fate = WIPE
+            # A crossing less than SORT_RELEASE before a periphery reset has
+            # not been released when it starts, so none of its frames can leave
             for span in self.per_spans:
                 written = latest + SORT_RELEASE + 3 * 16
-                if span.start <= key[0] <= span.end + 1:
+                if span.start - SORT_RELEASE < key[0] <= span.end + 1:
                     for hit in entries[key]:
                         hit.fate = LOST
                 elif key[0] < span.start <= written:

@@ -14,7 +14,7 @@ import event as ev
 import frame as fr
 import gen_stream
 import params
-from stream import DROP, LOST, SENT, WIPE, ResetSpan, StreamHit, StreamModel
+from stream import DROP, LOST, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit, StreamModel
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases", "stream")
 
@@ -212,7 +212,7 @@ class Cases(unittest.TestCase):
             builder, _, _ = gen_stream.generate(case, out)
         span = builder.per_spans[0]
         for hit in builder.model.hits:
-            if span.start <= hit.crossing <= span.end + 1:
+            if span.start - SORT_RELEASE < hit.crossing <= span.end + 1:
                 self.assertEqual(hit.fate, LOST)
             if hit.crossing > span.end + 1:
                 self.assertEqual(hit.fate, SENT)
