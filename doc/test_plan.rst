@@ -57,6 +57,10 @@ reset_per_flush     reset_per_windows at window 1, so that no WINDOW write      
                     follows the reset, DROP_FLUSH of the reset alone
 reset_per_counts    reset_per_flush without the trigger 512 crossings after     passes
                     edge e + 4, so that the run reaches the counter reads
+reset_per_short     periphery resets of 1 to 7 edges under traffic and          fails
+                    triggers, windows 1, 8, 4, 1, 3, 8 and 1, an access in
+                    the first slot after each reset and at the relock,
+                    counters after each reset
 latency_change      latency and window written with triggers in flight          passes
 flush_wrap          hits in every crossing around the flush of a WINDOW or      passes
                     LATENCY write, triggers one timestamp period later
@@ -187,6 +191,14 @@ reset_per_flush       The checks of reset_per_windows at window 1, seed 3, where
 reset_per_counts      The checks of reset_per_flush without the trigger for crossing
                       e + 516, so that the run reaches the counter reads. DROP_FLUSH
                       must read the 32 hits sampled from edge e - 4 to e + 4.
+reset_per_short       The checks of reset_per_windows for one reset of each length from
+                      1 to 7 edges, at half the rated hit flow. A trigger symbol in the
+                      first slot after each reset must not act. The first register
+                      access after it (the WINDOW write, or the LATENCY read at window
+                      1) starts in the slot after the second sync whose nibbles are
+                      all sampled from edge e + 3 on, the first slot in which the
+                      command document lets a relocked decoder act. Resets of 1 to 4
+                      edges fail on DROP_FLUSH (``dv/tests/trig_failures.md``).
 flush_wrap            WINDOW 4, LATENCY 300 and WINDOW 1 are written in turn. Around
                       each write every crossing from 16 before the frame's last nibble
                       to 31 after it holds a hit, none of them triggered, and every

@@ -355,7 +355,7 @@ class Cases(unittest.TestCase):
 
     def test_every_case_generates(self):
         for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "reset_per_windows",
-                     "reset_per_flush", "reset_per_counts", "flush_wrap", "reset_bx_wrap", "regs", "pixcfg",
+                     "reset_per_flush", "reset_per_counts", "reset_per_short", "flush_wrap", "reset_bx_wrap", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
                      "lanes_reset_bx", "cmd_errors", "bcr_burst"):
@@ -409,10 +409,25 @@ class Cases(unittest.TestCase):
 
     def test_periphery_reset_windows(self):
         windows = set()
-        for name in ("reset_per_windows", "reset_per_flush", "reset_per_counts"):
+        for name in ("reset_per_windows", "reset_per_flush", "reset_per_counts", "reset_per_short"):
             with self.subTest(case=name):
                 windows |= self._check_reset_windows(name)
-        self.assertEqual(windows, {1, 4, 8})
+        self.assertEqual(windows, {1, 3, 4, 8})
+
+    def test_short_reset_relock(self):
+        """Resets of 1 to 7 edges, and a register access from the slot after
+        the confirming sync of the decoder that leaves reset at edge e + 3."""
+        builder, _, _ = self._generate("reset_per_short")
+        resets = builder.per_resets
+        self.assertEqual([end - n for n, end in resets], list(range(1, 8)))
+        nibbles = list(builder.stream.nibble_stream(max(builder.stream.slots)))
+        stops = [n for n, _ in resets[1:]] + [nibbles[-1][0] + 1]
+        for (n, end), stop in zip(resets, stops):
+            decoder = command.Decoder().run([(e, v) for e, v in nibbles if end + 2 <= e < stop])
+            self.assertEqual(decoder.locks[0], builder.relock_after(end) - 1)
+            first, kind, _ = next(a for a in decoder.acted if a[1] != "sync")
+            self.assertIn(kind, ("write", "read"))
+            self.assertLess(first, builder.relock_after(end) + 9 * params.NIBBLES)
 
     def _check_reset_windows(self, name):
         """Lost tags before each reset, hist_lost and no hits for windows
