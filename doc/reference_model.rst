@@ -590,6 +590,10 @@ reset_per         2 x 2     conservation   a 20-crossing periphery reset in traf
 reset_per_groups  2 x 2     conservation   reset_per with seed 2, played on
                                            erc_stream_top built with end-of-column
                                            groups of 3
+reset_per_short   2 x 2     conservation   periphery resets of 1 to 7 edges at the
+                                           rated flow, two hits in every crossing
+                                           from 40 before each reset to e + 4,
+                                           counters read after each relock
 wrap              1 x 2     exact          70,000 crossings of traffic
 noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
                                            guard window at RATE_THR 8, a pixel held
@@ -645,6 +649,7 @@ Behaviour                                  crossing count and BCID after both
                                            the count of certain late entries
 Cases                                      every STREAM case generates, exact
                                            cases have only certain hits, the
-                                           fates around both resets, the chip
+                                           fates around both resets, the relock
+                                           after resets of 1 to 7 edges, the chip
                                            load below 85 % on 500 crossings
 =========================================  =====================================

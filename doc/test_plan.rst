@@ -269,6 +269,14 @@ reset_per         periphery reset alone in mid-traffic, a hit and a read in   pa
                   BCIDs from count 0 until the first BCR
 reset_per_groups  reset_per with seed 2 on three end-of-column groups         passes
                   (EOC_GROUP 3)
+reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fails
+                  flow, two one-pixel hits in every crossing from 40 before
+                  each reset to e + 4, clusters on e - 5 to e - 3 and on
+                  e + 2 to e + 4, a read in the first cycle after each reset
+                  that must not act and one in the slot after the
+                  confirming sync that must, HITS_ACCEPTED (hits from
+                  e - 3) and DROP_FLUSH (hits from e - 4 to e + 2) after
+                  each relock
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
@@ -276,7 +284,9 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
-Every STREAM case has been run against the design, and all pass. The model, the decoder and the checker
+Every STREAM case has been run against the design, and all but
+reset_per_short pass. reset_per_short fails on DROP_FLUSH after resets of 1
+to 4 edges (``dv/tests/stream_failures.md``). The model, the decoder and the checker
 have also been run on the model's own lane words for every case
 (``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame

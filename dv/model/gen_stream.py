@@ -751,6 +751,90 @@ def case_reset_per(b):
     b.final_reads(edge + 2500, edge + 2500)
 
 
+def case_reset_per_short(b):
+    """Periphery resets of several lengths in traffic at the rated flow,
+    each followed by the relock and exact counter reads."""
+    edge = start(b)
+    first = edge
+    for length in b.case.get("reset_lengths", range(1, 8)):
+        edge = short_reset_segment(b, edge, length)
+    b.random_hits(first, edge, RATED_SCALE * b.case.get("rate_factor", 1.0))
+    b.final_reads(edge, edge)
+
+
+def short_reset_segment(b, edge, length):
+    """One periphery reset of `length` edges. Returns the first edge after
+    its counter reads."""
+    g = b.geometry
+    symbols = command.read_frame(STREAM_ADDRESS["CHIP_ID"])
+
+    # The reset ends where a read frame can start
+    n = edge + b.case.get("traffic", 1500)
+    while True:
+        slot = b.stream.slot_at(n + length)
+        if b.stream.edge(slot) == n + length and all(b.stream.free(slot + k) for k in range(len(symbols))):
+            break
+        n += 1
+    end = b.reset_periphery(n, length)
+    last = end - 1
+    used = []
+
+    # One-pixel hits in every crossing from 40 before the reset to e + 4,
+    # moving over the DCs, so that every DC bus carries entries when it starts
+    per_crossing = b.case.get("bus_hits", 1)
+    for j, x in enumerate(range(n - 40, last + 5)):
+        for i in range(per_crossing):
+            k = j * per_crossing + i
+            col = 2 * (k % g.dcs) + (k // g.dcs) % 2
+            row = (3 * k + k // 16) % 8
+            b.pulse(x, col, row, 1 + k % 4)
+            used.append((col, row))
+
+    # Clusters on the counter limits e - 5, e - 4 and e - 3, the last lost
+    # edge e + 2, the first recorded edge e + 3 and the one after it
+    for k, offset in enumerate((-5, -4, -3, 2, 3, 4)):
+        col, row = 2 * k + 2, 9 + 2 * (k % 3)
+        spread_cluster(b, last + offset, col, row, 2, 2, (2, 5, 9, 3))
+        used += [(col + dc, row + dr) for dc in range(2) for dr in range(2)]
+    for key in set(used):
+        b.reserved.append((key, n - 100, end + 40))
+
+    # A read in the first cycle after the reset must not act, the decoder
+    # being unlocked
+    for k, symbol in enumerate(symbols):
+        b.stream.slots[slot + k] = (symbol, ("ignored read",))
+
+    # A read in the first slot that can act, BCR and the registers again
+    edge = b.read(b.lock_edge, "STORM_THR", RESET_VALUE["STORM_THR"])
+    relock = b.stream.slot_at(b.lock_edge)
+    if b.stream.edge(relock) != b.lock_edge or b.stream.slots[relock][1] != ("read", "STORM_THR"):
+        raise CaseError(f"the read after the relock does not start at edge {b.lock_edge}")
+    edge = b.bcr(edge)
+    for name, value in b.case.get("registers", {}).items():
+        edge = b.write(edge, name, int(value))
+
+    # Counters with no hit near the reads. Hits from e - 3 on are accepted
+    # after the restart, and those from e - 4 to e + 2 are flushed.
+    edge = max(edge, end + b.case.get("count_after", 600))
+    b.quiet.append((edge - 2 * gen.COUNT_SETTLE, edge + 40 * params.NIBBLES))
+    edge = b.read(edge, "HITS_ACCEPTED", lambda b, read: reset_count(b, last - 3, read))
+    edge = b.read(edge, "DROP_FLUSH", lambda b, read: reset_count(b, last - 4, last + 3))
+    for name in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE"):
+        edge = b.read(edge, name, 0)
+    if edge > b.quiet[-1][1]:
+        raise CaseError(f"counter reads after the reset at {n} run past their quiet interval")
+    return edge + gen.POINT_MARGIN
+
+
+def reset_count(b, first, stop):
+    """Pixel hits sampled at edges first .. stop - 1, all of which the
+    regions take without a full drop."""
+    hits = [h for h in b.model.hits if first <= h.crossing < stop]
+    if any(h.fate in (DROP, MASK, PURGE) for h in hits):
+        raise CaseError(f"hits from edge {first} may be dropped, so the count is not known")
+    return len(hits)
+
+
 def case_wrap(b):
     edge = start(b)
     last_hit = edge + b.case.get("crossings", 70000)
@@ -839,6 +923,7 @@ CASES = {
     "late64":          case_late64,
     "reset_bx":        case_reset_bx,
     "reset_per":       case_reset_per,
+    "reset_per_short": case_reset_per_short,
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
     "tot_drop":        case_tot_drop,

@@ -10,6 +10,7 @@ import unittest
 
 import yaml
 
+import command
 import event as ev
 import frame as fr
 import gen_stream
@@ -225,6 +226,33 @@ class Cases(unittest.TestCase):
         span = builder.bx_spans[0]
         self.assertFalse([h for h in builder.model.hits if span.start <= h.crossing <= span.end + 1])
         self.assertTrue(all(h.fate in (SENT, WIPE) for h in builder.model.hits))
+
+    def test_short_resets(self):
+        with open(os.path.join(CASES, "reset_per_short.yaml")) as f:
+            case = yaml.safe_load(f)
+        with tempfile.TemporaryDirectory() as out:
+            builder, _, _ = gen_stream.generate(case, out)
+        model = builder.model
+        self.assertEqual([span.end - span.start for span in builder.per_spans], list(range(1, 8)))
+        nibbles = list(builder.stream.nibble_stream(builder.stream.slot_at(builder.final_edge)))
+        spans = builder.per_spans + [ResetSpan(builder.final_edge, builder.final_edge)]
+        for span, following in zip(spans, spans[1:]):
+            last = span.end - 1
+            for hit in model.hits:
+                if span.start - SORT_RELEASE < hit.crossing <= last + 2:
+                    self.assertEqual(hit.fate, LOST)
+            self.assertTrue([h for h in model.hits if h.crossing == last + 2])
+            recorded = [h for h in model.hits if h.crossing == last + 3]
+            self.assertEqual({h.fate for h in recorded}, {SENT})
+            self.assertEqual(model.hist_lost_range(last + 3), (True, True))
+
+            # The decoder, out of reset from edge e + 3, locks at the second
+            # sync, and the read after it is the first symbol that acts
+            decoder = command.Decoder().run([(e, v) for e, v in nibbles if last + 3 <= e < following.start])
+            relock = builder.relock_after(span.end)
+            self.assertEqual(decoder.locks[0], relock - 1)
+            acted = [(kind, data) for _, kind, data in decoder.acted if kind != "sync"]
+            self.assertEqual(acted[0], ("read", (gen_stream.STREAM_ADDRESS["STORM_THR"], None)))
 
     def test_chip_load_within_budget(self):
         result = gen_stream.chip_load(crossings=500)

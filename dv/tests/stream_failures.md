@@ -20,6 +20,10 @@ the same tree the model, the frame decoder and the checker passed
 and the four planted faults in cluster_regions and reset_bx failed as they
 must.
 
+reset_per_short, periphery resets of one to seven crossings, fails on
+DROP_FLUSH after the resets of one to four (failure 3). Its own lane words
+pass `tb_stream_lanes`.
+
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
 stream-slice-short` on the RTL and testbench of commit 6fb1cee, before the
@@ -49,6 +53,24 @@ simulates at 3 to 6 crossings per second.
    Seen: `erc_region.sv:545` assertion `a_decision_lag` fails in
    `u_matrix.g_ccol[0].g_crow[0].u_core.g_region[0].u_region` at
    61,460,000 ps (edge 2458), and the run stops.
+
+3. DROP_FLUSH after periphery resets of 1 to 4 edges. Open, listed in
+   `KNOWN_FAIL`.
+   Stimulus: reset_per_short (2 x 2 cores), seed 1, traffic at the rated
+   flow, i_rst_per_n low at edge 1951 alone (e = 1951), two one-pixel hits
+   in every crossing from edge 1911 to e + 4 and 2 x 2 clusters at e - 5,
+   e - 4, e - 3, e + 2, e + 3 and e + 4, and DROP_FLUSH read after the
+   relock with no hit within 64 crossings of the read.
+   Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 2,
+   26 (0x1a).
+   Seen: 40 (0x28), the 14 extra being the hits sampled from edge e - 9 to
+   e - 5. The resets of 2, 3 and 4 edges read 42, 44 and 46 against 26, so
+   the count starts nine edges before the first low edge, and those of 5,
+   6 and 7 edges read the expected 27, 26 and 26. With the DROP_FLUSH
+   reads left open, the case passed: no hit of the 63 crossings before a
+   reset or of the reset up to e + 2 reached a frame, the frame of e + 3
+   carried hist_lost, and the read in the slot after the confirming sync
+   acted while the one in the first cycle after the reset did not.
 
 ## Open points of the specification
 
