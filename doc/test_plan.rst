@@ -275,8 +275,9 @@ reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fa
                   e + 2 to e + 4, a read in the first cycle after each reset
                   that must not act and one in the slot after the
                   confirming sync that must, HITS_ACCEPTED (hits from
-                  e - 3) and DROP_FLUSH (hits from e - 4 to e + 2) after
-                  each relock
+                  e - 3), DROP_FLUSH (hits from e - 4 to e + 2) and
+                  SORT_FRAMES (frames from e + 3) after each relock, every
+                  hit certain to be sent or lost
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared

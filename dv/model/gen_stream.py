@@ -52,6 +52,8 @@ STATUS_SETTLE = 16    # crossings from a leading edge to the chip counters
 TOT_DROP_QUIET = 400  # hit-free crossings before a CTRL.tot_drop change
 DRAIN_EXACT   = 700   # crossings after the last hit before the final reads
 DRAIN_LOAD    = 1600  # the same after an overload
+RESET_QUIET   = 200   # hit-free crossings before the counter reads after a
+                      # periphery reset, so the last frame has been released
 
 
 class StreamBuilder(gen.Builder):
@@ -69,6 +71,7 @@ class StreamBuilder(gen.Builder):
         self.guard_exempt = []
         self.results = []
         self.tot_drop = []
+        self.after_model = []
 
     # -------------------------------------------------------------------------
     # Commands
@@ -229,6 +232,8 @@ class StreamBuilder(gen.Builder):
         frames, flags = model.classify(self.exact)
         self.check_pilots(hits)
         self.check_guard(hits)
+        for step in self.after_model:
+            step(self, flags)
         return frames, flags
 
     def check_pilots(self, hits):
@@ -760,6 +765,18 @@ def case_reset_per_short(b):
         edge = short_reset_segment(b, edge, length)
     b.random_hits(first, edge, RATED_SCALE * b.case.get("rate_factor", 1.0))
     b.final_reads(edge, edge)
+    b.after_model.append(check_certain)
+
+
+def check_certain(b, flags):
+    """Refuse a hit that may or may not be sent, or a frame whose flags are
+    not certain, so that every frame of the case is predicted."""
+    for crossing, hits in b.model.by_crossing.items():
+        fates = {h.fate for h in hits}
+        if not fates <= {SENT, LOST}:
+            raise CaseError(f"crossing {crossing} has hits of fates {sorted(fates)}")
+        if SENT in fates and flags[crossing][0] != flags[crossing][1]:
+            raise CaseError(f"the flags of crossing {crossing} are not certain")
 
 
 def short_reset_segment(b, edge, length):
@@ -816,10 +833,11 @@ def short_reset_segment(b, edge, length):
     # Counters with no hit near the reads. Hits from e - 3 on are accepted
     # after the restart, and those from e - 4 to e + 2 are flushed.
     edge = max(edge, end + b.case.get("count_after", 600))
-    b.quiet.append((edge - 2 * gen.COUNT_SETTLE, edge + 40 * params.NIBBLES))
+    b.quiet.append((edge - RESET_QUIET, edge + 60 * params.NIBBLES))
     edge = b.read(edge, "HITS_ACCEPTED", lambda b, read: reset_count(b, last - 3, read))
     edge = b.read(edge, "DROP_FLUSH", lambda b, read: reset_count(b, last - 4, last + 3))
-    for name in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE"):
+    edge = b.read(edge, "SORT_FRAMES", lambda b, read: len(sent_crossings(b, last + 3, read)))
+    for name in ("DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "SORT_LATE", "SORT_DROP_AGE"):
         edge = b.read(edge, name, 0)
     if edge > b.quiet[-1][1]:
         raise CaseError(f"counter reads after the reset at {n} run past their quiet interval")
@@ -833,6 +851,14 @@ def reset_count(b, first, stop):
     if any(h.fate in (DROP, MASK, PURGE) for h in hits):
         raise CaseError(f"hits from edge {first} may be dropped, so the count is not known")
     return len(hits)
+
+
+def sent_crossings(b, first, stop):
+    """Crossings from first to stop - 1 with hits, every one of them sent."""
+    crossings = {h.crossing for h in b.model.hits if first <= h.crossing < stop}
+    if any(h.fate != SENT for c in crossings for h in b.model.by_crossing[c]):
+        raise CaseError(f"a frame from edge {first} on may lose hits")
+    return crossings
 
 
 def case_wrap(b):

@@ -60,17 +60,20 @@ simulates at 3 to 6 crossings per second.
    flow, i_rst_per_n low at edge 1951 alone (e = 1951), two one-pixel hits
    in every crossing from edge 1911 to e + 4 and 2 x 2 clusters at e - 5,
    e - 4, e - 3, e + 2, e + 3 and e + 4, and DROP_FLUSH read after the
-   relock with no hit within 64 crossings of the read.
+   relock with no hit within 200 crossings of the read.
    Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 2,
    26 (0x1a).
    Seen: 40 (0x28), the 14 extra being the hits sampled from edge e - 9 to
-   e - 5. The resets of 2, 3 and 4 edges read 42, 44 and 46 against 26, so
-   the count starts nine edges before the first low edge, and those of 5,
-   6 and 7 edges read the expected 27, 26 and 26. With the DROP_FLUSH
+   e - 5. The resets of 2, 3 and 4 edges read 42, 44 and 48 against 26,
+   which are the hits from nine or ten edges before the first low edge on,
+   and those of 5, 6 and 7 edges read the expected 26. With the DROP_FLUSH
    reads left open, the case passed: no hit of the 63 crossings before a
    reset or of the reset up to e + 2 reached a frame, the frame of e + 3
-   carried hist_lost, and the read in the slot after the confirming sync
-   acted while the one in the first cycle after the reset did not.
+   carried hist_lost, SORT_FRAMES after each relock counted the frames from
+   e + 3 on, and the read in the slot after the confirming sync acted while
+   the one in the first cycle after the reset did not. Probes with four,
+   six and eight one-pixel hits per crossing before each reset (seeds 2 to
+   5) gave no stale frame either.
 
 ## Open points of the specification
 
