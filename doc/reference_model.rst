@@ -593,7 +593,10 @@ reset_per_groups  2 x 2     conservation   reset_per with seed 2, played on
 reset_per_short   2 x 2     conservation   periphery resets of 1 to 7 edges at the
                                            rated flow, two hits in every crossing
                                            from 40 before each reset to e + 4,
-                                           counters read after each relock
+                                           counters read after each relock, every
+                                           hit certain to be sent or lost, and as
+                                           reset_per_short_groups with seed 2 on
+                                           end-of-column groups of 3
 wrap              1 x 2     exact          70,000 crossings of traffic
 noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
                                            guard window at RATE_THR 8, a pixel held

@@ -277,7 +277,8 @@ reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fa
                   confirming sync that must, HITS_ACCEPTED (hits from
                   e - 3), DROP_FLUSH (hits from e - 4 to e + 2) and
                   SORT_FRAMES (frames from e + 3) after each relock, every
-                  hit certain to be sent or lost
+                  hit certain to be sent or lost, and the same with seed 2
+                  on three end-of-column groups as reset_per_short_groups
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
@@ -286,8 +287,8 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
 ================  ==========================================================  ===========
 
 Every STREAM case has been run against the design, and all but
-reset_per_short pass. reset_per_short fails on DROP_FLUSH after resets of 1
-to 4 edges (``dv/tests/stream_failures.md``). The model, the decoder and the checker
+reset_per_short and reset_per_short_groups pass. Both fail on DROP_FLUSH
+after resets of 1 to 4 edges (``dv/tests/stream_failures.md``). The model, the decoder and the checker
 have also been run on the model's own lane words for every case
 (``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame

@@ -54,6 +54,8 @@ DRAIN_EXACT   = 700   # crossings after the last hit before the final reads
 DRAIN_LOAD    = 1600  # the same after an overload
 RESET_QUIET   = 200   # hit-free crossings before the counter reads after a
                       # periphery reset, so the last frame has been released
+WIPE_BAND     = 120   # crossings, ending SORT_RELEASE before a periphery
+                      # reset, whose frames may still be in the chip at its start
 
 
 class StreamBuilder(gen.Builder):
@@ -795,6 +797,9 @@ def short_reset_segment(b, edge, length):
     end = b.reset_periphery(n, length)
     last = end - 1
     used = []
+
+    # No background where a frame may or may not leave before the reset
+    b.quiet.append((n - SORT_RELEASE - WIPE_BAND, n - SORT_RELEASE))
 
     # One-pixel hits in every crossing from 40 before the reset to e + 4,
     # moving over the DCs, so that every DC bus carries entries when it starts

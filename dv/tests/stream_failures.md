@@ -20,9 +20,9 @@ the same tree the model, the frame decoder and the checker passed
 and the four planted faults in cluster_regions and reset_bx failed as they
 must.
 
-reset_per_short, periphery resets of one to seven crossings, fails on
-DROP_FLUSH after the resets of one to four (failure 3). Its own lane words
-pass `tb_stream_lanes`.
+reset_per_short and reset_per_short_groups, periphery resets of one to
+seven crossings, fail on DROP_FLUSH after the resets of one to four
+(failure 3). Their own lane words pass `tb_stream_lanes`.
 
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
@@ -74,6 +74,9 @@ simulates at 3 to 6 crossings per second.
    the one in the first cycle after the reset did not. Probes with four,
    six and eight one-pixel hits per crossing before each reset (seeds 2 to
    5) gave no stale frame either.
+   reset_per_short_groups (seed 2, EOC_GROUP 3) reads 40, 42, 44 and 46
+   against 26 after the resets of 1 to 4 edges, and the expected 26 after
+   the others.
 
 ## Open points of the specification
 
