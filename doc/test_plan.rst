@@ -60,7 +60,8 @@ reset_per_counts    reset_per_flush without the trigger 512 crossings after     
 reset_per_short     periphery resets of 1 to 7 edges under traffic and          fails
                     triggers, windows 1, 8, 4, 1, 3, 8 and 1, an access in
                     the first slot after each reset and at the relock,
-                    counters after each reset
+                    counters after each reset, and the same with seed 4 on
+                    three end-of-column groups as reset_per_short_groups
 latency_change      latency and window written with triggers in flight          passes
 flush_wrap          hits in every crossing around the flush of a WINDOW or      passes
                     LATENCY write, triggers one timestamp period later
@@ -198,7 +199,8 @@ reset_per_short       The checks of reset_per_windows for one reset of each leng
                       1) starts in the slot after the second sync whose nibbles are
                       all sampled from edge e + 3 on, the first slot in which the
                       command document lets a relocked decoder act. Resets of 1 to 4
-                      edges fail on DROP_FLUSH (``dv/tests/trig_failures.md``).
+                      edges fail on DROP_FLUSH (``dv/tests/trig_failures.md``), in
+                      reset_per_short_groups as well.
 flush_wrap            WINDOW 4, LATENCY 300 and WINDOW 1 are written in turn. Around
                       each write every crossing from 16 before the frame's last nibble
                       to 31 after it holds a hit, none of them triggered, and every

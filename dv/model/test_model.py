@@ -355,7 +355,8 @@ class Cases(unittest.TestCase):
 
     def test_every_case_generates(self):
         for name in ("nominal", "overlap", "spacing_capacity", "reset_bx", "reset_per", "reset_per_windows",
-                     "reset_per_flush", "reset_per_counts", "reset_per_short", "flush_wrap", "reset_bx_wrap", "regs", "pixcfg",
+                     "reset_per_flush", "reset_per_counts", "reset_per_short", "reset_per_short_groups",
+                     "flush_wrap", "reset_bx_wrap", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
                      "lanes_reset_bx", "cmd_errors", "bcr_burst"):
@@ -409,7 +410,8 @@ class Cases(unittest.TestCase):
 
     def test_periphery_reset_windows(self):
         windows = set()
-        for name in ("reset_per_windows", "reset_per_flush", "reset_per_counts", "reset_per_short"):
+        for name in ("reset_per_windows", "reset_per_flush", "reset_per_counts", "reset_per_short",
+                     "reset_per_short_groups"):
             with self.subTest(case=name):
                 windows |= self._check_reset_windows(name)
         self.assertEqual(windows, {1, 3, 4, 8})
@@ -417,7 +419,12 @@ class Cases(unittest.TestCase):
     def test_short_reset_relock(self):
         """Resets of 1 to 7 edges, and a register access from the slot after
         the confirming sync of the decoder that leaves reset at edge e + 3."""
-        builder, _, _ = self._generate("reset_per_short")
+        for name in ("reset_per_short", "reset_per_short_groups"):
+            with self.subTest(case=name):
+                self._check_relock(name)
+
+    def _check_relock(self, name):
+        builder, _, _ = self._generate(name)
         resets = builder.per_resets
         self.assertEqual([end - n for n, end in resets], list(range(1, 8)))
         nibbles = list(builder.stream.nibble_stream(max(builder.stream.slots)))

@@ -27,6 +27,10 @@ and other counter of the case matched, among them hist_lost and the hits
 from edge e + 5 on, and the register access from the slot after the
 confirming sync.
 
+reset_per_short_groups (seed 4, EOC_GROUP 3) fails in the same way. Its
+resets of 1 to 4 edges read 129, 284, 218 and 158 against 53, 109, 97 and
+45, and those of 5 to 7 edges read the expected 94, 79 and 37.
+
 ## Observations
 
 ### flush_wrap: bursts of window-4 triggers outlast DRAIN
