@@ -593,7 +593,8 @@ reset_per_groups  2 x 2     conservation   reset_per with seed 2, played on
 reset_per_short   2 x 2     conservation   periphery resets of 1 to 7 edges at the
                                            rated flow, two hits in every crossing
                                            from 40 before each reset to e + 4,
-                                           counters read after each relock, every
+                                           long pulses through it, counters
+                                           read after each relock, every
                                            hit certain to be sent or lost, and as
                                            reset_per_short_groups with seed 2 on
                                            end-of-column groups of 3

@@ -273,7 +273,9 @@ reset_per_groups  reset_per with seed 2 on three end-of-column groups         pa
                   (EOC_GROUP 3)
 reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fails
                   flow, two one-pixel hits in every crossing from 40 before
-                  each reset to e + 4, clusters on e - 5 to e - 3 and on
+                  each reset to e + 4, a pulse of ToT 8 to 20 in every
+                  crossing from 20 before it to e + 2, a pulse held through
+                  it, clusters on e - 5 to e - 3 and on
                   e + 2 to e + 4, a read in the first cycle after each reset
                   that must not act and one in the slot after the
                   confirming sync that must, HITS_ACCEPTED (hits from

@@ -812,6 +812,18 @@ def short_reset_segment(b, edge, length):
             b.pulse(x, col, row, 1 + k % 4)
             used.append((col, row))
 
+    # Long pulses whose ToT runs through the reset, one in every crossing
+    # from 20 before it to e + 2, a pulse held through it and one that
+    # starts in it
+    for k, x in enumerate(range(n - 20, last + 3)):
+        col, row = k % 16, 8 if k < 16 else 15
+        if (col, row) != b.pilot_pixel():
+            b.pulse(x, col, row, (15, 18, 20, 8, 12)[k % 5])
+            used.append((col, row))
+    for x, col, row in ((n - 3, 0, 14), (n + length // 2, 1, 14)):
+        b.pulse(x, col, row, length + 12)
+        used.append((col, row))
+
     # Clusters on the counter limits e - 5, e - 4 and e - 3, the last lost
     # edge e + 2, the first recorded edge e + 3 and the one after it
     for k, offset in enumerate((-5, -4, -3, 2, 3, 4)):

@@ -58,25 +58,31 @@ simulates at 3 to 6 crossings per second.
    `KNOWN_FAIL`.
    Stimulus: reset_per_short (2 x 2 cores), seed 1, traffic at the rated
    flow, i_rst_per_n low at edge 1951 alone (e = 1951), two one-pixel hits
-   in every crossing from edge 1911 to e + 4 and 2 x 2 clusters at e - 5,
-   e - 4, e - 3, e + 2, e + 3 and e + 4, and DROP_FLUSH read after the
-   relock with no hit within 200 crossings of the read.
+   with ToT 1 to 4 in every crossing from edge 1911 to e + 4, a pulse of
+   ToT 8 to 20 edges in every crossing from e - 20 to e + 2, a pulse held
+   through the reset, 2 x 2 clusters at e - 5, e - 4, e - 3, e + 2, e + 3
+   and e + 4, and DROP_FLUSH read after the relock with no hit within 200
+   crossings of the read.
    Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 2,
-   26 (0x1a).
-   Seen: 40 (0x28), the 14 extra being the hits sampled from edge e - 9 to
-   e - 5. The resets of 2, 3 and 4 edges read 42, 44 and 48 against 26,
-   which are the hits from nine or ten edges before the first low edge on,
-   and those of 5, 6 and 7 edges read the expected 26. With the DROP_FLUSH
-   reads left open, the case passed: no hit of the 63 crossings before a
-   reset or of the reset up to e + 2 reached a frame, the frame of e + 3
-   carried hist_lost, SORT_FRAMES after each relock counted the frames from
-   e + 3 on, and the read in the slot after the confirming sync acted while
-   the one in the first cycle after the reset did not. Probes with four,
-   six and eight one-pixel hits per crossing before each reset (seeds 2 to
-   5) gave no stale frame either.
-   reset_per_short_groups (seed 2, EOC_GROUP 3) reads 40, 42, 44 and 46
-   against 26 after the resets of 1 to 4 edges, and the expected 26 after
-   the others.
+   35 (0x23).
+   Seen: 59 (0x3b). The resets of 2, 3 and 4 edges read 62, 65 and 69
+   against 35, 34 and 34, and those of 5, 6 and 7 edges read the expected
+   34. All the extra hits were sampled before edge e - 4. In an earlier
+   form of the case without the long pulses, the extra hits after the reset
+   of one edge were exactly those sampled from edge e - 9 to e - 5, and
+   with the long pulses some hits from up to 20 edges before the reset are
+   counted too, so the count seems to take every hit still held in the
+   regions when the reset ends. With the DROP_FLUSH reads left open, the
+   case passed: no hit of the 63 crossings before a reset or of the reset
+   up to e + 2 reached a frame, the held pulses gave no second hit, the
+   frame of e + 3 carried hist_lost, SORT_FRAMES after each relock counted
+   the frames from e + 3 on, and the read in the slot after the confirming
+   sync acted while the one in the first cycle after the reset did not.
+   Probes with four, six and eight one-pixel hits per crossing before each
+   reset (seeds 2 to 5, without the long pulses) gave no stale frame
+   either. reset_per_short_groups (seed 2, EOC_GROUP 3) reads 59, 62, 65
+   and 68 after the resets of 1 to 4 edges, against 35, 35, 34 and 34, and
+   the expected 34 after the others.
 
 ## Open points of the specification
 
