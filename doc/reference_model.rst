@@ -570,7 +570,9 @@ range and requires it only from SORT_RELEASE - RELEASE_SLACK crossings
 before the reset on. Around a periphery reset the hits sampled up to two
 edges after its last low edge are lost, the frame of the third carries
 hist_lost, and earlier hits whose frames may still be in the chip may be
-wiped.
+wiped. A crossing less than SORT_RELEASE crossings before the first low
+edge cannot have been released when the reset starts, so its hits are lost
+as well, whatever the length of the reset.
 
 A case is exact when every hit is certain to be sent on time. The model
 then writes every expected frame, and refuses the case with the reason when
@@ -613,6 +615,14 @@ reset_per         2 x 2     conservation   a 20-crossing periphery reset in traf
 reset_per_groups  2 x 2     conservation   reset_per with seed 2, played on
                                            erc_stream_top built with end-of-column
                                            groups of 3
+reset_per_short   2 x 2     conservation   periphery resets of 1 to 7 edges at the
+                                           rated flow, two hits in every crossing
+                                           from 40 before each reset to e + 4,
+                                           long pulses through it, counters
+                                           read after each relock, every
+                                           hit certain to be sent or lost, and as
+                                           reset_per_short_groups with seed 2 on
+                                           end-of-column groups of 3
 wrap              1 x 2     exact          70,000 crossings of traffic
 noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel within a
                                            guard window at RATE_THR 8, a pixel held
@@ -668,6 +678,7 @@ Behaviour                                  crossing count and BCID after both
                                            the count of certain late entries
 Cases                                      every STREAM case generates, exact
                                            cases have only certain hits, the
-                                           fates around both resets, the chip
+                                           fates around both resets, the relock
+                                           after resets of 1 to 7 edges, the chip
                                            load below 85 % on 500 crossings
 =========================================  =====================================

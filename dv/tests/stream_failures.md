@@ -20,6 +20,10 @@ the same tree the model, the frame decoder and the checker passed
 and the four planted faults in cluster_regions and reset_bx failed as they
 must.
 
+reset_per_short and reset_per_short_groups, periphery resets of one to
+seven crossings, fail on DROP_FLUSH after the resets of one to four
+(failure 3). Their own lane words pass `tb_stream_lanes`.
+
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
 stream-slice-short` on the RTL and testbench of commit 6fb1cee, before the
@@ -49,6 +53,36 @@ simulates at 3 to 6 crossings per second.
    Seen: `erc_region.sv:545` assertion `a_decision_lag` fails in
    `u_matrix.g_ccol[0].g_crow[0].u_core.g_region[0].u_region` at
    61,460,000 ps (edge 2458), and the run stops.
+
+3. DROP_FLUSH after periphery resets of 1 to 4 edges. Open, listed in
+   `KNOWN_FAIL`.
+   Stimulus: reset_per_short (2 x 2 cores), seed 1, traffic at the rated
+   flow, i_rst_per_n low at edge 1951 alone (e = 1951), two one-pixel hits
+   with ToT 1 to 4 in every crossing from edge 1911 to e + 4, a pulse of
+   ToT 8 to 20 edges in every crossing from e - 20 to e + 2, a pulse held
+   through the reset, 2 x 2 clusters at e - 5, e - 4, e - 3, e + 2, e + 3
+   and e + 4, and DROP_FLUSH read after the relock with no hit within 200
+   crossings of the read.
+   Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 2,
+   35 (0x23).
+   Seen: 59 (0x3b). The resets of 2, 3 and 4 edges read 62, 65 and 69
+   against 35, 34 and 34, and those of 5, 6 and 7 edges read the expected
+   34. All the extra hits were sampled before edge e - 4. In an earlier
+   form of the case without the long pulses, the extra hits after the reset
+   of one edge were exactly those sampled from edge e - 9 to e - 5, and
+   with the long pulses some hits from up to 20 edges before the reset are
+   counted too, so the count seems to take every hit still held in the
+   regions when the reset ends. With the DROP_FLUSH reads left open, the
+   case passed: no hit of the 63 crossings before a reset or of the reset
+   up to e + 2 reached a frame, the held pulses gave no second hit, the
+   frame of e + 3 carried hist_lost, SORT_FRAMES after each relock counted
+   the frames from e + 3 on, and the read in the slot after the confirming
+   sync acted while the one in the first cycle after the reset did not.
+   Probes with four, six and eight one-pixel hits per crossing before each
+   reset (seeds 2 to 5, without the long pulses) gave no stale frame
+   either. reset_per_short_groups (seed 2, EOC_GROUP 3) reads 59, 62, 65
+   and 68 after the resets of 1 to 4 edges, against 35, 35, 34 and 34, and
+   the expected 34 after the others.
 
 ## Open points of the specification
 
