@@ -111,9 +111,10 @@ Matrix reset               A kept entry that the reset may wipe before its
                            refused, except in cases with ``reset_loss``, where
                            the event may lose hits to hist_lost.
 Periphery reset            Predicted. Hits sampled before the history-lost
-                           point, edge e + 5 with e the last low edge, are
-                           freed, later ones are recorded, and a window that
-                           starts before the point carries hist_lost. A tag
+                           point, edge e + 5 with e the edge at which the
+                           reset ends, are freed, later ones are recorded,
+                           and a window that starts before the point
+                           carries hist_lost. A tag
                            accepted before the reset whose last window
                            crossing is decided two or more crossings after
                            the reset starts is never swept, and its event is
@@ -178,8 +179,12 @@ RESET_LOST_SLACK   2        crossings from the start of a periphery reset to the
                             is taken as lost
 =================  =======  ====================================================
 
-The interface document gives the counts of a periphery reset for both
-builds. In TRIG a hit sampled at an edge from e - 3 to e + 4 is counted in
+The model ends a periphery reset at edge e, its last low edge or the seventh
+edge after its first low edge, whichever is later, in both builds. The
+power-up reset at edge 0 is taken to end at its last low edge, and a
+periphery reset that starts while an earlier one is held is refused. The
+interface document gives the counts of a periphery reset for both builds.
+In TRIG a hit sampled at an edge from e - 3 to e + 4 is counted in
 HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in DROP_FLUSH
 alone, and an earlier one in neither.
 
@@ -286,10 +291,10 @@ reset_per_windows  two 20-crossing periphery resets in Poisson traffic, with
                    accepted whose last window crossings are decided after it
                    starts. After the relock WINDOW is written first, then
                    triggers follow for crossings from W + 1 before the reset
-                   to 8 after its last low edge e and for crossing e + 516,
-                   one timestamp period after e + 4, with clusters from 12
-                   before the reset to e + 9. The counters are read once
-                   every event after the reset has left
+                   to 8 after the edge e at which it ends and for crossing
+                   e + 516, one timestamp period after e + 4, with clusters
+                   from 12 before the reset to e + 9. The counters are read
+                   once every event after the reset has left
 reset_per_flush    reset_per_windows with window 1 and seed 3, so that no
                    write follows the reset
 reset_per_counts   reset_per_flush without the trigger for crossing e + 516

@@ -23,6 +23,7 @@ from trig import (DRAIN, FLAG_NAMES, RESET_LOST_SLACK, HistoryPoint, Trigger, Tr
 # Timing constants of the stimulus
 # -----------------------------------------------------------------------------
 RESET_EDGES   = 4     # initial reset of both domains, edges 0..3
+RESET_HOLD    = 8     # edges a periphery reset lasts inside at least
 STREAM_START  = 16    # first nibble of symbol slot 0
 LOCK_SYNCS    = 3     # syncs sent before the first command
 REG_SETTLE    = 8     # crossings from a frame's last nibble to its effect
@@ -87,6 +88,16 @@ def stored_value(name, value):
         return value
     low, high = LEGAL.get(name, (0, (1 << WIDTH[name]) - 1))
     return min(max(value, low), high)
+
+
+def held_length(n, length):
+    """Edges from n to the end e of a periphery reset whose pin is low from
+    edge n for length edges. A shorter reset is held to edge n + 7. The
+    power-up reset at edge 0 is taken to end at its last low edge, because
+    the hold flops wake up in no known state and may release it there."""
+    if n == 0:
+        return length
+    return max(length, RESET_HOLD)
 
 
 class Builder:
@@ -358,7 +369,8 @@ class Builder:
         """Periphery reset at edges n .. n + length - 1. Every entry of a hit
         sampled before the history-lost point is freed, and hits from it on
         are recorded."""
-        end = n + length
+        self.check_not_held(n)
+        end = n + held_length(n, length)
         first = self.first_recorded(end)
         self.resets.append((n, "per", length))
         self.wipes.append(Wipe(n, first - 1, "reset_per"))
@@ -374,6 +386,12 @@ class Builder:
         self.per_resets.append((n, end))
         return end
 
+    def check_not_held(self, n):
+        held = [start for start, domain, length in self.resets
+                if domain == "per" and start < n < start + held_length(start, length)]
+        if held:
+            raise CaseError(f"periphery reset at {n} starts while the one at {held[0]} is held")
+
     @staticmethod
     def first_recorded(end):
         """First edge whose hits survive a periphery reset that ends at end.
@@ -385,7 +403,7 @@ class Builder:
         """(first edge, offset) of the crossing count after every periphery
         reset, C(n) = n + offset."""
         spans = sorted(self.resets)
-        per = [(n, n + length - 1) for n, domain, length in spans if domain == "per"]
+        per = [(n, n + held_length(n, length) - 1) for n, domain, length in spans if domain == "per"]
         bx = [(n, n + length - 1) for n, domain, length in spans if domain == "bx"]
         epochs = []
         for start, last in per:
@@ -1001,7 +1019,10 @@ def reset_window_segment(b, edge, window, cfg):
     """One periphery reset with window-`window` triggers on both sides of it.
     Returns the first edge after the segment's counter reads."""
     latency = RESET_REGS["LATENCY"]
-    length = cfg.get("reset_edges", 20)
+    pin = cfg.get("reset_edges", 20)
+
+    # Offsets count from the first edge of the held reset to its end
+    length = max(pin, RESET_HOLD)
     traffic = cfg.get("traffic", 2000)
     trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
     region_rows = b.geometry.rows // 2
@@ -1048,7 +1069,7 @@ def reset_window_segment(b, edge, window, cfg):
         for f in range(window):
             b.pulse(x + f, 2 * ((f + 3 * k) % b.geometry.dcs), 2 * (f % region_rows) + 1, 2 + f)
         b.trigger(x)
-    end = b.reset_per(n, length)
+    end = b.reset_per(n, pin)
 
     # Clusters from before the reset to past its first recorded edge, a
     # pulse held through it and one that starts in it

@@ -177,7 +177,8 @@ class StreamBuilder(gen.Builder):
         return end
 
     def reset_periphery(self, n, length):
-        end = n + length
+        self.check_not_held(n)
+        end = n + gen.held_length(n, length)
         self.resets.append((n, "per", length))
         self.per_spans.append(ResetSpan(n, end))
         self.lock_edge = self.relock_after(end)
@@ -787,11 +788,12 @@ def short_reset_segment(b, edge, length):
     g = b.geometry
     symbols = command.read_frame(STREAM_ADDRESS["CHIP_ID"])
 
-    # The reset ends where a read frame can start
+    # The held reset ends where a read frame can start
+    held = max(length, gen.RESET_HOLD)
     n = edge + b.case.get("traffic", 1500)
     while True:
-        slot = b.stream.slot_at(n + length)
-        if b.stream.edge(slot) == n + length and all(b.stream.free(slot + k) for k in range(len(symbols))):
+        slot = b.stream.slot_at(n + held)
+        if b.stream.edge(slot) == n + held and all(b.stream.free(slot + k) for k in range(len(symbols))):
             break
         n += 1
     end = b.reset_periphery(n, length)

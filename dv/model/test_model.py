@@ -329,6 +329,53 @@ class Stimulus(unittest.TestCase):
 # =============================================================================
 # Behaviour model
 # =============================================================================
+class HeldReset(unittest.TestCase):
+    # Pin low for length edges from edge 2000, and the edge e it ends at
+    ENDS = {1: 2007, 4: 2007, 7: 2007, 8: 2007, 12: 2011}
+
+    def _builder(self):
+        return gen.Builder({"name": "t", "geometry": {"n_ccol": 2, "n_crow": 2}})
+
+    def test_end_edge(self):
+        for length, last in self.ENDS.items():
+            with self.subTest(length=length):
+                b = self._builder()
+                end = b.reset_per(2000, length)
+                self.assertEqual(end, last + 1)
+                self.assertEqual(b.per_resets[-1], (2000, last + 1))
+                self.assertEqual(b.epochs()[1][0], last + 3)
+                self.assertEqual(b.history[-1].lo, last + 5)
+                self.assertEqual(b.first_recorded(end), last + 5)
+                self.assertEqual(b.relock_after(end), b._lock_after(last + 3))
+                self.assertEqual(b.resets[-1], (2000, "per", length))
+
+    def test_counted_hits(self):
+        """HITS_ACCEPTED from e - 3 and DROP_FLUSH from e - 4 to e + 4."""
+        for length, last in self.ENDS.items():
+            with self.subTest(length=length):
+                b = self._builder()
+                b.reset_per(2000, length)
+                b.model = TrigModel(b.geometry, {"LATENCY": 500})
+                b.model.hits = [Hit(x, 0, 0, 1) for x in range(1990, 2030)]
+                b.pairs = []
+                self.assertEqual(gen._hits_since_reset(b, 2100), 2030 - (last - 3))
+                self.assertEqual(gen._flushed(b, 2100), 9)
+
+    def test_power_up_reset(self):
+        b = self._builder()
+        self.assertEqual(b.epochs()[0][0], gen.RESET_EDGES + 2)
+
+    def test_reset_while_held(self):
+        b = self._builder()
+        b.reset_per(2000, 2)
+        with self.assertRaises(gen.CaseError):
+            b.reset_per(2005, 2)
+        b = self._builder()
+        b.reset_per(2000, 2)
+        b.reset_per(2008, 2)
+        self.assertEqual(b.per_resets[-1], (2008, 2016))
+
+
 class Behaviour(unittest.TestCase):
     def test_pixel_edges(self):
         pulses = {(0, 0): [(10, 12), (13, 14)], (1, 0): [(10, 40)], (2, 0): [(10, 20)], (3, 0): [(5, 5)]}
@@ -537,7 +584,9 @@ class Cases(unittest.TestCase):
     def _check_relock(self, name):
         builder, _, _ = self._generate(name)
         resets = builder.per_resets
-        self.assertEqual([end - n for n, end in resets], list(range(1, 8)))
+        self.assertEqual([length for n, domain, length in builder.resets if domain == "per" and n > 0],
+                         list(range(1, 8)))
+        self.assertEqual([end - n for n, end in resets], [gen.RESET_HOLD] * 7)
         nibbles = list(builder.stream.nibble_stream(max(builder.stream.slots)))
         stops = [n for n, _ in resets[1:]] + [nibbles[-1][0] + 1]
         for (n, end), stop in zip(resets, stops):

@@ -150,6 +150,21 @@ class Behaviour(unittest.TestCase):
         model = self.model([], bcr=[100], epochs=builder.epochs())
         self.assertEqual(model.bcid(first + 10), (first + 10 + offset) % 4096)
 
+    def test_held_periphery_reset(self):
+        """A reset of fewer than eight edges ends at its seventh edge, and
+        hits from e + 3 are recorded under hist_lost."""
+        for length, last in ((1, 2007), (4, 2007), (7, 2007), (8, 2007), (12, 2011)):
+            with self.subTest(length=length):
+                builder = gen_stream.StreamBuilder({"name": "t", "geometry": {"n_ccol": 2, "n_crow": 2}})
+                end = builder.reset_periphery(2000, length)
+                self.assertEqual(end, last + 1)
+                self.assertEqual(builder.per_spans[-1], ResetSpan(2000, last + 1))
+                self.assertEqual(builder.epochs()[1][0], last + 3)
+                self.assertEqual(builder.relock_after(end), builder._lock_after(last + 3))
+                model = self.model([], epochs=builder.epochs(), per_resets=builder.per_spans)
+                self.assertEqual(model.hist_lost_range(last + 3), (True, True))
+                self.assertEqual(model.hist_lost_range(last + 2), (False, False))
+
     def test_hist_lost_range(self):
         model = self.model([], bx_resets=[ResetSpan(1000, 1004)])
         self.assertEqual(model.hist_lost_range(1000 - 385), (False, False))
@@ -233,7 +248,9 @@ class Cases(unittest.TestCase):
         with tempfile.TemporaryDirectory() as out:
             builder, _, _ = gen_stream.generate(case, out)
         model = builder.model
-        self.assertEqual([span.end - span.start for span in builder.per_spans], list(range(1, 8)))
+        self.assertEqual([length for n, domain, length in builder.resets if domain == "per" and n > 0],
+                         list(range(1, 8)))
+        self.assertEqual([span.end - span.start for span in builder.per_spans], [gen_stream.gen.RESET_HOLD] * 7)
         nibbles = list(builder.stream.nibble_stream(builder.stream.slot_at(builder.final_edge)))
         spans = builder.per_spans + [ResetSpan(builder.final_edge, builder.final_edge)]
         for span, following in zip(spans, spans[1:]):
