@@ -25,14 +25,7 @@ TOP_PARAMS   := -GN_CCOL=2 -GN_CROW=2 -GTAG_BITS=6
 # prints XFAIL and does not fail the target, and one that passes prints XPASS.
 # The log tail of a failed case is indented, because the CI script counts
 # every line that starts with FAIL.
-#   top-reset_per_short, top-reset_per_short_groups
-#                           periphery resets of 1 to 4 edges count in DROP_FLUSH
-#                           every hit still waiting for its decision
-#   stream-reset_per_short, stream-reset_per_short_groups
-#                           periphery resets of 1 to 4 edges count in DROP_FLUSH
-#                           the hits from nine edges before the first low edge
-KNOWN_FAIL   := top-reset_per_short top-reset_per_short_groups stream-reset_per_short \
-                stream-reset_per_short_groups
+KNOWN_FAIL   :=
 
 known_fail = case " $(KNOWN_FAIL) " in *" $(1) "*) echo "XFAIL $(1) (known issue)" ;; \
                *) echo "FAIL $(1)"; exit 1 ;; esac

@@ -58,7 +58,7 @@ reset_per_flush     reset_per_windows at window 1, so that no WINDOW write      
                     follows the reset, DROP_FLUSH of the reset alone
 reset_per_counts    reset_per_flush without the trigger 512 crossings after     passes
                     edge e + 4, so that the run reaches the counter reads
-reset_per_short     periphery resets of 1 to 7 edges under traffic and          fails
+reset_per_short     periphery resets of 1 to 7 edges under traffic and          passes
                     triggers, windows 1, 8, 4, 1, 3, 8 and 1, an access in
                     the first slot after each reset and at the relock,
                     counters after each reset, and the same with seed 4 on
@@ -217,9 +217,11 @@ reset_per_short       The checks of reset_per_windows for one reset of each leng
                       access after it (the WINDOW write, or the LATENCY read at window
                       1) starts in the slot after the second sync whose nibbles are
                       all sampled from edge e + 3 on, the first slot in which the
-                      command document lets a relocked decoder act. Resets of 1 to 4
-                      edges fail on DROP_FLUSH (``dv/tests/trig_failures.md``), in
-                      reset_per_short_groups as well.
+                      command document lets a relocked decoder act. Every reset is
+                      held to the seventh edge after its first low edge, so e is that
+                      edge, and the directed triggers, clusters and the reset's end
+                      on a slot boundary are placed from it. reset_per_short_groups
+                      passes as well.
 flush_wrap            WINDOW 4, LATENCY 300 and WINDOW 1 are written in turn. Around
                       each write every crossing from 16 before the frame's last nibble
                       to 31 after it holds a hit, none of them triggered, and every
@@ -291,7 +293,7 @@ reset_per         periphery reset alone in mid-traffic, a hit and a read in   pa
                   BCIDs from count 0 until the first BCR
 reset_per_groups  reset_per with seed 2 on three end-of-column groups         passes
                   (EOC_GROUP 3)
-reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fails
+reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    passes
                   flow, two one-pixel hits in every crossing from 40 before
                   each reset to e + 4, a pulse of ToT 8 to 20 in every
                   crossing from 20 before it to e + 2, a pulse held through
@@ -302,7 +304,8 @@ reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    fa
                   e - 3), DROP_FLUSH (hits from e - 4 to e + 2) and
                   SORT_FRAMES (frames from e + 3) after each relock, every
                   hit certain to be sent or lost, and the same with seed 2
-                  on three end-of-column groups as reset_per_short_groups
+                  on three end-of-column groups as reset_per_short_groups,
+                  with e the seventh edge after each first low edge
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
@@ -310,10 +313,11 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
                   header, LATENCY and WINDOW stored with no effect
 ================  ==========================================================  ===========
 
-Every STREAM case has been run against the design, and all but
-reset_per_short and reset_per_short_groups pass. Both fail on DROP_FLUSH
-after resets of 1 to 4 edges (``dv/tests/stream_failures.md``). The model, the decoder and the checker
-have also been run on the model's own lane words for every case
+Every STREAM case has been run against the design and passes.
+reset_per, reset_per_groups, reset_per_short and reset_per_short_groups
+were last run on the tree with the periphery reset stretch, and the others
+before it. The model, the decoder and the checker have also been
+run on the model's own lane words for every case
 (``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
 left out) must each fail that run. The failures and the open points of the

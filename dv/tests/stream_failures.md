@@ -21,8 +21,9 @@ and the four planted faults in cluster_regions and reset_bx failed as they
 must.
 
 reset_per_short and reset_per_short_groups, periphery resets of one to
-seven crossings, fail on DROP_FLUSH after the resets of one to four
-(failure 3). Their own lane words pass `tb_stream_lanes`.
+seven crossings, pass since the model ends every such reset at the seventh
+edge after its first low edge, as the design holds it (failure 3). Their
+own lane words pass `tb_stream_lanes`.
 
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
@@ -54,8 +55,10 @@ simulates at 3 to 6 crossings per second.
    `u_matrix.g_ccol[0].g_crow[0].u_core.g_region[0].u_region` at
    61,460,000 ps (edge 2458), and the run stops.
 
-3. DROP_FLUSH after periphery resets of 1 to 4 edges. Open, listed in
-   `KNOWN_FAIL`.
+3. DROP_FLUSH after periphery resets of 1 to 4 edges. Fixed by the reset
+   stretch, which holds a reset of fewer than eight edges inside to the
+   seventh edge after its first low edge, and by the model taking that edge
+   as e. Both cases pass, and the entry below is the failure as first seen.
    Stimulus: reset_per_short (2 x 2 cores), seed 1, traffic at the rated
    flow, i_rst_per_n low at edge 1951 alone (e = 1951), two one-pixel hits
    with ToT 1 to 4 in every crossing from edge 1911 to e + 4, a pulse of

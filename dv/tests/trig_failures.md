@@ -7,29 +7,7 @@ with `make BUILD=<folder> top-<case>` and its files are in
 
 ## Open
 
-### reset_per_short: DROP_FLUSH after periphery resets of 1 to 4 edges
-
-Stimulus: `dv/tests/cases/reset_per_short.yaml`, seed 2, LATENCY 500,
-Poisson hits at half the rated flow. i_rst_per_n is low at edge 3671 alone
-(e = 3671, window 1), with 2 x 2 clusters from e - 12 to e + 9, and
-DROP_FLUSH is read after the relock, with no hit within 64 crossings of
-the read.
-
-Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 4, 53
-(0x35).
-
-Seen: 217 (0xd9). The 164 extra hits are about those sampled from edge
-e - 500 to e - 5, so every hit still waiting for its trigger decision at
-the reset is counted. The resets of 2, 3 and 4 edges read 285, 248 and 164
-against 122, 115 and 45, and those of 5, 6 and 7 edges read the expected
-111, 71 and 37. With the DROP_FLUSH reads left open, every event, readback
-and other counter of the case matched, among them hist_lost and the hits
-from edge e + 5 on, and the register access from the slot after the
-confirming sync.
-
-reset_per_short_groups (seed 4, EOC_GROUP 3) fails in the same way. Its
-resets of 1 to 4 edges read 129, 284, 218 and 158 against 53, 109, 97 and
-45, and those of 5 to 7 edges read the expected 94, 79 and 37.
+None.
 
 ## Observations
 
@@ -77,6 +55,34 @@ interface document now states e + 5 for TRIG, so the case passes, but the
 two builds differ.
 
 ## Resolved
+
+### reset_per_short: DROP_FLUSH after periphery resets of 1 to 4 edges
+
+Stimulus: `dv/tests/cases/reset_per_short.yaml`, seed 2, LATENCY 500,
+Poisson hits at half the rated flow. i_rst_per_n is low at edge 3671 alone
+(e = 3671, window 1), with 2 x 2 clusters from e - 12 to e + 9, and
+DROP_FLUSH is read after the relock, with no hit within 64 crossings of
+the read.
+
+Expected: DROP_FLUSH counts the hits sampled from edge e - 4 to e + 4, 53
+(0x35).
+
+Seen: 217 (0xd9). The 164 extra hits are about those sampled from edge
+e - 500 to e - 5, so every hit still waiting for its trigger decision at
+the reset is counted. The resets of 2, 3 and 4 edges read 285, 248 and 164
+against 122, 115 and 45, and those of 5, 6 and 7 edges read the expected
+111, 71 and 37. With the DROP_FLUSH reads left open, every event, readback
+and other counter of the case matched, among them hist_lost and the hits
+from edge e + 5 on, and the register access from the slot after the
+confirming sync.
+
+reset_per_short_groups (seed 4, EOC_GROUP 3) fails in the same way. Its
+resets of 1 to 4 edges read 129, 284, 218 and 158 against 53, 109, 97 and
+45, and those of 5 to 7 edges read the expected 94, 79 and 37.
+
+Fix: the reset stretch holds a reset of fewer than eight edges inside to the
+seventh edge after its first low edge, and the model takes that edge as e.
+Both cases pass with the stimulus placed around the held reset.
 
 ### One crossing at every flush: cause and fix
 
