@@ -306,6 +306,12 @@ reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    pa
                   hit certain to be sent or lost, and the same with seed 2
                   on three end-of-column groups as reset_per_short_groups,
                   with e the seventh edge after each first low edge
+cnt_clear         traffic at the rated flow, then HITS_ACCEPTED,              passes
+                  SORT_FRAMES, the four drop counters, SORT_DROP_AGE,
+                  EOC_OVF, SORT_LATE and SORT_STALLS read, a CNT_CLEAR
+                  write, the same reads (all 0), and a second burst whose
+                  hits and frames alone are counted at the final reads,
+                  the guard counters among them
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
@@ -314,9 +320,9 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
 ================  ==========================================================  ===========
 
 Every STREAM case has been run against the design and passes.
-reset_per, reset_per_groups, reset_per_short and reset_per_short_groups
-were last run on the tree with the periphery reset stretch, and the others
-before it. The model, the decoder and the checker have also been
+reset_per, reset_per_groups, reset_per_short, reset_per_short_groups and
+cnt_clear were last run on the tree with the periphery reset stretch, and
+the others before it. The model, the decoder and the checker have also been
 run on the model's own lane words for every case
 (``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
@@ -1007,8 +1013,9 @@ erc_stream_top      lines 197 and 198,   Branch 199 excluded. Its arm counts a w
                                          ``formal-eoc_fifo_credit`` proves by k-induction
                                          that the foot credit never lets a word meet a full
                                          FIFO. Lines 197 and 198 clear the same count on a
-                                         CNT_CLEAR write, which no STREAM case makes, so
-                                         they stay open.
+                                         CNT_CLEAR write. Only cnt_clear makes one, and
+                                         coverage has not been run with it, so they
+                                         stay open.
 erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it
                     to 126               lies more than one crossing past its target. The
                                          count never moves back, so only an upset of the

@@ -74,6 +74,7 @@ class StreamBuilder(gen.Builder):
         self.results = []
         self.tot_drop = []
         self.after_model = []
+        self.clears = []
 
     # -------------------------------------------------------------------------
     # Commands
@@ -91,6 +92,8 @@ class StreamBuilder(gen.Builder):
         act = last + gen.REG_SETTLE
         self.reg_log.append((last, act, name, value))
         self.regs[name] = value
+        if name == "CNT_CLEAR":
+            self.clears.append(act)
         return act
 
     def set_tot_drop(self, edge, value):
@@ -278,7 +281,10 @@ class StreamBuilder(gen.Builder):
         return [h for h in self.model.hits if lo <= h.crossing < edge and h.fate in fates]
 
     def epoch_start(self, edge):
-        return max([span.end + 3 for span in self.per_spans if span.end <= edge], default=0)
+        """First edge whose hits the counters read at edge hold, after the
+        last periphery reset or CNT_CLEAR."""
+        reset = max([span.end + 3 for span in self.per_spans if span.end <= edge], default=0)
+        return max([reset] + [clear for clear in self.clears if clear <= edge])
 
     def final_reads(self, edge, last_hit):
         """Counters after everything has drained, and the balance lines."""
@@ -291,8 +297,10 @@ class StreamBuilder(gen.Builder):
             edge = self.read(edge, name, self.counter_value(name))
         self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS)
                            + f" ENTRIES {STREAM_ADDRESS[ENTRY_COUNTER]:04x}")
-        self.checks.append(f"LATE_COUNT {STREAM_ADDRESS['SORT_LATE']:04x}")
-        self.checks.append(f"FRAME_COUNT {STREAM_ADDRESS['SORT_FRAMES']:04x}")
+        # The testbench counts frames from the last periphery reset only
+        if not any(self.epoch_start(edge) == clear for clear in self.clears):
+            self.checks.append(f"LATE_COUNT {STREAM_ADDRESS['SORT_LATE']:04x}")
+            self.checks.append(f"FRAME_COUNT {STREAM_ADDRESS['SORT_FRAMES']:04x}")
         self.checks.append(f"ACCEPT {STREAM_ADDRESS['HITS_ACCEPTED']:04x} {STREAM_ADDRESS['DROP_FULL']:04x} "
                            "{lo} {hi}")
         self.final_edge = edge
@@ -320,6 +328,9 @@ class StreamBuilder(gen.Builder):
         spans = [span for span in self.per_spans if span.end <= edge]
         begin = spans[-1].start - 2 * STATUS_SETTLE if spans else -1
         settled = spans[-1].end + 2 if spans else -1
+        clears = [clear for clear in self.clears if clear <= edge]
+        if clears and clears[-1] > begin:
+            begin = settled = clears[-1]
         # A matrix reset may also clear counts still on the status chain
         unsure = [(span.start - STATUS_SETTLE, span.start) for span in self.bx_spans]
         low = high = 0
@@ -880,6 +891,35 @@ def sent_crossings(b, first, stop):
     return crossings
 
 
+def case_cnt_clear(b):
+    """Counters read after traffic, cleared by a CNT_CLEAR write, read again
+    at once and after a second burst of traffic."""
+    edge = start(b)
+    rate = RATED_SCALE * b.case.get("rate_factor", 1.0)
+    traffic = b.case.get("traffic", 1500)
+    b.random_hits(edge, edge + traffic, rate)
+    edge = counter_block(b, edge + traffic + DRAIN_EXACT)
+
+    # Nothing counts between the clear and the reads after it
+    clear = b.write(edge, "CNT_CLEAR", 1)
+    edge = counter_block(b, clear)
+
+    b.random_hits(edge + 100, edge + 100 + traffic, rate)
+    b.final_reads(edge + 100 + traffic, edge + 100 + traffic)
+
+
+def counter_block(b, edge):
+    """Reads of the matrix and sorter counters with no hit near them.
+    Returns the first edge after them."""
+    first = edge
+    names = ("HITS_ACCEPTED", "SORT_FRAMES") + DROP_COUNTERS + (ENTRY_COUNTER, "EOC_OVF", "SORT_LATE",
+                                                                "SORT_STALLS")
+    for name in names:
+        edge = b.read(edge, name, b.counter_value(name))
+    b.quiet.append((first - RESET_QUIET, edge))
+    return edge
+
+
 def case_wrap(b):
     edge = start(b)
     last_hit = edge + b.case.get("crossings", 70000)
@@ -969,6 +1009,7 @@ CASES = {
     "reset_bx":        case_reset_bx,
     "reset_per":       case_reset_per,
     "reset_per_short": case_reset_per_short,
+    "cnt_clear":       case_cnt_clear,
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
     "tot_drop":        case_tot_drop,

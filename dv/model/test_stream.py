@@ -221,6 +221,28 @@ class Cases(unittest.TestCase):
                 with open(os.path.join(out, "hits.txt")) as f:
                     self.assertIn("ACCOUNT", f.read())
 
+    def test_counters_across_clear(self):
+        with open(os.path.join(CASES, "cnt_clear.yaml")) as f:
+            case = yaml.safe_load(f)
+        with tempfile.TemporaryDirectory() as out:
+            builder, _, _ = gen_stream.generate(case, out)
+        self.assertEqual(len(builder.clears), 1)
+        clear = builder.clears[0]
+        reads = [(edge, addr, value(builder, edge) if callable(value) else value)
+                 for edge, addr, value in sorted(builder.reads, key=lambda r: r[0])]
+        accepted = [(edge, value) for edge, addr, value in reads
+                    if addr == gen_stream.STREAM_ADDRESS["HITS_ACCEPTED"]]
+        hits = builder.model.hits
+        self.assertEqual(accepted[0][1], len([h for h in hits if h.crossing < clear]))
+        self.assertGreater(accepted[0][1], 0)
+        self.assertEqual(accepted[1][1], 0)
+        self.assertEqual(accepted[2][1], len([h for h in hits if h.crossing >= clear]))
+        self.assertGreater(accepted[2][1], 0)
+        block = [value for edge, addr, value in reads if clear < edge < accepted[2][0]]
+        self.assertEqual(len(block), 10)
+        self.assertEqual(block, [0] * 10)
+        self.assertFalse([line for line in builder.checks if line.startswith("FRAME_COUNT")])
+
     def test_reset_fates(self):
         with open(os.path.join(CASES, "reset_per.yaml")) as f:
             case = yaml.safe_load(f)

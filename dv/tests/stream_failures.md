@@ -23,7 +23,8 @@ must.
 reset_per_short and reset_per_short_groups, periphery resets of one to
 seven crossings, pass since the model ends every such reset at the seventh
 edge after its first low edge, as the design holds it (failure 3). Their
-own lane words pass `tb_stream_lanes`.
+own lane words pass `tb_stream_lanes`. cnt_clear, the counters across a
+CNT_CLEAR write, passes.
 
 The STREAM slice cases (48 x 384 pixels, files in
 `<dir>/stream_slice/short/<case>`) were run with `make BUILD=build_slice
