@@ -34,11 +34,11 @@ QUIET_MARGIN  = 16    # pulse-free edges around a reset or mask change
 TAIL_INTERVALS = 4
 
 # Crossings a hit may take to reach the chip counters, and the edges before
-# the last low edge of a periphery reset whose hits are counted after it
+# the end e of a periphery reset whose hits are counted after it
 COUNT_SETTLE  = 32
 RESET_COUNTED = 3
 
-# Edges before the last low edge of a periphery reset whose freed hits are
+# Edges before the end e of a periphery reset whose freed hits are
 # counted in DROP_FLUSH after it
 RESET_FLUSHED = 4
 
@@ -715,7 +715,7 @@ def _last_reset(b, edge):
 
 def _hits_since_reset(b, edge):
     """Hits counted since the last periphery reset, which restarts the
-    counters. Hits sampled from three edges before its last low edge on
+    counters. Hits sampled from three edges before its end e on
     reach them after the restart."""
     begin = _last_reset(b, edge)
     if begin:
@@ -727,7 +727,7 @@ def _hits_since_reset(b, edge):
 
 def _flushed(b, edge):
     """DROP_FLUSH at a read at edge. Of the hits that a periphery reset frees,
-    those sampled from four edges before its last low edge on are counted
+    those sampled from four edges before its end e on are counted
     after it. A later latency or window write frees and counts every hit
     still waiting for its decision whose crossing is before the write's
     history-lost point."""
