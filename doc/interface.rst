@@ -120,7 +120,10 @@ can be used. C is tied to the edges by the rules below.
 * After a periphery reset, C is defined from edge e + 3. The reset ends at
   edge e, the last edge at which ``i_rst_per_n`` is sampled low or the
   seventh edge after the first one, whichever is later. A periphery reset
-  shorter than eight edges is held inside until edge e.
+  shorter than eight edges is held inside until edge e. At power-up the
+  periphery reset must be sampled low at eight or more edges, because the
+  hold starts from an unknown state, and a shorter power-up reset ends
+  anywhere from its last low edge to the seventh edge after its first.
 * If ``i_rst_bx_n`` is sampled low at edge e + 2 or later, C(e + 3) is 1.
   Otherwise C(e + 3) is the number from 1 to 512 that equals M(e + 3)
   modulo 512.
