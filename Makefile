@@ -900,11 +900,12 @@ GATE_PAR           ?= 3
 GATE_ONLY          ?=
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
 
-# Cell models of the core build: the platform files with their flip-flops
-# taken out of the sequential file and replaced by dv/gate/cells_dff.v
+# Cell models of the Verilator builds: the platform files with their
+# flip-flops taken out of the sequential file and replaced by
+# dv/gate/cells_dff.v. Icarus reads the platform files as they are.
 GATE_SEQ_MODELS    := $(filter %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
 GATE_DFF_MODELS    := dv/gate/cells_dff.v
-GATE_CORE_MODELS   := $(filter-out $(GATE_SEQ_MODELS),$(CELL_MODELS)) $(GATE_DIR)/seq_no_dff.v $(GATE_DFF_MODELS)
+GATE_MODELS        := $(filter-out $(GATE_SEQ_MODELS),$(CELL_MODELS)) $(GATE_DIR)/seq_no_dff.v $(GATE_DFF_MODELS)
 
 .PHONY: gate-trig gate-core
 
@@ -925,9 +926,10 @@ $(GATE_DIR)/$(1)/reset_x.vvp: $(GATE_DIR)/$(1)/netlist.v dv/gate/tb_reset_x.sv
 endef
 $(foreach name,trig64 trig4 core,$(eval $(call gate_netlist,$(name))))
 
-$(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv
+$(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv \
+  $(GATE_DIR)/seq_no_dff.v
 	$(VERILATOR) $(GATE_VFLAGS) -j $(JOBS) $(GATE_TB_trig$*) -Mdir $(@D)/obj -o ../sim \
-	  rtl/erc_pkg.sv rtl/erc_ram_fakeregfile_128x64.sv $< $(CELL_MODELS) \
+	  rtl/erc_pkg.sv rtl/erc_ram_fakeregfile_128x64.sv $< $(GATE_MODELS) \
 	  dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv --top-module tb_trig_gate > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_trig_gate.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-trig$*: build"; exit 1; }
@@ -950,7 +952,7 @@ $(GATE_DIR)/seq_no_dff.v: $(GATE_SEQ_MODELS) $(GATE_DFF_MODELS)
 $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES) $(GATE_DIR)/seq_no_dff.v
 	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) -Mdir $(@D)/obj -o ../sim \
 	  $(filter-out dv/unit/dcol/%,$(GATE_DCOL_FILES)) $(filter dv/unit/dcol/%,$(GATE_DCOL_FILES)) \
-	  $< $(GATE_CORE_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
+	  $< $(GATE_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
 

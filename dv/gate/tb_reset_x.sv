@@ -132,6 +132,8 @@ module tb_reset_x;
     .i_abort      (zero),
     .i_abort_seq  (zero),
     .i_cnt_clear  (zero),
+    .i_cmd_anchor (zero),
+    .i_cmd_slip   (zero),
     .o_bc         (bc),
     .o_sweep      (sweep),
     .o_evq        (evq),
