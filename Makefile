@@ -896,6 +896,8 @@ GATE_SEEDS_trig4   := grep "+tags=4" dv/unit/trig/seeds | grep -v "+upset"
 GATE_SEEDS_core    := cat dv/unit/dcol/seeds
 GATE_X_trig64      :=
 GATE_X_core        := -DERC_GATE_CORE
+GATE_X_top         := -DERC_GATE_TOP
+GATE_XTB_top       := dv/tb/tb_pll.sv
 GATE_PAR           ?= 3
 GATE_ONLY          ?=
 GATE_DCOL_FILES    := $(filter-out rtl/erc_core.sv,$(shell grep -v '^//' dv/unit/dcol/files.f))
@@ -907,24 +909,35 @@ GATE_SEQ_MODELS    := $(filter %_SEQ_RVT_TT_220101.v,$(CELL_MODELS))
 GATE_DFF_MODELS    := dv/gate/cells_dff.v
 GATE_MODELS        := $(filter-out $(GATE_SEQ_MODELS),$(CELL_MODELS)) $(GATE_DIR)/seq_no_dff.v $(GATE_DFF_MODELS)
 
-.PHONY: gate-trig gate-core
+# The top at the size of its top-level test, synthesized with erc_core as a
+# black box, and the core netlist of gate-core in each of its four places
+GATE_BLOCK_top     := erc_top
+GATE_PARAMS_top    := $(subst =, ,$(subst -G,,$(TOP_PARAMS)))
+GATE_UNITS_top     := erc_core
+GATE_EXTRA_top     := $(GATE_DIR)/core/netlist.v
+GATE_TOP_TB        := $(filter dv/%,$(shell grep -v '^//' dv/tb/tb_top.f))
+GATE_TOP_NETLISTS  := $(GATE_DIR)/top/netlist.v $(GATE_EXTRA_top)
+
+.PHONY: gate-trig gate-core gate-top
 
 # $(1) netlist name
 define gate_netlist
 $(GATE_DIR)/$(1)/netlist.v: $(wildcard rtl/*.sv) syn/pnr.mk syn/common.mk
 	@mkdir -p $(GATE_DIR)/$(1)
 	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
-	  WORK_HOME=$(GATE_DIR)/$(1) ERC_ROOT=$(CURDIR) PNR_BLOCK=$(GATE_BLOCK_$(1)) \
+	  WORK_HOME=$(GATE_DIR)/$(1) ERC_ROOT=$(CURDIR) PNR_BLOCK=$(GATE_BLOCK_$(1)) ERC_UNITS="$(GATE_UNITS_$(1))" \
 	  ERC_PARAMS="$(GATE_PARAMS_$(1))" $(GATE_DIR)/$(1)/results/asap7/$(GATE_BLOCK_$(1))/base/1_2_yosys.v \
 	  > $(GATE_DIR)/$(1)/synth.log 2>&1 || { tail -30 $(GATE_DIR)/$(1)/synth.log; echo "FAIL gate-$(1): synthesis"; exit 1; }
 	cp $(GATE_DIR)/$(1)/results/asap7/$(GATE_BLOCK_$(1))/base/1_2_yosys.v $$@
 
-$(GATE_DIR)/$(1)/reset_x.vvp: $(GATE_DIR)/$(1)/netlist.v dv/gate/tb_reset_x.sv
-	iverilog -g2012 $(GATE_X_$(1)) -o $$@ dv/gate/tb_reset_x.sv $$< rtl/erc_ram_fakeregfile_128x64.sv \
-	  $(CELL_MODELS) > $(GATE_DIR)/$(1)/reset_x_build.log 2>&1 \
+# The check's own files come first and give the rest their timescale.
+$(GATE_DIR)/$(1)/reset_x.vvp: $(GATE_DIR)/$(1)/netlist.v $(GATE_EXTRA_$(1)) dv/gate/tb_reset_x.sv $(GATE_XTB_$(1))
+	iverilog -g2012 $(GATE_X_$(1)) -o $$@ dv/gate/tb_reset_x.sv $(GATE_XTB_$(1)) \
+	  $(GATE_DIR)/$(1)/netlist.v $(GATE_EXTRA_$(1)) \
+	  rtl/erc_ram_fakeregfile_128x64.sv $(CELL_MODELS) > $(GATE_DIR)/$(1)/reset_x_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/$(1)/reset_x_build.log; echo "FAIL gate-$(1): Icarus build"; exit 1; }
 endef
-$(foreach name,trig64 trig4 core,$(eval $(call gate_netlist,$(name))))
+$(foreach name,trig64 trig4 core top,$(eval $(call gate_netlist,$(name))))
 
 $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv \
   $(GATE_DIR)/seq_no_dff.v
@@ -955,6 +968,15 @@ $(GATE_DIR)/core/sim: $(GATE_DIR)/core/netlist.v $(GATE_DCOL_FILES) $(GATE_DIR)/
 	  $< $(GATE_MODELS) --top-module tb_dcol > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_dcol.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-core: build"; exit 1; }
+
+# The top netlist and the core netlist take the place of erc_top in the
+# top-level testbench, read after the testbench for the same reason.
+$(GATE_DIR)/top/sim: $(GATE_TOP_NETLISTS) $(GATE_TOP_TB) $(GATE_DIR)/seq_no_dff.v dv/gate/gate.vlt
+	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) $(TOP_PARAMS) -Mdir $(@D)/obj -o ../sim \
+	  $(GATE_TOP_TB) rtl/erc_ram_fakeregfile_128x64.sv $(GATE_TOP_NETLISTS) $(GATE_MODELS) \
+	  --top-module tb_top > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_top.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-top: build"; exit 1; }
 
 # $(1) netlist name. Up to GATE_PAR runs go at once, each under
 # /usr/bin/time, and GATE_ONLY (an extended regular expression) picks lines
@@ -1003,6 +1025,23 @@ gate-trig: $(GATE_DIR)/trig64/sim $(GATE_DIR)/trig4/sim $(GATE_DIR)/trig64/reset
 gate-core: $(GATE_DIR)/core/sim $(GATE_DIR)/core/reset_x.vvp
 	$(call gate_runs,core)
 	$(call gate_reset_x,core)
+
+# The case nominal on the netlist against the model's expected files, as
+# top-nominal plays it on the RTL. The netlist run must print the PASS line
+# of the RTL run, with the same counts.
+gate-top: top-nominal $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
+	@mkdir -p $(GATE_DIR)/top/nominal
+	$(PYTHON) dv/model/gen.py --case dv/tests/cases/nominal.yaml --out $(GATE_DIR)/top/nominal \
+	  > $(GATE_DIR)/top/nominal/gen.log
+	@/usr/bin/time -f "%e %M %x" -o $(GATE_DIR)/top/nominal/run.time $(GATE_DIR)/top/sim $(RUNFLAGS) \
+	  $(call top_args,$(GATE_DIR)/top/nominal) < /dev/null > $(GATE_DIR)/top/nominal/run.log 2>&1; \
+	  read -r wall peak status < <(tail -1 $(GATE_DIR)/top/nominal/run.time 2>/dev/null) || true; \
+	  gate=$$(grep "^PASS top" $(GATE_DIR)/top/nominal/run.log); rtl=$$(grep "^PASS top" $(BUILD)/top/nominal/run.log); \
+	  echo "[gate-top] nominal: $${gate:-no PASS line} ($$wall s, $$((peak / 1024)) MB, status $$status)"; \
+	  echo "[gate-top] RTL run: $${rtl:-no PASS line}"; \
+	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ]; then echo "PASS gate-top nominal"; \
+	  else tail -5 $(GATE_DIR)/top/nominal/run.log | sed 's/^/  /'; echo "FAIL gate-top nominal"; exit 1; fi
+	$(call gate_reset_x,top)
 
 # One clock-gated bank per clock pairing of the double column, with the
 # platform's ICG model, against an enable flop in Icarus and in Verilator

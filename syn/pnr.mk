@@ -37,6 +37,14 @@ export MACRO_PLACE_HALO   = 2 2
 else ifeq ($(PNR_BLOCK),erc_core)
 ERC_PARAMS               ?= STREAM 0
 export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+# The top is only synthesized here, at the size of its top-level test and
+# with erc_core left as a black box (ERC_UNITS), for the gate-level runs.
+else ifeq ($(PNR_BLOCK),erc_top)
+ERC_PARAMS               ?= N_CCOL 2 N_CROW 2 TAG_BITS 6
+export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+export SDC_FILE           = $(ERC_ROOT)/syn/constraints.sdc
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 else
-$(error PNR_BLOCK must be erc_trig or erc_core)
+$(error PNR_BLOCK must be erc_trig, erc_core or erc_top)
 endif

@@ -6,7 +6,8 @@
 
 // Every port is joined to a vector wider than any port of the block. The
 // simulator pads the unused high bits of an output with zeros, so any X seen
-// comes from the netlist. ERC_GATE_CORE selects erc_core, else erc_trig.
+// comes from the netlist. ERC_GATE_CORE selects erc_core, ERC_GATE_TOP
+// erc_top, else erc_trig.
 module tb_reset_x;
 
   localparam int WIDE = 4096;
@@ -18,8 +19,10 @@ module tb_reset_x;
   int              cycle;
   int              failures;
 
+`ifndef ERC_GATE_TOP
   initial clk = 1'b0;
   always #1 clk = ~clk;
+`endif
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -92,6 +95,55 @@ module tb_reset_x;
   // The region word is hit data and is only defined with its request.
   task automatic report_data();
     $display("o_word has %0d unknown bits with o_req low (data, not checked)", unknown_bits(word));
+  endtask
+
+`elsif ERC_GATE_TOP
+
+  // ---------------------------------------------------------------------------
+  // erc_top, clk_bx at a tenth of clk_per with rising edges aligned
+  // ---------------------------------------------------------------------------
+  localparam string BLOCK = "erc_top";
+  localparam int BX_RATIO = 10;
+  localparam int RESET_CYCLES = 20 * BX_RATIO;
+
+  logic           clk_bx;
+
+  wire [WIDE-1:0] inj;
+  wire [WIDE-1:0] cal;
+  wire [WIDE-1:0] lane;
+
+  // The top-level test's clock source, at the 2 ns period of the other checks
+  tb_pll #(
+    .PER_HALF_PS(1000),
+    .BX_RATIO   (BX_RATIO),
+    .START_PS   (1000)
+  ) u_pll (
+    .o_clk_per(clk),
+    .o_clk_bx (clk_bx)
+  );
+
+  // Both resets are held together.
+  erc_top u_dut (
+    .i_clk_per  (clk),
+    .i_clk_bx   (clk_bx),
+    .i_rst_per_n(rst_n),
+    .i_rst_bx_n (rst_n),
+    .i_disc     (zero),
+    .o_inj      (inj),
+    .o_cal      (cal),
+    .i_cmd      (zero),
+    .o_lane     (lane)
+  );
+
+  task automatic check_outputs();
+    check("o_inj", inj);
+    check("o_cal", cal);
+    check("o_lane", lane);
+  endtask
+
+  // The lane words are sent on every crossing and are checked with the rest.
+  task automatic report_data();
+    $display("o_lane has %0d unknown bits", unknown_bits(lane));
   endtask
 
 `else
