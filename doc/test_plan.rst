@@ -1798,11 +1798,12 @@ Gate-level runs
 flow's own synthesis and ``syn/pnr.mk``, at the size of its unit testbench,
 and simulate the netlist with the platform's ASAP7 cell models (the RVT files
 and ``empty.v``) and the register-file model of
-``rtl/erc_ram_fakeregfile_128x64.sv``. In the Verilator build of erc_core the
+``rtl/erc_ram_fakeregfile_128x64.sv``. In every Verilator build the
 platform's flip-flops are replaced by the models of ``dv/gate/cells_dff.v``,
 which write with a nonblocking assignment (see below). The build makes a copy
 of the platform's sequential file without those cells, and its latches and
-ICG cells are used as they are. The unit testbench runs the netlist in
+ICG cells are used as they are. The Icarus builds read the platform's files
+as they are. The unit testbench runs the netlist in
 Verilator from a random initial state, with every line of its seeds file
 but the ``+upset`` runs of ``unit-trig``. Those write the BCID table walk by
 its RTL name, which the netlist does not keep, so the gate build defines
@@ -1814,39 +1815,100 @@ Each run is reported with its result, wall time and peak memory, and the
 target ends with the count of runs and failures. A run passes when the
 simulator exits with status zero and prints its PASS line. A netlist run that
 fails where the RTL run of the same line passes is a fault to be found in the
-RTL, the testbench or the flow.
+RTL, the testbench or the flow. A netlist run that passes with another count
+of checks than the RTL run has seen other stimulus and is treated the same
+way.
+
+``make gate-top`` plays the top-level case ``nominal`` on the netlist of
+erc_top at the geometry of the top-level test (``TOP_PARAMS``: N_CCOL 2,
+N_CROW 2, TAG_BITS 6, and EOC_GROUP at its default of 8). Two netlists are
+simulated together. erc_top is synthesized by the same recipe with
+``PNR_BLOCK=erc_top`` and ``ERC_UNITS=erc_core``, flat except for its four
+erc_core instances, which stay black boxes. The core netlist of
+``make gate-core`` (STREAM 0) is read with it and takes each of the four
+places, so the core is compiled once. The register files of erc_trig are the
+three ``fakeregfile_128x64`` macros with their model. tb_top plays the files
+that the reference model writes for the case, as ``make top-nominal`` does on
+the RTL, and the target runs ``make top-nominal`` first. It passes only when
+the netlist run exits with status zero and prints the same PASS line as the
+RTL run, with the same counts of events and readbacks. The testbench files
+are read ahead of the netlists and cell models with ``--timescale 1ps/1ps``,
+as in the core build.
 
 ``dv/gate/tb_reset_x.sv`` starts the netlist from X in Icarus. Reset is held
 for four crossings with every input at zero, and every control output is then
 checked for X or Z bits on each of 2,000 cycles. The data output (``o_evq`` of
 erc_trig, ``o_word`` of erc_core) is defined only with its valid signal and is
 not checked. With reset never asserted, the check fails on every control
-output of erc_trig.
+output of erc_trig. For erc_top (``ERC_GATE_TOP``) the clocks come from
+``tb_pll.sv`` of the top-level test at a 2 ns clk_per, clk_bx at a tenth of
+it with rising edges aligned. Both resets are held low together for 20
+crossings, and the check then covers
+``o_inj``, ``o_cal`` and ``o_lane`` on each of 2,000 clk_per cycles. The lane
+words are sent on every crossing and are checked with the control outputs.
+Until this tree the erc_trig check left ``i_cmd_anchor`` and ``i_cmd_slip``
+unconnected, so they floated at Z. They are now tied to zero with the other
+inputs.
 
 The runs made so far are listed below. Wall times are from a machine shared
 with other jobs (load 12 to 27 on eight cores), where a run often had a
 fifth of a core. Every passing netlist run made as many checks as the RTL run
-of the same line. Seeds 1, 2, 3 and 7 come from a ``make gate-trig`` that was
-stopped after its fourth run, and the other runs from invocations with
-``GATE_ONLY``. The erc_trig runs were made on netlists from before erc_trig
-sent each flush in two crossings, which adds one flop, and have not been
-made again since.
+of the same line, except the two ``+done_skew`` lines on the platform's
+flip-flops (see below). The rows marked "earlier tree" were made on erc_trig
+netlists from before erc_trig sent each flush in two crossings. Seeds 1, 2,
+3 and 7 there come from a ``make gate-trig`` that was stopped after its
+fourth run, and the other runs from invocations with ``GATE_ONLY``. On this
+tree ``make gate-trig`` was run first with the platform's flip-flops on the
+lines picked by ``GATE_ONLY``, and then in full with the models of
+``cells_dff.v``. The RTL check counts come from ``build/unit/trig/sim`` run by
+hand on each line.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
-unit-trig, 64 tags     erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
-                       TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
+unit-trig, 64 tags,    erc_trig, N_DC 6,           all 11 lines pass, each     13 s to 70 s a line,
+``cells_dff.v``        TAG_BITS 6, 42,702 cells,   with the RTL run's count    6 to 7 MB, two at
+                       this tree                   (26,660 to 138,888          once, 281 s for all
+                                                   checks)
+unit-trig, 4 tags,     erc_trig, N_DC 3,           all 7 lines pass, each      7 s to 14 s a line,
+``cells_dff.v``        TAG_BITS 2, 8,169 cells,    with the RTL run's count    5 MB
+                       this tree                   (99,118 to 108,940
+                                                   checks)
+Reset from X           erc_trig, N_DC 6,           passes, with every input    part of the 6 min 32 s
+                       TAG_BITS 6, this tree       tied                        of ``make gate-trig``
+unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 31, 43, 61 and the    1 min 52 s to 18 min
+platform flip-flops    TAG_BITS 6, this tree       1,000-crossing line pass.   19 s a line, 11 to
+                                                   31 and 43 make the RTL      12 MB, two at once
+                                                   counts. Seed 61
+                                                   (``+done_skew``) makes
+                                                   133,293 checks, the RTL
+                                                   run 138,083
+unit-trig, 4 tags,     erc_trig, N_DC 3,           all 7 lines pass. Seed 62   1 min 18 s to 1 min
+platform flip-flops    TAG_BITS 2, this tree       (``+done_skew``) makes      54 s a line, 5 to
+                                                   97,007 checks, the RTL      6 MB
+                                                   run 107,787, and the
+                                                   others the RTL counts
+Reset from X           erc_top, 153,047 cells,     passes                      see the builds below
+                       and four erc_core of
+                       41,437 cells, this tree
+``gate-top``, case     erc_top and erc_core as     passes with the RTL run's   4 min 52 s, 24 MB
+nominal                above                       PASS line (430 events, 7
+                                                   readbacks), but every
+                                                   event leaves at another
+                                                   crossing (see below)
+unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
+earlier tree           TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
                                                    and 32 (BCR bursts) pass,
-                                                   and on this tree seeds 31
-                                                   (26 min) and 43 (25 min)
-                                                   pass
+                                                   and seeds 31 (26 min) and
+                                                   43 (25 min) pass on a
+                                                   later netlist
 unit-trig, 64 tags,    erc_trig, N_DC 6,           passes                      5 min 2 s, 11 MB
-1,000 crossings        TAG_BITS 6
-unit-trig, 4 tags      erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
-                       TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
-Reset from X           erc_trig, N_DC 6,           passes, again on this       1 min 7 s, 0.15 GB
-                       TAG_BITS 6, 42,693 cells    tree
+1,000 crossings,       TAG_BITS 6
+earlier tree
+unit-trig, 4 tags,     erc_trig, N_DC 3,           all six seeds pass          1 min 43 s to 2 min
+earlier tree           TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
+Reset from X,          erc_trig, N_DC 6,           passes                      1 min 7 s, 0.15 GB
+earlier tree           TAG_BITS 6, 42,693 cells
 Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
@@ -1951,8 +2013,9 @@ assignment, as a flop of the RTL does, and the ICG cells and latches keep the
 platform's models, as in the RTL runs with ``ERC_ASAP7_CG``. The models were
 checked in a small Verilator test for 200 cycles, one of each kind and one
 behind the platform's ICG cell, against flops of the testbench. That test is
-not kept in the suite. No RTL was changed. The trigger table build still uses the platform's
-flip-flops, and its runs pass, but it was not rebuilt with these models.
+not kept in the suite. No RTL was changed. The trigger table build used the
+platform's flip-flops until this tree and now uses these models too (see
+below).
 
 With these models ``make gate-core GATE_PAR=2`` was run on this tree's
 netlist and passed in 21 min 44 s with its reset check. Seeds 1 to 5 pass, and the PASS line of each run, with its counts of
@@ -1967,6 +2030,37 @@ expected counts in the failed runs were those of the RTL runs' inputs, so
 their first crossings had the same stimulus. The passing runs made the RTL
 runs' counts of checks, words, markers, sweeps and status checks, but their
 stimulus was not compared.
+
+On the platform's flip-flops the two ``+done_skew`` lines of erc_trig
+passed with fewer checks than their RTL runs, so their stimulus had left that
+of the RTL run. Seed 62 at four tags was traced on both flip-flop models with
+a copy of ``tb_trig_env.sv`` that writes every input and output of erc_trig
+on each falling edge. The two traces agree on every input up to cycle 233.
+The last column report of a sweep arrives at cycle 220, a strobe cycle, and
+``o_sweep`` ends the sweep at cycle 224 and starts the next at 225 on the
+platform's flip-flops, but at 225 and 226 with ``cells_dff.v``. From cycle
+234 the testbench draws other stimulus. With ``cells_dff.v`` the trace run
+and ``make gate-trig`` give 107,787 checks, the RTL count. The early edge
+fits the fault of the core runs above, a platform flip-flop that takes a
+value written at the same clock edge, by another flop of the netlist or by
+the testbench. The trace shows values at the falling edge and cannot tell
+the two apart, and the flop that took the value early was not identified. The
+trig build now reads ``cells_dff.v`` as the core build does, every line of
+``unit-trig`` but the ``+upset`` runs was run again, and each run makes the
+RTL count. No RTL was changed.
+
+The netlist run of the case nominal makes the RTL run's PASS line, and its
+events, readbacks and blocks as received (``got_events.txt``,
+``got_ctrl.txt``, ``got_blocks.txt``) are the same files byte for byte. The
+crossing at which each event's last bit left (``got_times.txt``) differs for
+every one of the 430 events. The netlist is one crossing late for 198
+events, two for 14 and three for one, and one crossing early for 217. The
+first event (label 2) ends at crossing 1163 on the netlist and 1162 on the
+RTL, and the latency maximum rises from 0.700 us to 0.725 us. An RTL run
+with another seed of the initial state (``+verilator+seed+7``) gives the RTL
+times exactly, so the difference does not come from uninitialized state. Its
+cause was not located, and this mismatch against the RTL is open. The
+target compares only the PASS line, so it passes with it.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -2016,7 +2110,37 @@ tree                       check
 erc_core, flip-flop        Verilator front end and C++ compile,       20 min 26 s in all, of which
 models                     each file alone, two jobs                  8 min 25 s in the front end,
                                                                       2.2 GB
+erc_trig, 64 tags, this    synthesis, 42,702 cells                    2 min 7 s, 0.25 GB
+tree
+erc_trig, 64 tags, this    Verilator and compile, one job, platform   12 min 31 s, from file times
+tree                       flip-flops
+erc_trig, 64 tags, this    Verilator and compile, one job,            6 min 8 s, 0.79 GB
+tree                       ``cells_dff.v``
+erc_trig, 4 tags, this     synthesis, 8,169 cells                     1 min 31 s, 0.18 GB
+tree
+erc_trig, 4 tags, this     Verilator and compile, one job,            2 min 20 s, 0.30 GB
+tree                       ``cells_dff.v``
+erc_core, this tree        synthesis, 41,437 cells                    11 min 54 s, 0.38 GB
+erc_top, this tree         synthesis with erc_core a black box,       27 min 43 s, 0.66 GB
+                           153,047 cells
+erc_top, this tree         Icarus build of the reset check with four  54 s to 3 min 53 s in three
+                           core netlists                              builds, 3.2 GB
+erc_top, this tree         reset check in Icarus, 2,200 clk_per       2 min 38 s, 1.20 GB
+                           cycles
+erc_top, this tree         Verilator front end of ``gate-top``, one   45 min 24 s, 4.57 GB, 198 C++
+                           job                                        files of 151 MB
+erc_top, this tree         C++ compile of ``gate-top``, each file     2 min 59 s, 1.02 GB
+                           alone, two jobs
+erc_top RTL                ``make top-nominal``, build and run, one   17 min 9 s, 1.12 GB, PASS with
+                           job                                        430 events and 7 readbacks
 =========================  =========================================  ==============================
+
+The ``gate-top`` build on this tree was run by hand as the recipe's two
+commands, the front end with one job and the compile with two, each under
+``/usr/bin/time``. The case was then played by hand with the recipe's
+generator and simulator command lines against the RTL run of an earlier
+``make top-nominal`` on the same tree. The stimulus file was compared with
+that of the RTL run and is the same.
 
 The erc_core front end was timed from the process list, not with
 ``/usr/bin/time``, and its C++ compile was started by hand on the generated
