@@ -1028,7 +1028,10 @@ gate-core: $(GATE_DIR)/core/sim $(GATE_DIR)/core/reset_x.vvp
 
 # The case nominal on the netlist against the model's expected files, as
 # top-nominal plays it on the RTL. The netlist run must print the PASS line
-# of the RTL run, with the same counts.
+# of the RTL run, and receive the same events, readbacks and blocks at the
+# same crossings.
+GATE_TOP_GOT := got_events got_ctrl got_blocks got_times
+
 gate-top: top-nominal $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
 	@mkdir -p $(GATE_DIR)/top/nominal
 	$(PYTHON) dv/model/gen.py --case dv/tests/cases/nominal.yaml --out $(GATE_DIR)/top/nominal \
@@ -1039,7 +1042,11 @@ gate-top: top-nominal $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
 	  gate=$$(grep "^PASS top" $(GATE_DIR)/top/nominal/run.log); rtl=$$(grep "^PASS top" $(BUILD)/top/nominal/run.log); \
 	  echo "[gate-top] nominal: $${gate:-no PASS line} ($$wall s, $$((peak / 1024)) MB, status $$status)"; \
 	  echo "[gate-top] RTL run: $${rtl:-no PASS line}"; \
-	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ]; then echo "PASS gate-top nominal"; \
+	  same=1; for name in $(GATE_TOP_GOT); do \
+	    cmp -s $(GATE_DIR)/top/nominal/$$name.txt $(BUILD)/top/nominal/$$name.txt \
+	      || { echo "[gate-top] $$name.txt differs from the RTL run"; same=0; }; \
+	  done; \
+	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ] && [ $$same = 1 ]; then echo "PASS gate-top nominal"; \
 	  else tail -5 $(GATE_DIR)/top/nominal/run.log | sed 's/^/  /'; echo "FAIL gate-top nominal"; exit 1; fi
 	$(call gate_reset_x,top)
 

@@ -1830,8 +1830,11 @@ places, so the core is compiled once. The register files of erc_trig are the
 three ``fakeregfile_128x64`` macros with their model. tb_top plays the files
 that the reference model writes for the case, as ``make top-nominal`` does on
 the RTL, and the target runs ``make top-nominal`` first. It passes only when
-the netlist run exits with status zero and prints the same PASS line as the
-RTL run, with the same counts of events and readbacks. The testbench files
+the netlist run exits with status zero, prints the same PASS line as the RTL
+run, with the same counts of events and readbacks, and receives the same
+events, readbacks and blocks at the same crossings (``got_events.txt``,
+``got_ctrl.txt``, ``got_blocks.txt`` and ``got_times.txt`` equal to those of
+the RTL run). The testbench files
 are read ahead of the netlists and cell models with ``--timescale 1ps/1ps``,
 as in the core build.
 
@@ -1891,9 +1894,9 @@ platform flip-flops    TAG_BITS 2, this tree       (``+done_skew``) makes      5
 Reset from X           erc_top, 153,047 cells,     passes                      see the builds below
                        and four erc_core of
                        41,437 cells, this tree
-``gate-top``, case     erc_top and erc_core as     passes with the RTL run's   4 min 52 s, 24 MB
-nominal                above                       PASS line (430 events, 7
-                                                   readbacks), but every
+``gate-top``, case     erc_top and erc_core as     fails. The PASS line is     4 min 49 s, 23 MB
+nominal                above                       the RTL run's (430 events,
+                                                   7 readbacks), but every
                                                    event leaves at another
                                                    crossing (see below)
 unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
@@ -2059,8 +2062,8 @@ first event (label 2) ends at crossing 1163 on the netlist and 1162 on the
 RTL, and the latency maximum rises from 0.700 us to 0.725 us. An RTL run
 with another seed of the initial state (``+verilator+seed+7``) gives the RTL
 times exactly, so the difference does not come from uninitialized state. Its
-cause was not located, and this mismatch against the RTL is open. The
-target compares only the PASS line, so it passes with it.
+cause was not located, and this mismatch against the RTL is open. Since the
+target compares ``got_times.txt`` too, ``make gate-top`` fails on it.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -2137,10 +2140,11 @@ erc_top RTL                ``make top-nominal``, build and run, one   17 min 9 s
 
 The ``gate-top`` build on this tree was run by hand as the recipe's two
 commands, the front end with one job and the compile with two, each under
-``/usr/bin/time``. The case was then played by hand with the recipe's
-generator and simulator command lines against the RTL run of an earlier
-``make top-nominal`` on the same tree. The stimulus file was compared with
-that of the RTL run and is the same.
+``/usr/bin/time``. The case was first played by hand with the recipe's
+command lines, with the same stimulus file as the RTL run, and then by
+``make gate-top``, which gave the same times and stopped at the comparison
+before its reset check. The reset check was run apart with the recipe's
+commands.
 
 The erc_core front end was timed from the process list, not with
 ``/usr/bin/time``, and its C++ compile was started by hand on the generated
