@@ -47,6 +47,7 @@ export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
 # core is spread out. Its area stays far below the 400 x 400 um above it.
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.50
+
 # The top is only synthesized here, at the size of its top-level test and
 # with erc_core left as a black box (ERC_UNITS), for the gate-level runs.
 else ifeq ($(PNR_BLOCK),erc_top)
