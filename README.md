@@ -430,7 +430,14 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   257 crossings after the last good sync, so most events of the interval,
   the empty events of rejected triggers and every STREAM frame rely on the
   error block alone. A slip and a slip back within one sync interval leave
-  the lock in place and are not reported.
+  the lock in place. Such an interval is reported by a held-lock CMD_SLIP
+  block, and its waiting events flagged, when one of its windows was not a
+  codeword and a command acted in it (`top-cmd_slip_back`, `make unit-cmd`).
+  If every misaligned window happens to be a codeword, which the code cannot
+  tell from an error of four or more bits, the slip is not reported. At a
+  bit-error rate of 1e-4 about 5 % of sync intervals hold an invalid symbol,
+  so those with a command are reported and their waiting events flagged.
+  That share is estimated from the error rate and was not measured.
 - When the error queue is full, an EVQ_OVF block is dropped with its count,
   as the guard document allows, and only an ERRQ_OVF block reports the loss.
   In `top-evq_overflow` the EVQ_OVF blocks carried 22 of the 90 lost
@@ -463,14 +470,25 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   must not appear. A tag that is being swept, or whose event is being built
   or sent, when the reset starts is refused by the model, so no case checks
   that such an event is lost whole rather than sent in part.
-- The BCID table walk recovers from an upset that puts it ahead of its
-  target, which `unit-trig` simulates with flips of the write position. For
-  up to 503 crossings after such an upset, triggers of crossings before the
-  restart carry x mod 4096 as their BCID, with no flag. An upset that moves
-  the write position or the target back is not recovered. Two probe runs on
-  a copy of the testbench that cleared a bit of the write position (seeds 51
-  and 52) failed, one on `a_read_written` and one on an event's BCID. Upsets
-  of the target were not simulated.
+- The BCID table walk is held in three copies with a majority vote
+  (`erc_tmr_reg`), so an upset of one copy is corrected in the next cycle
+  and counted in SEU_CORR. The `+upset` seeds of `make unit-trig` flip one
+  copy of random walk fields 40 times a run and check every event and every
+  correction. An upset of the same bit in two copies in one cycle is
+  recovered only when it puts the walk ahead of its target, after which
+  triggers of up to 503 earlier crossings carry x mod 4096 as their BCID,
+  and one that moves the walk back is not recovered. The line buffer, the
+  read pipeline and the table RAM have one copy each, as do the BCR queue
+  and base of erc_sort_bcid in STREAM, and nothing places the three copies
+  apart in a layout.
+- Synthesis merged the three copies of every global register of erc_cfg
+  into one until they were held in `erc_tmr_reg`, whose copies carry keep
+  attributes, so the netlists of earlier trees had no upset protection of
+  the configuration. The periphery and column figures of `make synth`,
+  `make synth-periph` and `make synth-chip` predate the kept copies and the
+  walk copies and were not taken again. The flow's synthesis of the reduced
+  erc_trig grew from 25,622 to 26,821 cells with the walk copies
+  (`make pnr-synth`).
 - erc_stream_top is below the coverage goal of 90 % (`make coverage`, 66.7 %
   of lines and 75 % of branches). The missed lines count an overflow of an
   end-of-column FIFO, which the foot credit should make unreachable, and
