@@ -121,7 +121,7 @@ Digital inefficiency  below 0.1 % of pixel hits    0 of 38,865 hits in measured 
 Encoded bits          at most 14 per pixel hit     12.19 (12.16 on the reference model)  ``make targets``
 Latency               under 25 us at the 99.9th    0.975 us over 1,146 events            ``make targets``
                       percentile
-Command relock        within two sync intervals    worst 134 crossings over three runs   ``make unit-cmd``
+Command relock        within two sync intervals    worst 132 crossings over three runs   ``make unit-cmd``
                       (256 crossings) at BER 1e-4  of 100,000 symbols
 STREAM rated flow     80 MHz/cm2, every hit in     every one of 198,072 hits of the      ``make stream-slice``
                       time order                   slice sent in its own crossing's
@@ -149,25 +149,26 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 ============  ======================================  ===============================  ===============
 
 The results of the CI targets are listed below. They were taken by
-``bash .ci/run`` on a clean clone of this tree before its last changes, two
-slang reads added to ``make lint`` and mutant row M32 pointed at its moved
-line, after which ``make lint`` passed again and the mutant script killed
-M32 by unit-sort.
+``bash .ci/run`` on a clean clone of this tree before its last change, which
+points the coverage exclusion of the STREAM end-of-column FIFO overflow
+count at its moved line. That run failed only on the moved exclusion, and
+the coverage report of the same run's data passes with the exclusion fixed.
 
 =================  ===============================================================
 Make target        Result
 =================  ===============================================================
 ``make lint``      Verilator -Wall and slang clean on both builds
-``make test``      14 unit testbenches (115 seeded runs), 36 TRIG and 19 STREAM
+``make test``      15 unit testbenches (120 seeded runs), 39 TRIG and 22 STREAM
                    top-level cases, the lane and frame decoder self-tests and the
                    reference-model unit tests pass
 ``make elab``      no latch, loop, undriven or multiply driven net in either build
-``make formal``    27 tasks, none failed, 25 proved and 2 bounded at depth 28.
+``make formal``    29 tasks, none failed, 27 proved and 2 bounded at depth 28.
                    The whole-core task ``formal-core_hits`` is undecided and runs
                    outside ``make formal``
-``make coverage``  99.4 % of lines and 98.3 % of branches, 37 of 37 cover point
-                   bins, with erc_stream_top below the goal of 90 % in each file
-``make mutants``   the 47 rows M01 to M51, 42 killed and 5 proved equivalent
+``make coverage``  99.5 % of lines and 98.4 % of branches, 37 of 37 cover point
+                   bins, every file at or above the goal of 90 %
+``make mutants``   the 47 rows M01 to M51, 42 killed and 5 proved equivalent,
+                   and every proof of ``make mutant-equiv``
 =================  ===============================================================
 
 Synthesis
@@ -176,8 +177,9 @@ Synthesis
 The synthesis figures are listed below. All are before placement, with
 ideal clocks, setup at the slow corner (WC) and hold at the fast corner
 (BC), at clk_per 2.5 ns and clk_bx 25 ns. They were taken before the VERSION
-register was added to erc_cfg, and the STREAM periphery row comes from the
-earlier tree before the periphery reset tree and the sweep copies.
+register was added to erc_cfg and before the copies of the global registers
+and the BCID table walk were kept apart, and the STREAM periphery row comes
+from the earlier tree before the periphery reset tree and the sweep copies.
 
 ==================  =====================================  =======================================
 Item                Figure                                 Make target
@@ -210,25 +212,22 @@ flop, which is left to the hold repair of the layout flow.
 Layout
 ------
 
-The layout runs are listed below. erc_trig was laid out at its reduced size
-of 32 tags on 40 DCs on this tree, and its full size only on an earlier
-tree. erc_core was laid out from the netlist of this tree's erc_core RTL.
-Neither block has been routed to the end, so each figure is that of the last stage the run
-finished, with estimated parasitics, and ``make pnr`` has not passed.
+The layout runs of this tree's RTL are listed below. erc_trig was laid out
+at its reduced size of 32 tags on 40 DCs and passed ``make pnr``. The
+detailed routing of erc_core was killed for memory in its first iteration,
+so its figures are those of global routing, with estimated parasitics.
 
 =====================  ===============================  ===============================
 Item                   erc_trig                         erc_core
 =====================  ===============================  ===============================
 Make target            ``make pnr PNR_BLOCK=erc_trig``  ``make pnr PNR_BLOCK=erc_core``
-Last stage finished    global routing                   global routing
-Setup slack, WC        +966.4 ps                        +3,838.5 ps
-Hold slack, BC         +0.9 ps                          +43.3 ps
-Global routing         done                             no overflow
-Router DRC violations  737 after the second             19,101 after the first
-                       iteration, stopped in the        iteration, stopped in
-                       third                            the second
-Standard cells         25,954                           42,434
-Die                    91.91 x 91.91 um                 111.77 x 111.77 um
+Last stage finished    final, extracted parasitics      global routing
+Setup slack, WC        +908.9 ps                        +3,780.4 ps
+Hold slack, BC         +18.5 ps                         +44.0 ps
+Router DRC violations  0                                11,417 at 80 % of the first
+                                                        iteration, not finished
+Standard cells         27,962 and 3 register files      42,566
+Die                    94.57 x 94.57 um                 124.73 x 124.73 um
 =====================  ===============================  ===============================
 
 Gate-level runs
@@ -240,18 +239,18 @@ The runs of synthesized netlists are listed below.
 Run                     Result                                           Make target
 ======================  ===============================================  ==================
 erc_trig, unit-trig     every line of the seeds file but the upset runs  ``make gate-trig``
-                        passes, seeds 31 and 43 on the netlist of the
-                        tree before the two-crossing flush and the
-                        others on earlier netlists
-erc_trig, reset from X  every control output known after reset, on the   ``make gate-trig``
-                        netlist of the tree before the two-crossing
-                        flush
-erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts,     ``make gate-core``
-                        with the flip-flops simulated by nonblocking
-                        models
-erc_core, reset from X  every control output known after reset, on the   ``make gate-core``
-                        netlist of this tree
+                        passes on this tree's netlists, with the RTL
+                        runs' counts of checks
+erc_trig, reset from X  every control output known after reset           ``make gate-trig``
+erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts      ``make gate-core``
+erc_core, reset from X  every control output known after reset           ``make gate-core``
+erc_top, top-level      fails, every event of ``nominal`` is received,   ``make gate-top``
+case nominal            but each leaves the lanes on another crossing
+                        than in the RTL run
+erc_top, reset from X   every control output known after reset           ``make gate-top``
 ======================  ===============================================  ==================
+
+Every netlist run simulates the flip-flops with nonblocking models.
 
 Release conditions
 ==================
@@ -264,24 +263,27 @@ hang. The state of each condition on this tree is listed below.
 ======================  =============  =================================================
 Condition               State          Reason
 ======================  =============  =================================================
-CI targets pass         held           lint, test, elab, formal and the CI set of
-                                       mutants, as measured in section 2
-Coverage goal           not held       erc_stream_top, 66.7 % of lines and 75 % of
-                                       branches, against 90 % in every file
-Mutant survivors        held           of the 169 rows, 146 are killed, 21 proved
-                                       equivalent and 2 waived, none open
+CI targets pass         held           lint, test, elab, formal, coverage and the CI set
+                                       of mutants, as measured in section 2
+Coverage goal           held           every file of both builds at or above 90 % of
+                                       lines and branches, and every bin
+Mutant survivors        held           of the 168 rows, 146 are killed, 20 proved
+                                       equivalent and 2 waived, none open, the rows
+                                       outside the CI set from runs on earlier trees
 Full-size synthesis     not held       ``make synth`` runs one core column and times the
                                        core apart, and ``make synth-chip`` counts the
                                        full chip from parts
-``make pnr`` passes     not held       no layout has finished
-Netlist top-level test  not held       the netlists of erc_trig and erc_core pass their
-                                       unit testbenches, and no netlist runs a
-                                       top-level case
-Netlist reset from X    held           erc_trig and erc_core
+``make pnr`` passes     not held       erc_trig passes at its reduced size, and erc_core
+                                       has not been routed to the end
+Netlist top-level test  not held       the erc_top netlist gives every event of the case
+                                       ``nominal``, but each leaves the lanes on another
+                                       crossing than in the RTL run
+Netlist reset from X    held           erc_trig, erc_core and erc_top
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
-No corruption or hang   not held       section 4.4 lists cases in which data can leave
-                                       wrong without a flag
+No corruption or hang   not held       an upset of the BCID table RAM or its line buffer
+                                       gives one crossing a wrong BCID without a flag,
+                                       and the netlist timing difference is not located
 ======================  =============  =================================================
 
 Known issues
@@ -311,7 +313,13 @@ Synthesis and timing
   cells in the specification.
 - Inside a unit one leaf reset flop drives every reset gate of the unit.
 - Two macro write enables fail hold by 2.3 ps before placement and are left
-  to hold repair.
+  to hold repair, which met hold in the routed erc_trig.
+- The synthesis figures of the periphery and the column predate the kept
+  copies of the global registers and the BCID walk, which synthesis had
+  merged into one before.
+- The hold flop of the periphery reset stretch drives the asynchronous
+  clears of the reset tree, a path that no SDC names and no synthesis has
+  timed.
 - The DC bus chain meets the crossing only with the wiring it requires of
   the chip integration (M7, BUFx12f every 200 um), which no routed column
   has confirmed, and misses it on M5.
@@ -324,14 +332,17 @@ Synthesis and timing
 Layout and netlists
 -------------------
 
-- No layout has finished, so routing, router DRC and slack on extracted
-  parasitics are not known for erc_trig or erc_core. The detailed routing
-  of erc_core was stopped in its second iteration with 19,101 violations
-  after the first, and that of erc_trig at its reduced size in its third,
-  with 737 after the second.
-- The erc_core netlist passes its test only with nonblocking models of the
-  flip-flops in Verilator, and the erc_trig netlist has not been run again
-  since the two-crossing flush.
+- ``make pnr`` passes for erc_trig at its reduced size of 32 tags on 40 DCs
+  only. The detailed routing of erc_core did not finish in four starts, the
+  last killed for memory in its first iteration with 11,417 violations at
+  80 %.
+- The erc_top netlist runs the case ``nominal`` with the events, readbacks
+  and blocks of the RTL run, but every event leaves the lanes on another
+  crossing, and the cause is not located.
+- The netlists pass their tests only with nonblocking models of the
+  flip-flops in Verilator.
+- Every testbench holds the power-up periphery reset for four edges, shorter
+  than the eight the interface requires.
 
 Data outcomes
 -------------
@@ -369,10 +380,8 @@ Verification
 - The hit property is proved by parts, and the whole-core task is
   undecided. That erc_trig decides every crossing at the latency in force
   is assumed and not proved.
-- erc_stream_top is below the coverage goal.
 - The whole mutant table has not been run as one job, and M104 is killed
   only by the unit-trig seeds with skewed column reports.
-- ``make mutant-equiv`` has not been run whole on this tree.
 - M169 is proved equal from the cycle after the first periphery reset only,
   M154 only on the BCIDs that the specification defines, and M55 and M133
   are waived.

@@ -843,7 +843,7 @@ Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   bel
 Encoded bits per pixel hit             12.19                                 at most 14
 Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
                                        1,146 events
-Command relock                         134 crossings (``make unit-cmd``)     256 crossings
+Command relock                         132 crossings (``make unit-cmd``)     256 crossings
 =====================================  ====================================  ==========
 
 Figures
@@ -958,11 +958,11 @@ Figure                         Result                                   Measured
 Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``make targets``, its
                                pixel hits (target 14)                   ``targets.py model``
                                                                         step
-Command relock                 worst 134 crossings (127 after a loss,   ``make unit-cmd``,
-                               134 after a slip) over three runs of     3 seeds
+Command relock                 worst 132 crossings (127 after a loss,   ``make unit-cmd``,
+                               132 after a slip) over three runs of     3 seeds
                                100,000 symbols, limit 256 crossings
-Line coverage                  99.4 % (1,270 of 1,278)                  ``make coverage``
-Branch coverage                98.3 % (1,071 of 1,090)                  ``make coverage``
+Line coverage                  99.5 % (1,288 of 1,294)                  ``make coverage``
+Branch coverage                98.4 % (1,081 of 1,099)                  ``make coverage``
 Cover point bins               37 of 37 hit                             ``make coverage``
 Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
                                lost, 12.27 bits per pixel hit,
@@ -977,13 +977,16 @@ and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 
 =============================  =======================================  =====================
 
 The coverage figures come from one run of ``make coverage`` inside
-``make ci`` on a clean clone of this tree, over every seed of the 14 unit
-testbenches and every TRIG and STREAM top-level case, each of which passed.
-On 8 cores, shared with the other targets of ``make ci``, the unit part took
-1,001 s, the TRIG top-level part 513 s and the STREAM part 596 s, and the
-whole ``bash .ci/run`` took 2,507 s (42 minutes). The run gave 1,270 of
-1,278 lines (99.4 %), 1,071 of 1,090 branches (98.3 %) and 37 of 37 bins.
-Only erc_stream_top is below the goal.
+``make ci`` on a clean clone of this tree before its coverage exclusion of
+the STREAM end-of-column FIFO overflow count was pointed at its moved line,
+over every seed of the 15 unit testbenches and every TRIG and STREAM
+top-level case, each of which passed. That run failed on the moved
+exclusion, and the report of its data with the exclusion fixed gives the
+figures. On 8 cores, shared with the other targets of ``make ci`` and with
+other jobs, the unit part took 732 s, the TRIG top-level part 386 s and the
+STREAM part 414 s, and the whole ``bash .ci/run`` took 2,333 s (39 minutes).
+The run gave 1,288 of 1,294 lines (99.5 %), 1,081 of 1,099 branches
+(98.4 %) and 37 of 37 bins. Every file is at or above the goal.
 
 The files that the run before this one found below the goal are listed
 below with the lines and branches it missed, with the line numbers of this
@@ -1008,14 +1011,13 @@ erc_pool            branches 287, 299,   Excluded. Each arm returns 0 from the c
                                          ``a_one_decided`` and ``a_alloc_one_each``, which
                                          then fails and stops the run. The key rule is also
                                          proved by ``formal-region_keys``.
-erc_stream_top      lines 197 and 198,   Branch 199 excluded. Its arm counts a word lost to
-                    branch 199           a full end-of-column FIFO, and
+erc_stream_top      lines 199 and 200,   Branch 201 excluded. Its arm counts a word lost to
+                    branch 201           a full end-of-column FIFO, and
                                          ``formal-eoc_fifo_credit`` proves by k-induction
                                          that the foot credit never lets a word meet a full
-                                         FIFO. Lines 197 and 198 clear the same count on a
-                                         CNT_CLEAR write. Only cnt_clear makes one, and
-                                         coverage has not been run with it, so they
-                                         stay open.
+                                         FIFO. Lines 199 and 200 clear the same count on a
+                                         CNT_CLEAR write, which ``stream-cnt_clear``
+                                         makes, and are reached.
 erc_trig_bcid       lines 121 and 124    Reached. The restart reloads the table walk when it
                     to 126               lies more than one crossing past its target. The
                                          count never moves back, so only an upset of the
@@ -1071,8 +1073,7 @@ prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
 The tasks are listed below. The ``make formal`` run inside ``make ci`` on
-the tree before the frame drop of erc_sort ran 27 tasks, and all passed, 25
-proved and 2 bounded. The wall times and peak memory in the table come from
+this tree ran 29 tasks, and all passed, 27 proved and 2 bounded. The wall times and peak memory in the table come from
 an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
 beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
 ``region_contract`` from ``make formal-<task>`` run alone on the same shared
@@ -1970,36 +1971,43 @@ fourth run, and the other runs from invocations with ``GATE_ONLY``. On this
 tree ``make gate-trig`` was run first with the platform's flip-flops on the
 lines picked by ``GATE_ONLY``, and then in full with the models of
 ``cells_dff.v``. The RTL check counts come from ``build/unit/trig/sim`` run by
-hand on each line.
+hand on each line. The rows marked "prior RTL" were made on the RTL before
+the BCID table walk was triplicated and erc_cmd sent the held-lock report.
+On the RTL of this tree ``make gate-trig`` was run once more in full with
+the models of ``cells_dff.v``. Every one of the 11 lines of 64 tags and the
+7 lines of 4 tags passed with the check count of the RTL run of the same
+line (26,663 to 138,891 checks), on netlists of 45,018 and 9,985 cells, and
+the reset from X passed, in 5 min 17 s for the target with its synthesis
+and builds, 0.83 GB at most.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
 =====================  ==========================  ==========================  ======================
 unit-trig, 64 tags,    erc_trig, N_DC 6,           all 11 lines pass, each     13 s to 70 s a line,
 ``cells_dff.v``        TAG_BITS 6, 42,702 cells,   with the RTL run's count    6 to 7 MB, two at
-                       this tree                   (26,660 to 138,888          once, 281 s for all
+                       prior RTL                   (26,660 to 138,888          once, 281 s for all
                                                    checks)
 unit-trig, 4 tags,     erc_trig, N_DC 3,           all 7 lines pass, each      7 s to 14 s a line,
 ``cells_dff.v``        TAG_BITS 2, 8,169 cells,    with the RTL run's count    5 MB
-                       this tree                   (99,118 to 108,940
+                       prior RTL                   (99,118 to 108,940
                                                    checks)
 Reset from X           erc_trig, N_DC 6,           passes, with every input    part of the 6 min 32 s
-                       TAG_BITS 6, this tree       tied                        of ``make gate-trig``
+                       TAG_BITS 6, prior RTL       tied                        of ``make gate-trig``
 unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 31, 43, 61 and the    1 min 52 s to 18 min
-platform flip-flops    TAG_BITS 6, this tree       1,000-crossing line pass.   19 s a line, 11 to
+platform flip-flops    TAG_BITS 6, prior RTL       1,000-crossing line pass.   19 s a line, 11 to
                                                    31 and 43 make the RTL      12 MB, two at once
                                                    counts. Seed 61
                                                    (``+done_skew``) makes
                                                    133,293 checks, the RTL
                                                    run 138,083
 unit-trig, 4 tags,     erc_trig, N_DC 3,           all 7 lines pass. Seed 62   1 min 18 s to 1 min
-platform flip-flops    TAG_BITS 2, this tree       (``+done_skew``) makes      54 s a line, 5 to
+platform flip-flops    TAG_BITS 2, prior RTL       (``+done_skew``) makes      54 s a line, 5 to
                                                    97,007 checks, the RTL      6 MB
                                                    run 107,787, and the
                                                    others the RTL counts
 Reset from X           erc_top, 153,047 cells,     passes                      see the builds below
                        and four erc_core of
-                       41,437 cells, this tree
+                       41,437 cells, prior RTL
 ``gate-top``, case     erc_top and erc_core as     fails. The PASS line is     4 min 49 s, 23 MB
 nominal                above                       the RTL run's (430 events,
                                                    7 readbacks), but every
@@ -2022,7 +2030,7 @@ Reset from X           erc_trig, N_DC 200, the     passed on an earlier        n
                        netlist of ``make pnr``     netlist, not rerun
 Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
 Reset from X           erc_core, 41,437 cells,     passes                      2 min 25 s, 0.17 GB
-                       this tree
+                       prior RTL
 unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 fail at        7 s to 12 s a seed,
                        platform flip-flops         cycle 11 with the clocks    41 to 42 MB
                                                    right, each with fewer

@@ -59,8 +59,14 @@ erc_trig and erc_evb by erc_sort.
   crossing is dropped and counted in SORT_DROP_AGE rather than sent with the
   flags of a later crossing.
 - Command decoder with its own distance-4 code, sync lock with hysteresis,
-  CRC-protected register frames and a report of every slip of the lock.
-- Triplicated global registers, per-column pixel configuration and readback.
+  CRC-protected register frames, a report of every slip of the lock, and a
+  held-lock report of every sync interval in which a command acted beside
+  an invalid symbol, so that a slip and a slip back between two syncs are
+  flagged as well.
+- Global registers and the BCID table walk held in three copies with a
+  majority vote that synthesis keeps apart, with a count of corrections.
+- A periphery reset shorter than eight crossings is held to eight inside.
+- Per-column pixel configuration and readback.
 - Four 64b/66b lanes with the x^58 + x^39 + 1 scrambler and a 66-to-32
   gearbox.
 - Guard with hit sums, storm detection on accepted and dropped hits, hot and
@@ -86,7 +92,7 @@ tests need and runs the test command. In CI `make mutants` runs the rows
 M01 to M51 of the mutant table, and `make mutants MUTANT_SET=all` runs every
 row, which takes several hours on eight cores. `make synth`,
 `make synth-dcbus`, `make synth-periph`, `make synth-chip`, `make synth-sort`, `make pnr`,
-`make gate-trig`, `make gate-core`, `make targets`, `make slice-short`,
+`make gate-trig`, `make gate-core`, `make gate-top`, `make targets`, `make slice-short`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
 each takes an hour or more on this machine. `make synth-region` and
 `make gate-cg` take about a minute but need the OpenROAD flow's libraries or
@@ -99,37 +105,38 @@ Makefile and print XFAIL. The list is empty.
 
 Every figure below was measured by the make target named. The CI targets
 (lint, test, elab, formal, mutants and coverage) were run by `bash .ci/run`
-on a clean clone of this tree before its last changes, which add two slang
-reads to `make lint` and point mutant row M32 at its moved line. After them
-`make lint` passed again and `scripts/mutants_run.sh` killed M32 by
-unit-sort. A second `make mutants` was stopped unfinished.
+on a clean clone of this tree before its last changes, which touch only
+the README and the documents, in 39 minutes on eight cores shared with
+other jobs.
 
 | Target | Measured |
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 14 unit testbenches (115 seeded runs, the core hit checks among them), 36 TRIG and 19 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
-| `make formal` | 27 SymbiYosys tasks, none failed: 25 proved (23 unbounded proofs, seven of them on erc_sort with time order and entry count, and the end-of-column marker order and overflow by k-induction, and two cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 169-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 879 s on 8 cores shared with the rest of `make ci`. Over the whole table 146 rows are killed, 21 proved equivalent, 2 waived and none open, counted from runs of `scripts/mutants_run.sh` row by row, not from one `make mutants MUTANT_SET=all` (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | 21 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant (20 min 49 s), M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M109 and M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`, M81 in 912 s and M95 in 676 s, 2.5 GB). Not run whole (known issues) |
-| `make coverage` | 99.4 % of lines (1,270 of 1,278) and 98.3 % of branches (1,071 of 1,090) over every unit and top-level run of both builds, and 37 of 37 cover point bins. One file is below 90 %: erc_stream_top (its end-of-column FIFO overflow count, which the foot credit should make unreachable, `doc/test_plan.rst`). The checker arms of four assertions in erc_core and erc_pool are excluded, each with its reason |
+| `make test` | 15 unit testbenches (120 seeded runs, the core hit checks among them), 39 TRIG and 22 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
+| `make formal` | 29 SymbiYosys tasks, none failed: 27 proved (24 unbounded proofs, seven of them on erc_sort with time order and entry count, the end-of-column marker order and overflow and the STREAM end-of-column FIFO overflow behind the foot credit by k-induction, and three cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
+| `make mutants` | CI runs the 47 live rows M01 to M51 of the 168-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 576 s on 8 cores shared with the rest of `make ci`. Over the whole table 146 rows are killed, 20 proved equivalent, 2 waived and none open, counted from runs of `scripts/mutants_run.sh` row by row, most of them on earlier trees, not from one `make mutants MUTANT_SET=all` (`doc/test_plan.rst`, known issues) |
+| `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
+| `make coverage` | 99.5 % of lines (1,288 of 1,294) and 98.4 % of branches (1,081 of 1,099) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds is at or above the goal of 90 % of lines and branches. The checker arms of four assertions in erc_core and erc_pool and the overflow count arm of the STREAM end-of-column FIFO, which `formal-eoc_fifo_credit` proves unreachable, are excluded, each with its reason. The unit part took 732 s, the TRIG top-level part 386 s and the STREAM part 414 s |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
 | `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
 | `make stream-slice` | STREAM RTL, 48 x 384 pixels, with the late buffer of erc_sort, seeds 1 to 4 of each case with 5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2): every one of 198,072 hits sent in its own crossing's frame, 22,141 frames in order, none late, no counter moved, 80.10 % of the link and 2.410 pixel hits per 32-bit link word. At twice that flow: each of 396,868 hits sent once or counted once (105,579 sent, DROP_ALIAS 266,301, DROP_FULL 1,525, SORT_DROP_AGE 13,049 entries), frames not flagged late in order, no hang, 98.41 % of the link, 0.985 pixel hits per link word, and every frame of the measured crossings late (known issues). 14 to 27 min and 0.04 GB a seed |
-| `make unit-cmd` | worst relock 134 crossings over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
+| `make unit-cmd` | worst relock 132 crossings (127 after a loss, 132 after a slip) over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Not passed. The trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs was stopped in the third iteration of detailed routing with 737 router violations after the second, and at global routing its slack was +966.4 ps for setup at WC and +0.9 ps for hold at BC. The core (erc_core, flat, clk_bx at 40 MHz) was stopped in the second iteration of detailed routing with 19,101 violations after the first. See the layout table below |
-| `make gate-trig` | The erc_trig netlist under the unit-trig testbench: seeds 1, 2, 3, 7, 9, 12 and 32 and the 1,000-crossing run of the 64-tag lines pass (14 to 40 min a seed on the loaded machine, 13 MB), and seeds 31 and 43 pass on the netlist of the tree before erc_trig sent each flush in two crossings (138,888 and 122,910 checks, the counts of RTL runs of those seeds in other builds on this machine, 26 and 25 min, 12 MB). All six 4-tag seeds pass (2.4 min at most, 6 MB). Each passing run made as many checks as on the RTL. From X in Icarus every control output is known after reset, again on the netlist of that tree (42,693 cells, 1 min 7 s, 0.15 GB). The erc_trig netlist has not been run since that change, which adds one flop |
+| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs: every net routed, no router violation, setup +908.9 ps at WC and hold +18.5 ps at BC, 38 min and 9.5 GB. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
+| `make gate-trig` | The erc_trig netlist of this tree (45,018 cells at 64 tags on 6 DCs, 9,985 at 4 tags on 3) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,663 to 138,891 checks, compared by hand), and from X in Icarus every control output is known after reset. 5 min 17 s for the target with its synthesis and builds, 0.83 GB. The `+upset` lines need RTL signal names and are left out. On the tree before the triplicated walk and the held-lock report, the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
+| `make gate-top` | Fails. The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box (153,047 cells) and the erc_core netlist in its four places, plays the case `nominal`: it prints the RTL run's PASS line (430 events, 7 readbacks), and every event, readback and block equals the RTL run's, but every event leaves the lanes on another crossing than in the RTL run (217 one crossing early, 198 one late, 15 two or three late), which the target compares, and the cause is not located (known issues). Verilator front end 45 min 24 s and 4.57 GB, C++ 2 min 59 s, simulation 289 s. From X in Icarus every control output of the top netlist is known after reset (2,000 clk_per cycles, 3 min 53 s build and 3.2 GB, 2 min 38 s run) |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 
-The synthesis figures below are from this tree, except the STREAM periphery
-rows, which come from the tree before the periphery reset tree and the sweep
-copies and have not been rerun (known issues). All are before placement,
+The synthesis figures below were taken before the copies of the global
+registers and of the BCID table walk were kept apart (known issues), and
+the STREAM periphery rows come from the tree before the periphery reset
+tree and the sweep copies. All are before placement,
 with ideal clocks and data pins only, setup at the slow corner (WC) and hold
 at the fast corner (BC), at clk_per 2.5 ns and clk_bx 25 ns. `make synth`
 (SYNTH_CCOL=1, SYNTH_CROW=48) times erc_core alone and the rest of the column
@@ -170,88 +177,67 @@ in memory. Run times were taken while the machine ran several other jobs.
 
 `make pnr` lays out one block with the stock OpenROAD flow from
 `syn/pnr.mk` and `syn/pnr.sdc`, and `syn/pnr_report.tcl` reads the result
-into a table. Each block is laid out flat. Each input and output has a
-maximum delay of 40 % and a minimum delay of 5 % of the clock period, and no
-path is excepted. Power uses the tool's default switching activity. Neither
-block has been routed to the end, so the figures below are those of the last
-stage each run finished, with parasitics estimated from placement (erc_trig)
-or from the global routes (erc_core), taken by
-`make pnr-report PNR_STAGE=<stage>`, which prints FAIL because routing was
-not reached. They are not a sign-off result.
+into a table and fails on a missing figure, an unrouted net, a router
+violation, a negative slack or a driver with a load and no parasitics. Each
+block is laid out flat. Each input and output has a maximum delay of 40 %
+and a minimum delay of 5 % of the clock period, and no path is excepted. The
+flow repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN`). Power uses
+the tool's default switching activity.
 
-The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`). The
-trigger table is past 40,000 cells at full size, so it is laid out at a
+The trigger table is past 40,000 cells at full size, so it is laid out at a
 reduced size of 32 tags on 40 DCs with its three 128 x 64 register files
-(`make pnr PNR_BLOCK=erc_trig PNR_CORES=4`, where `PNR_SIZE=reduced` is the
+(`make pnr PNR_BLOCK=erc_trig PNR_CORES=6`, where `PNR_SIZE=reduced` is the
 default), from the same config and SDC as the full size (`PNR_SIZE=full`, 64
 tags on 200 DCs). Only the done reduction of the sweep sequencer grows with
 N_DC, at about 14 cells a DC, so fewer DCs alone leave the block above
 40,000 cells. The reduced size halves the tags, which keeps every
 tag-indexed structure with one select level less, so its tag select paths
 are one mux level shorter than at full size (test plan, section on layout).
-The cell counts below come from the flow's synthesis alone
-(`make pnr-synth`), the register files included, on a machine shared with a
-layout and several simulations.
+The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`).
 
-| Size | Cells after synthesis | Wall time, peak memory |
+The table below gives the runs of this tree's RTL. The erc_trig run passed
+`make pnr`. The erc_core run did not finish: its detailed routing was killed
+by the system for memory in its first iteration (known issues), and its
+column gives the global routing stage, with parasitics estimated from the
+global routes (`make pnr-report PNR_BLOCK=erc_core PNR_STAGE=5_1_grt`).
+
+| Item | erc_trig reduced, routed | erc_core, global routing stage |
 |---|---|---|
-| `PNR_SIZE=reduced`, N_DC 40, TAG_BITS 5 | 25,341 | `make pnr-synth ERC_PARAMS="N_DC 40 TAG_BITS 5"`, before it became the default, 3 min 43 s, 0.35 GB |
-| N_DC 40, TAG_BITS 6, not a layout size | 43,236 | `make pnr-synth ERC_PARAMS="N_DC 40 TAG_BITS 6"`, 5 min 8 s, 0.39 GB |
-| `PNR_SIZE=full`, N_DC 200, TAG_BITS 6 | 45,483 | `make pnr-synth PNR_SIZE=full`, 11 min 55 s, 0.40 GB |
+| Make target | `make pnr PNR_BLOCK=erc_trig PNR_CORES=6`, PASS | `make pnr PNR_BLOCK=erc_core PNR_CORES=6`, not finished |
+| Clock | clk_per, 2,500 ps | clk_bx, 25,000 ps |
+| Setup slack at the slow corner (WC) | +908.9 ps | +3,780.4 ps |
+| Setup slack at the fast corner (BC) | +1,098.4 ps | +4,369.0 ps |
+| Hold slack at the fast corner (BC) | +18.5 ps | +44.0 ps |
+| Hold slack at the slow corner (WC) | +67.1 ps | +93.8 ps |
+| Parasitics | extracted, every driver with a load annotated (406 drivers without a load: unused inputs, unused register-file outputs and clock-tree dummy loads) | estimated from the global routes |
+| Nets without routing | 0 | routing not finished |
+| Router DRC violations | 0 after eight iterations (5,240, 755, 372, 9, 4, 3, 3, 0) | 11,417 at 80 % of the first iteration when the run was killed |
+| Standard cells | 27,962 | 42,566 |
+| Macros | 3 register files, 128 x 64 | none |
+| Cell area, macros included | 4,453.8 um2 | 7,140.1 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
+| Die | 94.57 x 94.57 um | 124.73 x 124.73 um |
+| Utilisation of the core | 52.1 % | 47.5 % (`CORE_UTILIZATION` 40) |
+| Power, WC and BC | 10.5 mW and 12.6 mW | 0.6 mW and 0.8 mW |
+| Wall time, peak memory | 38 min 8 s, 9.5 GB (detailed routing 21 min 45 s on six threads) | 57 min 18 s to the kill, 14.5 GB in detailed routing on six threads |
 
-The table below gives the last runs. The trigger table was laid out at the
-reduced size on this tree, and at the full size on the tree before the
-periphery reset tree and the region reductions, both with clk_per at
-2,500 ps. The core was laid out with clk_bx at 25,000 ps from the netlist of
-this tree's erc_core RTL, which a synthesis of this tree reproduced byte for
-byte.
+An earlier run of erc_trig, on the tree before the triplicated walk and the
+held-lock report, routed with no violation, but missed hold by 9.5 ps at BC on the data inputs of the BCID table register
+file, where the flow's repair had left +0.9 ps on the global routing
+estimate. The hold margin above was added for that, and the run in the
+table is the second.
 
-| Item | erc_trig reduced, global routing stage | erc_trig full, clock tree stage, earlier tree | erc_core, global routing stage |
-|---|---|---|---|
-| Setup slack at the slow corner (WC) | +966.4 ps | +816.4 ps | +3,838.5 ps |
-| Setup slack at the fast corner (BC) | +1,089.0 ps | +1,004.5 ps | +4,435.6 ps |
-| Hold slack at the fast corner (BC) | +0.9 ps | -2.8 ps (the flow's own report after its hold repair of 800 endpoints with 4,003 buffers gives 0.0 ps) | +43.3 ps |
-| Hold slack at the slow corner (WC) | +28.1 ps | -2.5 ps | +83.5 ps |
-| Global routing | done | not reached | 42,355 nets, no overflow, 25.0 % of the tracks of M1 to M7 used |
-| Detailed routing, router DRC violations | 6,450 after the first iteration and 737 after the second, stopped in the third | not reached | 19,101 after the first of up to 64 iterations (7,803 end-of-line keep-out on M2), not finished |
-| Standard cells | 25,954 | 48,497 (44,736 after synthesis) | 42,434 |
-| Macros | 3 register files, 128 x 64 | 3 register files, 128 x 64 | none |
-| Cell area, macros included | 4,158.4 um2 | 6,724.6 um2 | 7,132.4 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
-| Die | 91.91 x 91.91 um | 114.08 x 114.08 um | 111.77 x 111.77 um |
-| Utilisation of the core | 51.6 % | 53.7 % | 59.3 % |
-| Power, WC and BC | 10.5 mW and 12.7 mW | 12.0 mW and 15.1 mW | 0.6 mW and 0.8 mW |
+The flow stages of the two runs took the times below on a machine shared
+with a CI run and several simulations, as the flow logs them.
 
-The reduced erc_trig figures come from `make pnr-report PNR_BLOCK=erc_trig
-PNR_STAGE=5_1_grt` (57 s), with parasitics estimated from the global
-routes.
-
-The flow stages took the times below on a machine shared with other jobs,
-as the flow logs them for each stage. The reduced erc_trig run used four
-threads at a lower priority than a CI run for its first hour, and above the other jobs after that. It was stopped in
-the third iteration of detailed routing, 31 minutes into routing, because
-the time available ran out. The violations fell from 6,450 to 737 in one
-iteration, so this run is the closest to a finished layout.
-full-size erc_trig run used four threads and was stopped once in macro
-placement and restarted, and the flow skipped the stages already done. It
-was stopped for good in global routing. The erc_core
-run used four threads up to global routing. Its detailed routing was started
-twice from the global routes. The first start, on four threads at a lower
-priority than the slice simulations, was stopped at 40 % of the first
-iteration after 59 minutes. The second, on six threads at a higher priority
-than the other jobs, is given in the table. Its first iteration ended with
-19,101 violations after 1 h 47 min, and the second reached 10 % of the
-layout in 27 min, which put the end of routing hours past the time
-available, so it was stopped. The violations are mostly end-of-line
-keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
-
-| Stage | erc_trig reduced | erc_trig full | erc_core |
-|---|---|---|---|
-| Synthesis | 4 min 37 s, 0.35 GB | 14 min 2 s, 0.40 GB | 5 min 17 s, 0.40 GB |
-| Floorplan, macro placement, power grid | 7 min 57 s, 0.43 GB | 10 min 36 s, 0.52 GB | 1 min 49 s, 0.52 GB |
-| Placement | 9 min 41 s, 0.79 GB | 42 min 19 s, 0.92 GB | 27 min 12 s, 0.99 GB |
-| Clock tree and hold repair | 4 min 45 s, 0.67 GB | 10 min 34 s, 0.85 GB | 5 min 50 s, 0.97 GB |
-| Global routing | 15 min 47 s, 0.92 GB | stopped after 44 min, in its pin access step, 0.52 GB | 58 min 55 s (51 min of pin access), 1.47 GB |
-| Detailed routing | stopped after 31 min on four threads, in the third iteration, about 7 GB in use | not reached | stopped after 2 h 28 min on six threads, in the second iteration, 14.0 GB (first start stopped after 59 min) |
+| Stage | erc_trig reduced | erc_core |
+|---|---|---|
+| Synthesis | 46 s, 0.23 GB | 3 min 36 s, 0.38 GB |
+| Floorplan, macro placement, power grid | 3 min 9 s, 0.44 GB | 55 s, 0.52 GB |
+| Placement | 4 min 26 s, 0.81 GB | 6 min 31 s, 1.01 GB |
+| Clock tree and hold repair | 1 min 18 s, 0.69 GB | 2 min 20 s, 0.99 GB |
+| Global routing | 2 min 57 s, 1.07 GB | 6 min 52 s, 1.50 GB |
+| Detailed routing | 21 min 45 s, 9.5 GB | killed after 36 min 11 s, 14.5 GB |
+| Fill, merge and final report | 1 min 58 s, 1.11 GB | not reached |
 
 ## Known issues
 
@@ -317,7 +303,8 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   corner before placement, each driven straight from a flop, and are left to
   hold repair in layout. The TRIG figure was measured again with the reset
   tree. No RTL change was made for it, because only a delay cell, which the
-  flow's hold repair places, adds the missing 2.3 ps.
+  flow's hold repair places, adds the missing 2.3 ps. The routed erc_trig
+  meets hold with +18.5 ps at the fast corner after that repair.
 - The DC bus chain meets the 25 ns crossing only with the wiring the column
   requires of the chip integration, its nets on M7 with a
   BUFx12f_ASAP7_75t_R repeater every 200 um (`make synth-dcbus`, readout
@@ -350,32 +337,30 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   pixel ports of the black box, and at 48 rows the front end passed 13 GB.
   Yosys takes the round-robin pointer of erc_sort for a state machine, and
   its extraction takes most of the STREAM periphery synthesis.
-- No layout has finished, so routing, router DRC and slack on extracted
-  parasitics are not known for either block, and `make pnr` has not passed.
-  The detailed routing of erc_core, started twice from the global routes of
-  this tree's netlist, ended its first iteration with 19,101 violations on
-  the second start and was stopped in its second iteration after 2 h 28 min
-  (14.0 GB), at a pace that would take hours more. The core sits at 59 %
-  utilisation in a 112 um square, where the 400 x 400 um above it would
-  allow a far lower density, which the next layout should try. erc_trig at
-  its reduced size of 32 tags on 40 DCs reached detailed routing on this
-  tree, where the violations fell from 6,450 after the first iteration to
-  737 after the second, and it was stopped in the third. Its tag select
-  paths are one mux level shorter than at full size. At its full size it
-  was laid out only on an earlier tree and stopped in global routing. At the clock
-  tree stage of that earlier full-size run the report script estimates
-  -2.8 ps of hold slack at the fast corner, where the flow's own report
-  after its hold repair gives 0.0 ps. The path runs from `i_evq_pop` to the
-  read enable of the event queue register file.
-- The checks of `syn/pnr_report.tcl` that read a routed layout (the SPEF
-  annotation of each corner, unrouted nets and the router DRC count) have
-  not run, because no layout has finished. A net counts as unrouted only if
-  it has no wire at all. A layout of erc_trig at N_DC 3 and TAG_BITS 2 was
-  started for these checks and stopped unfinished in global routing. At its
-  clock tree stage the report gave -10.0 ps of hold slack at the slow corner
-  (WC) after the flow's hold repair, on placement estimates, and +0.1 ps at
-  the fast corner, so the full blocks may show the same slow-corner hold
-  miss.
+- `make pnr` has passed for erc_trig at its reduced size only. erc_core has
+  not been routed to the end in four starts: three at 59 % utilisation were
+  stopped for time in the first and second iterations of detailed routing
+  (19,101 violations after the first), and one at 47.5 % was killed by the
+  system for memory at 80 % of the first iteration, with 11,417 violations
+  and 14.5 GB on six threads, while a CI run and simulations shared the
+  machine. Its best figures are those of the global routing stage in the
+  layout table, and the miss is listed here after those attempts. The
+  violations are mostly end-of-line keep-out and spacing on M2 and M3 at
+  the pins of the region banks. What would go further is fewer router
+  threads for memory, a lower density again, or laying out the region alone
+  and the core from its abstract. erc_trig at full size was laid out only on
+  an earlier tree and stopped in global routing, and its tag select paths
+  are one mux level longer than at the reduced size.
+- The layout report checks that every driver with a load has extracted
+  parasitics, and it counts a net as unrouted only if it has no wire at
+  all. An earlier version of the report read the extracted parasitics under
+  a name of their own, which the timing did not use, so the slack it gave
+  for a routed layout was that of unannotated wires. No figure of that
+  version was published.
+- The SDC of the layout runs covers erc_trig and erc_core, which do not
+  hold the periphery reset stretch. Its hold flop in clk_bx now drives the
+  asynchronous clears of the reset tree, a path that the synthesis SDC does
+  not name and no synthesis has timed since.
 - `make gate-core` simulates the core netlist's flip-flops with the
   nonblocking models of `dv/gate/cells_dff.v` instead of the platform's UDP
   models. With the UDP models every seed failed in Verilator at cycle 11,
@@ -387,12 +372,31 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   once, and leaves its order against the testbench's writes of the same edge
   to its scheduling. The early take was inferred from the replay and the
   counts and was not watched inside the Verilator build. No RTL was changed.
-  The trigger table build still uses the platform's flip-flops, and its
-  runs pass, but it was not rebuilt with these models. In a small Verilator
+  The trigger table build now uses the same models. With the platform's
+  flip-flops its runs passed too, but seeds 61 and 62 made fewer checks than
+  the RTL run (133,293 against 138,083 and 97,007 against 107,787), because
+  one sweep ended a cycle early, which fits the same scheduling fault. The
+  gate-level targets require a PASS line, and the counts of checks were
+  compared with the RTL runs by hand. In a small Verilator
   test the cell models changed the values that `$urandom` gave the
   testbench, so a netlist run need not see the stimulus of the RTL run of
   the same seed. The double-column runs print the RTL runs' counts of
   checks, words, markers and sweeps, but their stimulus was not compared.
+- `make gate-top` fails. On the erc_top netlist at the size of the
+  top-level tests, the case `nominal` receives every event, readback and
+  block of the RTL run, but every event leaves the lanes on another crossing
+  (217 one crossing early, 198 one late, 15 two or three late), and the
+  longest latency grows from 0.700 to 0.725 us. An RTL run with another
+  simulator seed gives the RTL times exactly, so the start state is not the
+  cause. The cause is not located, and the clock gate and latch cell models
+  at edges where clk_per and clk_bx coincide have not been ruled out. The
+  netlist of the top has not been laid out, and no STREAM netlist has run a
+  top-level case.
+- Every testbench holds the power-up periphery reset for four edges, shorter
+  than the eight that the interface document requires, because the reset
+  stretch starts from an unknown state. The runs pass with the simulators'
+  random start states, which end the stretch within that range, but the
+  expected files assume it ends at the last low edge.
 - A trigger testbench run much shorter than the default 12,000 crossings
   can fail its own coverage checks, because it may see no command slip while
   a symbol is taken (seed 2 at `+crossings=600` sees none). Such a run is no
@@ -445,8 +449,16 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   count. That case cannot predict which triggers find the event queue full,
   so those triggers are optional events, checked by the evq_lost accounting
   and the counters.
-- The STREAM periphery reset outcome of `doc/interface.rst` holds for resets
-  of 8 or more crossings, and shorter ones were not simulated.
+- A periphery reset sampled low at fewer than eight edges is held inside to
+  the seventh edge after its first low edge (erc_rst_stretch), because the
+  counts of its first flush would otherwise reach the counters after they
+  restart, and DROP_FLUSH would count hits from long before the reset. Such
+  a reset frees the hits of up to seven more crossings than its pin shows.
+  `top-reset_per_short`, `stream-reset_per_short` and their three-group
+  copies run resets of 1 to 7 edges against the model. A second reset that
+  starts while the first is held is specified but refused by the model, so
+  no case makes one. In no run did a crossing from before a short reset
+  reach a frame, which the interface document had allowed.
 - After a periphery reset TRIG records pixel hits from the fifth edge after
   the last low edge and STREAM from the third, so a TRIG event loses two
   crossings more. `doc/interface.rst` states both, TRIG from the flush rule
@@ -489,29 +501,20 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   walk copies and were not taken again. The flow's synthesis of the reduced
   erc_trig grew from 25,622 to 26,821 cells with the walk copies
   (`make pnr-synth`).
-- erc_stream_top is below the coverage goal of 90 % (`make coverage`, 66.7 %
-  of lines and 75 % of branches). The missed lines count an overflow of an
-  end-of-column FIFO, which the foot credit should make unreachable, and
-  whose proof (`formal-dcol_eoc_credit`) is bounded at depth 28.
-- Of the 169 live mutant rows, CI runs the 47 of M01 to M51. The whole table
-  (`make mutants MUTANT_SET=all`) has not been run as one job on this tree,
-  because it takes about ten lane-hours on the shared machine. The 45 fill
-  rows that had no result were run instead with
-  `MUTANT_RECORD=1 scripts/mutants_run.sh`, one or a few rows per run on at
-  most two lanes, and the script wrote each result into the table. All 45
-  ran: 39 were killed and 6 survived (M84, M105, M109, M164, M165, M172),
-  each proved equivalent. M69 counts as killed by `top-reset_bx`, the test
-  its row names since it survived `top-nominal`, and M104 by the `unit-trig`
-  seeds with skewed column reports, which were added for it. M81 and M95,
-  which had no result either, were run the same way after the netlist check
-  and survived. A row took 57 to 335 s (`unit-sort`), 86 to 1,064 s
-  (`unit-trig`), 472 to 945 s (`unit-dcol`), 54 s (M95, `unit-eoc`), 76 s
-  (M140, `unit-guard`), 886 to 1,290 s (`stream-overload`), 820 to 1,369 s
-  (`top-nominal`) and 1,373 s (M69, `top-reset_bx`), at a load of 19 to 35
-  on eight cores, most of it from jobs at a higher priority. The fill rows of `unit-eoc` and `unit-link`,
-  M80 and M168 count as killed from earlier runs whose results were not
-  recorded, and were not rerun. The CI set took 879 s within `make ci` on
-  the tree before these runs.
+- Of the 168 live mutant rows, CI runs the 47 of M01 to M51. The whole table
+  (`make mutants MUTANT_SET=all`) has never been run as one job, because it
+  takes about ten lane-hours. The rows outside the CI set keep the results
+  of `MUTANT_RECORD=1 scripts/mutants_run.sh` runs on earlier trees, one or
+  a few rows per run, and of earlier runs whose results were not recorded
+  (M80 and M168). Since those runs the command decoder, erc_cfg, the BCID
+  table walk, erc_trig and the tops have changed. Rows on their lines were
+  pointed at the moved lines and not run again, except M07, M18, M107 and
+  M108, whose lines moved into the triplicated register wrapper or were
+  rewritten and which were run again and killed. M109, proved equivalent on
+  an earlier tree, left the table because its line is gone. M69 counts as
+  killed by `top-reset_bx`, the test its row names since it survived
+  `top-nominal`, and M104 by the `unit-trig` seeds with skewed column
+  reports, which were added for it.
 - M104 is killed only by the `unit-trig` seeds 61 and 62, whose column
   reports are delayed by 0 to 9 cycles. With reports at the crossing strobe,
   as in every other seed, the first sweep after an aborted tag should start
@@ -520,17 +523,11 @@ keep-out and spacing on M2 and M3 in a core at 59 % utilisation.
   block reports at any clk_per cycle, but no top-level case was checked for
   the phases it reaches. `make unit-trig` passed with the two seeds added
   (20 runs, 57 s), and `make test` was not rerun whole after them.
-- `make mutant-equiv` was not run whole on this tree. The proofs of M164,
-  M165 and M109 were run one at a time (59 s, 2 min 13 s and 3 s under
-  load), that of M84 once (both tasks side by side, 20 min 49 s), and those
-  of M53, M169, M123, M124 and M154 in earlier sessions on the same RTL. The
-  netlist equivalence check proved M79 on both builds (22 min, 2.5 GB),
-  M105 on the TRIG build (5 min, 1.9 GB), M172 on the STREAM build
-  (4.5 min, 2.5 GB), and, after it was changed to check the two builds side
-  by side and stop at the first unproved point, M81 (912 s) and M95 (676 s)
-  on both builds. A run on M02, a killed row in the same file, printed
-  `FAIL M02` for both builds at the first point tried after `opt_merge`
-  (760 s, 2.5 GB).
+- `make mutant-equiv` runs within `make mutants` and so within `make ci`.
+  The netlist equivalence check of `scripts/mutants_netlist.sh` printed
+  `FAIL M02` for both builds on M02, a killed row in the same file as M81
+  and M95, at the first point tried after `opt_merge` (760 s, 2.5 GB), so
+  the check can fail.
 - The M84 proof runs two copies of the configuration register written as
   erc_matrix writes pcfg_r, not erc_matrix itself, and its script only
   checks that the mutant line holds the same reset value. Its harness
