@@ -149,10 +149,8 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 ============  ======================================  ===============================  ===============
 
 The results of the CI targets are listed below. They were taken by
-``bash .ci/run`` on a clean clone of this tree before its last change, which
-points the coverage exclusion of the STREAM end-of-column FIFO overflow
-count at its moved line. That run failed only on the moved exclusion, and
-the coverage report of the same run's data passes with the exclusion fixed.
+``bash .ci/run`` on a clean clone of this tree before its last changes,
+which touch only the documents. It passed every target in 29.5 minutes.
 
 =================  ===============================================================
 Make target        Result

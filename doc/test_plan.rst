@@ -977,14 +977,12 @@ and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 
 =============================  =======================================  =====================
 
 The coverage figures come from one run of ``make coverage`` inside
-``make ci`` on a clean clone of this tree before its coverage exclusion of
-the STREAM end-of-column FIFO overflow count was pointed at its moved line,
-over every seed of the 15 unit testbenches and every TRIG and STREAM
-top-level case, each of which passed. That run failed on the moved
-exclusion, and the report of its data with the exclusion fixed gives the
-figures. On 8 cores, shared with the other targets of ``make ci`` and with
-other jobs, the unit part took 732 s, the TRIG top-level part 386 s and the
-STREAM part 414 s, and the whole ``bash .ci/run`` took 2,333 s (39 minutes).
+``make ci`` on a clean clone of this tree, over every seed of the 15 unit
+testbenches and every TRIG and STREAM top-level case, each of which passed.
+On 8 cores, shared with the other targets of ``make ci`` and with other
+jobs, the unit part took 743 s, the TRIG top-level part 407 s and the
+STREAM part 400 s, and the whole ``bash .ci/run`` took 1,772 s
+(29.5 minutes).
 The run gave 1,288 of 1,294 lines (99.5 %), 1,081 of 1,099 branches
 (98.4 %) and 37 of 37 bins. Every file is at or above the goal.
 
