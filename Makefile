@@ -646,10 +646,9 @@ mutant-equiv:
 # Each mutant copy builds on one core
 MUTANT_JOBS ?= $(JOBS)
 
-# The whole table builds one simulator per row, which takes several hours on
-# eight cores, so CI runs the rows drawn before the fill draw (M01 to M51).
-# MUTANT_SET=all runs every row.
-MUTANT_SET  ?= ci
+# Every row runs in CI. MUTANT_SET=ci runs only the rows drawn before the
+# fill draw (M01 to M51), for a quicker check while working.
+MUTANT_SET  ?= all
 MUTANT_LAST := 51
 MUTANT_IDS   = $(if $(filter all,$(MUTANT_SET)),,$(shell awk -F'\t' \
                  '/^M/ && substr($$1, 2) + 0 <= $(MUTANT_LAST) { print $$1 }' dv/mutants/table.tsv))

@@ -107,14 +107,30 @@ run_one() {
   find "$dir/build" -type f ! -name '*.log' -delete 2>/dev/null
 }
 
-# Each copy builds on one core, so MUTANT_JOBS sets the load
+# Each copy builds on one core, so MUTANT_JOBS sets the load. The copies
+# differ in one line, so most of the C++ of a test, the Verilator runtime
+# above all, is compiled once and taken from ccache after that.
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+fi
 export -f run_one locate report
 export build summary limit
 
-# Rows run in table order, or in the order of the ids given
+# Rows run longest test first, so that no top-level build is left alone at
+# the end, or in the order of the ids given
+cost() {
+  case $1 in
+    top-* | stream-*)                echo 3 ;;
+    unit-region | unit-dcol*)        echo 2 ;;
+    *)                               echo 1 ;;
+  esac
+}
+
 rows() {
   if [[ $# -eq 0 ]]; then
-    grep -v '^#' "$table"
+    grep '^M' "$table" | while IFS=$'\t' read -r id file line old new test rest; do
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(cost "$test")" "$id" "$file" "$line" "$old" "$new" "$test" "$rest"
+    done | sort -s -t $'\t' -k1,1nr | cut -f2-
   else
     printf '%s\n' "$@" | awk -F'\t' 'FNR == NR { row[$1] = $0; next } $1 in row { print row[$1]; next } { print "unknown id " $1 > "/dev/stderr"; bad = 1 } END { exit bad }' "$table" -
   fi
