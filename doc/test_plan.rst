@@ -1720,7 +1720,7 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-eoc``          14     13       1            0        0      0
 ``unit-dcol``         7      5        2            0        0      0
 ``unit-evb``          10     10       0            0        0      0
-``unit-sort``         28     23       5            0        0      0
+``unit-sort``         29     24       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
@@ -1729,7 +1729,7 @@ Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      2        2            0        0      0
-Total                 169    146      21           2        0      0
+Total                 170    147      21           2        0      0
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1801,10 +1801,34 @@ proves by k-induction that the mutant counts a stall in exactly the cycles
 where the design would. When the clear at a load is mutated instead, the
 induction fails.
 
-M109 survived ``unit-trig`` and was proved equivalent by k-induction on an
-earlier tree. Its line is gone since the BCID table walk is held in the
-triplicated register wrapper, whose reset value covers the whole walk, so
-the row has left the table (``dv/mutants/removed.tsv``) with its proof.
+M109 and M34 left the table with their lines (``dv/mutants/removed.tsv``),
+but the logic they mutated is still in the design, so each came back as a new
+row with the same fault on the line that now does the job. M109 changed
+``target_r <= '0;`` to ``'1`` at the reset of erc_trig_bcid. The BCID table
+walk is now held in the triplicated register wrapper, whose RESET parameter
+gives the reset value of the whole walk, so M174 adds
+``.RESET(bcid_walk_t'{target: '1, default: '0})`` to the ``.WIDTH`` line of
+that instance. M34 changed ``late_valid_r <= 1'b0;`` to ``1'b1`` at the reset
+of erc_sort_frame. The late buffer replaced that register, and its count
+clears the late state at reset, so M175 changes ``late_cnt_r <= '0;`` to
+``'1`` on line 62. The row is found by its line number, because the same text
+clears the count at a flush four lines below.
+
+M175 is killed by ``unit-sort`` in its first seed, where a_late_bound fails
+(37 s with ``MUTANT_RECORD=1 scripts/mutants_run.sh``). M174 survives
+``unit-trig`` (53 s), as M109 did, because the target is read only once the
+first crossing strobe has started the walk, and that strobe loads it in both
+copies. ``dv/mutants/M174_equiv.sby`` runs the mutant copy of erc_trig_bcid
+with the target of the design beside it, held in three copies behind a vote
+as the wrapper holds it, and proves by k-induction at depth 2 that both give
+the same write step and restart and the same target once the walk has
+started. The proof takes about 1 s. It fails when the reset value also sets
+the started bit, and when the targets are compared before the start. When
+the mutant copy loads its target one crossing off, the induction is
+undecided and a bounded run of 6 steps fails. The proof injects no upset, so
+it does not cover an upset of two copies of the started bit before the first
+strobe, the one case in which the reset value of the target is read.
+
 M07 and M18 follow the vote of erc_cfg into ``rtl/erc_tmr_reg.sv``, and
 M107 and M108 follow the walk's reset and BCR compare
 (``dv/mutants/moved.tsv``).
