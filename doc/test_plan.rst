@@ -1616,10 +1616,13 @@ that is no longer found fail the run, and each is reported on its own row
 (``LINE-GONE`` with the file and the reason). A row whose text is not on its
 own line is looked for by its exact text, first in its file and then in every
 RTL file, and is applied where it occurs once. Every such move is listed at
-the end of the run. In ``make ci`` the target runs the rows M01 to M51, the
-rows drawn before the fill draw (47 live rows), because the whole table
-builds one simulator per row and takes several hours on eight cores.
-``make mutants MUTANT_SET=all`` runs every row.
+the end of the run. ``make mutants``, and so ``make ci``, runs every row of
+the table. The rows start with the longest tests (top-level cases, then
+``unit-region`` and ``unit-dcol``), so that no long build is left alone at the
+end, and each copy's C++ compile goes through ccache, which holds the
+Verilator runtime and the unchanged files of a test after its first build.
+``make mutants MUTANT_SET=ci`` runs only the rows M01 to M51, the rows drawn
+before the fill draw, as a quicker check while working.
 
 A survivor is proved equivalent, waived or listed open. The proofs are
 listed in ``dv/mutants/equivalent.tsv`` and run by ``make mutant-equiv``.
@@ -1697,17 +1700,14 @@ the end of the latest reset. The same proof fails when every read is
 compared, and it fails for M153 and M155.
 
 ``MUTANT_RECORD=1 scripts/mutants_run.sh`` writes the status of each row it
-ran into the result column of the table. An empty result is a row that has
-not run with it. Runs of single rows side by side write the column under a
-lock on its folder.
+ran into the result column of the table. Runs of single rows side by side
+write the column under a lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree. The rows M01 to M51 are counted from the run
-of ``make mutants`` given in the README. The fill rows of ``unit-eoc``,
-``unit-link``, M80 and M168 are counted from earlier runs of
-``scripts/mutants_run.sh`` on this design, and the other fill rows from its
-runs with ``MUTANT_RECORD=1``, which wrote the result column. A row proved
-equivalent counts as such whether or not its test was run.
+the state of each on this tree. The rows M01 to M173 are counted from one run
+of ``scripts/mutants_run.sh`` over the whole table on a tree with the RTL of
+this one, and M174 and M175 from their own run, which wrote the result column.
+The figures of the CI run are given in the README.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
@@ -1801,6 +1801,19 @@ proves by k-induction that the mutant counts a stall in exactly the cycles
 where the design would. When the clear at a load is mutated instead, the
 induction fails.
 
+The table has changed since its draws in the ways listed here, and
+``dv/mutants/removed.tsv`` and ``dv/mutants/moved.tsv`` give each row's
+reason. When eight rows first left it, M08, M14, M19, M26 and M30 because
+their lines had moved to other files, M22 and M25 because their lines were
+gone and M27 because it does not build, eight replacement rows (M44 to M51)
+were drawn with seed 1720. The five moved rows later came back on their moved
+lines, and the replacement rows stayed. The rows of ``moved.tsv`` are
+rewritten on the text of their new line, with the row's own operator. M39 is
+kept as drawn, although it changes a localparam. M22 and M25 have no
+successor line, because the pending BCR queue of erc_trig_bcid replaced the
+age register and the history loop they mutated, and no result of theirs was
+recorded before they left. M27 stays out because it does not build.
+
 M109 and M34 left the table with their lines (``dv/mutants/removed.tsv``),
 but the logic they mutated is still in the design, so each came back as a new
 row with the same fault on the line that now does the job. M109 changed
@@ -1888,30 +1901,36 @@ register to a write of all ones to every region instead, and its register
 rule is widened to match, a bounded run on TRIG cores finds the region
 registers and the core outputs apart at step 2.
 
-``make mutants MUTANT_SET=all`` has not been run on this tree, because it
-takes about ten lane-hours on the shared machine. The 45 fill rows that had
-no result were run with ``MUTANT_RECORD=1 scripts/mutants_run.sh`` on at most
-two lanes, at a load of 19 to 35 on eight cores, most of it from jobs at a
-higher priority. M69 was run again once its row named ``top-reset_bx``, M104
-once ``unit-trig`` had the skewed seeds, and M81 and M95, which had no
-result, after the netlist check. The wall times of these runs are listed
-below, with M69 under both of its tests.
+The whole table was run as one call of ``scripts/mutants_run.sh`` on six
+lanes, on a tree with the RTL of this one (rows M01 to M173, before M174 and
+M175 came back). It ran 168 rows in 2,030 s with a peak of 1.2 GB, while
+four other jobs shared the machine, and the rows took 3.3 lane-hours in all.
+It printed 146 killed, 20 proved equivalent, 2 waived, none open and none
+failing, and every row was found on its own line. This run was made before
+the rows were ordered by test and before ccache was added. The wall times of
+its rows are listed below by test.
 
-====================  =====  ==================
-Test                  Rows   Wall time a row
-====================  =====  ==================
-``unit-guard``        1      76 s
-``unit-sort``         16     57 to 335 s
-``unit-trig``         19     86 to 1,064 s
-``unit-dcol``         4      472 to 945 s
-``unit-eoc``          1      54 s
-``stream-overload``   3      886 to 1,290 s
-``top-nominal``       3      820 to 1,369 s
-``top-reset_bx``      1      1,373 s
-====================  =====  ==================
-
-The rows M69, M70 and M71 ran as one call on two lanes in 2,565 s, M104
-alone in 188 s, and M81 and M95 as one call on one lane in 999 s.
+====================  =====  ===============  =========
+Test                  Rows   Wall time a row  All rows
+====================  =====  ===============  =========
+``unit-region``       16     133 to 203 s     2,586 s
+``unit-sort``         28     35 to 93 s       1,525 s
+``unit-dcol``         7      158 to 181 s     1,190 s
+``unit-trig``         24     28 to 51 s       916 s
+``unit-enc``          12     61 to 81 s       858 s
+``stream-overload``   4      205 to 222 s     856 s
+``unit-cmd``          14     37 to 101 s      833 s
+``top-nominal``       4      154 to 187 s     683 s
+``unit-guard``        13     30 to 48 s       535 s
+``unit-evb``          10     36 to 46 s       415 s
+``unit-link``         12     27 to 46 s       406 s
+``stream-reset_per``  3      107 to 115 s     335 s
+``unit-eoc``          14     15 to 18 s       225 s
+``stream-storm``      1      219 s            219 s
+``top-reset_bx``      1      166 s            166 s
+``unit-cfg``          4      28 to 30 s       116 s
+``unit-dcol_stream``  1      79 s             79 s
+====================  =====  ===============  =========
 
 Netlist and layout
 ==================
