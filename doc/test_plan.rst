@@ -317,6 +317,15 @@ noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        pa
                   blocks, the auto-mask bits read back and cleared
 tot_drop          CTRL.tot_drop set, cleared and set from the next full       passes
                   header, LATENCY and WINDOW stored with no effect
+cmd_slip          a lost command nibble before a trigger symbol, which acts   passes
+                  misaligned, the lock move at the next sync with its
+                  CMD_SLIP block (count of the last good sync, span, kinds),
+                  a BCID block at every later sync until a BCR, and the
+                  command counters and BCID_ERR read back
+cmd_slip_back     a nibble lost and one repeated 12 slots later in one sync   passes
+                  interval, a trigger symbol read misaligned and a BCR
+                  before the loss, the held CMD_SLIP block at the closing
+                  sync, no lock loss and the command counters read back
 ================  ==========================================================  ===========
 
 Every STREAM case has been run against the design and passes.

@@ -2182,6 +2182,27 @@ def slip_reports(b, decoder):
     return timed
 
 
+def slip_stream(b, lost_slot, repeat_slot=None):
+    """Played stream with the second nibble of lost_slot lost and, when
+    repeat_slot is given, that of repeat_slot sent twice. A net loss is
+    padded at the end from the last symbol."""
+    clean = list(b.stream.nibble_stream(b.sync_end()))
+    first_edge = clean[0][0]
+    values = [v for _, v in clean]
+    lost = b.stream.edge(lost_slot, 1) - first_edge
+    del values[lost]
+    note = f"nibble lost at edge {first_edge + lost}"
+    if repeat_slot is None:
+        values.append(values[-4])
+        b.nibble_shift = 1
+    else:
+        again = b.stream.edge(repeat_slot, 1) - first_edge
+        values.insert(again, values[again])
+        note += f", repeated at edge {first_edge + again}"
+    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
+    b.notes.append(note)
+
+
 def case_cmd_slip(b):
     """A lost nibble after a trigger symbol makes the misaligned window at
     the old alignment a trigger, which acts before the lock moves at the
@@ -2219,15 +2240,7 @@ def case_cmd_slip(b):
     b.read(edge, "BCID_ERR", lambda b, edge: sum(t < edge - params.NIBBLES for t in b.bcid_times))
 
     # The stream with one nibble lost in the idle stretch before the symbol
-    clean = list(b.stream.nibble_stream(b.sync_end()))
-    first_edge = clean[0][0]
-    values = [v for _, v in clean]
-    index = b.stream.edge(good + cfg.get("drop_after", 8), 1) - first_edge
-    del values[index]
-    values.append(values[-4])
-    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
-    b.nibble_shift = 1
-    b.notes.append(f"nibble lost at edge {first_edge + index}")
+    slip_stream(b, good + cfg.get("drop_after", 8))
 
     decoder, keep = run_decoder(b)
     moves = [s for s in decoder.slips if s["edge"] > b.stream.edge(good)]
@@ -2288,15 +2301,7 @@ def case_cmd_slip_back(b):
         end = b.read(end, name, lambda b, e, name=name: b.decoder_counts[name])
 
     # The stream with the nibble lost and repeated
-    clean = list(b.stream.nibble_stream(b.sync_end()))
-    first_edge = clean[0][0]
-    values = [v for _, v in clean]
-    lost = b.stream.edge(drop, 1) - first_edge
-    del values[lost]
-    again = b.stream.edge(repeat, 1) - first_edge
-    values.insert(again, values[again])
-    b.nibble_override = [(first_edge + i, v) for i, v in enumerate(values)]
-    b.notes.append(f"nibble lost at edge {first_edge + lost}, repeated at edge {first_edge + again}")
+    slip_stream(b, drop, repeat)
 
     decoder, keep = run_decoder(b, reads_from)
     open_edge, close_edge = b.stream.edge(good), b.stream.edge(good + interval)

@@ -997,6 +997,133 @@ def case_tot_drop(b):
     b.final_reads(edge + 600, edge + 600)
 
 
+# -----------------------------------------------------------------------------
+# Command slips
+# -----------------------------------------------------------------------------
+SLIP_KINDS = ("trig", "cal", "bcr", "ecr", "reg")
+
+
+def slip_interval(b, edge, before=0, after=2):
+    """Sync slot of a good sync at or after edge whose interval, with
+    `before` slots ahead of it and `after` intervals behind it, holds no
+    command yet."""
+    good = gen.sync_slot_at(b, edge)
+    if any(s in b.stream.slots for s in range(good - before, good + after * params.SYNC_INTERVAL)):
+        raise CaseError("the slip interval and its neighbours must hold no other command")
+    return good
+
+
+def slip_reads(b, edge):
+    """Command counters and BCID_ERR as the decoder model gives them."""
+    for name in ("CMD_LOCK_LOSS", "CMD_INVALID", "CMD_MALFORMED", "CMD_UNLOCKED", "BCID_ERR"):
+        edge = b.read(edge, name, lambda b, e, name=name: b.decoder_counts[name])
+    return edge
+
+
+def slip_errors(b, decoder):
+    """Error lines of every slip report and BCID mismatch of the decoder
+    model, and its counts. The crossing counts are taken once the model
+    has run."""
+    keep = b.stream.edge(b.sync_end()) - b.nibble_shift
+    mismatches = gen.bcid_blocks(decoder, keep)
+    for _, _, (_, value, _) in mismatches:
+        b.errors.append(f"ERR BCID {value >> 29 & 0x7F} {value >> 22 & 0x7F}")
+    b.bcid_times = [t for t, _, _ in mismatches]
+    b.decoder_counts = {"CMD_LOCK_LOSS": decoder.snapshot["lock_loss"], "CMD_INVALID": decoder.snapshot["invalid"],
+                        "CMD_MALFORMED": decoder.snapshot["malformed"],
+                        "CMD_UNLOCKED": decoder.snapshot["unlocked"], "BCID_ERR": len(mismatches)}
+    b.notes.append(f"decoder counts {decoder.snapshot}")
+
+    def add(b, flags):
+        for slip in decoder.slips:
+            acted = sum(1 << (len(SLIP_KINDS) - 1 - k) for k, kind in enumerate(SLIP_KINDS)
+                        if kind in slip["kinds"])
+            b.errors.append(f"ERR CMD_SLIP {b.model.count(slip['first'])} {slip['span']} "
+                            f"{int(slip['loss'])} {acted:02x} {int(slip['held'])}")
+    b.after_model.append(add)
+
+
+def slip_symbol(b, slot):
+    """Trigger symbol that the misaligned decoder also reads as a trigger.
+    STREAM gives it no action."""
+    pattern, trig_id = b.case.get("symbol", (3, 40))
+    b.stream.slots[slot] = (command.trigger(pattern, trig_id), ("misaligned", pattern, trig_id))
+
+
+def case_cmd_slip(b):
+    """A lost nibble before a trigger symbol: the misaligned window acts as
+    a trigger, the lock moves at the next sync slot with a CMD_SLIP block,
+    and every later sync is a BCID mismatch until the next BCR."""
+    edge = start(b)
+    interval = params.SYNC_INTERVAL
+    good = slip_interval(b, edge + 100, before=2)
+    slip_symbol(b, good + interval - b.case.get("before_sync", 2))
+
+    # BCR a few syncs after the move, traffic across all of it
+    bcr = b.bcr(b.stream.edge(good + (b.case.get("bcr_syncs", 3) + 1) * interval + 4))
+    last_hit = bcr + b.case.get("traffic_after", 1500)
+    b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.05))
+    reads_from = b.final_reads(last_hit, last_hit)
+    slip_reads(b, reads_from)
+
+    # One nibble lost in the idle stretch before the symbol
+    gen.slip_stream(b, good + b.case.get("drop_after", 8))
+
+    decoder, _ = gen.run_decoder(b, reads_from)
+    moves = [s for s in decoder.slips if s["edge"] > b.stream.edge(good)]
+    misaligned = [a for a in decoder.acted if a[1] == "trigger" and moves
+                  and b.stream.edge(good) < a[0] < moves[0]["edge"]]
+    if len(misaligned) != 1 or len(moves) != 1 or len(decoder.slips) != 1 or moves[0]["loss"]:
+        raise CaseError(f"expected one misaligned trigger and one move, got {misaligned} and {decoder.slips}")
+    b.notes.append(f"misaligned trigger {misaligned[0]}, move {moves[0]}")
+
+    # Later symbols come one edge early, and so does the BCR
+    b.bcr_edges = [first for first, kind, _ in decoder.acted if kind == "bcr"]
+    slip_errors(b, decoder)
+    if not b.bcid_times:
+        raise CaseError("the move gives no BCID mismatch before the BCR")
+
+
+def case_cmd_slip_back(b):
+    """A lost and a repeated nibble in one sync interval leave the lock in
+    place. A trigger symbol between them is read at the old alignment as
+    another trigger, the idle windows around it are invalid, and a BCR
+    acted earlier in the interval, so the closing sync sends a held
+    CMD_SLIP block."""
+    edge = start(b)
+    interval = params.SYNC_INTERVAL
+    good = slip_interval(b, edge + 100, before=interval) + interval
+    drop, symbol, repeat = (good + k for k in b.case["slots"])
+    if not good < drop < symbol < repeat < good + interval:
+        raise CaseError("the drop, the symbol and the repeat must lie inside the interval")
+    bcr = b.bcr(b.stream.edge(good + b.case.get("bcr_slot", 3)))
+    if bcr >= b.stream.edge(drop):
+        raise CaseError("the BCR must act before the drop")
+    slip_symbol(b, symbol)
+
+    last_hit = b.stream.edge(good + 2 * interval) + b.case.get("traffic_after", 1500)
+    b.random_hits(edge, last_hit, b.case.get("rate_scale", 0.05))
+    reads_from = b.final_reads(last_hit, last_hit)
+    slip_reads(b, reads_from)
+
+    # The stream with the nibble lost and repeated
+    gen.slip_stream(b, drop, repeat)
+
+    decoder, _ = gen.run_decoder(b, reads_from)
+    open_edge, close_edge = b.stream.edge(good), b.stream.edge(good + interval)
+    misaligned = [a for a in decoder.acted
+                  if a[1] == "trigger" and b.stream.edge(drop) < a[0] < b.stream.edge(repeat)]
+    held = [s for s in decoder.slips if s["held"]]
+    if decoder.count["lock_loss"] or len(decoder.slips) != 1 or len(held) != 1:
+        raise CaseError(f"expected one held report and no move, got {decoder.slips}")
+    if len(misaligned) != 1 or held[0]["first"] != open_edge or held[0]["edge"] != close_edge + params.NIBBLES:
+        raise CaseError(f"expected one misaligned trigger in the interval, got {misaligned} and {held}")
+    if held[0]["kinds"] != {"bcr", "trig"}:
+        raise CaseError(f"the held report names {sorted(held[0]['kinds'])}, not the BCR and the trigger")
+    b.notes.append(f"misaligned trigger {misaligned[0]}, held report {held[0]}")
+    slip_errors(b, decoder)
+
+
 CASES = {
     "cluster_regions": case_cluster_regions,
     "bcr_period":      case_bcr_period,
@@ -1013,6 +1140,8 @@ CASES = {
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
     "tot_drop":        case_tot_drop,
+    "cmd_slip":        case_cmd_slip,
+    "cmd_slip_back":   case_cmd_slip_back,
 }
 
 
