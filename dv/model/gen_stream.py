@@ -19,8 +19,8 @@ import params
 import stimulus
 from gen import CaseError, preamble, stored_value
 from registers import ADDRESS, CHIP_ID_VALUE
-from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, WIPE, ResetSpan, StreamHit,
-                    StreamModel)
+from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, STR_AGE_MAX, STR_ENTRIES, WIPE, ResetSpan,
+                    StreamHit, StreamModel)
 from trig import TrigModel, Unpredictable, pixel_hits
 
 # -----------------------------------------------------------------------------
@@ -80,8 +80,9 @@ class StreamBuilder(gen.Builder):
     # Commands
     # -------------------------------------------------------------------------
     def read(self, edge, name, value):
-        """Read that must return value: an int, a function of the builder and
-        the edge, or None for any value."""
+        """Read that must return value: an int, a (low, high) range, a
+        function of the builder and the edge giving either, or None for any
+        value."""
         first, last = self.frame(edge, command.read_frame(STREAM_ADDRESS[name]), ("read", name))
         self.reads.append((last, STREAM_ADDRESS[name], value))
         return last + gen.REG_SETTLE
@@ -280,6 +281,9 @@ class StreamBuilder(gen.Builder):
         lo = self.epoch_start(edge)
         return [h for h in self.model.hits if lo <= h.crossing < edge and h.fate in fates]
 
+    def hits_in(self, first, stop):
+        return sum(1 for h in self.model.hits if first <= h.crossing < stop)
+
     def epoch_start(self, edge):
         """First edge whose hits the counters read at edge hold, after the
         last periphery reset or CNT_CLEAR."""
@@ -382,7 +386,13 @@ class StreamBuilder(gen.Builder):
                     f.write(f"RDBK {addr:04x} *\n")
                     readbacks.append((addr, 0))
                     continue
-                data = (value(self, edge) if callable(value) else value) & 0xFFFFFFFF
+                data = value(self, edge) if callable(value) else value
+                if isinstance(data, tuple):
+                    low, high = data
+                    readbacks.append((addr, low))
+                    f.write(f"RDBK {addr:04x} {low:08x}..{high:08x}\n")
+                    continue
+                data &= 0xFFFFFFFF
                 readbacks.append((addr, data))
                 f.write(f"RDBK {addr:04x} {data:08x}\n")
 
@@ -689,27 +699,8 @@ def case_storm(b):
 
 
 def case_late64(b):
-    edge = start(b)
-    g = b.geometry
-    burst = edge + 60
-
-    # Every region of the first core column takes one saturated hit in each
-    # of four crossings, so its DCs hold 4 * N_CROW * 4 entries at once
-    for k in range(4):
-        for dc in range(4):
-            for region_row in range(g.rows // 2):
-                p = (k + region_row) % 4
-                b.pulse(burst + k, 2 * dc + p % 2, 2 * region_row + p // 2, 15 + k)
-    for dc in range(4):
-        b.late_groups.append([(burst + k, dc, r) for k in range(4) for r in range(g.rows // 2)])
-
-    # Frames of later crossings from the other core column keep the order visible
-    for n in range(burst + 4, burst + 200):
-        col = 8 + (n % 8)
-        row = (3 * n) % g.rows
-        if (col, row) != b.pilot_pixel():
-            b.pulse(n, col, row, 1 + n % 4)
-    b.final_reads(burst + 200, burst + 200)
+    edge = late_burst(b, start(b) + 60)
+    b.final_reads(edge, edge)
 
 
 def case_reset_bx(b):
@@ -1124,6 +1115,260 @@ def case_cmd_slip_back(b):
     slip_errors(b, decoder)
 
 
+# -----------------------------------------------------------------------------
+# Counter clear after drops
+# -----------------------------------------------------------------------------
+# Every counter of the register map, all of which CNT_CLEAR clears
+CLEARED = ("CMD_INVALID", "CMD_CRC", "CMD_MALFORMED", "CMD_LOCK_LOSS", "CMD_UNLOCKED",
+           "TRIG_RECEIVED", "TRIG_ACCEPTED", "TRIG_REJ_SPACE", "TRIG_REJ_CAP", "TRIG_EVQ_OVF",
+           "HITS_ACCEPTED", "DROP_FULL", "DROP_ALIAS", "DROP_PURGE", "DROP_FLUSH", "STORMS",
+           "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED", "BCID_ERR", "ERRQ_OVF", "EVENTS",
+           "TRUNCATED", "TIMEOUTS", "SEU_CORR", "RDBK_DROP", "SORT_FRAMES", "SORT_LATE",
+           "SORT_DROP_AGE", "EOC_OVF", "SORT_STALLS")
+SORT_AGE_DROP = 480
+LATE_ENTRIES_MAX = 16
+DECODER_COUNTS = {"CMD_INVALID": "invalid", "CMD_CRC": "crc", "CMD_MALFORMED": "malformed",
+                  "CMD_LOCK_LOSS": "lock_loss", "CMD_UNLOCKED": "unlocked"}
+
+
+def case_cnt_clear_drops(b):
+    """Every drop and sorter counter that the stimulus can make certain is
+    raised, all counters are read against the model's bounds, CNT_CLEAR is
+    written, and every counter must then read 0 and count a second burst
+    from the clear alone."""
+    edge = start(b)
+
+    # Periphery reset with one hit on every edge from e - 4 to e + 2, which
+    # DROP_FLUSH counts after the restart
+    n = edge + 300
+    end = b.reset_periphery(n, gen.RESET_HOLD)
+    last = end - 1
+    for k, x in enumerate(range(last - 4, last + 3)):
+        b.pulse(x, 2 * k, 3, 1 + k % 4)
+    b.restart = last - 3
+    b.flushed = (last - 4, last + 3)
+    edge = b.bcr(b.lock_edge)
+    for name, value in b.case.get("registers", {}).items():
+        edge = b.write(edge, name, int(value))
+
+    edge = command_errors(b, edge + 40)
+    edge = storm_crossing(b, edge + 200)
+    edge = full_burst(b, edge + 300)
+    edge = late_burst(b, edge + 400)
+
+    # Counters before the clear, after everything has drained
+    edge = clear_block(b, edge + DRAIN_EXACT, drop_bounds)
+    clear = b.write(edge, "CNT_CLEAR", 1)
+    edge = clear_block(b, clear, lambda b, name: 0)
+
+    # A second burst, counted from the clear
+    first = edge + 100
+    stop = first + b.case.get("traffic", 1500)
+    b.random_hits(first, stop, RATED_SCALE * b.case.get("rate_factor", 1.0))
+    b.phase = (first, stop)
+    b.final_edge = clear_block(b, stop + DRAIN_EXACT, after_clear)
+    b.after_model.append(check_after_clear)
+
+
+def command_errors(b, edge):
+    """An invalid symbol, a stray DATA symbol and a write frame with a bad
+    CRC in a sync interval with no command that acts, so no slip report
+    follows. Returns the edge after the interval."""
+    good = slip_interval(b, edge, after=1)
+    b.stream.slots[good + 4] = (command.IDLE ^ 1, ("invalid",))
+    b.stream.slots[good + 8] = (command.data_byte(0x5A), ("stray data",))
+    frame = command.write_frame(ADDRESS["STATUS_PERIOD"], 0)
+    frame[-1] = command.data_byte(command.data_of(frame[-1]) ^ 1)
+    for k, symbol in enumerate(frame):
+        b.stream.slots[good + 12 + k] = (symbol, ("bad crc",))
+    return b.stream.edge(good + params.SYNC_INTERVAL + 1)
+
+
+def storm_crossing(b, edge):
+    """One crossing of half the matrix, above STORM_THR, so every hit of it
+    is purged. Returns the edge after its hold-off."""
+    g = b.geometry
+    pixels = [(col, row) for col in range(g.cols) for row in range(g.rows)
+              if (col + row) % 2 and (col, row) != b.pilot_pixel()]
+    if len(pixels) < b.reg("STORM_THR"):
+        raise CaseError("the storm crossing does not reach STORM_THR")
+    for col, row in pixels:
+        b.pulse(edge, col, row, 1)
+    b.fate(edge, edge, PURGE)
+    b.guard_exempt.append((edge, edge))
+    b.errors.append(f"ERR STORM {len(pixels)} *")
+    b.storm_hits = len(pixels)
+    return edge + b.reg("STORM_HOLDOFF") + 16
+
+
+def full_burst(b, edge):
+    """Every region takes a one-pixel group in each of four crossings and a
+    fifth group one crossing later, when the DC bus can have freed an entry
+    in only a few of its regions. Returns the edge of the fifth group."""
+    g = b.geometry
+    fifth = edge + 4
+    for dc in range(g.dcs):
+        for region_row in range(g.rows // 2):
+            pixels = [(2 * dc + p % 2, 2 * region_row + p // 2) for p in range(4)]
+            if b.pilot_pixel() in pixels:
+                continue
+            for k, (col, row) in enumerate(pixels):
+                b.pulse(edge + k, col, row, 1)
+            b.pulse(fifth, *pixels[0], 1)
+    if b.reg("STORM_THR") <= g.pixels // 4:
+        raise CaseError("the full burst would make storm crossings")
+    b.full = (edge, fifth)
+    return fifth
+
+
+def late_burst(b, edge):
+    """Every region of the first core column takes one saturated hit in
+    each of four crossings, so its DCs hold 4 * N_CROW * 4 entries at once
+    and send some more than SORT_RELEASE crossings late. Frames of later
+    crossings from the other core column keep the order visible. Returns
+    the edge after them."""
+    g = b.geometry
+    for k in range(4):
+        for dc in range(4):
+            for region_row in range(g.rows // 2):
+                p = (k + region_row) % 4
+                b.pulse(edge + k, 2 * dc + p % 2, 2 * region_row + p // 2, 15 + k)
+    for dc in range(4):
+        b.late_groups.append([(edge + k, dc, r) for k in range(4) for r in range(g.rows // 2)])
+    for x in range(edge + 4, edge + 200):
+        col, row = 8 + x % 8, (3 * x) % g.rows
+        if (col, row) != b.pilot_pixel():
+            b.pulse(x, col, row, 1 + x % 4)
+    return edge + 200
+
+
+def clear_block(b, edge, predict):
+    """Reads of every counter with no hit near them. Returns the edge after
+    them."""
+    first = edge
+    for name in CLEARED:
+        edge = b.read(edge, name, predict(b, name))
+    b.quiet.append((first - RESET_QUIET, edge))
+    return edge
+
+
+def drop_bounds(b, name):
+    """Counter before the clear, exact or as the model's (low, high)."""
+    if name == "CMD_UNLOCKED":
+        return lambda b, edge: b.unlocked
+    if name in DECODER_COUNTS:
+        return lambda b, edge: b.decoder_delta[DECODER_COUNTS[name]]
+    exact = {"DROP_FLUSH": lambda b, edge: b.hits_in(*b.flushed),
+             "DROP_PURGE": lambda b, edge: b.storm_hits, "STORMS": 1}
+    ranges = {"HITS_ACCEPTED": accepted_range, "DROP_FULL": full_range, "SORT_FRAMES": frames_range,
+              "SORT_LATE": late_range, "SORT_STALLS": lambda b, edge: (0, len(entries_from(b, b.restart, edge)))}
+    return exact.get(name) or ranges.get(name) or 0
+
+
+def after_clear(b, name):
+    counts = {"HITS_ACCEPTED": lambda b, edge: b.hits_in(*b.phase),
+              "SORT_FRAMES": lambda b, edge: len({h.crossing for h in b.model.hits
+                                                  if b.phase[0] <= h.crossing < b.phase[1]})}
+    return counts.get(name, 0)
+
+
+def entries_from(b, first, stop):
+    return [key for key in b.model.entries() if first <= key[0] < stop]
+
+
+def full_range(b, edge):
+    """Full drops at the fifth group: a region drops it unless one of its
+    four entries has been granted by then. The DC bus grants one entry per
+    crossing, each no earlier than the edge after its ToT, so at most that
+    many regions of a DC can have a free entry. Every hit the model lets
+    drop is the upper bound."""
+    first, fifth = b.full
+    entries = b.model.entries()
+    low = 0
+    for dc in range(b.geometry.dcs):
+        keys = [key for key in entries if key[1] == dc and first <= key[0] < fifth]
+        ready = sorted(key[0] + max(min(h.length, params.TOT_SAT) for h in entries[key]) for key in keys)
+        grants, grant = 0, None
+        for t in ready:
+            grant = t if grant is None else max(t, grant + 1)
+            grants += grant <= fifth
+        full = [key for key in entries if key[1] == dc and key[0] == fifth
+                and sum(1 for k in keys if k[2] == key[2]) == STR_ENTRIES]
+        low += max(0, len(full) - grants)
+    high = sum(1 for h in b.model.hits if b.restart <= h.crossing < edge and h.fate == DROP)
+    if low < 1:
+        raise CaseError("no full drop is certain")
+    return low, high
+
+
+def accepted_range(b, edge):
+    low, high = full_range(b, edge)
+    total = b.hits_in(b.restart, edge)
+    return total - high, total - low
+
+
+def late_bounds(b, edge):
+    """Late entries: the certain ones of the late groups and every entry
+    whose latest arrival passes SORT_RELEASE."""
+    low = sum(b.model.min_late_entries(group) for group in b.late_groups)
+    _, bounds = b.model.arrival_bounds()
+    high = sum(1 for key, (_, latest) in bounds.items()
+               if b.restart <= key[0] < edge and latest >= key[0] + SORT_RELEASE)
+    return low, high
+
+
+def late_range(b, edge):
+    low, high = late_bounds(b, edge)
+    if low < 1:
+        raise CaseError("no late frame is certain")
+    return -(-low // LATE_ENTRIES_MAX), high
+
+
+def frames_range(b, edge):
+    """Crossings with a hit certain to be sent, up to every crossing with a
+    hit that may be sent plus a late frame for every entry that may be late."""
+    sure = {h.crossing for h in b.model.hits if b.restart + 6 <= h.crossing < edge and h.fate == SENT}
+    maybe = {h.crossing for h in b.model.hits
+             if b.restart + 6 <= h.crossing < edge and h.fate in (SENT, DROP, WIPE, MASK)}
+    return len(sure), len(maybe) + late_bounds(b, edge)[1]
+
+
+def check_after_clear(b, flags):
+    """The clear reads need the decoder counts since the periphery reset, no
+    entry near either age limit, and a second burst sent in full."""
+    _, bounds = b.model.arrival_bounds()
+    oldest = max(latest - key[0] for key, (_, latest) in bounds.items())
+    if oldest >= min(STR_AGE_MAX, SORT_AGE_DROP):
+        raise CaseError(f"an entry may reach erc_sort {oldest} crossings after its crossing")
+    if any(h.fate != SENT for h in b.model.hits if b.phase[0] <= h.crossing < b.phase[1]):
+        raise CaseError("a hit of the burst after the clear may be dropped")
+    start_counts = gen.run_decoder(b, b.per_spans[0].start)[0].snapshot
+    reads = min(edge for edge, addr, _ in b.reads if addr == STREAM_ADDRESS["CMD_INVALID"])
+    decoder = gen.run_decoder(b, reads)[0]
+    if decoder.slips:
+        raise CaseError(f"the command errors give a slip report {decoder.slips[0]}")
+    b.decoder_delta = {key: decoder.snapshot[key] - start_counts[key] for key in decoder.snapshot}
+    if not all(b.decoder_delta[key] for key in ("invalid", "crc", "malformed")):
+        raise CaseError(f"the command errors do not all count: {b.decoder_delta}")
+    b.notes.append(f"decoder counts since the periphery reset {b.decoder_delta}")
+    b.unlocked = unlocked_range(b, b.per_spans[0])
+
+
+def unlocked_range(b, span):
+    """Symbols dropped while the decoder relocks after a periphery reset,
+    for each of the four alignments it may restart at. The specification
+    gives alignment 0 at the decoder's first nibble, but not the edge of
+    that nibble at the ports, so the read may be any of them."""
+    played, _ = b.played_nibbles()
+    counts = []
+    for align in range(params.NIBBLES):
+        decoder = command.Decoder()
+        decoder.align = (span.end + align) % params.NIBBLES
+        relock = [(edge, value) for edge, value in played if span.end <= edge < b.lock_edge]
+        counts.append(decoder.run(relock).count["unlocked"])
+    return min(counts), max(counts)
+
+
 CASES = {
     "cluster_regions": case_cluster_regions,
     "bcr_period":      case_bcr_period,
@@ -1142,6 +1387,7 @@ CASES = {
     "tot_drop":        case_tot_drop,
     "cmd_slip":        case_cmd_slip,
     "cmd_slip_back":   case_cmd_slip_back,
+    "cnt_clear_drops": case_cnt_clear_drops,
 }
 
 

@@ -80,6 +80,22 @@ package tb_check_pkg;
       return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN");
     endfunction
 
+    // A hexadecimal expected field lo..hi matches a seen hexadecimal field
+    // from lo to hi, both included
+    static function bit in_range(string expected_field, string seen_field);
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [31:0] value;
+      for (int i = 1; i + 2 < expected_field.len(); i++) begin
+        if (expected_field.substr(i, i + 1) != "..") continue;
+        low   = expected_field.substr(0, i - 1).atohex();
+        high  = expected_field.substr(i + 2, expected_field.len() - 1).atohex();
+        value = seen_field.atohex();
+        return value >= low && value <= high;
+      end
+      return 1'b0;
+    endfunction
+
     // Expected fields of a single '*' match any seen field
     static function bit same(string expected_line, string seen_line);
       int e;
@@ -100,7 +116,8 @@ package tb_check_pkg;
           seen_field = {seen_field, seen_line[g]};
           g++;
         end
-        if (expected_field != "*" && expected_field != seen_field) return 1'b0;
+        if (expected_field != "*" && expected_field != seen_field && !in_range(expected_field, seen_field))
+          return 1'b0;
         e++;
         g++;
       end
