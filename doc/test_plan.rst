@@ -319,13 +319,15 @@ tot_drop          CTRL.tot_drop set, cleared and set from the next full       pa
                   header, LATENCY and WINDOW stored with no effect
 cnt_clear_drops   a periphery reset with one hit on every edge from e - 4 to   passes
                   e + 2 (DROP_FLUSH), an invalid symbol, a stray DATA
-                  symbol and a bad CRC, a storm crossing of half the matrix
-                  (DROP_PURGE, STORMS, STORM block), a fifth group in every
-                  region one crossing after four others (DROP_FULL), the
-                  late64 pattern (SORT_LATE), then every counter of the
-                  register map read against the model, exactly or within
-                  its bounds, a CNT_CLEAR write, every counter read as 0,
-                  and a second burst counted from the clear alone
+                  symbol and a bad CRC, the cmd_slip lock move with its
+                  CMD_SLIP and BCID blocks (CMD_LOCK_LOSS, BCID_ERR), a
+                  storm crossing of half the matrix (DROP_PURGE, STORMS,
+                  STORM block), a fifth group in every region one crossing
+                  after four others (DROP_FULL), the late64 pattern
+                  (SORT_LATE), then every counter of the register map read
+                  against the model, exactly or within its bounds, a
+                  CNT_CLEAR write, every counter read as 0, and a second
+                  burst counted from the clear alone
 cmd_slip          a lost command nibble before a trigger symbol, which acts   passes
                   misaligned, the lock move at the next sync with its
                   CMD_SLIP block (count of the last good sync, span, kinds),

@@ -1152,6 +1152,7 @@ def case_cnt_clear_drops(b):
         edge = b.write(edge, name, int(value))
 
     edge = command_errors(b, edge + 40)
+    lost, edge = lock_move(b, edge)
     edge = storm_crossing(b, edge + 200)
     edge = full_burst(b, edge + 300)
     edge = late_burst(b, edge + 400)
@@ -1167,6 +1168,8 @@ def case_cnt_clear_drops(b):
     b.random_hits(first, stop, RATED_SCALE * b.case.get("rate_factor", 1.0))
     b.phase = (first, stop)
     b.final_edge = clear_block(b, stop + DRAIN_EXACT, after_clear)
+    gen.slip_stream(b, lost)
+    command_counts(b)
     b.after_model.append(check_after_clear)
 
 
@@ -1182,6 +1185,35 @@ def command_errors(b, edge):
     for k, symbol in enumerate(frame):
         b.stream.slots[good + 12 + k] = (symbol, ("bad crc",))
     return b.stream.edge(good + params.SYNC_INTERVAL + 1)
+
+
+def lock_move(b, edge):
+    """The cmd_slip pattern: a trigger symbol two slots before a sync, read
+    misaligned after a nibble lost earlier in the interval, and a BCR three
+    syncs after the move. Returns the slot of the lost nibble and the edge
+    after the BCR."""
+    interval = params.SYNC_INTERVAL
+    good = slip_interval(b, edge, before=2)
+    slip_symbol(b, good + interval - 2)
+    bcr = b.bcr(b.stream.edge(good + 4 * interval + 4))
+    return good + 8, bcr + 40
+
+
+def command_counts(b):
+    """Decoder model counts from the periphery reset to the first counter
+    reads, the move and its BCID mismatches."""
+    start_counts = gen.run_decoder(b, b.per_spans[0].start)[0].snapshot
+    reads = min(edge for edge, addr, _ in b.reads if addr == STREAM_ADDRESS["CMD_INVALID"])
+    decoder = gen.run_decoder(b, reads)[0]
+    if len(decoder.slips) != 1 or decoder.slips[0]["loss"] or decoder.slips[0]["held"]:
+        raise CaseError(f"expected one move of the lock, got {decoder.slips}")
+    b.bcr_edges = [first for first, kind, _ in decoder.acted if kind == "bcr"]
+    slip_errors(b, decoder)
+    b.decoder_delta = {key: decoder.snapshot[key] - start_counts[key] for key in decoder.snapshot}
+    if not all(b.decoder_delta[key] for key in ("invalid", "crc", "malformed", "lock_loss")):
+        raise CaseError(f"the command errors do not all count: {b.decoder_delta}")
+    b.notes.append(f"decoder counts since the periphery reset {b.decoder_delta}, move {decoder.slips[0]}")
+    b.unlocked = unlocked_range(b, b.per_spans[0])
 
 
 def storm_crossing(b, edge):
@@ -1259,7 +1291,8 @@ def drop_bounds(b, name):
     if name in DECODER_COUNTS:
         return lambda b, edge: b.decoder_delta[DECODER_COUNTS[name]]
     exact = {"DROP_FLUSH": lambda b, edge: b.hits_in(*b.flushed),
-             "DROP_PURGE": lambda b, edge: b.storm_hits, "STORMS": 1}
+             "DROP_PURGE": lambda b, edge: b.storm_hits, "STORMS": 1,
+             "BCID_ERR": lambda b, edge: len(b.bcid_times)}
     ranges = {"HITS_ACCEPTED": accepted_range, "DROP_FULL": full_range, "SORT_FRAMES": frames_range,
               "SORT_LATE": late_range, "SORT_STALLS": lambda b, edge: (0, len(entries_from(b, b.restart, edge)))}
     return exact.get(name) or ranges.get(name) or 0
@@ -1334,24 +1367,14 @@ def frames_range(b, edge):
 
 
 def check_after_clear(b, flags):
-    """The clear reads need the decoder counts since the periphery reset, no
-    entry near either age limit, and a second burst sent in full."""
+    """The clear reads need no entry near either age limit and a second
+    burst sent in full."""
     _, bounds = b.model.arrival_bounds()
     oldest = max(latest - key[0] for key, (_, latest) in bounds.items())
     if oldest >= min(STR_AGE_MAX, SORT_AGE_DROP):
         raise CaseError(f"an entry may reach erc_sort {oldest} crossings after its crossing")
     if any(h.fate != SENT for h in b.model.hits if b.phase[0] <= h.crossing < b.phase[1]):
         raise CaseError("a hit of the burst after the clear may be dropped")
-    start_counts = gen.run_decoder(b, b.per_spans[0].start)[0].snapshot
-    reads = min(edge for edge, addr, _ in b.reads if addr == STREAM_ADDRESS["CMD_INVALID"])
-    decoder = gen.run_decoder(b, reads)[0]
-    if decoder.slips:
-        raise CaseError(f"the command errors give a slip report {decoder.slips[0]}")
-    b.decoder_delta = {key: decoder.snapshot[key] - start_counts[key] for key in decoder.snapshot}
-    if not all(b.decoder_delta[key] for key in ("invalid", "crc", "malformed")):
-        raise CaseError(f"the command errors do not all count: {b.decoder_delta}")
-    b.notes.append(f"decoder counts since the periphery reset {b.decoder_delta}")
-    b.unlocked = unlocked_range(b, b.per_spans[0])
 
 
 def unlocked_range(b, span):

@@ -132,3 +132,12 @@ simulates at 3 to 6 crossings per second.
    a weakness and not as a failure. The late buffer of erc_sort is meant to
    reduce the cost of late entries, and its slice figure has not been
    measured.
+
+6. Command decoder alignment after a periphery reset.
+   The command document gives the decoder alignment 0 at its first nibble
+   after reset, but no document names the i_clk_bx edge of that nibble at
+   the ports. While the decoder relocks, CMD_UNLOCKED counts the windows at
+   that alignment that happen to be command codewords, so its value after a
+   periphery reset depends on the edge. cnt_clear_drops therefore accepts
+   the lowest to the highest count of the four alignments (0 to 1 in its
+   stimulus). The design read 1.
