@@ -325,9 +325,10 @@ cnt_clear_drops   a periphery reset with one hit on every edge from e - 4 to   p
                   STORM block), a fifth group in every region one crossing
                   after four others (DROP_FULL), the late64 pattern
                   (SORT_LATE), then every counter of the register map read
-                  against the model, exactly or within its bounds, a
-                  CNT_CLEAR write, every counter read as 0, and a second
-                  burst counted from the clear alone
+                  against the model, exactly or within its bounds, with
+                  the hits not sent balanced against the drop counters of
+                  those reads, a CNT_CLEAR write, every counter read as 0,
+                  and a second burst counted from the clear alone
 cmd_slip          a lost command nibble before a trigger symbol, which acts   passes
                   misaligned, the lock move at the next sync with its
                   CMD_SLIP block (count of the last good sync, span, kinds),

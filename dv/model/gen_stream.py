@@ -299,8 +299,7 @@ class StreamBuilder(gen.Builder):
                                                           "HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"]
         for name in names:
             edge = self.read(edge, name, self.counter_value(name))
-        self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS)
-                           + f" ENTRIES {STREAM_ADDRESS[ENTRY_COUNTER]:04x}")
+        self.account()
         # The testbench counts frames from the last periphery reset only
         if not any(self.epoch_start(edge) == clear for clear in self.clears):
             self.checks.append(f"LATE_COUNT {STREAM_ADDRESS['SORT_LATE']:04x}")
@@ -309,6 +308,11 @@ class StreamBuilder(gen.Builder):
                            "{lo} {hi}")
         self.final_edge = edge
         return edge
+
+    def account(self):
+        """Balance of the hits not sent against the drop counters."""
+        self.checks.append("ACCOUNT " + " ".join(f"{STREAM_ADDRESS[n]:04x}" for n in DROP_COUNTERS)
+                           + f" ENTRIES {STREAM_ADDRESS[ENTRY_COUNTER]:04x}")
 
     def counter_value(self, name):
         if name == "EOC_OVF":
@@ -992,6 +996,8 @@ def case_tot_drop(b):
 # Command slips
 # -----------------------------------------------------------------------------
 SLIP_KINDS = ("trig", "cal", "bcr", "ecr", "reg")
+DECODER_COUNTS = {"CMD_INVALID": "invalid", "CMD_CRC": "crc", "CMD_MALFORMED": "malformed",
+                  "CMD_LOCK_LOSS": "lock_loss", "CMD_UNLOCKED": "unlocked"}
 
 
 def slip_interval(b, edge, before=0, after=2):
@@ -1020,9 +1026,8 @@ def slip_errors(b, decoder):
     for _, _, (_, value, _) in mismatches:
         b.errors.append(f"ERR BCID {value >> 29 & 0x7F} {value >> 22 & 0x7F}")
     b.bcid_times = [t for t, _, _ in mismatches]
-    b.decoder_counts = {"CMD_LOCK_LOSS": decoder.snapshot["lock_loss"], "CMD_INVALID": decoder.snapshot["invalid"],
-                        "CMD_MALFORMED": decoder.snapshot["malformed"],
-                        "CMD_UNLOCKED": decoder.snapshot["unlocked"], "BCID_ERR": len(mismatches)}
+    b.decoder_counts = {name: decoder.snapshot[key] for name, key in DECODER_COUNTS.items()}
+    b.decoder_counts["BCID_ERR"] = len(mismatches)
     b.notes.append(f"decoder counts {decoder.snapshot}")
 
     def add(b, flags):
@@ -1127,8 +1132,6 @@ CLEARED = ("CMD_INVALID", "CMD_CRC", "CMD_MALFORMED", "CMD_LOCK_LOSS", "CMD_UNLO
            "SORT_DROP_AGE", "EOC_OVF", "SORT_STALLS")
 SORT_AGE_DROP = 480
 LATE_ENTRIES_MAX = 16
-DECODER_COUNTS = {"CMD_INVALID": "invalid", "CMD_CRC": "crc", "CMD_MALFORMED": "malformed",
-                  "CMD_LOCK_LOSS": "lock_loss", "CMD_UNLOCKED": "unlocked"}
 
 
 def case_cnt_clear_drops(b):
@@ -1157,8 +1160,11 @@ def case_cnt_clear_drops(b):
     edge = full_burst(b, edge + 300)
     edge = late_burst(b, edge + 400)
 
-    # Counters before the clear, after everything has drained
+    # Counters before the clear, after everything has drained. Every hit
+    # not sent is counted in them, so the testbench balances it there.
     edge = clear_block(b, edge + DRAIN_EXACT, drop_bounds)
+    b.checks.append(f"BALANCE_AT {len(b.reads)}")
+    b.account()
     clear = b.write(edge, "CNT_CLEAR", 1)
     edge = clear_block(b, clear, lambda b, name: 0)
 
@@ -1373,8 +1379,8 @@ def check_after_clear(b, flags):
     oldest = max(latest - key[0] for key, (_, latest) in bounds.items())
     if oldest >= min(STR_AGE_MAX, SORT_AGE_DROP):
         raise CaseError(f"an entry may reach erc_sort {oldest} crossings after its crossing")
-    if any(h.fate != SENT for h in b.model.hits if b.phase[0] <= h.crossing < b.phase[1]):
-        raise CaseError("a hit of the burst after the clear may be dropped")
+    if any(h.fate != SENT for h in b.model.hits if h.crossing >= b.phase[0]):
+        raise CaseError("a hit after the clear may be dropped")
 
 
 def unlocked_range(b, span):

@@ -185,6 +185,7 @@ package tb_frame_pkg;
     int          epoch_first     [$];
     int          epoch_offset    [$];
     int          late_min;
+    int          balance_at;
     string       balance         [$];
 
     // Seen so far
@@ -210,6 +211,7 @@ package tb_frame_pkg;
       string tokens[$];
       exact        = 1'b0;
       late_min     = 0;
+      balance_at   = -1;
       frames       = 0;
       late_frames  = 0;
       late_entries = 0;
@@ -253,6 +255,7 @@ package tb_frame_pkg;
             hit_seen.push_back(1'b0);
           end
           "LATE_MIN": late_min = tokens[1].atoi();
+          "BALANCE_AT": balance_at = tokens[1].atoi();
           default: balance.push_back(line);
         endcase
       end
@@ -264,7 +267,7 @@ package tb_frame_pkg;
     // Field count of every record
     static function bit well_formed(string tokens[$]);
       case (tokens[0])
-        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT": return tokens.size() == 2;
+        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT": return tokens.size() == 2;
         "EPOCH": return tokens.size() == 3;
         "X": return tokens.size() == 5;
         "HIT": return tokens.size() == 6;

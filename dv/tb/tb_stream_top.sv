@@ -112,6 +112,7 @@ module tb_stream_top #(
   int                  watchdog;
   int                  got_frames_file;
   bit           [31:0] values          [int];
+  bit           [31:0] balance_values  [int];
   string               errors_seen     [$];
   string               errors_expected [$];
   int                  status_checked;
@@ -196,6 +197,7 @@ module tb_stream_top #(
       values[int'(rdbk.addr)] = rdbk.data;
       if (!ctrl_check.add($sformatf("RDBK %04h %08h", rdbk.addr, rdbk.data)))
         fail(ctrl_check.message);
+      if (ctrl_check.got_count == hit_check.balance_at) balance_values = values;
     end
     while (link.error_payloads.size() > 0) begin
       bit [63:0] payload = link.error_payloads.pop_front();
@@ -351,7 +353,9 @@ module tb_stream_top #(
     end
 
     // Final checks
-    if (!hit_check.finish(values, 1'b1)) fail(hit_check.error);
+    // A case that clears the counters balances its drops at an earlier read
+    if (hit_check.balance_at < 0) balance_values = values;
+    if (!hit_check.finish(balance_values, 1'b1)) fail(hit_check.error);
     message = compare_errors();
     if (message.len() > 0) fail(message);
     summary(finish_at);
