@@ -34,7 +34,7 @@ top_args   = +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl
 stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hits.txt \
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
-.PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv synth targets clean
+.PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
 .PHONY: slice-short targets-figures stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
@@ -653,7 +653,10 @@ MUTANT_LAST := 51
 MUTANT_IDS   = $(if $(filter all,$(MUTANT_SET)),,$(shell awk -F'\t' \
                  '/^M/ && substr($$1, 2) + 0 <= $(MUTANT_LAST) { print $$1 }' dv/mutants/table.tsv))
 
-mutants: mutant-equiv
+# The rows run beside the proofs, and both must pass
+mutants: mutant-equiv mutant-rows
+
+mutant-rows:
 	@mkdir -p $(BUILD)
 	MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants_run.sh $(BUILD)/mutants $(MUTANT_IDS) > $(BUILD)/mutants.log 2>&1; \
 	  rc=$$?; tail -40 $(BUILD)/mutants.log; \
