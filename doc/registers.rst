@@ -69,7 +69,7 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0130   EVENTS               32     R       0            events sent
 0x0131   TRUNCATED            16     R       0            events truncated at the hit limit
 0x0132   TIMEOUTS             16     R       0            events ended by timeout
-0x0140   SEU_CORR             16     R       0            cycles with a corrected register or walk copy
+0x0140   SEU_CORR             16     R       0            cycles with a corrected upset
 0x0141   RDBK_DROP            16     R       0            reads dropped at a full readback queue
 0x0150   SORT_FRAMES          32     R       0            STREAM frames sent, late frames included
 0x0151   SORT_LATE            32     R       0            STREAM late frames
@@ -123,13 +123,16 @@ lasts one cycle. Two upsets of the same bit in two copies in one cycle are
 not corrected.
 
 SEU_CORR counts the corrections of the global registers and of the BCID
-table walk of erc_trig, whose state is triplicated in the same way
-(:doc:`trigger`). It rises by one for each cycle in which at least one copy
-of any global register differed from the majority, whether or not a write
-reached the same register in that cycle, or in which erc_trig reports a
-walk correction. The walk reports one cycle after its correction, so the
-two sources count once together only when their reports meet in one cycle.
-In the STREAM build SEU_CORR counts the global registers alone.
+table of erc_trig, whose walk state is triplicated in the same way and whose
+RAM lines carry a Hamming code (:doc:`trigger`). It rises by one for each
+cycle in which at least one copy of any global register differed from the
+majority, whether or not a write reached the same register in that cycle,
+or in which erc_trig reports a correction. erc_trig reports a walk
+correction one cycle after it and a corrected table read two cycles after
+the read, so the sources count once together only when their reports meet
+in one cycle. A flipped bit of a table line is counted at every read of the
+line until the line is written again. In the STREAM build SEU_CORR counts
+the global registers alone.
 
 Timing
 ------

@@ -279,9 +279,9 @@ Netlist top-level test  not held       the erc_top netlist gives every event of 
 Netlist reset from X    held           erc_trig, erc_core and erc_top
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
-No corruption or hang   not held       an upset of the BCID table RAM or its line buffer
-                                       gives one crossing a wrong BCID without a flag,
-                                       and the netlist timing difference is not located
+No corruption or hang   not held       the netlist timing difference is not located, and
+                                       two flipped bits in one line of the TRIG BCID
+                                       table give a wrong BCID without a flag
 ======================  =============  =================================================
 
 Known issues
@@ -360,8 +360,9 @@ Data outcomes
 - The BCID table walk corrects an upset of one copy. After an upset of the
   same bit in two copies in one cycle, triggers can carry a wrong BCID with
   no flag for up to 503 crossings, and such an upset that moves the walk
-  back is not recovered. The line buffer and the table RAM are single, so
-  an upset there gives one crossing a wrong BCID.
+  back is not recovered. The table RAM and its line buffer correct one
+  flipped bit of a line, and two flipped bits in one line give a wrong BCID
+  with no flag.
 - The three copies of a triplicated register are not placed apart, so one
   particle that upsets neighbouring flops of two copies is not corrected.
 

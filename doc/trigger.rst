@@ -149,10 +149,11 @@ crossing, written in crossing order BCID_LAG (8) crossings behind the
 crossing count, so every BCR symbol of a crossing has arrived before its
 entry is written. A trigger reads the entry of its crossing x, which lies
 13 to 503 crossings before the first nibble of its symbol, so the entry has
-been written and not yet overwritten. A forward jump of the count is filled
-in at one crossing per cycle. The count never moves back, so the writes
-never run more than one crossing ahead of it. Entries written before a reset
-are not used.
+been written and not yet overwritten. The entry is read in the cycle in
+which x is formed and corrected in the next (section 3.6). A forward jump
+of the count is filled in at one crossing per cycle. The count never moves
+back, so the writes never run more than one crossing ahead of it. Entries
+written before a reset are not used.
 
 Upsets of the table walk
 ------------------------
@@ -186,10 +187,7 @@ pend_cnt    3     BCRs waiting
 The waiting BCRs are triplicated with the pointers, because an upset of one
 of them would give the wrong BCID to every crossing up to the next BCR,
 which can be a whole orbit. The three-entry line buffer and the RAM are not
-triplicated. Each of their bits holds the BCID of one crossing for at most
-512 crossings, so an upset there gives one wrong BCID. The line buffer adds
-36 bits to the 6,144 of the RAM, so its copies would remove less than one
-percent of that exposure.
+triplicated. They are protected by the code of section 3.6.
 
 In every cycle in which the three copies are not all equal, the walk
 reports a correction, and ``o_stat.seu_corr`` is high in the next cycle.
@@ -208,6 +206,41 @@ two copies takes it. An upset of two copies that moves the write position
 back is not recovered. The walk then rewrites the crossings from there up
 to its target at one per cycle with the latest BCR, and a BCID read
 meanwhile, or one of a crossing before that BCR, can be wrong.
+
+Upsets of the table
+-------------------
+
+Every RAM line carries a Hamming code that corrects one flipped bit of the
+line. The four BCIDs take bits 0 to 47 (bit i of slot s is line bit
+12s + i) and the six check bits take bits 48 to 53, so the line uses 54 of
+the 64 bits of the register file. Data bit d takes the d-th code position
+from 3 up that is not a power of two, and check bit j takes position 2^j.
+The check bits are the XOR of the positions of the set data bits, so the
+syndrome of a line with one flipped bit is the position of that bit.
+
+The check bits of a BCID are formed from the value written, as it enters
+the line buffer, and are kept beside it. The check bits of the line are the
+XOR of those of its four BCIDs. An upset of a buffered BCID or of its check
+bits therefore reaches the RAM as one bad bit under a good code and is
+corrected like an upset of the RAM. The buffer is reset to zero, whose
+check bits are zero, so the unwritten slots of a first line that starts
+part way through agree with the code.
+
+A trigger reads the line in the cycle in which its crossing x is formed.
+In the next cycle the syndrome is computed, the bit of the slot of x that
+it names is flipped, and the BCID is registered, so the BCID enters the
+event queue entry from a flop two cycles after the read. A syndrome that
+names a check bit or a bit of another slot leaves the BCID as read. Every
+read of a line in use with a syndrome other than zero is a correction and
+raises ``o_stat.seu_corr`` two cycles later. The RAM is not written back,
+so every read of the line until it is written again counts once more.
+
+Two flipped bits in one line are not corrected, and a BCID read from such a
+line can be wrong with no flag. No event flag is given for a correction,
+because none is needed when the BCID is right. No flag of evt_flags_t
+means that the BCID is unknown. The hist_lost flag means that hits of the
+window may have been wiped, and the BCID of a rejected trigger, which takes
+no tag, can carry no tag flag.
 
 Sweep keys
 ==========
@@ -394,11 +427,13 @@ accepted        32    triggers that took a tag
 rej_spacing     16    triggers rejected for spacing
 rej_capacity    16    triggers rejected for capacity
 evq_ovf         16    triggers lost to a full event queue
-seu_corr        1     pulse, a copy of the table walk was corrected
+seu_corr        1     pulse, a walk copy or a table read was corrected
 ==============  ====  ===============================================
 
 ``seu_corr`` is not a counter. It is high for one cycle after each cycle in
-which a copy of the walk differed from the majority (section 3.5).
+which a copy of the walk differed from the majority (section 3.5), and two
+cycles after each corrected read of the table (section 3.6). Both in one
+cycle give one pulse.
 
 Verification
 ============
@@ -431,9 +466,19 @@ least two crossings past its target. One cycle later the walk must stand at
 the target with an empty table and agreeing copies, and every later event
 must carry x mod 4096 for a crossing before the target and the right BCID
 from the target on. Such a run fails unless both kinds of event are seen
-with a value that differs from the other rule. Every run counts the
-``seu_corr`` pulses and fails unless there is exactly one for each upset, so
-a run without upsets must see none. Runs with ``+done_skew`` delay the done
+with a value that differs from the other rule. Runs with ``+upset_ram=N``
+flip one used bit of one RAM line N times, and runs with ``+upset_buf=N``
+flip one bit of a buffered BCID or of its check bits N times. Flips are made
+only while the table is full and never in a line that already holds one.
+Three RAM flips in four go to the lines written within one latency, which
+triggers are still to read. Every event must still match the model, and
+every read of a line holding a flip must raise ``o_stat.seu_corr`` three
+cycles after the read is seen at the falling edge before it. Such a run
+fails unless an event read a flipped BCID, and a run with buffer flips fails
+unless some of them are written over before their line leaves and some are
+not. Every run counts the ``seu_corr`` pulses and fails unless there is
+exactly one for each walk upset and each read of a flipped line, so a run
+without upsets must see none. Runs with ``+done_skew`` delay the done
 reports of each crossing by 0 to 9 cycles, so that a sweep can end at any
 phase of the crossing, and fail unless the first sweep of a tag that follows
 an aborted tag has started at each of the 10 phases. Every run raises ``i_cmd_anchor`` in every

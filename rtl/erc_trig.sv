@@ -333,6 +333,7 @@ module erc_trig
   logic                sym_flush_r;
   logic    [      1:0] bit_r;
   logic    [ BX_W-1:0] base_r;
+  logic    [ BX_W-1:0] x_nxt;
   logic    [ BX_W-1:0] x_r;
   logic                ecr_pend_r;
 
@@ -384,6 +385,8 @@ module erc_trig
     end
   end
 
+  assign x_nxt = base_r + BX_W'(bit_r);
+
   always_ff @(posedge i_clk) begin
     if ((tstate_r == T_IDLE) && i_trig.valid) begin
       sym_pattern_r <= i_trig.pattern;
@@ -397,7 +400,7 @@ module erc_trig
       base_r <= sym_bx_r + sym_off_r;
     end
     if (tstate_r == T_X) begin
-      x_r <= base_r + BX_W'(bit_r);
+      x_r <= x_nxt;
     end
   end
 
@@ -458,15 +461,16 @@ module erc_trig
   // flush follows only at its end, so the reset itself sets the flag.
   assign hist_lost = sym_flush_r || flush_now || i_mat_rst || (hist_pend_r && from_point_r[BX_W-1]);
 
-  // BCID of the trigger crossing, read in T_DIFF and valid in T_DECIDE
+  // BCID of the trigger crossing, read in T_X as the crossing is formed and
+  // valid in T_DECIDE
   erc_trig_bcid u_bcid (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_bx_stb  (i_bx_stb),
     .i_bx_count(i_bx_count),
     .i_bcr     (i_bcr),
-    .i_rd      (tstate_r == T_DIFF),
-    .i_x       (x_r),
+    .i_rd      ((tstate_r == T_X) && sym_pattern_r[bit_r]),
+    .i_x       (x_nxt),
     .o_bcid    (bcid),
     .o_corr    (bcid_corr)
   );

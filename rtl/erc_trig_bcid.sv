@@ -36,6 +36,7 @@ module erc_trig_bcid
   // so an upset of one copy is gone at the next edge and never acts.
   bcid_walk_t walk_r;
   bcid_walk_t walk_nxt;
+  logic       walk_corr;
 
   erc_tmr_reg #(
     .WIDTH($bits(bcid_walk_t))
@@ -44,7 +45,7 @@ module erc_trig_bcid
     .i_rst_n(i_rst_n),
     .i_d    (walk_nxt),
     .o_q    (walk_r),
-    .o_corr (o_corr)
+    .o_corr (walk_corr)
   );
 
   // ---------------------------------------------------------------------------
@@ -123,39 +124,95 @@ module erc_trig_bcid
   end
 
   // ---------------------------------------------------------------------------
+  // Line code
+  // ---------------------------------------------------------------------------
+  // Every RAM line carries a Hamming code over its four BCIDs, which corrects
+  // one flipped bit of the line. Data bit d takes the d-th code position from
+  // 3 up that is not a power of two, and check bit j takes position 2^j.
+  localparam int unsigned DATA_W = PER_LINE * BCID_W;
+  localparam int unsigned CHECK_W = 6;
+  localparam int unsigned LINE_W = DATA_W + CHECK_W;
+
+  typedef logic [DATA_W-1:0][CHECK_W-1:0] line_code_t;
+
+  function automatic line_code_t code_positions();
+    line_code_t  positions;
+    int unsigned position;
+    position = 3;
+    for (int unsigned d = 0; d < DATA_W; d++) begin
+      if ((position & (position - 1)) == 0) begin
+        position++;
+      end
+      positions[d] = CHECK_W'(position);
+      position++;
+    end
+    return positions;
+  endfunction
+
+  localparam line_code_t CODE = code_positions();
+
+  // Check bits of one BCID at its slot of the line
+  function automatic logic [CHECK_W-1:0] slot_check(input logic [SLOT_W-1:0] slot, input logic [BCID_W-1:0] value);
+    logic [CHECK_W-1:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < BCID_W; i++) begin
+      check = check ^ (value[i] ? CODE[slot*BCID_W+i] : '0);
+    end
+    return check;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Line buffer and table
   // ---------------------------------------------------------------------------
-  logic [PER_LINE-2:0][BCID_W-1:0] slot_r;
-  logic [ BCID_W-1:0]           bcid_w;
-  logic [ BCID_W-1:0]           bcid_new;
-  logic [ BCID_W-1:0]           bcid_old;
-  logic [PER_LINE*BCID_W-1:0]      line_rd;
-  logic [  SLOT_W-1:0]          rd_slot_r;
-  logic                         rd_hit_r;
-  logic [ BCID_W-1:0]           rd_plain_r;
-  logic [  BX_W-1:0]            rd_back;
+  logic [PER_LINE-2:0][ BCID_W-1:0] slot_r;
+  logic [PER_LINE-2:0][CHECK_W-1:0] slot_check_r;
+  logic [  BCID_W-1:0]              bcid_w;
+  logic [  BCID_W-1:0]              bcid_new;
+  logic [  BCID_W-1:0]              bcid_old;
+  logic [ CHECK_W-1:0]              check_w;
+  logic [ CHECK_W-1:0]              check_new;
+  logic [ CHECK_W-1:0]              check_old;
+  logic [ CHECK_W-1:0]              line_check;
+  logic [  LINE_W-1:0]              line_rd;
 
   // Both candidates are formed in parallel with the BCR compare
   assign bcid_new = BCID_W'(w_nxt - head_bx);
   assign bcid_old = BCID_W'(w_nxt - walk_r.bcr_bx);
   assign bcid_w   = apply ? bcid_new : bcid_old;
 
-  // The line buffer holds data on its way to the RAM, which has no copies,
-  // so it stays single.
+  assign check_new = slot_check(w_nxt[SLOT_W-1:0], bcid_new);
+  assign check_old = slot_check(w_nxt[SLOT_W-1:0], bcid_old);
+  assign check_w   = apply ? check_new : check_old;
+
+  // Each buffered BCID keeps the check bits formed from the value written, so
+  // an upset in the buffer reaches the RAM as one bad bit under a good code
+  // and is corrected when read. The reset makes the slots of a first line
+  // that starts mid-way agree with their check bits.
   always_ff @(posedge i_clk) begin
-    if (step && !line_done) begin
-      slot_r[w_nxt[SLOT_W-1:0]] <= bcid_w;
+    if (!i_rst_n) begin
+      slot_r       <= '0;
+      slot_check_r <= '0;
+    end else if (step && !line_done) begin
+      slot_r[w_nxt[SLOT_W-1:0]]       <= bcid_w;
+      slot_check_r[w_nxt[SLOT_W-1:0]] <= check_w;
+    end
+  end
+
+  always_comb begin
+    line_check = check_w;
+    for (int unsigned slot = 0; slot < PER_LINE - 1; slot++) begin
+      line_check = line_check ^ slot_check_r[slot];
     end
   end
 
   erc_ram_1r1w #(
     .DEPTH(LINES),
-    .WIDTH(PER_LINE * BCID_W)
+    .WIDTH(LINE_W)
   ) u_table (
     .i_clk  (i_clk),
     .i_we   (line_done),
     .i_waddr(w_nxt[TS_W-1:SLOT_W]),
-    .i_wdata({bcid_w, slot_r}),
+    .i_wdata({line_check, bcid_w, slot_r}),
     .i_re   (i_rd),
     .i_raddr(i_x[TS_W-1:SLOT_W]),
     .o_rdata(line_rd)
@@ -164,19 +221,68 @@ module erc_trig_bcid
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  // A crossing the table does not hold lies before the start after a reset,
-  // where no BCR has been seen, so its BCID is the crossing itself.
-  assign rd_back = walk_r.line_end - i_x;
+  // The RAM is read in the cycle of i_rd, and the next cycle corrects the
+  // slot and registers the BCID, so o_bcid comes from a flop.
+  logic               rd_pend_r;
+  logic [ SLOT_W-1:0] rd_slot_r;
+  logic [   BX_W-1:0] rd_x_r;
+  logic [   BX_W-1:0] rd_back;
+  logic               rd_hit;
+  logic [CHECK_W-1:0] syndrome;
+  logic [ BCID_W-1:0] rd_flip;
+  logic [ BCID_W-1:0] rd_fixed;
+  logic [ BCID_W-1:0] bcid_r;
+  logic               fix_corr_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_rd) begin
-      rd_slot_r  <= i_x[SLOT_W-1:0];
-      rd_hit_r   <= (rd_back < BX_W'(walk_r.valid));
-      rd_plain_r <= i_x[BCID_W-1:0];
+    if (!i_rst_n) begin
+      rd_pend_r <= 1'b0;
+    end else begin
+      rd_pend_r <= i_rd;
     end
   end
 
-  assign o_bcid = rd_hit_r ? line_rd[rd_slot_r*BCID_W+:BCID_W] : rd_plain_r;
+  always_ff @(posedge i_clk) begin
+    if (i_rd) begin
+      rd_slot_r <= i_x[SLOT_W-1:0];
+      rd_x_r    <= i_x;
+    end
+  end
+
+  // A crossing the table does not hold lies before the start after a reset,
+  // where no BCR has been seen, so its BCID is the crossing itself.
+  assign rd_back = walk_r.line_end - rd_x_r;
+  assign rd_hit  = (rd_back < BX_W'(walk_r.valid));
+
+  always_comb begin
+    syndrome = line_rd[LINE_W-1:DATA_W];
+    for (int unsigned d = 0; d < DATA_W; d++) begin
+      syndrome = syndrome ^ (line_rd[d] ? CODE[d] : '0);
+    end
+    for (int unsigned i = 0; i < BCID_W; i++) begin
+      rd_flip[i] = (syndrome == CODE[rd_slot_r*BCID_W+i]);
+    end
+  end
+
+  assign rd_fixed = line_rd[rd_slot_r*BCID_W+:BCID_W] ^ rd_flip;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_pend_r) begin
+      bcid_r <= rd_hit ? rd_fixed : rd_x_r[BCID_W-1:0];
+    end
+  end
+
+  // Any bad bit of a line in use is reported, whichever slot it is in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_corr_r <= 1'b0;
+    end else begin
+      fix_corr_r <= rd_pend_r && rd_hit && (syndrome != '0);
+    end
+  end
+
+  assign o_bcid = bcid_r;
+  assign o_corr = walk_corr || fix_corr_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -192,7 +298,7 @@ module erc_trig_bcid
 
   // A trigger never reads a crossing that is written but not yet in the RAM.
   a_read_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd && (walk_r.valid != '0)) |-> !rd_back[BX_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_pend_r && (walk_r.valid != '0)) |-> !rd_back[BX_W-1]);
 
   // Writes at most one crossing past the target. A testbench that upsets
   // two copies of the walk sets upset_window for the cycle of the upset,

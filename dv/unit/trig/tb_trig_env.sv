@@ -23,6 +23,12 @@ module tb_trig_env
   localparam int unsigned HANG_ABORT = 15;
   localparam int unsigned BCID_LAG = 8;
   localparam int unsigned WALK_FIELDS = 11;
+  localparam int unsigned TABLE = 1 << TS_W;
+  localparam int unsigned PER_LINE = 4;
+  localparam int unsigned LINES = TABLE / PER_LINE;
+  localparam int unsigned CHECK_W = 6;
+  localparam int unsigned LINE_W = PER_LINE * BCID_W + CHECK_W;
+  localparam int unsigned FIX_DELAY = 3;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -107,6 +113,10 @@ module tb_trig_env
   int unsigned upset_copies;
   longint      upset_next;
   int unsigned upset_gap;
+  int unsigned ram_upsets;
+  int unsigned buf_upsets;
+  longint      fix_next;
+  int unsigned fix_gap;
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -145,6 +155,11 @@ module tb_trig_env
   int unsigned n_upset_right;
   int unsigned n_after_abort;
   bit          after_abort_phase [BX_DIV];
+  int unsigned n_ram_upsets;
+  int unsigned n_buf_upsets;
+  int unsigned n_buf_spent;
+  int unsigned n_fix_pulses;
+  int unsigned n_fix_slot_reads;
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -717,6 +732,12 @@ module tb_trig_env
     if (!$value$plusargs("upset_copies=%d", upset_copies)) begin
       upset_copies = 1;
     end
+    if (!$value$plusargs("upset_ram=%d", ram_upsets)) begin
+      ram_upsets = 0;
+    end
+    if (!$value$plusargs("upset_buf=%d", buf_upsets)) begin
+      buf_upsets = 0;
+    end
     if ((upset_copies != 1) && (upset_copies != 2)) begin
       fail($sformatf("+upset_copies=%0d is not 1 or 2", upset_copies));
     end
@@ -742,6 +763,13 @@ module tb_trig_env
     end else if (upsets > 0) begin
       upset_gap  = crossings * BX_DIV / (upsets + 1);
       upset_next = longint'($urandom_range(1, upset_gap));
+    end
+    // Table flips wait for a full table, which takes the first 512 crossings.
+    // Runs without them draw nothing here, to keep their stimulus.
+    fix_gap  = crossings * BX_DIV / (ram_upsets + buf_upsets + 2);
+    fix_next = longint'(TABLE * BX_DIV);
+    if (ram_upsets + buf_upsets > 0) begin
+      fix_next += longint'($urandom_range(1, fix_gap));
     end
     model_reset();
     cyc             = 0;
@@ -779,6 +807,11 @@ module tb_trig_env
     foreach (after_abort_phase[i]) begin
       after_abort_phase[i] = 0;
     end
+    n_ram_upsets     = 0;
+    n_buf_upsets     = 0;
+    n_buf_spent      = 0;
+    n_fix_pulses     = 0;
+    n_fix_slot_reads = 0;
     clear_done      = 0;
     per_rst_done    = 0;
     first_after_rst = 0;
@@ -835,7 +868,7 @@ module tb_trig_env
   // erc_trig_bcid hierarchy to upset.
 `ifdef ERC_GATE_TRIG
   initial begin
-    if ($test$plusargs("upset=")) begin
+    if ($test$plusargs("upset")) begin
       $display("FAIL +upset needs the RTL hierarchy of erc_trig_bcid");
       $fatal(1);
     end
@@ -982,6 +1015,133 @@ module tb_trig_env
     upset_next                = (abs_c - start_c) + longint'($urandom_range(crossings / 8, crossings / 4));
     n_upsets++;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Upsets of the BCID table RAM and its line buffer
+  // ---------------------------------------------------------------------------
+  // +upset_ram=N flips one used bit of one RAM line N times, and +upset_buf=N
+  // flips one bit of a buffered BCID or of its check bits N times. Flips are
+  // made only while the table is full and at most one is held by a line at a
+  // time, so that every flip stays one bad bit of a line in use. Every event
+  // must still carry the model's BCID, and every read of a line holding a
+  // flip must give one correction pulse FIX_DELAY cycles after the read is
+  // seen here.
+  bit          line_dirty [LINES];
+  int          dirty_slot [LINES];
+  bit          buf_pend;
+  int unsigned buf_line;
+  int          buf_slot;
+  longint      fix_due    [$];
+
+  task automatic fix_clear();
+    foreach (line_dirty[i]) begin
+      line_dirty[i] = 0;
+    end
+    buf_pend = 0;
+  endtask
+
+  // Three flips in four go to the lines written within one latency, which
+  // triggers are still to read, and the others to any line.
+  task automatic ram_flip();
+    bcid_walk_t  walk;
+    int unsigned line;
+    int unsigned bit_index;
+    int unsigned behind;
+    walk   = u_dut.u_bcid.walk_r;
+    behind = $urandom_range(1, (lat_eff(cfg.latency) + PER_LINE - 1) / PER_LINE);
+    if ($urandom_range(0, 3) == 0) begin
+      line = $urandom_range(0, LINES - 1);
+    end else begin
+      line = int'(walk.w_nxt[TS_W-1:2] - (TS_W - 2)'(behind));
+    end
+    bit_index = $urandom_range(0, LINE_W - 1);
+    if (line_dirty[line] || (buf_pend && (line == buf_line))) begin
+      return;
+    end
+    u_dut.u_bcid.u_table.g_macro.g_bank[0].g_slice[0].u_tile.mem_r[line][bit_index] =
+      !u_dut.u_bcid.u_table.g_macro.g_bank[0].g_slice[0].u_tile.mem_r[line][bit_index];
+    line_dirty[line] = 1;
+    dirty_slot[line] = (bit_index < PER_LINE * BCID_W) ? int'(bit_index / BCID_W) : -1;
+    n_ram_upsets++;
+    fix_next = cyc + longint'($urandom_range(2, fix_gap));
+  endtask
+
+  // A buffered slot below the write position belongs to the line being
+  // filled and goes to the RAM with it. Any other slot is written again first.
+  task automatic buf_flip();
+    bcid_walk_t  walk;
+    int unsigned slot;
+    int unsigned bit_index;
+    int unsigned line;
+    walk = u_dut.u_bcid.walk_r;
+    slot = $urandom_range(0, PER_LINE - 2);
+    bit_index = $urandom_range(0, BCID_W + CHECK_W - 1);
+    line = int'(walk.w_nxt[TS_W-1:2]);
+    if (buf_pend || line_dirty[line]) begin
+      return;
+    end
+    if (bit_index < BCID_W) begin
+      u_dut.u_bcid.slot_r[slot][bit_index] = !u_dut.u_bcid.slot_r[slot][bit_index];
+    end else begin
+      u_dut.u_bcid.slot_check_r[slot][bit_index-BCID_W] = !u_dut.u_bcid.slot_check_r[slot][bit_index-BCID_W];
+    end
+    if (slot < int'(walk.w_nxt[1:0])) begin
+      buf_pend = 1;
+      buf_line = line;
+      buf_slot = (bit_index < BCID_W) ? int'(slot) : -1;
+    end else begin
+      n_buf_spent++;
+    end
+    n_buf_upsets++;
+    fix_next = cyc + longint'($urandom_range(2, fix_gap));
+  endtask
+
+  always @(negedge i_clk) begin
+    bcid_walk_t  walk;
+    int unsigned line;
+    if (running && (ram_upsets + buf_upsets > 0)) begin
+      // Pulses of reads cut by a reset are never given
+      if (!rst_n) begin
+        while ((fix_due.size() > 0) && (fix_due[$] > cyc)) begin
+          void'(fix_due.pop_back());
+        end
+        fix_clear();
+      end
+      if ((fix_due.size() > 0) && (fix_due[0] == cyc)) begin
+        check(stat.seu_corr, "no correction reported for a read of a flipped line");
+        void'(fix_due.pop_front());
+        n_fix_pulses++;
+      end
+
+      walk = u_dut.u_bcid.walk_r;
+      if (rst_n && (cyc >= fix_next) && (walk.valid == (TS_W + 1)'(TABLE))) begin
+        if ((n_ram_upsets < ram_upsets) && ((n_buf_upsets >= buf_upsets) || ($urandom_range(0, 1) == 0))) begin
+          ram_flip();
+        end else if (n_buf_upsets < buf_upsets) begin
+          buf_flip();
+        end
+      end
+
+      // Read and write that the RAM takes at the next edge
+      if (rst_n && u_dut.u_bcid.u_table.i_re) begin
+        line = int'(u_dut.u_bcid.u_table.i_raddr);
+        if (line_dirty[line]) begin
+          fix_due.push_back(cyc + FIX_DELAY);
+          if (dirty_slot[line] == int'(u_dut.u_bcid.i_x[1:0])) begin
+            n_fix_slot_reads++;
+          end
+        end
+      end
+      if (rst_n && u_dut.u_bcid.u_table.i_we) begin
+        line = int'(u_dut.u_bcid.u_table.i_waddr);
+        line_dirty[line] = buf_pend && (line == buf_line);
+        dirty_slot[line] = buf_slot;
+        if (buf_pend && (line == buf_line)) begin
+          buf_pend = 0;
+        end
+      end
+    end
+  end
 `endif
 
   task automatic new_segment();
@@ -1357,7 +1517,20 @@ module tb_trig_env
       check(n_free_mat_rst > 0, "no tag freed during the matrix reset");
     end
     check(n_upsets == upsets, $sformatf("%0d walk upsets of %0d", n_upsets, upsets));
-    check(n_corr_seen == n_upsets, $sformatf("%0d walk corrections reported for %0d upsets", n_corr_seen, n_upsets));
+    check(n_corr_seen == n_upsets + n_fix_pulses, $sformatf(
+          "%0d corrections reported for %0d walk upsets and %0d reads of flipped lines", n_corr_seen, n_upsets,
+          n_fix_pulses));
+    check((n_ram_upsets == ram_upsets) && (n_buf_upsets == buf_upsets), $sformatf(
+          "%0d RAM flips of %0d, %0d line buffer flips of %0d", n_ram_upsets, ram_upsets, n_buf_upsets, buf_upsets));
+    check(fix_due.size() == 0, $sformatf("%0d corrections still due at the end", fix_due.size()));
+    if (ram_upsets + buf_upsets > 0) begin
+      check((n_fix_pulses > 0) && (n_fix_slot_reads > 0), $sformatf(
+            "%0d reads of flipped lines, %0d of them of the flipped BCID", n_fix_pulses, n_fix_slot_reads));
+    end
+    if (buf_upsets > 0) begin
+      check((n_buf_spent > 0) && (n_buf_spent < n_buf_upsets), $sformatf(
+            "%0d of %0d line buffer flips were written over before the line went out", n_buf_spent, n_buf_upsets));
+    end
     if ((upsets > 0) && (upset_copies == 1)) begin
       foreach (n_field_upsets[i]) begin
         check(n_field_upsets[i] > 0, $sformatf("walk field %0d never upset", i));
@@ -1408,6 +1581,10 @@ module tb_trig_env
     if ((upsets > 0) && (upset_copies == 2)) begin
       $display("walk upsets of two copies %0d, corrections %0d, events behind the restart %0d, past it %0d", n_upsets,
                n_corr_seen, n_upset_plain, n_upset_right);
+    end
+    if (ram_upsets + buf_upsets > 0) begin
+      $display("table flips %0d, line buffer flips %0d (%0d written over), corrected reads %0d, of the flipped BCID %0d",
+               n_ram_upsets, n_buf_upsets, n_buf_spent, n_fix_pulses, n_fix_slot_reads);
     end
     $display("PASS tb_trig seed %0d tags %0d: %0d checks", seed, TAGS, checks);
     $finish;
