@@ -160,6 +160,7 @@ module tb_trig_env
   int unsigned n_buf_spent;
   int unsigned n_fix_pulses;
   int unsigned n_fix_slot_reads;
+  longint      fix_due [$];
 
   task automatic fail(input string msg);
     $display("FAIL cycle %0d seed %0d tags %0d: %s", cyc, seed, TAGS, msg);
@@ -1031,7 +1032,6 @@ module tb_trig_env
   bit          buf_pend;
   int unsigned buf_line;
   int          buf_slot;
-  longint      fix_due    [$];
 
   task automatic fix_clear();
     foreach (line_dirty[i]) begin
