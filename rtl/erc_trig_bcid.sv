@@ -169,9 +169,8 @@ module erc_trig_bcid
   logic [  BCID_W-1:0]              bcid_w;
   logic [  BCID_W-1:0]              bcid_new;
   logic [  BCID_W-1:0]              bcid_old;
-  logic [ CHECK_W-1:0]              check_w;
-  logic [ CHECK_W-1:0]              check_new;
-  logic [ CHECK_W-1:0]              check_old;
+  logic [ CHECK_W-1:0]              last_new;
+  logic [ CHECK_W-1:0]              last_old;
   logic [ CHECK_W-1:0]              line_check;
   logic [  LINE_W-1:0]              line_rd;
 
@@ -179,10 +178,6 @@ module erc_trig_bcid
   assign bcid_new = BCID_W'(w_nxt - head_bx);
   assign bcid_old = BCID_W'(w_nxt - walk_r.bcr_bx);
   assign bcid_w   = apply ? bcid_new : bcid_old;
-
-  assign check_new = slot_check(w_nxt[SLOT_W-1:0], bcid_new);
-  assign check_old = slot_check(w_nxt[SLOT_W-1:0], bcid_old);
-  assign check_w   = apply ? check_new : check_old;
 
   // Each buffered BCID keeps the check bits formed from the value written, so
   // an upset in the buffer reaches the RAM as one bad bit under a good code
@@ -193,13 +188,22 @@ module erc_trig_bcid
       slot_r       <= '0;
       slot_check_r <= '0;
     end else if (step && !line_done) begin
-      slot_r[w_nxt[SLOT_W-1:0]]       <= bcid_w;
-      slot_check_r[w_nxt[SLOT_W-1:0]] <= check_w;
+      slot_r[w_nxt[SLOT_W-1:0]] <= bcid_w;
+      for (int unsigned slot = 0; slot < PER_LINE - 1; slot++) begin
+        if (w_nxt[SLOT_W-1:0] == SLOT_W'(slot)) begin
+          slot_check_r[slot] <= slot_check(SLOT_W'(slot), bcid_w);
+        end
+      end
     end
   end
 
+  // The last slot goes straight to the RAM, so its check bits are formed
+  // from both candidates, in parallel with the BCR compare.
+  assign last_new = slot_check(SLOT_W'(PER_LINE - 1), bcid_new);
+  assign last_old = slot_check(SLOT_W'(PER_LINE - 1), bcid_old);
+
   always_comb begin
-    line_check = check_w;
+    line_check = apply ? last_new : last_old;
     for (int unsigned slot = 0; slot < PER_LINE - 1; slot++) begin
       line_check = line_check ^ slot_check_r[slot];
     end
