@@ -218,11 +218,11 @@ from 3 up that is not a power of two, and check bit j takes position 2^j.
 The check bits are the XOR of the positions of the set data bits, so the
 syndrome of a line with one flipped bit is the position of that bit.
 
-The check bits of a BCID are formed from the value written, as it enters
-the line buffer, and are kept beside it. The check bits of the line are the
-XOR of those of its four BCIDs. An upset of a buffered BCID or of its check
-bits therefore reaches the RAM as one bad bit under a good code and is
-corrected like an upset of the RAM. The buffer is reset to zero, whose
+The check bits of a BCID are formed from the value written. The first three
+BCIDs of a line keep theirs beside them in the line buffer, and the check
+bits of the line are the XOR of those of its four BCIDs. An upset of a
+buffered BCID or of its check bits therefore reaches the RAM as one bad bit
+under a good code and is corrected like an upset of the RAM. The buffer is reset to zero, whose
 check bits are zero, so the unwritten slots of a first line that starts
 part way through agree with the code.
 
