@@ -128,7 +128,7 @@ RAM lines carry a Hamming code (:doc:`trigger`). It rises by one for each
 cycle in which at least one copy of any global register differed from the
 majority, whether or not a write reached the same register in that cycle,
 or in which erc_trig reports a correction. erc_trig reports a walk
-correction one cycle after it and a corrected table read two cycles after
+correction one cycle after it and a corrected table read three cycles after
 the read, so the sources count once together only when their reports meet
 in one cycle. A flipped bit of a table line is counted at every read of the
 line until the line is written again. In the STREAM build SEU_CORR counts

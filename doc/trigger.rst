@@ -222,9 +222,9 @@ The check bits of a BCID are formed from the value written. The first three
 BCIDs of a line keep theirs beside them in the line buffer, and the check
 bits of the line are the XOR of those of its four BCIDs. An upset of a
 buffered BCID or of its check bits therefore reaches the RAM as one bad bit
-under a good code and is corrected like an upset of the RAM. The buffer is reset to zero, whose
-check bits are zero, so the unwritten slots of a first line that starts
-part way through agree with the code.
+under a good code and is corrected like an upset of the RAM. The buffer is
+reset to zero, whose check bits are zero, so the unwritten slots of a first
+line that starts part way through agree with the code.
 
 A trigger reads the line in the cycle in which its crossing x is formed.
 In the next cycle the syndrome is computed, the bit of the slot of x that
@@ -232,8 +232,9 @@ it names is flipped, and the BCID is registered, so the BCID enters the
 event queue entry from a flop two cycles after the read. A syndrome that
 names a check bit or a bit of another slot leaves the BCID as read. Every
 read of a line in use with a syndrome other than zero is a correction and
-raises ``o_stat.seu_corr`` two cycles later. The RAM is not written back,
-so every read of the line until it is written again counts once more.
+raises ``o_stat.seu_corr`` three cycles after the read. The RAM is not
+written back, so every read of the line until it is written again counts
+once more.
 
 Two flipped bits in one line are not corrected, and a BCID read from such a
 line can be wrong with no flag. No event flag is given for a correction,
@@ -431,7 +432,7 @@ seu_corr        1     pulse, a walk copy or a table read was corrected
 ==============  ====  ===============================================
 
 ``seu_corr`` is not a counter. It is high for one cycle after each cycle in
-which a copy of the walk differed from the majority (section 3.5), and two
+which a copy of the walk differed from the majority (section 3.5), and three
 cycles after each corrected read of the table (section 3.6). Both in one
 cycle give one pulse.
 
