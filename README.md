@@ -489,10 +489,15 @@ with a CI run and several simulations, as the flow logs them.
   correction. An upset of the same bit in two copies in one cycle is
   recovered only when it puts the walk ahead of its target, after which
   triggers of up to 503 earlier crossings carry x mod 4096 as their BCID,
-  and one that moves the walk back is not recovered. The line buffer, the
-  read pipeline and the table RAM have one copy each, as do the BCR queue
-  and base of erc_sort_bcid in STREAM, and nothing places the three copies
-  apart in a layout.
+  and one that moves the walk back is not recovered. Each line of the
+  table RAM holds a Hamming code over its four BCIDs, and each BCID of the
+  line buffer its own check bits, so one flipped bit of a line is corrected
+  on read and counted in SEU_CORR (`+upset_ram` and `+upset_buf` seeds of
+  `make unit-trig`). Two flipped bits of one line give a wrong BCID with no
+  flag, and the RAM is not written back, so a flipped line is corrected and
+  counted at every read until it is written again. The BCR queue and base
+  of erc_sort_bcid in STREAM are single flops, and nothing places the three
+  copies apart in a layout.
 - Synthesis merged the three copies of every global register of erc_cfg
   into one until they were held in `erc_tmr_reg`, whose copies carry keep
   attributes, so the netlists of earlier trees had no upset protection of
