@@ -64,7 +64,9 @@ erc_trig and erc_evb by erc_sort.
   an invalid symbol, so that a slip and a slip back between two syncs are
   flagged as well.
 - Global registers and the BCID table walk held in three copies with a
-  majority vote that synthesis keeps apart, with a count of corrections.
+  majority vote that synthesis keeps apart, and the TRIG BCID table RAM and
+  its line buffer under a Hamming code that corrects one flipped bit of a
+  line, with a count of corrections.
 - A periphery reset shorter than eight crossings is held to eight inside.
 - Per-column pixel configuration and readback.
 - Four 64b/66b lanes with the x^58 + x^39 + 1 scrambler and a 66-to-32
