@@ -950,7 +950,7 @@ $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv d
 # The platform's sequential file without the flip-flops of $(GATE_DFF_MODELS)
 $(GATE_DIR)/seq_no_dff.v: $(GATE_SEQ_MODELS) $(GATE_DFF_MODELS)
 	@mkdir -p $(@D)
-	awk -v names="$$(sed -n 's/^`ERC_GATE_DFF(\([A-Za-z0-9_]*\),.*/\1/p' $(GATE_DFF_MODELS) | tr '\n' ' ')" \
+	awk -v names="$$(sed -n 's/^`ERC_GATE_DFF[A-Z_]*(\([A-Za-z0-9_]*\)[,)].*/\1/p' $(GATE_DFF_MODELS) | tr '\n' ' ')" \
 	  'BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) drop[list[i]] = 1 } \
 	   /^module / { name = $$2; sub(/\(.*/, "", name); if (name in drop) { skip = 1; found++ } } \
 	   !skip { print } /^endmodule/ { skip = 0 } \
@@ -1050,6 +1050,17 @@ gate-top: top-nominal $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
 	  else tail -5 $(GATE_DIR)/top/nominal/run.log | sed 's/^/  /'; echo "FAIL gate-top nominal"; exit 1; fi
 	$(call gate_reset_x,top)
 
+# $(1) folder and target suffix, $(2) testbench, $(3) simulators whose logs
+# must each end with a PASS line
+define gate_verdict
+fails=0; for sim in $(3); do \
+	    line=$$(grep -E "^(PASS|FAIL) $(2) \(" $(GATE_DIR)/$(1)/$$sim.log); \
+	    echo "[gate-$(1)] $$sim: $${line:-no result line}"; \
+	    case "$$line" in PASS*) ;; *) fails=$$((fails+1)); grep "^FAIL" $(GATE_DIR)/$(1)/$$sim.log | head -5 ;; esac; \
+	  done; \
+	  if [ $$fails -eq 0 ]; then echo "PASS gate-$(1)"; else echo "FAIL gate-$(1)"; exit 1; fi
+endef
+
 # One clock-gated bank per clock pairing of the double column, with the
 # platform's ICG model, against an enable flop in Icarus and in Verilator
 GATE_CG_FILES := dv/gate/tb_cg_reg.sv dv/unit/dcol/tb_bx_clocks.sv rtl/erc_cg_reg.sv \
@@ -1066,12 +1077,35 @@ gate-cg:
 	  > $(GATE_DIR)/cg/build.log 2>&1 || { tail -20 $(GATE_DIR)/cg/build.log; echo "FAIL gate-cg: Verilator build"; exit 1; }
 	@vvp -n $(GATE_DIR)/cg/icarus.vvp > $(GATE_DIR)/cg/icarus.log 2>&1; \
 	  $(GATE_DIR)/cg/sim $(RUNFLAGS) > $(GATE_DIR)/cg/verilator.log 2>&1; \
-	  fails=0; for sim in icarus verilator; do \
-	    line=$$(grep -E "^(PASS|FAIL) tb_cg_reg" $(GATE_DIR)/cg/$$sim.log); \
-	    echo "[gate-cg] $$sim: $${line:-no result line}"; \
-	    case "$$line" in PASS*) ;; *) fails=$$((fails+1)); grep "^FAIL" $(GATE_DIR)/cg/$$sim.log | head -5 ;; esac; \
-	  done; \
-	  if [ $$fails -eq 0 ]; then echo "PASS gate-cg"; else echo "FAIL gate-cg"; exit 1; fi
+	  $(call gate_verdict,cg,tb_cg_reg,icarus verilator)
+
+# Chains of three of every flip-flop of $(GATE_DFF_MODELS) against shift
+# registers of the testbench, on those models in Verilator and on the
+# platform's models in Icarus. Both must pass. The platform's models are also
+# run in Verilator and only reported, because their asynchronous reset cell
+# there releases a whole chain at the edge after the pin rises, which is why
+# the Verilator builds replace it.
+GATE_DFF_FILES := dv/gate/tb_dff_chain.sv $(CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+GATE_DFF_VFLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --top-module tb_dff_chain
+
+.PHONY: gate-dff
+
+gate-dff: $(GATE_DIR)/seq_no_dff.v
+	@mkdir -p $(GATE_DIR)/dff
+	$(VERILATOR) $(GATE_DFF_VFLAGS) -Mdir $(GATE_DIR)/dff/obj -o ../sim $(GATE_DFF_FILES) $< $(GATE_DFF_MODELS) \
+	  > $(GATE_DIR)/dff/build.log 2>&1 || { tail -20 $(GATE_DIR)/dff/build.log; echo "FAIL gate-dff: Verilator build"; exit 1; }
+	$(VERILATOR) $(GATE_DFF_VFLAGS) -Mdir $(GATE_DIR)/dff/obj_platform -o ../sim_platform $(GATE_DFF_FILES) \
+	  $(GATE_SEQ_MODELS) > $(GATE_DIR)/dff/build_platform.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/dff/build_platform.log; echo "FAIL gate-dff: Verilator build of the platform models"; exit 1; }
+	iverilog -g2012 -s tb_dff_chain -o $(GATE_DIR)/dff/icarus.vvp $(GATE_DFF_FILES) $(GATE_SEQ_MODELS) \
+	  > $(GATE_DIR)/dff/icarus_build.log 2>&1 || { tail -20 $(GATE_DIR)/dff/icarus_build.log; echo "FAIL gate-dff: Icarus build"; exit 1; }
+	@$(GATE_DIR)/dff/sim $(RUNFLAGS) > $(GATE_DIR)/dff/verilator.log 2>&1; \
+	  vvp -n $(GATE_DIR)/dff/icarus.vvp > $(GATE_DIR)/dff/icarus.log 2>&1; \
+	  $(GATE_DIR)/dff/sim_platform $(RUNFLAGS) > $(GATE_DIR)/dff/platform.log 2>&1; \
+	  line=$$(grep -E "^(PASS|FAIL) tb_dff_chain \(" $(GATE_DIR)/dff/platform.log); \
+	  echo "[gate-dff] platform models in Verilator, not judged: $${line:-no result line}"; \
+	  grep "^\[tb_dff_chain\]" $(GATE_DIR)/dff/platform.log | sed 's/^/  /'; \
+	  $(call gate_verdict,dff,tb_dff_chain,verilator icarus)
 
 clean:
 	rm -rf $(BUILD)

@@ -27,4 +27,20 @@
 `ERC_GATE_DFF(DFFLQNx3_ASAP7_75t_R, QN, negedge, ~D)
 `ERC_GATE_DFF(DFFLQx4_ASAP7_75t_R,  Q,  negedge, D)
 
+// Asynchronous set and reset, used by the reset synchronizers and the reset
+// tree. SETN wins over RESETN as in the platform's UDP. The netlists tie SETN
+// high, and a rise of SETN during a reset is not modelled.
+`define ERC_GATE_DFF_ASR(NAME) \
+  module NAME (QN, D, RESETN, SETN, CLK); \
+    output reg QN; \
+    input      D, RESETN, SETN, CLK; \
+    always @(posedge CLK or negedge RESETN or negedge SETN) \
+      if (!SETN) QN <= 1'b0; \
+      else if (!RESETN) QN <= 1'b1; \
+      else QN <= ~D; \
+  endmodule
+
+`ERC_GATE_DFF_ASR(DFFASRHQNx1_ASAP7_75t_R)
+
 `undef ERC_GATE_DFF
+`undef ERC_GATE_DFF_ASR
