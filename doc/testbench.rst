@@ -129,6 +129,8 @@ Plusarg                 Default   Meaning
 +ber=<rate>             0         bit-error rate of the CDR
 +slip=<n>               none      edge of a one-bit slip
 +record_events          off       write decoded events without comparing them
++lane_log=<file>        none      write the lane words of every crossing in the form
+                                  of lanes.txt
 ======================  ========  ==================================================
 
 Checks

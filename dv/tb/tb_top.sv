@@ -114,6 +114,7 @@ module tb_top #(
   relation_checker relations;
   longint        readback[int];
   int            times_file;
+  int            lane_file;
   latency_meter  latency;
   trigger_finder finder;
   string         case_name;
@@ -273,6 +274,11 @@ module tb_top #(
     void'($value$plusargs("watchdog=%d", watchdog));
     if ($value$plusargs("latency_limit_us=%s", text)) latency_limit = text.atoreal();
     record_events = $test$plusargs("record_events");
+    lane_file     = 0;
+    if ($value$plusargs("lane_log=%s", text)) begin
+      lane_file = $fopen(text, "w");
+      if (lane_file == 0) fail($sformatf("cannot write %s", text));
+    end
     event_bits    = 0;
     event_hits    = 0;
 
@@ -326,6 +332,8 @@ module tb_top #(
              ));
       end
       reset_before = reset_now;
+      if (lane_file != 0)
+        $fdisplay(lane_file, "W %0d %h %h %h %h", sample_edge, lane[0], lane[1], lane[2], lane[3]);
       if (reset_now) begin
         link.reset();
         parser.reset();
@@ -362,6 +370,7 @@ module tb_top #(
     event_check.close();
     ctrl_check.close();
     block_check.close();
+    if (lane_file != 0) $fclose(lane_file);
     if (record_events)
       $display("PASS top %s (%0d events recorded, %0d readbacks compared)", case_name,
                parser.events, expected_readbacks);
