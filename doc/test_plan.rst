@@ -2011,6 +2011,10 @@ nominal                above                       the RTL run's (430 events,
                                                    7 readbacks), but every
                                                    event leaves at another
                                                    crossing (see below)
+``gate-top``, case     erc_top and erc_core as     passes. PASS line, events,  6 min 43 s, 24 MB
+nominal,               above                       readbacks, blocks, times
+``cells_dff.v`` with                               and lane words equal to
+``DFFASRHQNx1``                                    those of the RTL run
 unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
 earlier tree           TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
                                                    and 32 (BCR bursts) pass,
@@ -2041,6 +2045,15 @@ unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 pass, each     4
 ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
                        8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
                        ICG cell model              checks)
+Flip-flop chains       ``make gate-dff``, three    passes on ``cells_dff.v``   35 s for the three
+                       of each of the nine cells   in Verilator and on the     builds and runs,
+                       of ``cells_dff.v``          platform's models in        0.31 GB
+                                                   Icarus (19,950 checks
+                                                   each). The platform's
+                                                   models in Verilator fail
+                                                   107 checks, on the reset
+                                                   chain, and are reported
+                                                   without a verdict
 =====================  ==========================  ==========================  ======================
 
 The double-column run on the core netlist failed in its first status check
@@ -2125,10 +2138,13 @@ The core build therefore reads the platform's sequential file without its
 flip-flops and ``dv/gate/cells_dff.v`` in their place. Each of its eight
 flip-flops (rising and falling edge, with Q or QN) writes with a nonblocking
 assignment, as a flop of the RTL does, and the ICG cells and latches keep the
-platform's models, as in the RTL runs with ``ERC_ASAP7_CG``. The models were
+platform's models, as in the RTL runs with ``ERC_ASAP7_CG``. The flip-flop
+with asynchronous set and reset was added to the file later (see the erc_top
+run below). The models were
 checked in a small Verilator test for 200 cycles, one of each kind and one
 behind the platform's ICG cell, against flops of the testbench. That test is
-not kept in the suite. No RTL was changed. The trigger table build used the
+not kept in the suite, and ``make gate-dff`` now checks every model. No RTL
+was changed. The trigger table build used the
 platform's flip-flops until this tree and now uses these models too (see
 below).
 
@@ -2164,18 +2180,82 @@ trig build now reads ``cells_dff.v`` as the core build does, every line of
 ``unit-trig`` but the ``+upset`` runs was run again, and each run makes the
 RTL count. No RTL was changed.
 
-The netlist run of the case nominal makes the RTL run's PASS line, and its
-events, readbacks and blocks as received (``got_events.txt``,
-``got_ctrl.txt``, ``got_blocks.txt``) are the same files byte for byte. The
-crossing at which each event's last bit left (``got_times.txt``) differs for
-every one of the 430 events. The netlist is one crossing late for 198
-events, two for 14 and three for one, and one crossing early for 217. The
-first event (label 2) ends at crossing 1163 on the netlist and 1162 on the
-RTL, and the latency maximum rises from 0.700 us to 0.725 us. An RTL run
-with another seed of the initial state (``+verilator+seed+7``) gives the RTL
-times exactly, so the difference does not come from uninitialized state. Its
-cause was not located, and this mismatch against the RTL is open. Since the
-target compares ``got_times.txt`` too, ``make gate-top`` fails on it.
+The first netlist run of the case nominal made the RTL run's PASS line, and
+its events, readbacks and blocks as received (``got_events.txt``,
+``got_ctrl.txt``, ``got_blocks.txt``) were the same files byte for byte. The
+crossing at which each event's last bit left (``got_times.txt``) differed for
+every one of the 430 events. The netlist was one crossing late for 198
+events, two for 14 and three for one, and one crossing early for 217, and the
+latency maximum rose from 0.700 us to 0.725 us. An RTL run with another seed
+of the initial state (``+verilator+seed+7``) gave the RTL times exactly.
+
+The cause is the platform's model of ``DFFASRHQNx1``, the flip-flop with
+asynchronous set and reset, which ``cells_dff.v`` did not replace. The
+netlist of erc_top holds 31 of them, in the three reset synchronizers of
+erc_periph (``u_rst_bx``, ``u_rst_per`` and ``u_rst_per_bx``) and in the
+rows of the clk_per reset tree. In Verilator 5.052 a chain of these cells
+leaves reset at one edge. At the first clock edge after RESETN rises, every
+stage takes the value of the stage before it, where Icarus on the same models
+and the RTL take one edge a stage. ``make gate-dff`` shows this on a chain of
+three cells, which on the platform's models in Verilator reads 111 where 001
+is expected (107 of 19,950 checks fail, all of them on that chain), and
+passes in Icarus. A copy of ``cells_dff.v`` with the new model written as a
+blocking assignment fails in the same way. A copy with every other
+flip-flop written as a blocking assignment passes, so the chain test does
+not guard against the early take of the core runs above.
+
+In the case nominal the periphery reset pin rises at 90,000 ps, at a clk_per
+edge. On the RTL the clk_per units leave reset at 97,500 ps, and the matrix
+reset (``u_rst_bx``) and the clk_bx copy of the periphery reset
+(``u_rst_per_bx``), which resets the lane registers and the strobe toggle,
+release at the clk_bx edge of 135,000 ps. With every chain released at one
+edge, the clk_per units leave reset at 90,000 ps and both clk_bx resets at
+110,000 ps, one crossing early. The lanes then start one crossing early. The
+first lane word that differs is that of crossing 7, where the first
+alignment markers are sent instead of zero words, and up to crossing 1,159
+the lane words are those of the RTL run one crossing early. Crossing 1,160
+holds the first event data, which enter the lanes at the crossing of their
+trigger, so every event falls at another place in the lane framing and
+leaves one crossing earlier or up to three crossings later. The faulty cells are
+``u_periph.u_rst_per_bx.sync_r[1]`` and ``u_periph.u_rst_bx.sync_r[1]``
+(``DFFASRHQNx1``, ``$_DFF_PN0_`` in the netlist), which rise at 110,000 ps
+instead of 135,000 ps, and the chain from ``u_periph.u_rst_per.sync_r[1]``
+through the two rows of the clk_per tree, which releases at 90,000 ps
+instead of 97,500 ps.
+
+The first lane difference was not recorded on the netlist itself, because a
+second build of the faulty netlist simulation did not fit in the time. It
+was found on a copy of the RTL of the netlist's tree in which the first
+stage of each synchronizer stays a flop and every later stage and every row
+of the reset tree follows it at once, as the chain of cells does. That copy
+gives ``got_times.txt`` equal byte for byte to that of the faulty netlist
+run, with the same maximum of 0.725 us, and the unchanged RTL of the same
+tree gives that of the RTL run. The lane words of both were written with
+``+lane_log``, and the release times above are from both runs with a probe
+bound to ``erc_rst_sync`` and ``erc_rst_pipe``. The copies are not kept in
+the repository.
+
+With ``DFFASRHQNx1`` modelled in ``cells_dff.v`` as well, the netlist run of
+the case nominal passes. Its PASS line, ``got_events.txt``,
+``got_ctrl.txt``, ``got_blocks.txt`` and ``got_times.txt`` are equal to
+those of the RTL run, and the lane words of all 19,834 crossings are equal
+to those of the RTL of the same tree. No RTL was changed. The player drives
+the reset pins 5 ns after a clk_bx edge, at the same time as a clk_per edge,
+so the order of the two in the simulator sets the edge at which the first
+synchronizer stage is released. In a copy of the player that drives the
+resets 1.25 ns later, the clk_per units leave reset one edge later
+(100,000 ps), and the lane words and ``got_times.txt`` of the RTL run are
+unchanged. A first copy that drove every output of the player 1.25 ns later
+failed the case, because the command CDR samples its nibble 6 ns after the
+edge and took each nibble one crossing late.
+
+The netlists of this run are those of the first run, made from the RTL
+before the periphery reset stretch, the held-lock report and the
+triplicated BCID walk, and the reference is the RTL run of that tree.
+``make gate-top`` on this tree would synthesize erc_top again, and it was
+not run. The simulation was built by hand with the recipe's two commands, the
+front end with three jobs, and the case was played with the recipe's command
+line and the stimulus and expected files of the RTL run.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -2194,6 +2274,17 @@ both simulators (2,917 and 2,954 mismatches), and so does a copy with the
 cell replaced by an AND of clock and enable without the latch (2,564 and
 2,576), where an enable that rises while the clock is high gives an extra
 edge. No fault was found in the wrapper, and no RTL was changed.
+
+``make gate-dff`` checks the flip-flop models of the Verilator builds.
+``dv/gate/tb_dff_chain.sv`` joins three cells of each of the nine kinds of
+``cells_dff.v`` in a chain, the QN cells through the platform's inverter,
+and compares every chain with a shift register of the testbench on each
+opposite clock edge for 2,000 cycles. The data come from testbench flops of
+the chain's own edge. The asynchronous reset cell is run once on data and
+once as a synchronizer with D tied high and its reset pulsed for two cycles
+in every 37. The target passes when the models of ``cells_dff.v`` pass in
+Verilator and the platform's models pass in Icarus. It also runs the
+platform's models in Verilator and prints their result without a verdict.
 
 The builds are listed below. Verilator and the C++ compile run as two steps
 with every C++ file compiled alone, because the Verilator front end held
@@ -2248,6 +2339,14 @@ erc_top, this tree         C++ compile of ``gate-top``, each file     2 min 59 s
                            alone, two jobs
 erc_top RTL                ``make top-nominal``, build and run, one   17 min 9 s, 1.12 GB, PASS with
                            job                                        430 events and 7 readbacks
+erc_top, ``DFFASRHQNx1``   Verilator front end of ``gate-top``,       27 min 39 s, 4.57 GB
+in ``cells_dff.v``         three jobs
+erc_top, ``DFFASRHQNx1``   C++ compile of ``gate-top``, each file     1 min 55 s, 1.02 GB
+in ``cells_dff.v``         alone, three jobs
+erc_top RTL of the         ``tb_top`` build, one job, five copies     2 min 51 s to 4 min 8 s, 1.12 GB
+netlist's tree             (as it is, reset chains released at one    each, 6 s to 7 s a run
+                           edge, both with the probe, resets driven
+                           later)
 =========================  =========================================  ==============================
 
 The ``gate-top`` build on this tree was run by hand as the recipe's two

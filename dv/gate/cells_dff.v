@@ -1,5 +1,5 @@
 // =============================================================================
-// cells_dff.v : ASAP7 flip-flops for the Verilator core build
+// cells_dff.v : ASAP7 flip-flops for the Verilator gate builds
 // =============================================================================
 
 // The platform models build these cells from UDPs, which Verilator runs as
@@ -28,8 +28,9 @@
 `ERC_GATE_DFF(DFFLQx4_ASAP7_75t_R,  Q,  negedge, D)
 
 // Asynchronous set and reset, used by the reset synchronizers and the reset
-// tree. SETN wins over RESETN as in the platform's UDP. The netlists tie SETN
-// high, and a rise of SETN during a reset is not modelled.
+// tree. In Verilator the platform's model lets a chain of these cells leave
+// reset at one edge. SETN wins over RESETN as in the platform's UDP. The
+// netlists tie SETN high, and a rise of SETN during a reset is not modelled.
 `define ERC_GATE_DFF_ASR(NAME) \
   module NAME (QN, D, RESETN, SETN, CLK); \
     output reg QN; \
