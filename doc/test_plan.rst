@@ -2193,7 +2193,8 @@ The cause is the platform's model of ``DFFASRHQNx1``, the flip-flop with
 asynchronous set and reset, which ``cells_dff.v`` did not replace. The
 netlist of erc_top holds 31 of them, in the three reset synchronizers of
 erc_periph (``u_rst_bx``, ``u_rst_per`` and ``u_rst_per_bx``) and in the
-rows of the clk_per reset tree. In Verilator 5.052 a chain of these cells
+rows of the clk_per reset tree, and the core netlist holds none. In
+Verilator 5.052 a chain of these cells
 leaves reset at one edge. At the first clock edge after RESETN rises, every
 stage takes the value of the stage before it, where Icarus on the same models
 and the RTL take one edge a stage. ``make gate-dff`` shows this on a chain of
