@@ -344,6 +344,57 @@ package erc_pkg;
   } bcid_walk_t;
 
   // ---------------------------------------------------------------------------
+  // BCID table line code
+  // ---------------------------------------------------------------------------
+  // A line of four BCIDs carries a Hamming code that corrects one flipped bit.
+  // Data bit d takes the d-th code position from 3 up that is not a power of
+  // two, and check bit j takes position 2^j.
+  localparam int unsigned BCID_PER_LINE = 4;
+  localparam int unsigned BCID_SLOT_W   = 2;
+  localparam int unsigned BCID_DATA_W   = BCID_PER_LINE * BCID_W;
+  localparam int unsigned BCID_CHECK_W  = 6;
+  localparam int unsigned BCID_LINE_W   = BCID_DATA_W + BCID_CHECK_W;
+
+  typedef logic [BCID_DATA_W-1:0][BCID_CHECK_W-1:0] line_code_t;
+
+  function automatic line_code_t line_code_positions();
+    line_code_t  positions;
+    int unsigned position;
+    position = 3;
+    for (int unsigned d = 0; d < BCID_DATA_W; d++) begin
+      if ((position & (position - 1)) == 0) begin
+        position++;
+      end
+      positions[d] = BCID_CHECK_W'(position);
+      position++;
+    end
+    return positions;
+  endfunction
+
+  localparam line_code_t BCID_LINE_CODE = line_code_positions();
+
+  // Check bits of one BCID at its slot of the line
+  function automatic logic [BCID_CHECK_W-1:0] line_slot_check(input logic [BCID_SLOT_W-1:0] slot,
+                                                              input logic [BCID_W-1:0] value);
+    logic [BCID_CHECK_W-1:0] check;
+    check = '0;
+    for (int unsigned i = 0; i < BCID_W; i++) begin
+      check = check ^ (value[i] ? BCID_LINE_CODE[slot*BCID_W+i] : '0);
+    end
+    return check;
+  endfunction
+
+  // Zero for a line that agrees with its code, else the position of the bad bit
+  function automatic logic [BCID_CHECK_W-1:0] line_syndrome(input logic [BCID_LINE_W-1:0] line);
+    logic [BCID_CHECK_W-1:0] syndrome;
+    syndrome = line[BCID_LINE_W-1:BCID_DATA_W];
+    for (int unsigned d = 0; d < BCID_DATA_W; d++) begin
+      syndrome = syndrome ^ (line[d] ? BCID_LINE_CODE[d] : '0);
+    end
+    return syndrome;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Encoder to link: left-aligned bit chunks, first bit in bit 63
   // ---------------------------------------------------------------------------
   localparam int unsigned CHUNK_W = 64;

@@ -126,40 +126,9 @@ module erc_trig_bcid
   // ---------------------------------------------------------------------------
   // Line code
   // ---------------------------------------------------------------------------
-  // Every RAM line carries a Hamming code over its four BCIDs, which corrects
-  // one flipped bit of the line. Data bit d takes the d-th code position from
-  // 3 up that is not a power of two, and check bit j takes position 2^j.
-  localparam int unsigned DATA_W = PER_LINE * BCID_W;
-  localparam int unsigned CHECK_W = 6;
-  localparam int unsigned LINE_W = DATA_W + CHECK_W;
-
-  typedef logic [DATA_W-1:0][CHECK_W-1:0] line_code_t;
-
-  function automatic line_code_t code_positions();
-    line_code_t  positions;
-    int unsigned position;
-    position = 3;
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      if ((position & (position - 1)) == 0) begin
-        position++;
-      end
-      positions[d] = CHECK_W'(position);
-      position++;
-    end
-    return positions;
-  endfunction
-
-  localparam line_code_t CODE = code_positions();
-
-  // Check bits of one BCID at its slot of the line
-  function automatic logic [CHECK_W-1:0] slot_check(input logic [SLOT_W-1:0] slot, input logic [BCID_W-1:0] value);
-    logic [CHECK_W-1:0] check;
-    check = '0;
-    for (int unsigned i = 0; i < BCID_W; i++) begin
-      check = check ^ (value[i] ? CODE[slot*BCID_W+i] : '0);
-    end
-    return check;
-  endfunction
+  // Every RAM line carries the Hamming code of erc_pkg over its four BCIDs.
+  localparam int unsigned CHECK_W = BCID_CHECK_W;
+  localparam int unsigned LINE_W = BCID_LINE_W;
 
   // ---------------------------------------------------------------------------
   // Line buffer and table
@@ -191,7 +160,7 @@ module erc_trig_bcid
       slot_r[w_nxt[SLOT_W-1:0]] <= bcid_w;
       for (int unsigned slot = 0; slot < PER_LINE - 1; slot++) begin
         if (w_nxt[SLOT_W-1:0] == SLOT_W'(slot)) begin
-          slot_check_r[slot] <= slot_check(SLOT_W'(slot), bcid_w);
+          slot_check_r[slot] <= line_slot_check(SLOT_W'(slot), bcid_w);
         end
       end
     end
@@ -199,8 +168,8 @@ module erc_trig_bcid
 
   // The last slot goes straight to the RAM, so its check bits are formed
   // from both candidates, in parallel with the BCR compare.
-  assign last_new = slot_check(SLOT_W'(PER_LINE - 1), bcid_new);
-  assign last_old = slot_check(SLOT_W'(PER_LINE - 1), bcid_old);
+  assign last_new = line_slot_check(SLOT_W'(PER_LINE - 1), bcid_new);
+  assign last_old = line_slot_check(SLOT_W'(PER_LINE - 1), bcid_old);
 
   always_comb begin
     line_check = apply ? last_new : last_old;
@@ -259,12 +228,9 @@ module erc_trig_bcid
   assign rd_hit  = (rd_back < BX_W'(walk_r.valid));
 
   always_comb begin
-    syndrome = line_rd[LINE_W-1:DATA_W];
-    for (int unsigned d = 0; d < DATA_W; d++) begin
-      syndrome = syndrome ^ (line_rd[d] ? CODE[d] : '0);
-    end
+    syndrome = line_syndrome(line_rd);
     for (int unsigned i = 0; i < BCID_W; i++) begin
-      rd_flip[i] = (syndrome == CODE[rd_slot_r*BCID_W+i]);
+      rd_flip[i] = (syndrome == BCID_LINE_CODE[rd_slot_r*BCID_W+i]);
     end
   end
 
