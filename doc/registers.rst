@@ -131,8 +131,15 @@ or in which erc_trig reports a correction. erc_trig reports a walk
 correction one cycle after it and a corrected table read three cycles after
 the read, so the sources count once together only when their reports meet
 in one cycle. A flipped bit of a table line is counted at every read of the
-line until the line is written again. In the STREAM build SEU_CORR counts
-the global registers alone.
+line until the line is written again.
+
+In the STREAM build SEU_CORR counts the corrections of the global registers
+and of the BCID table of erc_sort, whose BCR queue and base are triplicated
+and whose RAM lines carry the same Hamming code (:doc:`sort`). erc_sort
+reports a correction of the BCR state one cycle after it, and a corrected
+table read one cycle after the entry that read it leaves the arrival stage.
+Every entry of a line with a flipped bit counts once, until the line is
+written again.
 
 Timing
 ------

@@ -48,7 +48,7 @@ o_ready       out  logic [N_DC-1:0]        entry taken when valid and ready, at 
 o_item        out  evb_item_t              frame item to erc_enc
 o_valid       out  logic                   item valid
 i_ready       in   logic                   item taken when valid and ready
-o_stat        out  sort_stat_t             counters
+o_stat        out  sort_stat_t             counters and the correction report ``seu_corr``
 ============  ===  ======================  ======================================================
 
 The parameters are listed below. Every default comes from ``erc_pkg`` or
@@ -142,6 +142,69 @@ was written for the entry's own crossing. The BCID then travels with the
 entry through the calendar or the late buffer, so however long a frame is
 held back, its BCID is never read again.
 
+Upsets of the BCR state
+-----------------------
+
+The BCR queue, its count and the base (the crossing of the last BCR
+applied) are held in three copies in one ``erc_tmr_reg``, 83 bits in all.
+Every field is read through the bitwise majority of the copies, and every
+copy loads the next value computed from that majority in every cycle, so an
+upset of one copy is outvoted in the cycle it occurs and gone at the next
+edge. It never changes a written BCID. An upset of one of these fields would
+otherwise give the wrong BCID to every crossing up to the next BCR. In every
+cycle in which the copies are not all equal a correction is reported.
+
+The write pipeline (the two strobe stages and the two crossings they carry)
+is not triplicated. Each of its registers is loaded at a strobe or one cycle
+after it and used in the next cycle, so an upset can act only in that one
+cycle of every four or more, and it then writes one wrong BCID, which is
+not reported. An upset of the same bit in two copies of the BCR state in
+one cycle is not corrected either.
+
+Upsets of the table
+-------------------
+
+The table RAM holds lines of four BCIDs, crossings 4k to 4k + 3 in line k
+mod TABLE / 4, and each line carries the Hamming code of the BCID table of
+erc_trig (:doc:`trigger`), which corrects one flipped bit of the line. At
+the default size the RAM is 128 lines of 54 bits, one register file macro
+as before. A code on each BCID would need five check bits, and 17-bit
+entries no longer fit four to a 64-bit row, so they would take a second
+macro.
+
+The line buffer holds the first three BCIDs of the line being filled with
+the check bits formed from each value written. Every write stores the whole
+line, the new BCID beside the buffered ones, with check bits that are the
+XOR of those of its slots. The RAM therefore holds each BCID from the same
+cycle as a table of single entries, and no read needs a bypass. An upset of
+a buffered BCID or its check bits reaches the RAM as one bad bit under a
+good code. The last slot is written as zero under a zero code until its
+crossing is written, and the buffer is reset to zero, so every line written
+after a reset agrees with its code, whichever slot the first write takes.
+
+The syndrome is computed from the line read, and the bit of the entry's
+slot that it names is flipped in the same cycle, so the BCID reaches the
+arrival stage in the cycle it did without the code. A register stage is not
+possible there, because the arrival stage hands an entry on in the cycle
+after it is taken, and a stage would halve the input rate. The corrected
+BCID goes only to the data inputs of the head RAM and the late buffer, and
+the syndrome only to the correction report, so no handshake waits on the
+code. A syndrome that names a check bit or a bit of another slot leaves the
+BCID as read.
+
+A correction is reported when an entry leaves the arrival stage into the
+calendar or the late buffer and the line it read had a syndrome other than
+zero, whichever slot the bad bit is in. An entry dropped at the input is not
+counted, and the repeated reads of a waiting entry count once. The RAM is
+not written back, so every entry of the line's four crossings counts once
+until the line is written again, TABLE crossings later. Two flipped bits in
+one line are not corrected, and the BCID can then be wrong with no flag.
+
+The reports of the table and of the BCR state are ORed and set
+``o_stat.seu_corr`` in the next cycle, so a table correction and a BCR
+correction in one cycle count once. erc_cfg counts ``seu_corr`` in SEU_CORR
+(:doc:`registers`).
+
 Calendar
 ========
 
@@ -159,7 +222,7 @@ head            first entry and BCID of the slot  128 x 21         erc_ram_1r1w
 next            next entry of each entry          512 x 9          erc_ram_1r1w
 payload         DC, row, hit map and ToT          512 x 36         erc_ram_1r1w
 free list       free entries                      512 x 9          erc_ram_1r1w
-BCID table      BCID per crossing                 512 x 12         erc_ram_1r1w
+BCID table      four BCIDs and their code a line  128 x 54         erc_ram_1r1w
 ==============  ================================  ===============  ==============
 
 Occupancy, crossing and tail are read and written by every insert in one
@@ -328,6 +391,7 @@ late      32      SORT_LATE            late frame loaded into the output buffer
 drop_age  32      SORT_DROP_AGE        entry dropped for age, at the input or in a frame
 stalls    16      SORT_STALLS          entry held by an occupied slot or a full calendar
 eoc_ovf   16      EOC_OVF              not counted here, 0 at the output
+seu_corr  1       SEU_CORR             a pulse, counted in erc_cfg (Upsets of the table)
 ========  ======  ===================  ==================================================
 
 Timing
@@ -376,6 +440,12 @@ handshake of ``i_ready``, and counts late frames and drops a cycle after
 the event, so no counter adder follows the compare. Synthesis has not been
 run again.
 
+They were also taken before the code of the BCID table (Upsets of the
+table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
+after the table RAM, ahead of the head RAM and late buffer inputs, and a
+check bit tree and a line merge between the BCID subtractor and the table
+write data. Its cost in cells and slack has not been measured.
+
 Verification
 ============
 
@@ -398,6 +468,8 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                crossings old, matrix resets, one crossing in matrix reset
                with late entries on both sides of its reach, three
                periphery resets in mid-traffic and two counter clears.
+               Seeds with upsets flip bits of the BCID table, its line
+               buffer and one copy of the BCR state after the random phase.
 sort_lists     Unbounded proof (make formal-sort_lists). Every calendar
                entry is in exactly one place: the list of a slot, the
                pending slot, the walk, the free list or the entries not yet
@@ -460,7 +532,26 @@ Seed      Settings                                    Result
 4         3,000 crossings, BCR gap 300, ready 85 %    pass
 11        0.5 entries per cycle, ready 57 %, which    pass
           overloads the output in the random phase
+21        8 RAM, 6 buffer and 9 BCR state upsets      pass
+22        5 RAM, 8 buffer and 6 BCR state upsets,     pass
+          ready 60 %
+23        3 RAM, 3 buffer and 12 BCR state upsets,    pass
+          BCR gap 40
 ========  ==========================================  ========
+
+The upset phase of seeds 21 to 23 follows the random phase, with no other
+traffic. Each RAM upset flips a random bit of a complete line, 21 to 24
+crossings old, in the register file model by a hierarchical deposit, and
+then sends an entry of every crossing of the line, two on the slot of the
+flipped bit. Each buffer upset flips a random bit of a buffered BCID or of
+its check bits, up to the slot last written, right after the write of slot
+1 or 2 of a line. Entries of that line's crossings are sent once the line
+and the same slot of the next line have been written. Each BCR state
+upset flips a random bit of the base, the count or the queue head in one
+copy, the copies in turn, while young random traffic and BCRs run. The
+copies must agree two cycles later. Every frame's BCID is checked against
+the model, and the ``seu_corr`` pulses of the phase must equal the entries
+sent for flipped lines plus the BCR state upsets.
 
 The RTL carries concurrent assertions of the same properties as the proofs:
 frames that are not late leave in crossing order, the entries taken less

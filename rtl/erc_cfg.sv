@@ -238,7 +238,7 @@ module erc_cfg
       seu_corr_r  <= '0;
       rdbk_drop_r <= '0;
     end else begin
-      seu_corr_r  <= count_next(seu_corr_r, cnt_clear_r, mismatch || i_trig_stat.seu_corr);
+      seu_corr_r  <= count_next(seu_corr_r, cnt_clear_r, mismatch || i_trig_stat.seu_corr || i_sort_stat.seu_corr);
       rdbk_drop_r <= count_next(rdbk_drop_r, cnt_clear_r, rdbk_drop);
     end
   end

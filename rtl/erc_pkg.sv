@@ -616,6 +616,7 @@ package erc_pkg;
     logic [31:0]           drop_age;
     logic [15:0]           eoc_ovf;
     logic [15:0]           stalls;
+    logic                  seu_corr;
   } sort_stat_t;
 
   // ---------------------------------------------------------------------------

@@ -71,6 +71,8 @@ module erc_sort
   logic              in_stalled_r;
   logic              in_done;
   logic [BCID_W-1:0] in_bcid;
+  logic              in_bcid_fixed;
+  logic              bcr_corr;
 
   assign load = i_rst_n && grant_any && (!in_valid_r || in_done);
 
@@ -106,14 +108,16 @@ module erc_sort
     .TABLE(TABLE),
     .LAG  (BCR_LAG)
   ) u_bcid (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_bx_stb  (i_bx_stb),
-    .i_bx_count(i_bx_count),
-    .i_bcr     (i_bcr),
-    .i_re      (1'b1),
-    .i_raddr   (load ? i_item[grant].bx[TW-1:0] : in_item_r.bx[TW-1:0]),
-    .o_bcid    (in_bcid)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_bx_stb    (i_bx_stb),
+    .i_bx_count  (i_bx_count),
+    .i_bcr       (i_bcr),
+    .i_re        (1'b1),
+    .i_raddr     (load ? i_item[grant].bx[TW-1:0] : in_item_r.bx[TW-1:0]),
+    .o_bcid      (in_bcid),
+    .o_bcid_fixed(in_bcid_fixed),
+    .o_corr      (bcr_corr)
   );
 
   // ---------------------------------------------------------------------------
@@ -323,6 +327,7 @@ module erc_sort
       stat_r.drop_age <= bump_by(stat_r.drop_age, i_cnt_clear, age_drops_r);
       stat_r.stalls   <= 16'(bump(32'(stat_r.stalls), i_cnt_clear, stall_new, 32'hFFFF));
       stat_r.eoc_ovf  <= '0;
+      stat_r.seu_corr <= bcr_corr || (in_bcid_fixed && (cal_go || late_go));
     end
   end
 

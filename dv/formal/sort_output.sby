@@ -12,7 +12,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SORT_OUTPUT -D SORT_SORTER -D SORT_SORTER_PROVED -D SORT_FRAMES -D SORT_FRAMES_PROVED -D SORT_RELEASE -D SORT_RELEASE_PROVED --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
+read_slang -D FORMAL -D SORT_OUTPUT -D SORT_SORTER -D SORT_SORTER_PROVED -D SORT_FRAMES -D SORT_FRAMES_PROVED -D SORT_RELEASE -D SORT_RELEASE_PROVED --top sort_order erc_pkg.sv erc_sort_pkg.sv erc_ram_1r1w.sv erc_tmr_reg.sv erc_sort_bcid.sv erc_sort_free.sv erc_sort_cal.sv erc_sort_group.sv erc_sort_flags.sv erc_sort_frame.sv erc_sort.sv sort_order.sv
 prep -top sort_order
 memory_map
 opt -fast
@@ -21,6 +21,7 @@ opt -fast
 ../../rtl/erc_pkg.sv
 ../../rtl/erc_sort_pkg.sv
 ../../rtl/erc_ram_1r1w.sv
+../../rtl/erc_tmr_reg.sv
 ../../rtl/erc_sort_bcid.sv
 ../../rtl/erc_sort_free.sv
 ../../rtl/erc_sort_cal.sv

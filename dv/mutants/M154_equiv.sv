@@ -97,10 +97,46 @@ module M154_equiv
     end
   end
 
+  // Slots of the line buffer written since the reset
+  logic [BCID_PER_LINE-2:0] buf_written_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buf_written_r <= '0;
+    end else if (u_orig.stage2_r) begin
+      for (int slot = 0; slot < BCID_PER_LINE - 1; slot++) begin
+        if (u_orig.write_slot == BCID_SLOT_W'(slot)) begin
+          buf_written_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < BCID_PER_LINE - 1; slot++) begin : g_slot
+    always_comb begin
+      if (!init_r) begin
+        assert (u_orig.slot_check_r[slot] == line_slot_check(BCID_SLOT_W'(slot), u_orig.slot_r[slot]));
+        assert (u_mut.slot_check_r[slot] == line_slot_check(BCID_SLOT_W'(slot), u_mut.slot_r[slot]));
+        if (buf_written_r[slot]) begin
+          assert (`SAME(slot_r[slot]) && `SAME(slot_check_r[slot]));
+        end
+      end
+    end
+  end
+
+  // A written crossing holds the same BCID in both tables, in a line that
+  // agrees with its code in both.
   for (genvar a = 0; a < TABLE; a++) begin : g_entry
+    localparam int LINE = a / BCID_PER_LINE;
+    localparam int SLOT = a % BCID_PER_LINE;
     always_comb begin
       if (!init_r && written_r[a]) begin
-        assert (`SAME(u_table.g_flops.mem_r[a]));
+        assert (`SAME(u_table.g_flops.mem_r[LINE][SLOT*BCID_W+:BCID_W]));
+        assert (line_syndrome(u_orig.u_table.g_flops.mem_r[LINE]) == '0);
+        assert (line_syndrome(u_mut.u_table.g_flops.mem_r[LINE]) == '0);
+        if (SLOT < BCID_PER_LINE - 1) begin
+          assert (buf_written_r[SLOT]);
+        end
       end
     end
   end

@@ -58,6 +58,9 @@ module tb_sort;
   int start_x = 1000;
   int rate = 3;
   int young_pml = 110;
+  int ram_upsets = 0;
+  int buf_upsets = 0;
+  int bcr_upsets = 0;
   bit verbose = 1'b0;
 
   function automatic int rnd(int n);
@@ -132,6 +135,7 @@ module tb_sort;
   int          bcid_unknown = 0;
   int          stale_drops = 0;
   int          stall_base = 0;
+  int          seu_seen = 0;
 
   // cycles in which drop_age was seen to step
   longint      drop_step_cyc[$];
@@ -311,6 +315,8 @@ module tb_sort;
     end else if (mat_rst) begin
       rst_accum = 1'b1;
     end
+
+    if (rst_n && stat.seu_corr) seu_seen++;
 
     if (!rst_n) begin
       check(in_ready == '0 && !out_valid, "transfer offered in reset");
@@ -590,6 +596,126 @@ module tb_sort;
   endfunction
 
   // ===========================================================================
+  // Upsets of the BCID table, its line buffer and the BCR state
+  // ===========================================================================
+  localparam int PER_LINE = BCID_PER_LINE;
+  localparam int LINES    = TABLE / PER_LINE;
+  localparam int LINE_W   = BCID_LINE_W;
+  localparam int BASE_LSB = 0;
+  localparam int CNT_LSB  = BX_W;
+  localparam int QUEUE_LSB = BX_W + 3;
+
+  function automatic void flip_ram(int line, int bit_index);
+    u_dut.u_bcid.u_table.g_macro.g_bank[0].g_slice[0].u_tile.mem_r[line][bit_index] =
+      !u_dut.u_bcid.u_table.g_macro.g_bank[0].g_slice[0].u_tile.mem_r[line][bit_index];
+  endfunction
+
+  function automatic void flip_buf(int slot, int bit_index);
+    if (bit_index < BCID_W) begin
+      u_dut.u_bcid.slot_r[slot][bit_index] = !u_dut.u_bcid.slot_r[slot][bit_index];
+    end else begin
+      u_dut.u_bcid.slot_check_r[slot][bit_index-BCID_W] =
+        !u_dut.u_bcid.slot_check_r[slot][bit_index-BCID_W];
+    end
+  endfunction
+
+  function automatic void flip_copy(int copy, int bit_index);
+    u_dut.u_bcid.u_bcr.copy_r[copy][bit_index] = !u_dut.u_bcid.u_bcr.copy_r[copy][bit_index];
+  endfunction
+
+  // Entries of every crossing of the line from x0, two on the slot of the
+  // flipped bit. Every one of them must be reported once.
+  function automatic int send_line(longint x0, int bit_index);
+    int n = 0;
+    for (int slot = 0; slot < PER_LINE; slot++) begin
+      int copies = (slot == bit_index / BCID_W) ? 2 : 1 + rnd(2);
+      for (int i = 0; i < copies; i++) begin
+        void'(push_entry(rnd(N_DC), x0 + slot, EXP_ONTIME));
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // RAM flips go to complete lines, and buffer flips to a slot of the line
+  // being filled, which the rest of its writes carry to the RAM. Only the
+  // entries sent for the flipped lines read them. BCR flips go to one copy
+  // in random traffic and must be reported once each.
+  task automatic phase_upset();
+    int seen0;
+    int expected = 0;
+    int n_ram = 0;
+    int n_buf = 0;
+    int n_bcr = 0;
+    int n_slot_hits = 0;
+    gen_on = 1'b0;
+    wait_xings(70);
+    seen0 = seu_seen;
+
+    for (int i = 0; i < ram_upsets; i++) begin
+      longint x0;
+      int     bit_index;
+      wait_strobe();
+      x0 = (xabs - 24) & ~longint'(PER_LINE - 1);
+      bit_index = rnd(LINE_W);
+      flip_ram(int'((x0 / PER_LINE) % LINES), bit_index);
+      if (bit_index < PER_LINE * BCID_W) n_slot_hits++;
+      expected += send_line(x0, bit_index);
+      n_ram++;
+      wait_xings(8);
+    end
+
+    for (int i = 0; i < buf_upsets; i++) begin
+      int     slot;
+      int     bit_index;
+      longint x0;
+      longint back;
+      do @(negedge clk);
+      while (!(u_dut.u_bcid.stage2_r && u_dut.u_bcid.write_bx2_r[1:0] inside {2'd1, 2'd2}));
+      slot = int'(u_dut.u_bcid.write_bx2_r[1:0]);
+      back = longint'(BX_W'(BX_W'(xabs) - u_dut.u_bcid.write_bx2_r));
+      x0   = xabs - back - slot;
+      @(negedge clk);
+      slot = rnd(slot + 1);
+      bit_index = rnd(BCID_W + BCID_CHECK_W);
+      flip_buf(slot, bit_index);
+      if (bit_index < BCID_W) n_slot_hits++;
+      // The line and the slot of the next line are written again first
+      wait_xings(14);
+      expected += send_line(x0, (bit_index < BCID_W) ? slot * BCID_W : PER_LINE * BCID_W);
+      n_buf++;
+      wait_xings(8);
+    end
+
+    wait_xings(70);
+    gen_old_pct = 0;
+    gen_on = 1'b1;
+    for (int i = 0; i < bcr_upsets; i++) begin
+      int r = rnd(4);
+      int bit_index;
+      wait_xings(3 + rnd(20));
+      repeat (rnd(PERIOD)) @(negedge clk);
+      if (r < 2) bit_index = BASE_LSB + rnd(BX_W);
+      else if (r == 2) bit_index = CNT_LSB + rnd(3);
+      else bit_index = QUEUE_LSB + rnd(BX_W);
+      flip_copy(i % 3, bit_index);
+      expected++;
+      n_bcr++;
+      repeat (2) @(negedge clk);
+      check(u_dut.u_bcid.u_bcr.copy_r[0] == u_dut.u_bcid.u_bcr.copy_r[1] &&
+            u_dut.u_bcid.u_bcr.copy_r[1] == u_dut.u_bcid.u_bcr.copy_r[2],
+            "BCR copies still differ two cycles after an upset");
+    end
+    drain("upset");
+
+    check(n_ram == ram_upsets && n_buf == buf_upsets && n_bcr == bcr_upsets, "upsets not all made");
+    check(seu_seen - seen0 == expected, $sformatf("%0d corrections reported, %0d expected",
+                                                 seu_seen - seen0, expected));
+    $display("[%0d] upset: %0d RAM, %0d buffer and %0d BCR flips, %0d on BCID bits, %0d corrections",
+             cyc, n_ram, n_buf, n_bcr, n_slot_hits, seu_seen - seen0);
+  endtask
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
   task automatic wait_xings(int n);
@@ -844,6 +970,9 @@ module tb_sort;
     void'($value$plusargs("start=%d", start_x));
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("young=%d", young_pml));
+    void'($value$plusargs("upset_ram=%d", ram_upsets));
+    void'($value$plusargs("upset_buf=%d", buf_upsets));
+    void'($value$plusargs("upset_bcr=%d", bcr_upsets));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
     xabs = start_x;
@@ -854,6 +983,7 @@ module tb_sort;
     wait_xings(20);
 
     phase_random();
+    if (ram_upsets + buf_upsets + bcr_upsets > 0) phase_upset();
     phase_clear();
     ready_pct = 100;
     phase_group();
