@@ -444,7 +444,20 @@ They were also taken before the code of the BCID table (Upsets of the
 table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
 after the table RAM, ahead of the head RAM and late buffer inputs, and a
 check bit tree and a line merge between the BCID subtractor and the table
-write data. Its cost in cells and slack has not been measured.
+write data. erc_sort_bcid was synthesized alone with the same flow,
+settings and constraints, before and after the change, and timed at WC. The
+results are listed below. The unit's output has the external delay of
+20 % of the period, and the path on from it through erc_sort has not been
+timed.
+
+=====================================  ==============  ==============
+Quantity                               Before          After
+=====================================  ==============  ==============
+Cells                                  605             2,526
+Area, the table macro included         366.1 um2       612.5 um2
+Setup slack, table RAM to o_bcid       1,678.7 ps      1,237.8 ps
+Setup slack, registers                 1,577.3 ps      1,577.3 ps
+=====================================  ==============  ==============
 
 Verification
 ============
@@ -552,6 +565,14 @@ copy, the copies in turn, while young random traffic and BCRs run. The
 copies must agree two cycles later. Every frame's BCID is checked against
 the model, and the ``seu_corr`` pulses of the phase must equal the entries
 sent for flipped lines plus the BCR state upsets.
+
+Four faults were each put into a copy of the tree and run with make
+unit-sort. A read that is not corrected failed seed 21 on frame BCIDs. A
+vote that passes the first copy failed seed 21 on the vote assertion of
+``erc_tmr_reg``, and again on frame BCIDs with that assertion removed. Line
+check bits that take the stale code of the slot being written failed seed
+1 on frame BCIDs. A report of every table read with a syndrome, instead of
+every entry handed on, failed seed 21 on the correction count.
 
 The RTL carries concurrent assertions of the same properties as the proofs:
 frames that are not late leave in crossing order, the entries taken less
