@@ -155,11 +155,13 @@ otherwise give the wrong BCID to every crossing up to the next BCR. In every
 cycle in which the copies are not all equal a correction is reported.
 
 The write pipeline (the two strobe stages and the two crossings they carry)
-is not triplicated. Each of its registers is loaded at a strobe or one cycle
-after it and used in the next cycle, so an upset can act only in that one
-cycle of every four or more, and it then writes one wrong BCID, which is
-not reported. An upset of the same bit in two copies of the BCR state in
-one cycle is not corrected either.
+and the registered read slot are not triplicated. An upset of one of them
+can write a wrong BCID, apply a waiting BCR at the wrong crossing or give
+one entry the BCID of another slot, with no report. The two crossings act
+only when an upset falls in the cycle between their load and their use, one
+cycle of every four or more, and the read slot only in the cycle an entry
+is handed on. An upset of the same bit in two copies of
+the BCR state in one cycle is not corrected either.
 
 Upsets of the table
 -------------------
@@ -197,7 +199,8 @@ calendar or the late buffer and the line it read had a syndrome other than
 zero, whichever slot the bad bit is in. An entry dropped at the input is not
 counted, and the repeated reads of a waiting entry count once. The RAM is
 not written back, so every entry of the line's four crossings counts once
-until the line is written again, TABLE crossings later. Two flipped bits in
+until the line is written again, which for a complete line is TABLE
+crossings later. Two flipped bits in
 one line are not corrected, and the BCID can then be wrong with no flag.
 
 The reports of the table and of the BCR state are ORed and set
