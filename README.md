@@ -63,10 +63,10 @@ erc_trig and erc_evb by erc_sort.
   held-lock report of every sync interval in which a command acted beside
   an invalid symbol, so that a slip and a slip back between two syncs are
   flagged as well.
-- Global registers and the BCID table walk held in three copies with a
-  majority vote that synthesis keeps apart, and the TRIG BCID table RAM and
-  its line buffer under a Hamming code that corrects one flipped bit of a
-  line, with a count of corrections.
+- Global registers, the BCID table walk and the STREAM BCR state held in
+  three copies with a majority vote that synthesis keeps apart, and the BCID
+  table RAM of each build under a Hamming code that corrects one flipped bit
+  of a line, with a count of corrections.
 - A periphery reset shorter than eight crossings is held to eight inside.
 - Per-column pixel configuration and readback.
 - Four 64b/66b lanes with the x^58 + x^39 + 1 scrambler and a 66-to-32
@@ -90,14 +90,14 @@ make -j$(nproc) ci
 
 `make ci` runs `lint test elab formal mutants coverage`, and
 `make lint test elab` is the quick subset. `bash .ci/run` installs what the
-tests need and runs the test command. In CI `make mutants` runs the rows
-M01 to M51 of the mutant table, and `make mutants MUTANT_SET=all` runs every
-row, which takes several hours on eight cores. `make synth`,
+tests need and runs the test command. `make mutants` runs every row of the
+mutant table beside its equivalence proofs and prints the counts, and
+`make mutants MUTANT_SET=ci` runs only the rows M01 to M51. `make synth`,
 `make synth-dcbus`, `make synth-periph`, `make synth-chip`, `make synth-sort`, `make pnr`,
 `make gate-trig`, `make gate-core`, `make gate-top`, `make targets`, `make slice-short`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
-each takes an hour or more on this machine. `make synth-region` and
-`make gate-cg` take about a minute but need the OpenROAD flow's libraries or
+each takes an hour or more on this machine. `make synth-region`,
+`make gate-cg` and `make gate-dff` take about a minute but need the OpenROAD flow's libraries or
 cell models, so they run outside CI as well, and so does `make pnr-synth`,
 the flow's synthesis of a layout block alone (5 to 12 minutes). Cases that
 fail on the design and stay in the suite are listed in `KNOWN_FAIL` of the
@@ -115,7 +115,7 @@ and 2.5 GB at most, on eight cores shared with other jobs.
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 15 unit testbenches (120 seeded runs, the core hit checks among them), 39 TRIG and 22 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
+| `make test` | 15 unit testbenches (126 seeded runs, the core hit checks among them), 39 TRIG and 25 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
 | `make formal` | 29 SymbiYosys tasks, none failed: 27 proved (24 unbounded proofs, seven of them on erc_sort with time order and entry count, the end-of-column marker order and overflow and the STREAM end-of-column FIFO overflow behind the foot credit by k-induction, and three cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
 | `make mutants` | CI runs the 47 live rows M01 to M51 of the 168-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 549 s on 8 cores shared with the rest of `make ci`. Over the whole table 146 rows are killed, 20 proved equivalent, 2 waived and none open, counted from runs of `scripts/mutants_run.sh` row by row, most of them on earlier trees, not from one `make mutants MUTANT_SET=all` (`doc/test_plan.rst`, known issues) |
 | `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
@@ -134,6 +134,7 @@ and 2.5 GB at most, on eight cores shared with other jobs.
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
 | `make gate-top` | Fails. The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box (153,047 cells) and the erc_core netlist in its four places, plays the case `nominal`: it prints the RTL run's PASS line (430 events, 7 readbacks), and every event, readback and block equals the RTL run's, but every event leaves the lanes on another crossing than in the RTL run (217 one crossing early, 198 one late, 15 two or three late), which the target compares, and the cause is not located (known issues). Verilator front end 45 min 24 s and 4.57 GB, C++ 2 min 59 s, simulation 289 s. From X in Icarus every control output of the top netlist is known after reset (2,000 clk_per cycles, 3 min 53 s build and 3.2 GB, 2 min 38 s run) |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
+| `make gate-dff` | A chain of each flip-flop cell of `dv/gate/cells_dff.v`, the asynchronous set and reset cell (`DFFASRHQNx1`) among them, releases one stage a clock edge in Verilator, and the platform's models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of that cell is run and reported without a verdict, because it releases a whole chain on one edge (known issues) |
 
 The synthesis figures below were taken before the copies of the global
 registers and of the BCID table walk were kept apart (known issues), and
@@ -497,9 +498,15 @@ with a CI run and several simulations, as the flow logs them.
   on read and counted in SEU_CORR (`+upset_ram` and `+upset_buf` seeds of
   `make unit-trig`). Two flipped bits of one line give a wrong BCID with no
   flag, and the RAM is not written back, so a flipped line is corrected and
-  counted at every read until it is written again. The BCR queue and base
-  of erc_sort_bcid in STREAM are single flops, and nothing places the three
-  copies apart in a layout.
+  counted at every read until it is written again. The STREAM BCID table
+  of erc_sort_bcid has the same line code (`+seed=21` to `23` of
+  `make unit-sort`), with its BCR queue, count and base in three copies.
+  Its write pipeline and registered read slot are single flops, so an upset
+  there in the wrong cycle gives a frame a wrong BCID with no report, and
+  after the table the BCID travels unprotected through the sorter. The
+  correction lengthens the STREAM table read by 441 ps (erc_sort_bcid alone,
+  WC, before placement). Nothing places the three copies of a register
+  apart in a layout.
 - Synthesis merged the three copies of every global register of erc_cfg
   into one until they were held in `erc_tmr_reg`, whose copies carry keep
   attributes, so the netlists of earlier trees had no upset protection of
