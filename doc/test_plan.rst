@@ -1725,10 +1725,9 @@ ran into the result column of the table. Runs of single rows side by side
 write the column under a lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree. The rows M01 to M173 are counted from one run
-of ``scripts/mutants_run.sh`` over the whole table on a tree with the RTL of
-this one, and M174 and M175 from their own run, which wrote the result column.
-The figures of the CI run are given in the README.
+the state of each on this tree, as ``make mutants`` gave them in the
+``bash .ci/run`` of this tree: 170 rows run in 2,733 s on a loaded machine,
+147 killed, 21 proved equivalent, 2 waived, none open and none failing.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
@@ -1922,9 +1921,9 @@ register to a write of all ones to every region instead, and its register
 rule is widened to match, a bounded run on TRIG cores finds the region
 registers and the core outputs apart at step 2.
 
-The whole table was run as one call of ``scripts/mutants_run.sh`` on six
-lanes, on a tree with the RTL of this one (rows M01 to M173, before M174 and
-M175 came back). It ran 168 rows in 2,030 s with a peak of 1.2 GB, while
+Before the Hamming code of the BCID tables, the whole table was run as one
+call of ``scripts/mutants_run.sh`` on six lanes (rows M01 to M173, before
+M174 and M175 came back). It ran 168 rows in 2,030 s with a peak of 1.2 GB, while
 four other jobs shared the machine, and the rows took 3.3 lane-hours in all.
 It printed 146 killed, 20 proved equivalent, 2 waived, none open and none
 failing, and every row was found on its own line. This run was made before

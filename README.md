@@ -117,8 +117,8 @@ and 2.5 GB at most, on eight cores shared with other jobs.
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
 | `make test` | 15 unit testbenches (126 seeded runs, the core hit checks among them), 39 TRIG and 25 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
 | `make formal` | 29 SymbiYosys tasks, none failed: 27 proved (24 unbounded proofs, seven of them on erc_sort with time order and entry count, the end-of-column marker order and overflow and the STREAM end-of-column FIFO overflow behind the foot credit by k-induction, and three cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | CI runs the 47 live rows M01 to M51 of the 168-row table: 42 killed and 5 survivors proved equivalent (M19, M23, M26, M40, M42), none waived or open, in 549 s on 8 cores shared with the rest of `make ci`. Over the whole table 146 rows are killed, 20 proved equivalent, 2 waived and none open, counted from runs of `scripts/mutants_run.sh` row by row, most of them on earlier trees, not from one `make mutants MUTANT_SET=all` (`doc/test_plan.rst`, known issues) |
-| `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 20 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
+| `make mutants` | Runs all 170 rows of the mutant table beside `make mutant-equiv`: 147 killed, 21 survivors proved equivalent, 2 waived (M55 and M133), none open and none failing, in 2,733 s on 8 cores shared with the rest of `make ci` and with a layout, a gate-level build and a synthesis (`bash .ci/run` on this tree). The rows M174 and M175 bring back the faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now do the job (`doc/test_plan.rst`) |
+| `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 21 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M174 by k-induction on erc_trig_bcid with the target of the design in three copies beside the walk, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
 | `make coverage` | 99.5 % of lines (1,288 of 1,294) and 98.4 % of branches (1,081 of 1,099) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds is at or above the goal of 90 % of lines and branches. The checker arms of four assertions in erc_core and erc_pool and the overflow count arm of the STREAM end-of-column FIFO, which `formal-eoc_fifo_credit` proves unreachable, are excluded, each with its reason. The unit part took 743 s, the TRIG top-level part 407 s and the STREAM part 400 s |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
@@ -515,20 +515,14 @@ with a CI run and several simulations, as the flow logs them.
   walk copies and were not taken again. The flow's synthesis of the reduced
   erc_trig grew from 25,622 to 26,821 cells with the walk copies
   (`make pnr-synth`).
-- Of the 168 live mutant rows, CI runs the 47 of M01 to M51. The whole table
-  (`make mutants MUTANT_SET=all`) has never been run as one job, because it
-  takes about ten lane-hours. The rows outside the CI set keep the results
-  of `MUTANT_RECORD=1 scripts/mutants_run.sh` runs on earlier trees, one or
-  a few rows per run, and of earlier runs whose results were not recorded
-  (M80 and M168). Since those runs the command decoder, erc_cfg, the BCID
-  table walk, erc_trig and the tops have changed. Rows on their lines were
-  pointed at the moved lines and not run again, except M07, M18, M107 and
-  M108, whose lines moved into the triplicated register wrapper or were
-  rewritten and which were run again and killed. M109, proved equivalent on
-  an earlier tree, left the table because its line is gone. M69 counts as
-  killed by `top-reset_bx`, the test its row names since it survived
-  `top-nominal`, and M104 by the `unit-trig` seeds with skewed column
-  reports, which were added for it.
+- The mutant table has changed since its draws. Eight replacement rows
+  (M44 to M51) were drawn when eight rows first left it, and five of those
+  came back on their moved lines. Eleven rows are rewritten on the text of
+  a line that moved (`dv/mutants/moved.tsv`). M174 and M175 bring back the
+  faults of M109 and M34. M22 and M25 stay out, because the pending BCR
+  queue replaced the logic they mutated and no result of theirs was
+  recorded, and M27 does not build. `make mutants` makes CI about 45
+  minutes longer on a loaded machine.
 - M104 is killed only by the `unit-trig` seeds 61 and 62, whose column
   reports are delayed by 0 to 9 cycles. With reports at the crossing strobe,
   as in every other seed, the first sweep after an aborted tag should start
