@@ -188,15 +188,15 @@ Core column, hold   -2.3 ps (clk_per, decision history     ``make synth``
 Core alone          setup +23,146 ps and hold +48.9 ps     ``make synth``
                     in clk_bx
 Core                42,621 cells                           ``make synth``
-Core column         2,263,193 cells and 323,922 um2,       ``make synth``
+Core column         2,268,396 cells and 324,665 um2,       ``make synth``
                     erc_top at one column of 48 cores
 DC bus chain        +1,553 ps (TRIG) and +1,292 ps         ``make synth-dcbus``
                     (STREAM) at WC over 48 core rows,
                     on M7 with BUFx12f every 200 um
 TRIG periphery      1,681,932 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=trig``
                     +347.6 ps, hold -2.3 ps
-STREAM periphery    1,198,453 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=stream``
-                    +690.7 ps, hold -2.3 ps
+STREAM periphery    1,196,200 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=stream``
+                    +738.1 ps, hold -2.3 ps
 Full TRIG chip      108,044,232 cells and 15,506,938 um2,  ``make synth-chip``
                     counted from the core column and the
                     periphery
