@@ -193,11 +193,11 @@ Core column         2,268,396 cells and 324,665 um2,       ``make synth``
 DC bus chain        +1,553 ps (TRIG) and +1,292 ps         ``make synth-dcbus``
                     (STREAM) at WC over 48 core rows,
                     on M7 with BUFx12f every 200 um
-TRIG periphery      1,681,932 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=trig``
+TRIG periphery      1,686,384 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=trig``
                     +347.6 ps, hold -2.3 ps
 STREAM periphery    1,196,200 cells at N_DC = 200, setup   ``make synth-periph BUILD_KIND=stream``
                     +738.1 ps, hold -2.3 ps
-Full TRIG chip      108,044,232 cells and 15,506,938 um2,  ``make synth-chip``
+Full TRIG chip      108,048,684 cells and 15,507,554 um2,  ``make synth-chip``
                     counted from the core column and the
                     periphery
 erc_sort alone      59,602 cells at N_DC = 200, setup      ``make synth-sort``
