@@ -176,15 +176,15 @@ Synthesis
 
 The synthesis figures are listed below. All are before placement, with
 ideal clocks, setup at the slow corner (WC) and hold at the fast corner
-(BC), at clk_per 2.5 ns and clk_bx 25 ns. They were taken before the VERSION
-register was added to erc_cfg and before the copies of the global registers
-and the BCID table walk were kept apart, and the STREAM periphery row comes
-from the earlier tree before the periphery reset tree and the sweep copies.
+(BC), at clk_per 2.5 ns and clk_bx 25 ns. They were taken on this tree,
+except the STREAM periphery row, which comes from the tree just before the
+line code of the STREAM BCID table, and the DC bus chain row, which was not
+taken again.
 
 ==================  =====================================  =======================================
 Item                Figure                                 Make target
 ==================  =====================================  =======================================
-Core column, setup  +1,295 ps within clk_per               ``make synth``
+Core column, setup  +1,294.6 ps within clk_per             ``make synth``
 Core column, hold   -2.3 ps (clk_per, decision history     ``make synth``
                     write enable), +30.8 ps (clk_bx)
 Core alone          setup +23,146 ps and hold +48.9 ps     ``make synth``
@@ -202,12 +202,13 @@ STREAM periphery    1,196,200 cells at N_DC = 200, setup   ``make synth-periph B
 Full TRIG chip      108,048,684 cells and 15,507,554 um2,  ``make synth-chip``
                     counted from the core column and the
                     periphery
-erc_sort alone      59,602 cells at N_DC = 200, setup      ``make synth-sort``
-                    +584 ps at o_ready, hold -2.3 ps
+erc_sort alone      61,239 cells at N_DC = 200, setup      ``make synth-sort``
+                    +606.2 ps at o_ready, hold -1.7 ps
 ==================  =====================================  =======================================
 
-Each hold slack of -2.3 ps is a macro write enable driven straight from a
-flop, which is left to the hold repair of the layout flow.
+Each negative hold slack is a register-file write enable or read address
+driven straight from a flop, which is left to the hold repair of the layout
+flow.
 
 Layout
 ------
@@ -314,12 +315,14 @@ Synthesis and timing
 - Inside a unit one leaf reset flop drives every reset gate of the unit.
 - Two macro write enables fail hold by 2.3 ps before placement and are left
   to hold repair, which met hold in the routed erc_trig.
-- The synthesis figures of the periphery and the column predate the kept
-  copies of the global registers and the BCID walk, which synthesis had
-  merged into one before.
+- The STREAM periphery figures come from the tree just before the line
+  code of the STREAM BCID table, and the DC bus chain figures were not taken
+  again on this tree.
 - The hold flop of the periphery reset stretch drives the asynchronous
-  clears of the reset tree, a path that no SDC names and no synthesis has
-  timed.
+  clears of the reset tree, a path that no SDC names. Synthesis times it as
+  a clock crossing, and it passes.
+- The summary lines of ``syn/report.tcl`` for the worst path from all
+  inputs and for clk_bx hold print the first path group, not the worst.
 - The DC bus chain meets the crossing only with the wiring it requires of
   the chip integration (M7, BUFx12f every 200 um), which no routed column
   has confirmed, and misses it on M5.

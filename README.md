@@ -137,10 +137,11 @@ shared with a layout, a gate-level build and a synthesis.
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 | `make gate-dff` | A chain of each flip-flop cell of `dv/gate/cells_dff.v`, the asynchronous set and reset cell (`DFFASRHQNx1`) among them, releases one stage a clock edge in Verilator, and the platform's models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of that cell is run and reported without a verdict, because it releases a whole chain on one edge (known issues) |
 
-The synthesis figures below were taken before the copies of the global
-registers and of the BCID table walk were kept apart (known issues), and
-the STREAM periphery rows come from the tree before the periphery reset
-tree and the sweep copies. All are before placement,
+The synthesis figures below were taken on this tree with the copies of the
+global registers and the BCID table walk kept apart, except the STREAM
+periphery rows, which come from the tree just before the line code of the
+STREAM BCID table, and the DC bus chain and region rows, which were not
+taken again. All are before placement,
 with ideal clocks and data pins only, setup at the slow corner (WC) and hold
 at the fast corner (BC), at clk_per 2.5 ns and clk_bx 25 ns. `make synth`
 (SYNTH_CCOL=1, SYNTH_CROW=48) times erc_core alone and the rest of the column
@@ -149,11 +150,11 @@ in memory. Run times were taken while the machine ran several other jobs.
 
 | Item | Figure | Target, run time, peak memory |
 |---|---|---|
-| Worst setup slack within clk_per, core column | +1,295 ps (the encoder's packer) | `make synth`, 25 min, 1.3 GB in synthesis and 0.8 GB in timing |
+| Worst setup slack within clk_per, core column | +1,294.6 ps (the encoder's packer) | `make synth`, 22.6 min, 1.3 GB in synthesis and 0.85 GB in timing |
 | Worst hold slack, core column | -2.3 ps at BC (clk_per, decision history macro write enable straight from a flop, left to hold repair in layout), +30.8 ps (clk_bx) | `make synth` |
 | Core alone, clk_bx | setup +23,146 ps at WC, hold +48.9 ps at BC (the slice count sum into `o_st`) | `make synth` |
 | clk_per to clk_bx paths, core column | 270, each from one flop to one flop: 74 with no cell between, 178 with only the capture flop's reset gate, 18 through the load mux of the matrix timestamp, worst slack +2,330 ps | `make synth` |
-| clk_bx to clk_per paths, core column | 506, each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,306 ps. The matrix reset crossing has +2,339 ps | `make synth` |
+| clk_bx to clk_per paths, core column | 538. 506 of them each from one flop into one flop: 301 with no cell between, the rest through a buffer or the capture flop's own enable and reset gates, worst slack +2,305.5 ps. The matrix reset crossing has +2,339.4 ps. The other 32 run from the hold flop of the periphery reset stretch into the asynchronous clears of the clk_per reset tree: recovery +2,154.6 ps at WC and removal +72.9 ps at BC | `make synth` |
 | DC bus chain, TRIG column of 48 core rows, the required wiring (M7, BUFx12f every 200 um) | slack +1,553 ps at WC against 25 ns: 23,439 ps from `bcast_r` into core row 0, its request up the request line, the take of row 47 and down the bus to the foot, 48 hops up at 226 ps and 48 down at 259 ps a hop, the worst hop 740 ps (the core's arc from `i_bcast` to `o_req` and the take of the slice). The grant of row 47 has +13,381 ps and the broadcast to row 47 +12,615 ps | `make synth-dcbus`, 114 s with every netlist already made, of which 43 s and 0.85 GB for the timing |
 | DC bus chain, STREAM column of 48 core rows, the required wiring | slack +1,292 ps (23,699 ps): from `bcast_r` into core row 0, its request up the request lines, the take of row 47 and down the bus to the foot, 48 hops up at 229 ps and 48 down at 261 ps a hop, the worst hops 708 ps up and 533 ps down. The grant of row 0, after the top of the request lines has come back down, has +4,702 ps and the broadcast to row 47 +12,842 ps | `make synth-dcbus DCBUS_BUILD=stream`, 6.0 min and 1.15 GB with the STREAM core (1.7 min), slice and column (3.6 min, 0.34 GB) synthesized side by side, of which 78 s and 1.1 GB for the timing |
 | DC bus chain, TRIG, M5 wires, BUFx12f every 200 um (does not meet the requirement) | slack -5,700 ps (30,690 ps), 295 ps a hop up and 341 ps down | `make synth-dcbus DCBUS_LAYER=M5`, FAIL on negative slack, 141 s with every netlist already made, of which 61 s and 0.85 GB for the timing |
@@ -164,18 +165,18 @@ in memory. Run times were taken while the machine ran several other jobs.
 | Core | 42,621 cells | `make synth` |
 | DC bus slice | 245 cells | `make synth` |
 | End-of-column buffer | 6,028 cells | `make synth` |
-| Trigger table | 42,489 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files | `make synth` |
-| Column of 48 cores with the periphery | 2,263,193 cells, 323,922 um2 | `make synth` |
-| STREAM periphery at N_DC = 200, matrix a black box | 1,198,453 cells, 173,990 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 112,773 and erc_sort 68,551 | `make synth-periph BUILD_KIND=stream`, 84 min in all with timing, 4.2 GB peak in timing |
-| STREAM setup within clk_per | +690.7 ps from every flop, the reset tree included (formerly -1,093 ps on the single reset net). The worst path runs from the encoder into the read data flops of an end-of-column FIFO | `make synth-periph BUILD_KIND=stream` |
+| Trigger table | 46,058 cells, with the event queue, the BCID table and the decision history on three 128 x 64 register files, of which the BCID table with its walk copies and line code is 4,108 | `make synth` |
+| Column of 48 cores with the periphery | 2,268,396 cells, 324,665 um2 | `make synth` |
+| STREAM periphery at N_DC = 200, matrix a black box | 1,196,200 cells, 173,898 um2, of which the 200 end-of-column FIFOs are 965,200 cells, erc_guard 112,142 and erc_sort 64,765 | `make synth-periph BUILD_KIND=stream`, 40.5 min in all with timing, 1.6 GB in synthesis and 4.2 GB in timing |
+| STREAM setup within clk_per | +738.1 ps from every flop, the reset tree included (formerly -1,093 ps on the single reset net). The worst path runs from the encoder's length register to the round-robin pointer of erc_sort, and the read data of an end-of-column FIFO follows at +752.1 ps | `make synth-periph BUILD_KIND=stream` |
 | STREAM hold at BC | -2.3 ps (clk_per, BCID table macro write enable of erc_sort straight from a flop, as in TRIG left to the flow's hold repair), +30.8 ps (clk_bx, reset synchronizer) | `make synth-periph BUILD_KIND=stream` |
-| STREAM crossings | clk_per to clk_bx 147 paths, 131 through one cell and 16 through more, worst +2,321.8 ps. clk_bx to clk_per 15 paths, each into one flop, 11 through one cell and 4 through more, worst +2,305.7 ps | `make synth-periph BUILD_KIND=stream` |
-| TRIG periphery at N_DC = 200, matrix a black box | 1,681,932 cells, 244,988 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,968, erc_guard 111,694 and erc_trig 45,521 | `make synth-periph BUILD_KIND=trig`, 66 min in synthesis, 1.5 GB; timing 20 min, 5.9 GB |
+| STREAM crossings | clk_per to clk_bx 147 paths, 131 through one cell and 16 through more, worst +2,321.8 ps. clk_bx to clk_per 294 paths: 15 into one flop each, worst +2,305.7 ps, and 279 from the hold flop of the reset stretch into the clears of the reset tree, recovery +1,157.6 ps at WC and removal +402.3 ps at BC | `make synth-periph BUILD_KIND=stream` |
+| TRIG periphery at N_DC = 200, matrix a black box | 1,686,384 cells, 245,604 um2, of which the 200 end-of-column buffers are 1,205,600 cells, the merge tree 258,968, erc_guard 110,876 and erc_trig 48,788 | `make synth-periph BUILD_KIND=trig`, 30.0 min in synthesis, 1.6 GB; timing 9.2 min, 5.9 GB |
 | TRIG setup within clk_per | +347.6 ps from every flop, the reset tree included. The worst path runs from a configuration register of erc_cfg into the buffer flops of all 200 end-of-column buffers. The reset tree (formerly -4,676 ps) and the sweep start (formerly -205 ps) are no longer among the worst ten endpoints and are not reported on their own | `make synth-periph BUILD_KIND=trig` |
 | TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable of erc_trig, driven straight from the `o_xflags` flop of erc_guard, as in the core column), +30.8 ps (clk_bx, reset synchronizer). The figure is before placement and is left to the flow's hold repair | `make synth-periph BUILD_KIND=trig` |
-| TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through more than one cell, worst +2,321.8 ps. clk_bx to clk_per 15 paths, each into one flop, 11 through one cell and 4 through more, worst +2,305.7 ps | `make synth-periph BUILD_KIND=trig` |
-| Full TRIG chip | 108,044,232 cells, 15,506,938 um2: the matrix as 50 times one core column (106,362,300 cells, 15,261,950 um2) and the TRIG periphery with its reset tree (1,681,932 cells, 244,988 um2). Before the region reductions it was 119,769,631 cells and 16,538,558 um2 | `make synth-chip`, from the cell counts of the `make synth` and `make synth-periph BUILD_KIND=trig` runs above |
-| erc_sort alone at N_DC = 200 | 59,602 cells, 10,002 um2. Setup +1,006 ps between flops and +584 ps at `o_ready` (the round-robin pick), hold -2.3 ps at BC (the BCID table macro write enable) | `make synth-sort`, 17 min in synthesis, 0.65 GB |
+| TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through more than one cell, worst +2,321.8 ps. clk_bx to clk_per 291 paths: 15 into one flop each, worst +2,305.7 ps, and 276 from the hold flop of the reset stretch into the clears of the reset tree, recovery +1,167.5 ps at WC and removal +399.5 ps at BC | `make synth-periph BUILD_KIND=trig` |
+| Full TRIG chip | 108,048,684 cells, 15,507,554 um2: the matrix as 50 times one core column (106,362,300 cells, 15,261,950 um2) and the TRIG periphery with its reset tree (1,686,384 cells, 245,604 um2). Before the region reductions it was 119,769,631 cells and 16,538,558 um2 | `make synth-chip`, from the cell counts of the `make synth` and `make synth-periph BUILD_KIND=trig` runs above |
+| erc_sort alone at N_DC = 200 | 61,239 cells, 10,178 um2, with the line code of the BCID table. Setup +1,246.6 ps between flops, +947.0 ps from `i_valid` into the read address of the BCID table and +606.2 ps at `o_ready` (the round-robin pick), hold -1.7 ps at BC (the read address of the free-list register file straight from a flop, left to the flow's hold repair) | `make synth-sort`, 18.3 min, 0.65 GB |
 
 ### Layout
 
@@ -362,9 +363,14 @@ with a CI run and several simulations, as the flow logs them.
   for a routed layout was that of unannotated wires. No figure of that
   version was published.
 - The SDC of the layout runs covers erc_trig and erc_core, which do not
-  hold the periphery reset stretch. Its hold flop in clk_bx now drives the
-  asynchronous clears of the reset tree, a path that the synthesis SDC does
-  not name and no synthesis has timed since.
+  hold the periphery reset stretch. Its hold flop in clk_bx drives the
+  asynchronous clears of the reset tree, a path that no SDC names. The
+  synthesis runs time it as a clock crossing with recovery and removal
+  checks, and it passes (+1,157.6 ps and +399.5 ps at the full-width
+  periphery). The summary lines of `syn/report.tcl` that give the worst
+  path "from all" and the clk_bx hold print the first path group, which is
+  this asynchronous group, and not the worst path. The figures in this
+  README were read from the per-group reports of the timing files.
 - `make gate-core` simulates the core netlist's flip-flops with the
   nonblocking models of `dv/gate/cells_dff.v` instead of the platform's UDP
   models. With the UDP models every seed failed in Verilator at cycle 11,
@@ -511,9 +517,10 @@ with a CI run and several simulations, as the flow logs them.
 - Synthesis merged the three copies of every global register of erc_cfg
   into one until they were held in `erc_tmr_reg`, whose copies carry keep
   attributes, so the netlists of earlier trees had no upset protection of
-  the configuration. The periphery and column figures of `make synth`,
-  `make synth-periph` and `make synth-chip` predate the kept copies and the
-  walk copies and were not taken again. The flow's synthesis of the reduced
+  the configuration. The figures of `make synth`, `make synth-periph` and
+  `make synth-chip` were taken again with the kept copies, the STREAM
+  periphery on the tree just before the line code of the STREAM BCID table
+  (which `make synth-sort` holds). The flow's synthesis of the reduced
   erc_trig grew from 25,622 to 26,821 cells with the walk copies
   (`make pnr-synth`).
 - erc_pkg is the one file below 90 % of lines in `make coverage` (14 of
