@@ -131,9 +131,9 @@ shared with a layout, a gate-level build and a synthesis.
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs: every net routed, no router violation, setup +908.9 ps at WC and hold +18.5 ps at BC, 38 min and 9.5 GB. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
-| `make gate-trig` | The erc_trig netlist of this tree (45,018 cells at 64 tags on 6 DCs, 9,985 at 4 tags on 3) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,663 to 138,891 checks, compared by hand), and from X in Icarus every control output is known after reset. 5 min 17 s for the target with its synthesis and builds, 0.83 GB. The `+upset` lines need RTL signal names and are left out. On the tree before the triplicated walk and the held-lock report, the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
+| `make gate-trig` | The erc_trig netlist of this tree (with the line code of the BCID table) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
-| `make gate-top` | Fails. The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box (153,047 cells) and the erc_core netlist in its four places, plays the case `nominal`: it prints the RTL run's PASS line (430 events, 7 readbacks), and every event, readback and block equals the RTL run's, but every event leaves the lanes on another crossing than in the RTL run (217 one crossing early, 198 one late, 15 two or three late), which the target compares, and the cause is not located (known issues). Verilator front end 45 min 24 s and 4.57 GB, C++ 2 min 59 s, simulation 289 s. From X in Icarus every control output of the top netlist is known after reset (2,000 clk_per cycles, 3 min 53 s build and 3.2 GB, 2 min 38 s run) |
+| `make gate-top` | Fails. The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal`: it prints the RTL run's PASS line (430 events, 7 readbacks), and every event, readback and block equals the RTL run's, but 415 events leave the lanes on another crossing (215 one later, 180 one earlier, 20 two earlier), which the target compares (known issues). 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB. On the tree before the reset stretch, the model of the asynchronous set and reset flip-flop in `dv/gate/cells_dff.v` made the same case pass with every lane word equal to the RTL run's (`doc/test_plan.rst`). From X in Icarus every control output of the top netlist of that earlier tree is known after reset |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 | `make gate-dff` | A chain of each flip-flop cell of `dv/gate/cells_dff.v`, the asynchronous set and reset cell (`DFFASRHQNx1`) among them, releases one stage a clock edge in Verilator, and the platform's models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of that cell is run and reported without a verdict, because it releases a whole chain on one edge (known issues) |
 
@@ -392,16 +392,18 @@ with a CI run and several simulations, as the flow logs them.
   testbench, so a netlist run need not see the stimulus of the RTL run of
   the same seed. The double-column runs print the RTL runs' counts of
   checks, words, markers and sweeps, but their stimulus was not compared.
-- `make gate-top` fails. On the erc_top netlist at the size of the
-  top-level tests, the case `nominal` receives every event, readback and
-  block of the RTL run, but every event leaves the lanes on another crossing
-  (217 one crossing early, 198 one late, 15 two or three late), and the
-  longest latency grows from 0.700 to 0.725 us. An RTL run with another
-  simulator seed gives the RTL times exactly, so the start state is not the
-  cause. The cause is not located, and the clock gate and latch cell models
-  at edges where clk_per and clk_bx coincide have not been ruled out. The
-  netlist of the top has not been laid out, and no STREAM netlist has run a
-  top-level case.
+- `make gate-top` fails on this tree. On the erc_top netlist at the size
+  of the top-level tests, the case `nominal` receives every event, readback
+  and block of the RTL run, but 415 of 430 events leave the lanes one or two
+  crossings off, the first one crossing early. On the tree before the
+  periphery reset stretch, the same mismatch came from the platform's model
+  of `DFFASRHQNx1`, which Verilator releases a whole reset chain through at
+  one edge, and the nonblocking model in `dv/gate/cells_dff.v` made the
+  netlist equal to the RTL on every lane word. This tree adds the reset
+  stretch, whose flops take the reset pin with no synchronizer while the
+  testbench drives that pin at a clk_per edge. The first differing crossing
+  and the cell are not located, so a design fault is not ruled out. No
+  STREAM netlist has run a top-level case.
 - Every testbench holds the power-up periphery reset for four edges, shorter
   than the eight that the interface document requires, because the reset
   stretch starts from an unknown state. The runs pass with the simulators'
