@@ -1028,24 +1028,31 @@ gate-core: $(GATE_DIR)/core/sim $(GATE_DIR)/core/reset_x.vvp
 	$(call gate_runs,core)
 	$(call gate_reset_x,core)
 
-# The case nominal on the netlist against the model's expected files, as
-# top-nominal plays it on the RTL. The netlist run must print the PASS line
+# The case nominal on the netlist against the model's expected files, and
+# on the RTL from the same files. The netlist run must print the PASS line
 # of the RTL run, and receive the same events, readbacks and blocks at the
-# same crossings.
-GATE_TOP_GOT := got_events got_ctrl got_blocks got_times
+# same crossings. Both runs hold the power-up reset for the eight edges the
+# interface asks for, because with the four of the other cases the reset
+# stretch ends at an edge set by its start state, which moves every event.
+GATE_TOP_GOT   := got_events got_ctrl got_blocks got_times
+GATE_TOP_EDGES := 8
 
-gate-top: top-nominal $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
-	@mkdir -p $(GATE_DIR)/top/nominal
-	$(PYTHON) dv/model/gen.py --case dv/tests/cases/nominal.yaml --out $(GATE_DIR)/top/nominal \
-	  > $(GATE_DIR)/top/nominal/gen.log
+gate-top: $(BUILD)/top/sim $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
+	@for dir in nominal rtl/nominal; do \
+	  mkdir -p $(GATE_DIR)/top/$$dir; \
+	  $(PYTHON) dv/model/gen.py --case dv/tests/cases/nominal.yaml --reset-edges $(GATE_TOP_EDGES) \
+	    --out $(GATE_DIR)/top/$$dir > $(GATE_DIR)/top/$$dir/gen.log || { echo "FAIL gate-top: model"; exit 1; }; \
+	done
+	@$(BUILD)/top/sim $(RUNFLAGS) $(call top_args,$(GATE_DIR)/top/rtl/nominal) > $(GATE_DIR)/top/rtl/nominal/run.log 2>&1; \
+	  grep -q "^PASS top" $(GATE_DIR)/top/rtl/nominal/run.log || { tail -5 $(GATE_DIR)/top/rtl/nominal/run.log; echo "FAIL gate-top: RTL run"; exit 1; }
 	@/usr/bin/time -f "%e %M %x" -o $(GATE_DIR)/top/nominal/run.time $(GATE_DIR)/top/sim $(RUNFLAGS) \
 	  $(call top_args,$(GATE_DIR)/top/nominal) < /dev/null > $(GATE_DIR)/top/nominal/run.log 2>&1; \
 	  read -r wall peak status < <(tail -1 $(GATE_DIR)/top/nominal/run.time 2>/dev/null) || true; \
-	  gate=$$(grep "^PASS top" $(GATE_DIR)/top/nominal/run.log); rtl=$$(grep "^PASS top" $(BUILD)/top/nominal/run.log); \
+	  gate=$$(grep "^PASS top" $(GATE_DIR)/top/nominal/run.log); rtl=$$(grep "^PASS top" $(GATE_DIR)/top/rtl/nominal/run.log); \
 	  echo "[gate-top] nominal: $${gate:-no PASS line} ($$wall s, $$((peak / 1024)) MB, status $$status)"; \
 	  echo "[gate-top] RTL run: $${rtl:-no PASS line}"; \
 	  same=1; for name in $(GATE_TOP_GOT); do \
-	    cmp -s $(GATE_DIR)/top/nominal/$$name.txt $(BUILD)/top/nominal/$$name.txt \
+	    cmp -s $(GATE_DIR)/top/nominal/$$name.txt $(GATE_DIR)/top/rtl/nominal/$$name.txt \
 	      || { echo "[gate-top] $$name.txt differs from the RTL run"; same=0; }; \
 	  done; \
 	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ] && [ $$same = 1 ]; then echo "PASS gate-top nominal"; \

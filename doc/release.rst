@@ -245,10 +245,13 @@ erc_trig, unit-trig     every line of the seeds file but the upset runs  ``make 
 erc_trig, reset from X  every control output known after reset           ``make gate-trig``
 erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts      ``make gate-core``
 erc_core, reset from X  every control output known after reset           ``make gate-core``
-erc_top, top-level      fails, every event of ``nominal`` is received,   ``make gate-top``
-case nominal            but each leaves the lanes on another crossing
-                        than in the RTL run
-erc_top, reset from X   every control output known after reset           ``make gate-top``
+erc_top, top-level      fails on this tree, every event of ``nominal``   ``make gate-top``
+case nominal            is received, but 415 of 430 leave the lanes one
+                        or two crossings off. On the tree before the
+                        reset stretch it passed once the asynchronous
+                        set and reset flip-flop had its own model
+erc_top, reset from X   every control output known after reset, on the   ``make gate-top``
+                        tree before the reset stretch
 ======================  ===============================================  ==================
 
 Every netlist run simulates the flip-flops with nonblocking models.
@@ -271,15 +274,17 @@ Coverage goal           held           99.0 % of lines and 98.1 % of branches, a
 Mutant survivors        held           of the 170 rows, all run in CI, 147 are
                                        killed, 21 proved equivalent and 2 waived,
                                        none open
-Full-size synthesis     not held       ``make synth`` runs one core column and times the
+Full-size synthesis     in parts       ``make synth`` runs one core column and times the
                                        core apart, and ``make synth-chip`` counts the
                                        full chip from parts
 ``make pnr`` passes     not held       erc_trig passes at its reduced size, and erc_core
                                        has not been routed to the end
-Netlist top-level test  not held       the erc_top netlist gives every event of the case
-                                       ``nominal``, but each leaves the lanes on another
-                                       crossing than in the RTL run
-Netlist reset from X    held           erc_trig, erc_core and erc_top
+Netlist top-level test  not held       the erc_top netlist of this tree gives every
+                                       event of the case ``nominal``, but 415 of 430
+                                       leave the lanes one or two crossings off, and
+                                       the cause is not located
+Netlist reset from X    held           erc_trig and erc_core on this tree, erc_top on
+                                       the tree before the reset stretch
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
 No corruption or hang   not held       the netlist timing difference is not located, and
@@ -339,9 +344,11 @@ Layout and netlists
   only. The detailed routing of erc_core did not finish in four starts, the
   last killed for memory in its first iteration with 11,417 violations at
   80 %.
-- The erc_top netlist runs the case ``nominal`` with the events, readbacks
-  and blocks of the RTL run, but every event leaves the lanes on another
-  crossing, and the cause is not located.
+- The erc_top netlist of this tree runs the case ``nominal`` with the
+  events, readbacks and blocks of the RTL run, but 415 of 430 events leave
+  the lanes one or two crossings off, and the cause is not located. On the
+  tree before the reset stretch the difference came from the simulation
+  model of the asynchronous set and reset flip-flop.
 - The netlists pass their tests only with nonblocking models of the
   flip-flops in Verilator.
 - Every testbench holds the power-up periphery reset for four edges, shorter

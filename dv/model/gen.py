@@ -2468,11 +2468,16 @@ def generate(case, out):
 
 
 def main(argv=None):
+    global RESET_EDGES
     parser = argparse.ArgumentParser(description="Write stim.txt, events.txt and ctrl.txt for one case")
     parser.add_argument("--case", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--reset-edges", type=int,
+                        help=f"edges of the initial reset of both domains (default {RESET_EDGES})")
     args = parser.parse_args(argv)
+    if args.reset_edges is not None:
+        RESET_EDGES = args.reset_edges
     with open(args.case) as f:
         case = yaml.safe_load(f)
     if args.seed is not None:
