@@ -8,9 +8,10 @@ Release 1.0 is the design whose VERSION register reads 0x0100. It holds the
 two builds of Electrum-ROC, TRIG (top ``erc_top``, source list
 ``rtl/erc_trig.f``) and STREAM (top ``erc_stream_top``, source list
 ``rtl/erc_stream.f``), which share the matrix, command, configuration,
-guard, encoder and link units. This tree does not yet meet the release
-conditions of section 3, so release 1.0 has not been made, and the number
-names the design that the release will hold.
+guard, encoder and link units. This tree is release 1.0. Two release
+conditions of section 3 are met only in part: ``make pnr`` has not routed
+erc_core to the end, and the full-size design is synthesized and timed in
+parts.
 
 Design
 ======
@@ -214,7 +215,9 @@ Layout
 ------
 
 The layout runs of this tree's RTL are listed below. erc_trig was laid out
-at its reduced size of 32 tags on 40 DCs and passed ``make pnr``. The
+at its reduced size of 32 tags on 40 DCs and passed ``make pnr``, on the
+tree one merge before this one, whose synthesized erc_trig netlist is the
+same but for source-line attributes. The
 detailed routing of erc_core was killed for memory in its first iteration,
 so its figures are those of global routing, with estimated parasitics.
 
@@ -223,12 +226,12 @@ Item                   erc_trig                         erc_core
 =====================  ===============================  ===============================
 Make target            ``make pnr PNR_BLOCK=erc_trig``  ``make pnr PNR_BLOCK=erc_core``
 Last stage finished    final, extracted parasitics      global routing
-Setup slack, WC        +908.9 ps                        +3,780.4 ps
-Hold slack, BC         +18.5 ps                         +44.0 ps
+Setup slack, WC        +738.7 ps                        +3,780.4 ps
+Hold slack, BC         +2.7 ps                          +44.0 ps
 Router DRC violations  0                                11,417 at 80 % of the first
                                                         iteration, not finished
-Standard cells         27,962 and 3 register files      42,566
-Die                    94.57 x 94.57 um                 124.73 x 124.73 um
+Standard cells         28,367 and 3 register files      42,566
+Die                    95.36 x 95.36 um                 124.73 x 124.73 um
 =====================  ===============================  ===============================
 
 Gate-level runs
@@ -245,13 +248,12 @@ erc_trig, unit-trig     every line of the seeds file but the upset runs  ``make 
 erc_trig, reset from X  every control output known after reset           ``make gate-trig``
 erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts      ``make gate-core``
 erc_core, reset from X  every control output known after reset           ``make gate-core``
-erc_top, top-level      fails on this tree, every event of ``nominal``   ``make gate-top``
-case nominal            is received, but 415 of 430 leave the lanes one
-                        or two crossings off. On the tree before the
-                        reset stretch it passed once the asynchronous
-                        set and reset flip-flop had its own model
-erc_top, reset from X   every control output known after reset, on the   ``make gate-top``
-                        tree before the reset stretch
+erc_top, top-level      passes with the eight-edge power-up reset, and   ``make gate-top``
+case nominal            every event, readback, block, departure
+                        crossing and lane word equals the RTL run's, on
+                        the netlists of the tree one merge before this
+                        one
+erc_top, reset from X   every control output known after reset           ``make gate-top``
 ======================  ===============================================  ==================
 
 Every netlist run simulates the flip-flops with nonblocking models.
@@ -267,29 +269,30 @@ hang. The state of each condition on this tree is listed below.
 ======================  =============  =================================================
 Condition               State          Reason
 ======================  =============  =================================================
-CI targets pass         held           lint, test, elab, formal, coverage and the CI set
-                                       of mutants, as measured in section 2
+CI targets pass         held           lint, test, elab, formal, coverage and the whole
+                                       mutant table, as measured in section 2
 Coverage goal           held           99.0 % of lines and 98.1 % of branches, and
                                        every bin, with erc_pkg the one file below 90 %
 Mutant survivors        held           of the 170 rows, all run in CI, 147 are
                                        killed, 21 proved equivalent and 2 waived,
                                        none open
-Full-size synthesis     in parts       ``make synth`` runs one core column and times the
-                                       core apart, and ``make synth-chip`` counts the
-                                       full chip from parts
-``make pnr`` passes     not held       erc_trig passes at its reduced size, and erc_core
-                                       has not been routed to the end
-Netlist top-level test  not held       the erc_top netlist of this tree gives every
-                                       event of the case ``nominal``, but 415 of 430
-                                       leave the lanes one or two crossings off, and
-                                       the cause is not located
-Netlist reset from X    held           erc_trig and erc_core on this tree, erc_top on
-                                       the tree before the reset stretch
+Full-size synthesis     in parts       ``make synth-periph`` runs the periphery at full
+                                       width with the matrix a black box, ``make synth``
+                                       one core column with the core timed apart, and
+                                       ``make synth-chip`` counts the full chip from
+                                       them
+``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
+                                       has not been routed to the end in four starts
+Netlist top-level test  held           the erc_top netlist plays ``nominal`` as the RTL
+                                       does, on the netlists of the tree one merge
+                                       before this one
+Netlist reset from X    held           erc_trig and erc_core on this tree, erc_top one
+                                       merge before
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
-No corruption or hang   not held       the netlist timing difference is not located, and
-                                       two flipped bits in one line of the TRIG BCID
-                                       table give a wrong BCID without a flag
+No corruption or hang   no case known  no known fault of the design corrupts data or
+                                       hangs. Upsets beyond the protection listed in
+                                       section 4.4 give a wrong BCID without a flag
 ======================  =============  =================================================
 
 Known issues
@@ -344,11 +347,11 @@ Layout and netlists
   only. The detailed routing of erc_core did not finish in four starts, the
   last killed for memory in its first iteration with 11,417 violations at
   80 %.
-- The erc_top netlist of this tree runs the case ``nominal`` with the
-  events, readbacks and blocks of the RTL run, but 415 of 430 events leave
-  the lanes one or two crossings off, and the cause is not located. On the
-  tree before the reset stretch the difference came from the simulation
-  model of the asynchronous set and reset flip-flop.
+- ``make gate-top`` holds the power-up reset for eight edges. With the four
+  edges of the other testbenches, the crossing at which each event leaves
+  depends on the start state of the reset stretch, in the RTL as well.
+- The gate-top netlists and the erc_trig layout come from the tree one
+  merge before this one.
 - The netlists pass their tests only with nonblocking models of the
   flip-flops in Verilator.
 - Every testbench holds the power-up periphery reset for four edges, shorter

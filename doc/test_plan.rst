@@ -2078,10 +2078,15 @@ nominal                above                       the RTL run's (430 events,
 nominal,               above                       readbacks, blocks, times
 ``cells_dff.v`` with                               and lane words equal to
 ``DFFASRHQNx1``                                    those of the RTL run
-``gate-top``, case     erc_top and erc_core,       fails. PASS line, events,   95.7 min with
-nominal, this tree     this tree                   readbacks and blocks equal  synthesis, 4.67 GB
-                                                   to the RTL run, the times
+``gate-top``, case     erc_top and erc_core, tree  fails. PASS line, events,   95.7 min with
+nominal, four-edge     with the reset stretch      readbacks and blocks equal  synthesis, 4.67 GB
+power-up reset                                     to the RTL run, the times
                                                    of 415 of 430 events not
+``gate-top``, case     as above                    passes. PASS line, events,  275 s, 24 MB
+nominal, eight-edge                                readbacks, blocks, times
+power-up reset                                     and lane words equal to
+                                                   the RTL run of the same
+                                                   files
 unit-trig, 64 tags,    erc_trig, N_DC 6,           seeds 1, 2, 3, 7 (dense     14 min to 39 min 35 s
 earlier tree           TAG_BITS 6, 42,696 cells    100, queue full), 9, 12     a seed, 12 to 13 MB
                                                    and 32 (BCR bursts) pass,
@@ -2325,21 +2330,31 @@ not run. The simulation was built by hand with the recipe's two commands, the
 front end with three jobs, and the case was played with the recipe's command
 line and the stimulus and expected files of the RTL run.
 
-``make gate-top`` was then run on this tree, with the new model, and it
-fails. The erc_top netlist (31 ``DFFASRHQNx1`` cells, the erc_core netlist
-with none) prints the RTL run's PASS line, and ``got_events.txt``,
-``got_ctrl.txt`` and ``got_blocks.txt`` equal those of the RTL run, but
-``got_times.txt`` differs for 415 of the 430 events: 215 leave one crossing
-later than on the RTL, 180 one crossing earlier and 20 two earlier. The
-first event ends at crossing 1,162 on the netlist and 1,163 on the RTL. This
-tree adds the periphery reset stretch (``erc_rst_stretch``), whose flops
-take the reset pin without a synchronizer and whose hold flop clears the
-reset tree, to the reset path that the first run exercised. The player
-still drives the reset pins at a clk_per edge. The lane words of the netlist
-run were not logged, so the first differing crossing and the cell are not
-located, and the mismatch is open. The target took 95.7 min with its
-synthesis (26 min), the Verilator front end (about 60 min on the loaded
-machine) and a run of 255 s, at 4.67 GB.
+``make gate-top`` was then run on the tree with the periphery reset stretch
+and the line code of the TRIG BCID table, with the new model, and the
+times of 415 of the 430 events differed from the RTL run (215 one crossing
+late, 180 one early and 20 two early). The cause is the power-up reset of
+the testbench, which lasts four edges where the interface asks for eight.
+The reset stretch then ends at an edge set by its own start state, and
+the RTL alone shows it: a run from a zero start state and one from a random
+start state (``+verilator+rand+reset+2``) differ in the times of 428 of the
+430 events, with the same events, readbacks and blocks. With the stimulus
+of the case given an eight-edge power-up reset, RTL runs from a zero start
+state and from two random ones give the same times, and the netlist run
+equals the RTL run in every event, readback, block and time and in the lane
+words of all 19,834 crossings (``+lane_log``). The model gives the same
+events and readbacks for both reset lengths.
+
+``make gate-top`` now generates the case nominal with
+``gen.py --reset-edges 8`` twice, plays one copy on the RTL simulator of
+``make top-nominal`` and the other on the netlist, and compares the two. On
+the netlists of that tree it passes (netlist run 275 s, 24 MB), and from X
+in Icarus every control output of the top netlist is known after reset.
+The netlists are one merge older than this tree. That merge changed the
+STREAM BCID table, moved the functions of the TRIG line code into erc_pkg
+and added a STREAM correction input to the SEU_CORR count of erc_cfg, and
+the target was not run again after it. Every other top-level case keeps
+the four-edge power-up reset (known issues).
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a

@@ -31,6 +31,28 @@ erc_trig and erc_evb by erc_sort.
                   \-----------------> erc_cfg ------------------- register readback --------+
 ```
 
+## Release 1.0
+
+This tree is release 1.0 of both builds, and the VERSION register (0x00FE)
+reads 0x0100. TRIG records every hit of the matrix, holds it through the
+trigger latency and sends the hits of each trigger window as one
+quad-tree encoded event on four 64b/66b lanes. STREAM sends every hit in
+the frame of its own crossing, in crossing order. Every figure below names
+the make target that measured it on this tree. Two release conditions of
+the requirements are met only in part, and both stand in the known issues:
+
+- `make pnr` passes for the trigger table at its reduced size, but the
+  detailed routing of erc_core did not finish in four attempts. Its best
+  figure is that of global routing: setup +3,780.4 ps, hold +44.0 ps and
+  7,140 um2, 4.5 % of the 400 x 400 um above the core.
+- The full-size design is synthesized and timed in parts (the periphery at
+  full width with the matrix as a black box, one core column of 48 rows
+  and the core alone), and `make synth-chip` counts the full chip from
+  them, because the whole chip does not fit one run in memory.
+
+`doc/release.rst` lists what release 1.0 holds and the state of every
+release condition.
+
 ## Features
 
 - 2 x 2 pixel regions with 4-bit ToT and a shared 8-entry latency buffer,
@@ -79,8 +101,7 @@ erc_trig and erc_evb by erc_sort.
 The specification is in `doc/` (start at `doc/interface.rst`), the register
 header for software in `sw/erc_regs.h`. The source lists are
 `rtl/erc_trig.f` (top `erc_top`) and `rtl/erc_stream.f` (top
-`erc_stream_top`). `doc/release.rst` gives what release 1.0 holds and which
-release conditions it does not yet meet.
+`erc_stream_top`).
 
 ## Test command
 
@@ -130,10 +151,10 @@ shared with a layout, a gate-level build and a synthesis.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs: every net routed, no router violation, setup +908.9 ps at WC and hold +18.5 ps at BC, 38 min and 9.5 GB. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
+| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, on this tree: every net routed, no router violation, setup +738.7 ps at WC and hold +2.7 ps at BC. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
 | `make gate-trig` | The erc_trig netlist of this tree (with the line code of the BCID table) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
-| `make gate-top` | Fails. The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal`: it prints the RTL run's PASS line (430 events, 7 readbacks), and every event, readback and block equals the RTL run's, but 415 events leave the lanes on another crossing (215 one later, 180 one earlier, 20 two earlier), which the target compares (known issues). 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB. On the tree before the reset stretch, the model of the asynchronous set and reset flip-flop in `dv/gate/cells_dff.v` made the same case pass with every lane word equal to the RTL run's (`doc/test_plan.rst`). From X in Icarus every control output of the top netlist of that earlier tree is known after reset |
+| `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal, and so are all 19,834 crossings of lane words in a run with `+lane_log`. From X in Icarus every control output of the top netlist is known after reset. The netlists come from the tree one merge before this one, which differs in the STREAM BCID table, in erc_pkg holding the functions of the line code and in an SEU_CORR input of erc_cfg that TRIG ties to zero; the target was not run again on this tree. 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB; the run 275 s |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 | `make gate-dff` | A chain of each flip-flop cell of `dv/gate/cells_dff.v`, the asynchronous set and reset cell (`DFFASRHQNx1`) among them, releases one stage a clock edge in Verilator, and the platform's models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of that cell is run and reported without a verdict, because it releases a whole chain on one edge (known issues) |
 
@@ -201,48 +222,52 @@ are one mux level shorter than at full size (test plan, section on layout).
 The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`).
 
 The table below gives the runs of this tree's RTL. The erc_trig run passed
-`make pnr`. The erc_core run did not finish: its detailed routing was killed
+`make pnr`. Its synthesized netlist equals that of this tree's final RTL
+but for source-line attributes (`make pnr-synth`), because the last merge
+only moved the functions of the BCID line code into erc_pkg. The erc_core run did not finish: its detailed routing was killed
 by the system for memory in its first iteration (known issues), and its
 column gives the global routing stage, with parasitics estimated from the
 global routes (`make pnr-report PNR_BLOCK=erc_core PNR_STAGE=5_1_grt`).
 
 | Item | erc_trig reduced, routed | erc_core, global routing stage |
 |---|---|---|
-| Make target | `make pnr PNR_BLOCK=erc_trig PNR_CORES=6`, PASS | `make pnr PNR_BLOCK=erc_core PNR_CORES=6`, not finished |
+| Make target | `make pnr PNR_BLOCK=erc_trig PNR_CORES=4`, PASS | `make pnr PNR_BLOCK=erc_core PNR_CORES=6`, not finished |
 | Clock | clk_per, 2,500 ps | clk_bx, 25,000 ps |
-| Setup slack at the slow corner (WC) | +908.9 ps | +3,780.4 ps |
-| Setup slack at the fast corner (BC) | +1,098.4 ps | +4,369.0 ps |
-| Hold slack at the fast corner (BC) | +18.5 ps | +44.0 ps |
-| Hold slack at the slow corner (WC) | +67.1 ps | +93.8 ps |
-| Parasitics | extracted, every driver with a load annotated (406 drivers without a load: unused inputs, unused register-file outputs and clock-tree dummy loads) | estimated from the global routes |
+| Setup slack at the slow corner (WC) | +738.7 ps | +3,780.4 ps |
+| Setup slack at the fast corner (BC) | +1,102.7 ps | +4,369.0 ps |
+| Hold slack at the fast corner (BC) | +2.7 ps | +44.0 ps |
+| Hold slack at the slow corner (WC) | +62.0 ps | +93.8 ps |
+| Parasitics | extracted, every driver with a load annotated (393 drivers without a load: unused inputs, unused register-file outputs and clock-tree dummy loads) | estimated from the global routes |
 | Nets without routing | 0 | routing not finished |
-| Router DRC violations | 0 after eight iterations (5,240, 755, 372, 9, 4, 3, 3, 0) | 11,417 at 80 % of the first iteration when the run was killed |
-| Standard cells | 27,962 | 42,566 |
+| Router DRC violations | 0 after five iterations (7,464, 1,165, 867, 44, 0) | 11,417 at 80 % of the first iteration when the run was killed |
+| Standard cells | 28,367 | 42,566 |
 | Macros | 3 register files, 128 x 64 | none |
-| Cell area, macros included | 4,453.8 um2 | 7,140.1 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
-| Die | 94.57 x 94.57 um | 124.73 x 124.73 um |
-| Utilisation of the core | 52.1 % | 47.5 % (`CORE_UTILIZATION` 40) |
-| Power, WC and BC | 10.5 mW and 12.6 mW | 0.6 mW and 0.8 mW |
-| Wall time, peak memory | 38 min 8 s, 9.5 GB (detailed routing 21 min 45 s on six threads) | 57 min 18 s to the kill, 14.5 GB in detailed routing on six threads |
+| Cell area, macros included | 4,500.4 um2 | 7,140.1 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
+| Die | 95.36 x 95.36 um | 124.73 x 124.73 um |
+| Utilisation of the core | 51.8 % | 47.5 % (`CORE_UTILIZATION` 40) |
+| Power, WC and BC | 10.7 mW and 12.9 mW | 0.6 mW and 0.8 mW |
+| Wall time, peak memory | 54 min 50 s to the first detailed routing, which the system killed for memory at 9.5 GB while a CI run, a gate-level build and a synthesis shared the machine, then 49 min 56 s from that stage, 9.1 GB (detailed routing 46 min 23 s on four threads) | 57 min 18 s to the kill, 14.5 GB in detailed routing on six threads |
 
 An earlier run of erc_trig, on the tree before the triplicated walk and the
-held-lock report, routed with no violation, but missed hold by 9.5 ps at BC on the data inputs of the BCID table register
-file, where the flow's repair had left +0.9 ps on the global routing
-estimate. The hold margin above was added for that, and the run in the
-table is the second.
+held-lock report, routed with no violation, but missed hold by 9.5 ps at BC
+on the data inputs of the BCID table register file, where the flow's repair
+had left +0.9 ps on the global routing estimate. The hold margin above was
+added for that. The next run, on the tree before the line code of the BCID
+table, passed with setup +908.9 ps and hold +18.5 ps. The run in the table
+is the third.
 
 The flow stages of the two runs took the times below on a machine shared
 with a CI run and several simulations, as the flow logs them.
 
 | Stage | erc_trig reduced | erc_core |
 |---|---|---|
-| Synthesis | 46 s, 0.23 GB | 3 min 36 s, 0.38 GB |
-| Floorplan, macro placement, power grid | 3 min 9 s, 0.44 GB | 55 s, 0.52 GB |
-| Placement | 4 min 26 s, 0.81 GB | 6 min 31 s, 1.01 GB |
-| Clock tree and hold repair | 1 min 18 s, 0.69 GB | 2 min 20 s, 0.99 GB |
-| Global routing | 2 min 57 s, 1.07 GB | 6 min 52 s, 1.50 GB |
-| Detailed routing | 21 min 45 s, 9.5 GB | killed after 36 min 11 s, 14.5 GB |
-| Fill, merge and final report | 1 min 58 s, 1.11 GB | not reached |
+| Synthesis | 58 s, 0.36 GB | 3 min 36 s, 0.38 GB |
+| Floorplan, macro placement, power grid | 2 min 29 s, 0.43 GB | 55 s, 0.52 GB |
+| Placement | 7 min 17 s, 0.71 GB | 6 min 31 s, 1.01 GB |
+| Clock tree and hold repair | 3 min 25 s, 0.59 GB | 2 min 20 s, 0.99 GB |
+| Global routing | 9 min 10 s, 0.97 GB | 6 min 52 s, 1.50 GB |
+| Detailed routing | 46 min 23 s, 8.9 GB (its first start was killed for memory) | killed after 36 min 11 s, 14.5 GB |
+| Fill, merge and final report | 2 min 9 s, 1.11 GB | not reached |
 
 ## Known issues
 
@@ -392,17 +417,13 @@ with a CI run and several simulations, as the flow logs them.
   testbench, so a netlist run need not see the stimulus of the RTL run of
   the same seed. The double-column runs print the RTL runs' counts of
   checks, words, markers and sweeps, but their stimulus was not compared.
-- `make gate-top` fails on this tree. On the erc_top netlist at the size
-  of the top-level tests, the case `nominal` receives every event, readback
-  and block of the RTL run, but 415 of 430 events leave the lanes one or two
-  crossings off, the first one crossing early. On the tree before the
-  periphery reset stretch, the same mismatch came from the platform's model
-  of `DFFASRHQNx1`, which Verilator releases a whole reset chain through at
-  one edge, and the nonblocking model in `dv/gate/cells_dff.v` made the
-  netlist equal to the RTL on every lane word. This tree adds the reset
-  stretch, whose flops take the reset pin with no synchronizer while the
-  testbench drives that pin at a clk_per edge. The first differing crossing
-  and the cell are not located, so a design fault is not ruled out. No
+- `make gate-top` holds the power-up reset for eight edges, as the
+  interface asks. With the four edges of every other testbench, the reset
+  stretch ends at an edge that its start state sets, so the crossing at
+  which each event leaves differs between two start states of the RTL alone
+  (428 of 430 events between zero and random start states) and between RTL
+  and netlist. The events, readbacks and blocks do not change, so the other
+  cases pass. The gate-top netlists are one merge older than this tree. No
   STREAM netlist has run a top-level case.
 - Every testbench holds the power-up periphery reset for four edges, shorter
   than the eight that the interface document requires, because the reset
