@@ -243,8 +243,9 @@ The runs of synthesized netlists are listed below.
 Run                     Result                                           Make target
 ======================  ===============================================  ==================
 erc_trig, unit-trig     every line of the seeds file but the upset runs  ``make gate-trig``
-                        passes on this tree's netlists, with the RTL
-                        runs' counts of checks
+                        passes, with the RTL runs' counts of checks, on
+                        the netlists of the tree one merge before this
+                        one
 erc_trig, reset from X  every control output known after reset           ``make gate-trig``
 erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts      ``make gate-core``
 erc_core, reset from X  every control output known after reset           ``make gate-core``

@@ -151,8 +151,8 @@ shared with a layout, a gate-level build and a synthesis.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, on this tree: every net routed, no router violation, setup +738.7 ps at WC and hold +2.7 ps at BC. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
-| `make gate-trig` | The erc_trig netlist of this tree (with the line code of the BCID table) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
+| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, on the tree one merge before this one, whose synthesized erc_trig equals this tree's but for source-line attributes: every net routed, no router violation, setup +738.7 ps at WC and hold +2.7 ps at BC. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
+| `make gate-trig` | The erc_trig netlist of the tree one merge before this one (with the line code of the BCID table; the last merge only moved its functions into erc_pkg) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
 | `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal, and so are all 19,834 crossings of lane words in a run with `+lane_log`. From X in Icarus every control output of the top netlist is known after reset. The netlists come from the tree one merge before this one, which differs in the STREAM BCID table, in erc_pkg holding the functions of the line code and in an SEU_CORR input of erc_cfg that TRIG ties to zero; the target was not run again on this tree. 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB; the run 275 s |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
@@ -221,10 +221,11 @@ tag-indexed structure with one select level less, so its tag select paths
 are one mux level shorter than at full size (test plan, section on layout).
 The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`).
 
-The table below gives the runs of this tree's RTL. The erc_trig run passed
-`make pnr`. Its synthesized netlist equals that of this tree's final RTL
-but for source-line attributes (`make pnr-synth`), because the last merge
-only moved the functions of the BCID line code into erc_pkg. The erc_core run did not finish: its detailed routing was killed
+The table below gives the layout runs. The erc_trig run, on the tree one
+merge before this one, passed `make pnr`. Its synthesized netlist equals
+that of this tree but for source-line attributes (`make pnr-synth`),
+because the last merge only moved the functions of the BCID line code into
+erc_pkg. The erc_core run did not finish: its detailed routing was killed
 by the system for memory in its first iteration (known issues), and its
 column gives the global routing stage, with parasitics estimated from the
 global routes (`make pnr-report PNR_BLOCK=erc_core PNR_STAGE=5_1_grt`).
