@@ -38,8 +38,7 @@ reads 0x0100. TRIG records every hit of the matrix, holds it through the
 trigger latency and sends the hits of each trigger window as one
 quad-tree encoded event on four 64b/66b lanes. STREAM sends every hit in
 the frame of its own crossing, in crossing order. Every figure below names
-the make target that measured it, and a figure taken on an earlier tree
-says so. Two release conditions of
+the make target that measured it. Two release conditions of
 the requirements are met only in part, and both stand in the known issues:
 
 - `make pnr` passes for the trigger table at its reduced size, but the
