@@ -280,8 +280,10 @@ with a CI run and several simulations, as the flow logs them.
   second on a loaded machine). The slice now links a stand-in that stores
   the grant apart and runs on one thread, and `make targets` on it gave the
   same figures at 27.6 crossings per CPU second. Both runs used the slice
-  testbench and RTL of an earlier tree, before stimulus and test changes
-  that leave the slice's RTL as it was, and before the VERSION register.
+  testbench and RTL of an earlier tree, before the two-crossing flush, the
+  VERSION register, the periphery reset stretch, the held-lock report, the
+  triplicated BCID walk and the line code of the BCID tables, and they were
+  not taken again on this tree.
   `make slice-short` and `make targets` stay outside `make test`, because
   the slice build takes about 30 processor minutes.
 - `make stream-slice` is measured as four seeds of 5,000 crossings per case
