@@ -307,7 +307,10 @@ Targets and load
 
 - The TRIG targets are measured as four seeds of 12,500 crossings, not one
   run of 50,000, and ``make targets`` and ``make slice-short`` stay outside
-  ``make test`` because the slice build is long.
+  ``make test`` because the slice build is long. They were taken on an
+  earlier tree, before the two-crossing flush, the periphery reset stretch,
+  the held-lock report, the triplicated BCID walk and the line code of the
+  BCID tables, and not again on this tree.
 - ``make stream-slice`` was measured on an earlier STREAM slice build, and
   the ``make stream-slice-short`` figures predate the late buffer of
   erc_sort.
