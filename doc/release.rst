@@ -8,10 +8,9 @@ Release 1.0 is the design whose VERSION register reads 0x0100. It holds the
 two builds of Electrum-ROC, TRIG (top ``erc_top``, source list
 ``rtl/erc_trig.f``) and STREAM (top ``erc_stream_top``, source list
 ``rtl/erc_stream.f``), which share the matrix, command, configuration,
-guard, encoder and link units. This tree is release 1.0. Two release
-conditions of section 3 are met only in part: ``make pnr`` has not routed
-erc_core to the end, and the full-size design is synthesized and timed in
-parts.
+guard, encoder and link units. This tree does not yet meet the release
+conditions of section 3, so release 1.0 has not been made, and the number
+names the design that the release will hold.
 
 Design
 ======
@@ -254,7 +253,8 @@ case nominal            every event, readback, block, departure
                         crossing and lane word equals the RTL run's, on
                         the netlists of the tree one merge before this
                         one
-erc_top, reset from X   every control output known after reset           ``make gate-top``
+erc_top, reset from X   fails, o_cal and o_lane stay unknown, because    ``make gate-top``
+                        the reset stretch flops have no reset
 ======================  ===============================================  ==================
 
 Every netlist run simulates the flip-flops with nonblocking models.
@@ -287,8 +287,9 @@ Full-size synthesis     in parts       ``make synth-periph`` runs the periphery 
 Netlist top-level test  held           the erc_top netlist plays ``nominal`` as the RTL
                                        does, on the netlists of the tree one merge
                                        before this one
-Netlist reset from X    held           erc_trig and erc_core on this tree, erc_top one
-                                       merge before
+Netlist reset from X    not held       erc_trig and erc_core pass, but erc_top leaves
+                                       o_cal and o_lane unknown, because the flops of
+                                       the periphery reset stretch have no reset
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
 No corruption or hang   no case known  no known fault of the design corrupts data or
@@ -356,6 +357,9 @@ Layout and netlists
   depends on the start state of the reset stretch, in the RTL as well.
 - The gate-top netlists and the erc_trig layout come from the tree one
   merge before this one.
+- From X in Icarus the erc_top netlist keeps o_cal and o_lane unknown after
+  reset, because the flops of the periphery reset stretch have no reset and
+  never leave X while the pin is low from power-up.
 - The netlists pass their tests only with nonblocking models of the
   flip-flops in Verilator.
 - Every testbench holds the power-up periphery reset for four edges, shorter

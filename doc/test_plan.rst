@@ -2348,8 +2348,15 @@ events and readbacks for both reset lengths.
 ``make gate-top`` now generates the case nominal with
 ``gen.py --reset-edges 8`` twice, plays one copy on the RTL simulator of
 ``make top-nominal`` and the other on the netlist, and compares the two. On
-the netlists of that tree it passes (netlist run 275 s, 24 MB), and from X
-in Icarus every control output of the top netlist is known after reset.
+the netlists of that tree it passes (netlist run 275 s, 24 MB). From X in
+Icarus the top netlist then fails: o_cal and o_lane stay unknown in every
+one of the 2,000 cycles after a reset of 200 clk_per cycles (3,938
+failures), where the netlist of the tree before the reset stretch passed.
+The flops of ``erc_rst_stretch`` have no reset. With the pin low from power
+up, the first low sample finds the previous sample X, so the hold flop and
+its count stay X, and the hold flop holds the reset tree at X. In silicon
+any start state ends the hold within eight edges, and the RTL tests start
+from random values, so neither shows it.
 The netlists are one merge older than this tree. That merge changed the
 STREAM BCID table, moved the functions of the TRIG line code into erc_pkg
 and added a STREAM correction input to the SEU_CORR count of erc_cfg, and

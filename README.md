@@ -33,13 +33,10 @@ erc_trig and erc_evb by erc_sort.
 
 ## Release 1.0
 
-This tree is release 1.0 of both builds, and the VERSION register (0x00FE)
-reads 0x0100. TRIG records every hit of the matrix, holds it through the
-trigger latency and sends the hits of each trigger window as one
-quad-tree encoded event on four 64b/66b lanes. STREAM sends every hit in
-the frame of its own crossing, in crossing order. Every figure below names
-the make target that measured it. Two release conditions of
-the requirements are met only in part, and both stand in the known issues:
+Release 1.0 has not been made. The VERSION register (0x00FE) reads 0x0100,
+the number of the design that the release will hold, and
+`doc/release.rst` lists what it holds and the state of every release
+condition on this tree. Three conditions of the requirements are not met:
 
 - `make pnr` passes for the trigger table at its reduced size, but the
   detailed routing of erc_core did not finish in four attempts. Its best
@@ -49,9 +46,10 @@ the requirements are met only in part, and both stand in the known issues:
   full width with the matrix as a black box, one core column of 48 rows
   and the core alone), and `make synth-chip` counts the full chip from
   them, because the whole chip does not fit one run in memory.
-
-`doc/release.rst` lists what release 1.0 holds and the state of every
-release condition.
+- Started from X in Icarus, the erc_top netlist leaves o_cal and o_lane
+  unknown after a reset of 20 crossings. The flops of the periphery reset
+  stretch have no reset, so they stay X in the netlist simulation, and
+  they hold the reset tree at X (known issues).
 
 ## Features
 
@@ -154,7 +152,7 @@ shared with a layout, a gate-level build and a synthesis.
 | `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, on the tree one merge before this one, whose synthesized erc_trig equals this tree's but for source-line attributes: every net routed, no router violation, setup +738.7 ps at WC and hold +2.7 ps at BC. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
 | `make gate-trig` | The erc_trig netlist of the tree one merge before this one (with the line code of the BCID table; the last merge only moved its functions into erc_pkg) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
-| `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal, and so are all 19,834 crossings of lane words in a run with `+lane_log`. From X in Icarus every control output of the top netlist is known after reset. The netlists come from the tree one merge before this one, which differs in the STREAM BCID table, in erc_pkg holding the functions of the line code and in an SEU_CORR input of erc_cfg that TRIG ties to zero; the target was not run again on this tree. 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB; the run 275 s |
+| `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal, and so are all 19,834 crossings of lane words in a run with `+lane_log`. From X in Icarus the top netlist fails: o_cal and o_lane stay unknown for all 2,000 cycles after a reset of 200 clk_per cycles (3,938 failures), because the flops of the periphery reset stretch have no reset (known issues). On the tree before the stretch every control output was known. The netlists come from the tree one merge before this one, which differs in the STREAM BCID table, in erc_pkg holding the functions of the line code and in an SEU_CORR input of erc_cfg that TRIG ties to zero; the target was not run again on this tree. 95.7 min with synthesis and the Verilator front end on a loaded machine, 4.67 GB; the run 275 s |
 | `make gate-cg` | The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB) |
 | `make gate-dff` | A chain of each flip-flop cell of `dv/gate/cells_dff.v`, the asynchronous set and reset cell (`DFFASRHQNx1`) among them, releases one stage a clock edge in Verilator, and the platform's models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of that cell is run and reported without a verdict, because it releases a whole chain on one edge (known issues) |
 
@@ -420,6 +418,16 @@ with a CI run and several simulations, as the flow logs them.
   testbench, so a netlist run need not see the stimulus of the RTL run of
   the same seed. The double-column runs print the RTL runs' counts of
   checks, words, markers and sweeps, but their stimulus was not compared.
+- The flops of the periphery reset stretch (`erc_rst_stretch`) have no
+  reset, because they must count while the pin is low. In silicon any
+  start state ends its hold within eight edges, but in a simulation from X
+  the hold flop never leaves X when the pin is low from power-up, so the
+  erc_top netlist from X in Icarus keeps o_cal and o_lane unknown after
+  its reset (`make gate-top`). The requirements ask for every control
+  output known after reset from X. The RTL tests start from random values
+  and do not show it. A shift register of the pin that clears the hold
+  once the pin has been low for eight edges would define the state without
+  changing the stretch for any defined start state; it is not built.
 - `make gate-top` holds the power-up reset for eight edges, as the
   interface asks. With the four edges of every other testbench, the reset
   stretch ends at an edge that its start state sets, so the crossing at
