@@ -150,7 +150,9 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 
 The results of the CI targets are listed below. They were taken by
 ``bash .ci/run`` on a clean clone of this tree before its last changes,
-which touch only the documents and the result column of the mutant table.
+which touch the documents, the result column of the mutant table, the
+recipe of ``make gate-top`` and a model option that only that recipe uses.
+``make lint``, the model unit tests and ``make test`` passed after them.
 It passed every target in 62.7 minutes on a machine shared with a layout, a
 gate-level build and a synthesis.
 

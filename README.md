@@ -126,10 +126,13 @@ Makefile and print XFAIL. The list is empty.
 
 Every figure below was measured by the make target named. The CI targets
 (lint, test, elab, formal, mutants and coverage) were run by `bash .ci/run`
-on a clean clone of this tree before its last changes, which touch only
-the README, the documents and the result column of the mutant table: 162
-passed and none failed, in 62.7 minutes and 2.5 GB at most, on eight cores
-shared with a layout, a gate-level build and a synthesis.
+on a clean clone of this tree before its last changes: 162 passed and none
+failed, in 62.7 minutes and 2.5 GB at most, on eight cores shared with a
+layout, a gate-level build and a synthesis. The later changes touch the
+README, the documents, the result column of the mutant table, the recipe of
+`make gate-top` and an option of the model that only that recipe uses.
+After them `make lint`, the model unit tests and `make test` (on a clean
+clone, 304 s) passed.
 
 | Target | Measured |
 |---|---|
