@@ -17,11 +17,22 @@ module erc_rst_stretch #(
   logic               high_r;
   logic               hold_r;
   logic [COUNT_W-1:0] count_r;
+  logic [  EDGES-1:0] pin_r;
 
-  // Edges from the first one sampled low
+  // Pin samples of the last EDGES edges
+  always_ff @(posedge i_clk) begin
+    pin_r <= {pin_r[EDGES-2:0], i_rst_n};
+  end
+
+  // Edges from the first one sampled low. A pin low for EDGES edges has
+  // ended any hold, and clearing it then also gives the flops a known value
+  // when they power up unknown under a long reset.
   always_ff @(posedge i_clk) begin
     high_r <= i_rst_n;
-    if (!i_rst_n && high_r) begin
+    if (pin_r == '0) begin
+      hold_r  <= 1'b0;
+      count_r <= '0;
+    end else if (!i_rst_n && high_r) begin
       hold_r  <= 1'b1;
       count_r <= COUNT_W'(1);
     end else if (hold_r) begin
