@@ -101,8 +101,9 @@ def held_length(n, length):
 
 
 class Builder:
-    def __init__(self, case):
+    def __init__(self, case, reset_edges=RESET_EDGES):
         self.case = case
+        self.reset_edges = reset_edges
         geometry = case.get("geometry", {})
         self.geometry = params.Geometry(geometry.get("n_ccol", 2), geometry.get("n_crow", 2),
                                         geometry.get("tag_bits", 6))
@@ -111,12 +112,12 @@ class Builder:
         self.stream = command.CommandStream(STREAM_START)
         self.lock_edge = self._lock_after(0)
         self.pulses = []
-        self.resets = [(0, "per", RESET_EDGES), (0, "bx", RESET_EDGES)]
+        self.resets = [(0, "per", reset_edges), (0, "bx", reset_edges)]
         self.reads = []
         self.triggers = []
         self.wipes = []
-        self.history = [HistoryPoint(0, RESET_EDGES, RESET_EDGES + params.RESET_SYNC_EDGES + POINT_MARGIN)]
-        self.ignored = [(0, RESET_EDGES - 1 + params.RESET_SYNC_EDGES)]
+        self.history = [HistoryPoint(0, reset_edges, reset_edges + params.RESET_SYNC_EDGES + POINT_MARGIN)]
+        self.ignored = [(0, reset_edges - 1 + params.RESET_SYNC_EDGES)]
         self.quiet = [(0, self.lock_edge)]
         self.masked = {}
         self.mask_state = {}
@@ -124,7 +125,7 @@ class Builder:
         self.injections = []
         self.bcr_edges = []
         self.ecr_edges = []
-        self.reg_log = [(0, RESET_EDGES + params.RESET_SYNC_EDGES, "LATENCY", 500)]
+        self.reg_log = [(0, reset_edges + params.RESET_SYNC_EDGES, "LATENCY", 500)]
         self.latency_changes = []
         self.trig_id = 0
         self.notes = []
@@ -584,7 +585,7 @@ class Builder:
         """Every nibble the player sends from the reset release, with the
         kept stream for some sync intervals past K, for the decoder model."""
         played, keep = self.played_stream()
-        lead = [(e, 0) for e in range(RESET_EDGES + params.RESET_SYNC_EDGES, played[0][0])]
+        lead = [(e, 0) for e in range(self.reset_edges + params.RESET_SYNC_EDGES, played[0][0])]
         tail = []
         for k in range(intervals * params.SYNC_INTERVAL):
             symbol = command.SYNC if k % params.SYNC_INTERVAL == 0 else command.IDLE
@@ -2457,8 +2458,8 @@ CASES = {
 # =============================================================================
 # Command line
 # =============================================================================
-def generate(case, out):
-    builder = Builder(case)
+def generate(case, out, reset_edges=RESET_EDGES):
+    builder = Builder(case, reset_edges)
     CASES[case.get("kind", case["name"])](builder)
     refuse_unpredicted_slips(builder)
     events = builder.run_model()
@@ -2468,22 +2469,19 @@ def generate(case, out):
 
 
 def main(argv=None):
-    global RESET_EDGES
     parser = argparse.ArgumentParser(description="Write stim.txt, events.txt and ctrl.txt for one case")
     parser.add_argument("--case", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int)
-    parser.add_argument("--reset-edges", type=int,
+    parser.add_argument("--reset-edges", type=int, default=RESET_EDGES,
                         help=f"edges of the initial reset of both domains (default {RESET_EDGES})")
     args = parser.parse_args(argv)
-    if args.reset_edges is not None:
-        RESET_EDGES = args.reset_edges
     with open(args.case) as f:
         case = yaml.safe_load(f)
     if args.seed is not None:
         case["seed"] = args.seed
     try:
-        builder, events, last = generate(case, args.out)
+        builder, events, last = generate(case, args.out, args.reset_edges)
     except (CaseError, Unpredictable) as error:
         print(f"FAIL case {case.get('name')}: {error}", file=sys.stderr)
         return 1
