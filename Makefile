@@ -57,6 +57,10 @@ lint:
 	$(SLANG) -q --top erc_stream_top -G EOC_GROUP=3 -f $(STREAM_F)
 	@echo "PASS lint"
 
+# Each Verilator build leaves two precompiled headers of about 80 MB, which
+# are dropped once the simulator is linked to keep the disk use of CI low.
+drop_pch = find $(1) -name '*.gch' -delete
+
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<name>/files.f names the sources, tb_<name> is the top,
 # and dv/unit/<name>/seeds holds one line of plusargs per run.
@@ -68,6 +72,7 @@ $(BUILD)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/unit/
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $(@D) -o sim \
 	  -f dv/unit/$*/files.f --top-module tb_$* > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
+	@$(call drop_pch,$(@D))
 
 $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim
 	@set -e; n=0; while IFS= read -r args || [ -n "$$args" ]; do \
@@ -103,7 +108,8 @@ TOP_PAIRS  = $(call case_pairs,$(TOP_CASES),top_sim)
 # $(1) folder, $(2) simulator name, $(3) parameters, $(4) further flags
 top_build = $(VERILATOR) --binary $(VFLAGS) $(4) -j $(JOBS) --build-jobs $(JOBS) $(TOP_PARAMS) $(3) \
   -f dv/tb/tb_top.f --top-module tb_top -Mdir $(1)/obj$(patsubst sim%,%,$(2)) -o ../$(2) \
-  > $(1)/build$(patsubst sim%,%,$(2)).log 2>&1 || { tail -40 $(1)/build$(patsubst sim%,%,$(2)).log; exit 1; }
+  > $(1)/build$(patsubst sim%,%,$(2)).log 2>&1 || { tail -40 $(1)/build$(patsubst sim%,%,$(2)).log; exit 1; }; \
+  $(call drop_pch,$(1)/obj$(patsubst sim%,%,$(2)))
 
 $(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(@D)
@@ -129,6 +135,7 @@ $(BUILD)/tb_lanes/sim: $(LANES_SRCS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -GN_CCOL=2 -GN_CROW=2 -Mdir $(@D) -o sim \
 	  $(LANES_SRCS) --top-module tb_lanes > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	@$(call drop_pch,$(@D))
 
 tb-lanes: $(BUILD)/tb_lanes/sim
 	@for s in 1 2 3; do \
@@ -172,6 +179,7 @@ $(BUILD)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) --build-jobs $(JOBS) $(call stream_params,$*) \
 	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(BUILD)/stream/obj_$* -o ../sim_$* \
 	  > $(BUILD)/stream/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream/build_$*.log; exit 1; }
+	@$(call drop_pch,$(BUILD)/stream/obj_$*)
 
 $(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/$$(call stream_sim,$$*)
 	@mkdir -p $(BUILD)/stream/$*
@@ -189,6 +197,7 @@ $(BUILD)/stream_lanes/sim_%: $(STREAM_LANES)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) $(call stream_params,$*) -Mdir $(BUILD)/stream_lanes/obj_$* \
 	  -o ../sim_$* $(STREAM_LANES) --top-module tb_stream_lanes \
 	  > $(BUILD)/stream_lanes/build_$*.log 2>&1 || { tail -40 $(BUILD)/stream_lanes/build_$*.log; exit 1; }
+	@$(call drop_pch,$(BUILD)/stream_lanes/obj_$*)
 
 STREAM_LANES_PAIRS = $(call case_pairs,$(STREAM_CASES),stream_geometry)
 
@@ -562,6 +571,7 @@ $(COV_DIR)/unit/%/sim: dv/unit/%/files.f $(wildcard rtl/*.sv) $$(wildcard dv/uni
 	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) -Mdir $(@D) -o sim \
 	  -f dv/unit/$*/files.f --top-module tb_$* > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
+	@$(call drop_pch,$(@D))
 
 $(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	@mkdir -p $(@D)
@@ -576,6 +586,7 @@ $(COV_DIR)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*
 	$(VERILATOR) --binary $(VFLAGS) $(COV_FLAGS) -j $(JOBS) --build-jobs $(JOBS) $(call stream_params,$*) \
 	  -f dv/tb/tb_stream.f --top-module tb_stream_top -Mdir $(@D)/obj_$* -o ../sim_$* \
 	  > $(@D)/build_$*.log 2>&1 || { tail -40 $(@D)/build_$*.log; exit 1; }
+	@$(call drop_pch,$(@D)/obj_$*)
 
 # Every build and run is attempted. One that fails is listed in failed.txt
 # and fails the report, except a case of KNOWN_FAIL, which is listed as

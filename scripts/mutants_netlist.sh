@@ -197,4 +197,7 @@ for i in "${!pids[@]}"; do
   cat "$dir/${tops[$i]}.log"
 done
 [[ $failed -eq 0 ]] || exit 1
+
+# The netlists of a proved copy are large and no longer needed
+rm -f "$dir"/gate/*.il
 echo "PASS $id: equivalent in the ${#pids[@]} builds that hold $file, $(( $(date +%s) - started )) s"
