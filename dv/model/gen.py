@@ -1280,6 +1280,10 @@ def case_regs(b):
     edge = b.read(edge, "UNLISTED", 0)
     edge = b.read(edge, "CMD_STATUS", 1)
 
+    # Sorter counters of the STREAM build, and no upset corrected
+    for name in ("SORT_FRAMES", "SORT_LATE", "SORT_DROP_AGE", "EOC_OVF", "SORT_STALLS", "SEU_CORR"):
+        edge = b.read(edge, name, 0)
+
     # Write and read in back-to-back frames
     last_write = b.stream.slot_at(edge)
     b.write(edge, "SPACING", 3)

@@ -52,6 +52,11 @@ ADDRESS = {
     "TIMEOUTS":        0x0132,
     "SEU_CORR":        0x0140,
     "RDBK_DROP":       0x0141,
+    "SORT_FRAMES":     0x0150,
+    "SORT_LATE":       0x0151,
+    "SORT_DROP_AGE":   0x0152,
+    "EOC_OVF":         0x0153,
+    "SORT_STALLS":     0x0154,
 }
 
 CHIP_ID_VALUE = 0xE7C00001
