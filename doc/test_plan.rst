@@ -1124,6 +1124,7 @@ link_gearbox            proved                  abc pdr            2 s         4
 region_contract         proved                  smtbmc bitwuzla    13 s        47 MB
 region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
 region_reads            proved                  abc pdr            21 s        67 MB
+rst_stretch             proved                  smtbmc yices       1 s         37 MB
 sort_count              proved                  smtbmc yices       9 s         50 MB
 sort_frames             proved                  smtbmc yices       5 s         48 MB
 sort_lists              proved                  smtbmc bitwuzla    33 s        49 MB
@@ -1148,6 +1149,50 @@ bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
 as shown below. The erc_sort tasks are described in the sorter proofs above,
 and core_split, core_split_reach, region_contract and core_hits in the core
 hit proof below.
+
+The rst_stretch row was added after that CI run and gives
+``make formal-rst_stretch`` run alone at a load average of about 15.
+
+Periphery reset stretch
+-----------------------
+
+The harness ``dv/formal/rst_stretch.sv`` drives erc_rst_stretch at EDGES = 8
+with a free pin and proves by k-induction at depth 12 that the rules below
+hold from every power-up state of its flops, which carry no initial value.
+Only the harness counters of the pin history start known, so a fall is
+counted only at an edge whose previous edge the harness saw high.
+
+#. The output is low while the pin is low, and at the seven edges after the
+   first low sample of a fall.
+#. The hold flop is clear once the pin has been sampled low at eight edges in
+   a row.
+#. The output is high while the pin is high, once it has been sampled high at
+   eight edges in a row.
+#. From the ninth edge on, the output is low exactly while the pin is low or
+   within seven edges of a fall.
+
+Copies of the module with one planted fault were run with the same harness,
+and each fails. The solver names one failing rule at a time, so a copy whose
+first failure was rule 4 was run again without rule 4, and the copy that then
+failed rule 2 once more without rule 2. The faults and the rules they failed
+are listed below.
+
+=================================================  ==============================
+Fault in the copy                                  Failing rules
+=================================================  ==============================
+hold ends one edge early (``EDGES - 2``)           1, 4
+fall taken where the pin was low before it         1
+output taken from the hold flop alone              1
+hold never ends (``hold_r <= 1'b1``)               4, 2, 3
+count starts at 0 instead of 1                     4, 2
+=================================================  ==============================
+
+The same harness was also run at EDGES = 4, 5 and 6. It proves at 4 and
+fails at 5 and 6, because a count that powers up at EDGES or above wraps
+through zero before it ends the hold, which then lasts more than EDGES edges
+with the pin high (at 5 the trace starts at count 7). The count is
+``$clog2(EDGES)`` bits wide, so the wrap is possible whenever EDGES is not a
+power of two. Both tops use 8.
 
 End-of-column buffer
 --------------------
@@ -1725,31 +1770,35 @@ ran into the result column of the table. Runs of single rows side by side
 write the column under a lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree, as ``make mutants`` gave them in the
-``bash .ci/run`` of this tree: 170 rows run in 2,733 s on a loaded machine,
-147 killed, 21 proved equivalent, 2 waived, none open and none failing.
+the state of each on this tree. The rows up to M175 are given as
+``make mutants`` gave them in the ``bash .ci/run`` of this tree: 170 rows run
+in 2,733 s on a loaded machine, 147 killed, 21 proved equivalent, 2 waived,
+none open and none failing. The 14 rows from M176 to M190 were drawn after
+that run, and each was run with ``MUTANT_RECORD=1 scripts/mutants_run.sh``.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
 ====================  =====  =======  ===========  =======  =====  =========
 ``unit-enc``          12     11       1            0        0      0
 ``unit-region``       16     13       3            0        0      0
-``unit-trig``         25     23       2            0        0      0
+``unit-trig``         31     29       2            0        0      0
 ``unit-guard``        13     12       0            1        0      0
-``unit-cfg``          4      4        0            0        0      0
+``unit-cfg``          6      6        0            0        0      0
 ``unit-eoc``          14     13       1            0        0      0
 ``unit-dcol``         7      5        2            0        0      0
 ``unit-evb``          10     10       0            0        0      0
-``unit-sort``         29     24       5            0        0      0
+``unit-sort``         30     25       5            0        0      0
 ``unit-link``         12     10       2            0        0      0
 ``unit-cmd``          14     11       2            1        0      0
 ``stream-reset_per``  3      2        1            0        0      0
-``top-nominal``       4      4        0            0        0      0
+``top-nominal``       7      7        0            0        0      0
 ``top-reset_bx``      1      1        0            0        0      0
 ``unit-dcol_stream``  1      1        0            0        0      0
 ``stream-storm``      1      1        0            0        0      0
 ``stream-overload``   4      2        2            0        0      0
-Total                 170    147      21           2        0      0
+``unit-rst_stretch``  1      1        0            0        0      0
+``top-regs``          1      1        0            0        0      0
+Total                 184    161      21           2        0      0
 ====================  =====  =======  ===========  =======  =====  =========
 
 M114 survived ``unit-evb`` until its testbench compared the truncated and
@@ -1833,6 +1882,28 @@ kept as drawn, although it changes a localparam. M22 and M25 have no
 successor line, because the pending BCR queue of erc_trig_bcid replaced the
 age register and the history loop they mutated, and no result of theirs was
 recorded before they left. M27 stays out because it does not build.
+
+A second fill draw, with seed 3122, gave rows M176 to M190 to the files that
+had been added or rewritten since the first and had fewer rows than the fill
+rule gives. It found no line it could draw in erc_cg_reg, erc_evb_tree,
+erc_periph and erc_sort_pkg, and three of four in erc_top. M179 left the table
+because it does not build. Its fault makes the replication count of the
+reset inputs of erc_rst_tree negative, and its line is the only one of that
+file that the draw takes, with a single operator that applies, so no new draw
+can replace it.
+
+M176 changes the rule that gives each data bit of a BCID table line its
+check code. The writer and the reader of a line share that code, so no run
+without flipped bits can tell the copies apart, and it survived
+``top-nominal``. Its row names ``unit-trig``, which kills it in its line
+buffer flip run (seed 54), where an event queue head carries a wrong BCID.
+The RAM flip run before it (seed 53) passes. M189 ties the sorter statistics
+input of the TRIG periphery to all ones and survived ``top-nominal``, which
+reads neither SEU_CORR nor any sorter counter. The case regs now reads
+SORT_FRAMES to SORT_STALLS, which read 0 in the TRIG build, and SEU_CORR,
+which is 0 in a run without upsets, and its row names ``top-regs``.
+M177 is killed in the first run of ``unit-rst_stretch`` by the module's own
+hold assertion, and ``formal-rst_stretch`` fails on it as well.
 
 M109 and M34 left the table with their lines (``dv/mutants/removed.tsv``),
 but the logic they mutated is still in the design, so each came back as a new
