@@ -1172,8 +1172,8 @@ counted only at an edge whose previous edge the harness saw high.
    within seven edges of a fall.
 
 Copies of the module with one planted fault were run with the same harness,
-and each fails. The solver names one failing rule at a time, so a copy whose
-first failure was rule 4 was run again without rule 4, and the copy that then
+and each fails. A run stops at its first failing step, so a copy whose first
+failure included rule 4 was run again without rule 4, and the copy that then
 failed rule 2 once more without rule 2. The faults and the rules they failed
 are listed below.
 
@@ -1888,7 +1888,7 @@ had been added or rewritten since the first and had fewer rows than the fill
 rule gives. It found no line it could draw in erc_cg_reg, erc_evb_tree,
 erc_periph and erc_sort_pkg, and three of four in erc_top. M179 left the table
 because it does not build. Its fault makes the replication count of the
-reset inputs of erc_rst_tree negative, and its line is the only one of that
+reset inputs of erc_rst_tree less than one, and its line is the only one of that
 file that the draw takes, with a single operator that applies, so no new draw
 can replace it.
 
@@ -1903,7 +1903,9 @@ reads neither SEU_CORR nor any sorter counter. The case regs now reads
 SORT_FRAMES to SORT_STALLS, which read 0 in the TRIG build, and SEU_CORR,
 which is 0 in a run without upsets, and its row names ``top-regs``.
 M177 is killed in the first run of ``unit-rst_stretch`` by the module's own
-hold assertion, and ``formal-rst_stretch`` fails on it as well.
+hold assertion. A copy of the mutant without that assertion fails the same
+run on the testbench's own model, and ``formal-rst_stretch`` fails on it as
+well.
 
 M109 and M34 left the table with their lines (``dv/mutants/removed.tsv``),
 but the logic they mutated is still in the design, so each came back as a new
