@@ -1194,6 +1194,11 @@ with the pin high (at 5 the trace starts at count 7). The count is
 ``$clog2(EDGES)`` bits wide, so the wrap is possible whenever EDGES is not a
 power of two. Both tops use 8.
 
+The proof and ``unit-rst_stretch`` model two-valued flops, so neither sees
+the clear after eight low samples, which is there to give the flops a known
+value when they power up as X. A copy with that clear removed still proves,
+and it passes ``unit-rst_stretch``.
+
 End-of-column buffer
 --------------------
 
