@@ -34,7 +34,7 @@ top_args   = +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl
 stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hits.txt \
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
-.PHONY: all ci lint test elab unit top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
+.PHONY: all ci lint test elab unit unit-rst_stretch-x top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
 .PHONY: slice-short targets-figures stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
@@ -87,6 +87,17 @@ $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim
 	echo "PASS unit-$* ($$n runs)"
 
 unit: $(addprefix unit-,$(UNITS))
+
+# The reset stretch has no reset flops, so it alone is also started from
+# unknown flops, in Icarus, which keeps X where Verilator has two states.
+# The assertion section is left out, because Icarus lacks its repetition.
+unit-rst_stretch-x: rtl/erc_rst_stretch.sv dv/unit/rst_stretch/tb_rst_stretch_x.sv
+	@mkdir -p $(BUILD)/unit/rst_stretch_x
+	@iverilog -g2012 -DSYNTHESIS -s tb_rst_stretch_x -o $(BUILD)/unit/rst_stretch_x/sim.vvp $^ \
+	  || { echo "FAIL unit-rst_stretch-x: build"; exit 1; }
+	@vvp -n $(BUILD)/unit/rst_stretch_x/sim.vvp > $(BUILD)/unit/rst_stretch_x/run.log 2>&1; \
+	  grep "^PASS tb_rst_stretch_x" $(BUILD)/unit/rst_stretch_x/run.log \
+	  || { grep "^FAIL" $(BUILD)/unit/rst_stretch_x/run.log | head -5; echo "FAIL unit-rst_stretch-x"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Top-level tests: the reference model writes stimulus and expected files for
@@ -229,7 +240,7 @@ stream-load:
 
 stream: stream-load stream-lanes $(addprefix stream-,$(STREAM_CASES))
 
-test: unit top stream
+test: unit unit-rst_stretch-x top stream
 	@$(PYTHON) -m unittest discover -s dv/model -q
 
 # -----------------------------------------------------------------------------

@@ -1197,7 +1197,14 @@ power of two. Both tops use 8.
 The proof and ``unit-rst_stretch`` model two-valued flops, so neither sees
 the clear after eight low samples, which is there to give the flops a known
 value when they power up as X. A copy with that clear removed still proves,
-and it passes ``unit-rst_stretch``.
+and it passes ``unit-rst_stretch``. ``make unit-rst_stretch-x``, part of
+``make test``, therefore runs the module in Icarus, where the flops keep X.
+It forces every flop to X, holds the pin low for 8, 9, 16 and 200 edges and
+checks that the output is low while the pin is low and high from the first
+edge after the pin rises. The copy without the clear fails it at every
+length, with the output unknown after the pin rises. The assertion section
+is left out of that build by ``SYNTHESIS``, because Icarus does not parse
+its repetition.
 
 End-of-column buffer
 --------------------
