@@ -28,6 +28,17 @@ module tb_rst_stretch_x;
   // ---------------------------------------------------------------------------
   // One power-up per length
   // ---------------------------------------------------------------------------
+  task automatic expect_output(input int unsigned edges, input logic value, input string what);
+    repeat (edges) begin
+      @(posedge clk);
+      #1;
+      if (rst_n !== value) begin
+        $display("FAIL tb_rst_stretch_x: output %b %s", rst_n, what);
+        failures++;
+      end
+    end
+  endtask
+
   // Each power-up forces every flop of the stretch back to X, then holds the
   // pin low for the given number of edges. The output must be low and known
   // while the pin is low, and high and known from the first edge after the
@@ -44,24 +55,9 @@ module tb_rst_stretch_x;
     release u_dut.hold_r;
     release u_dut.count_r;
 
-    repeat (low_edges) begin
-      @(posedge clk);
-      #1;
-      if (rst_n !== 1'b0) begin
-        $display("FAIL tb_rst_stretch_x: output %b with the pin low (%0d edges)", rst_n, low_edges);
-        failures++;
-      end
-    end
-
+    expect_output(low_edges, 1'b0, $sformatf("with the pin low (%0d edges)", low_edges));
     pin_n = 1'b1;
-    repeat (4) begin
-      @(posedge clk);
-      #1;
-      if (rst_n !== 1'b1) begin
-        $display("FAIL tb_rst_stretch_x: output %b after a power-up reset of %0d edges", rst_n, low_edges);
-        failures++;
-      end
-    end
+    expect_output(4, 1'b1, $sformatf("after a power-up reset of %0d edges", low_edges));
   endtask
 
   initial begin
