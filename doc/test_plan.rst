@@ -1192,7 +1192,8 @@ fails at 5 and 6, because a count that powers up at EDGES or above wraps
 through zero before it ends the hold, which then lasts more than EDGES edges
 with the pin high (at 5 the trace starts at count 7). The count is
 ``$clog2(EDGES)`` bits wide, so the wrap is possible whenever EDGES is not a
-power of two. Both tops use 8.
+power of two. Both tops use 8, and the module now refuses at elaboration
+an EDGES that is not a power of two.
 
 The proof and ``unit-rst_stretch`` model two-valued flops, so neither sees
 the clear after eight low samples, which is there to give the flops a known

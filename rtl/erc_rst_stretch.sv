@@ -55,8 +55,10 @@ module erc_rst_stretch #(
 `endif
 
   // Parameter checks
-  if (EDGES < 2) begin : g_edges
-    $error("EDGES must be at least 2");
+  // A count that powers up at EDGES or above would wrap before it ends the
+  // hold, so EDGES fills the count exactly.
+  if (EDGES < 2 || (EDGES & (EDGES - 1)) != 0) begin : g_edges
+    $error("EDGES must be a power of two of at least 2");
   end
 
 endmodule
