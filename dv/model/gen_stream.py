@@ -1471,7 +1471,11 @@ def main(argv=None):
     parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
     parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
     parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
+    parser.add_argument("--reset-edges", type=int,
+                        help=f"edges of the initial reset of both domains (default {gen.RESET_EDGES})")
     args = parser.parse_args(argv)
+    if args.reset_edges is not None:
+        gen.RESET_EDGES = args.reset_edges
     if args.chip_load:
         result = chip_load()
         for name, value in result.items():
