@@ -111,6 +111,7 @@ module tb_stream_top #(
   int                  margin;
   int                  watchdog;
   int                  got_frames_file;
+  int                  lane_file;
   bit           [31:0] values          [int];
   bit           [31:0] balance_values  [int];
   string               errors_seen     [$];
@@ -129,6 +130,7 @@ module tb_stream_top #(
     if (frame_check != null) frame_check.close();
     if (ctrl_check != null) ctrl_check.close();
     if (got_frames_file != 0) $fclose(got_frames_file);
+    if (lane_file != 0) $fclose(lane_file);
     $fatal(1, "STREAM top-level comparison failed");
   endtask
 
@@ -272,6 +274,7 @@ module tb_stream_top #(
     string hits_path;
     string ctrl_path;
     string errors_path;
+    string lane_path;
     string message;
     int    crossing;
     int    sample_edge;
@@ -290,6 +293,11 @@ module tb_stream_top #(
     if (!$value$plusargs("case=%s", case_name)) case_name = out_dir;
     void'($value$plusargs("margin=%d", margin));
     void'($value$plusargs("watchdog=%d", watchdog));
+    lane_file = 0;
+    if ($value$plusargs("lane_log=%s", lane_path)) begin
+      lane_file = $fopen(lane_path, "w");
+      if (lane_file == 0) fail($sformatf("cannot write %s", lane_path));
+    end
 
     link    = new();
     parser  = new(N_CCOL, N_CROW);
@@ -327,6 +335,8 @@ module tb_stream_top #(
                        lane[0], lane[1], lane[2], lane[3]));
       end
       reset_before = reset_now;
+      if (lane_file != 0)
+        $fdisplay(lane_file, "W %0d %h %h %h %h", sample_edge, lane[0], lane[1], lane[2], lane[3]);
       if (reset_now) begin
         link.reset();
         parser.restart();
@@ -362,6 +372,7 @@ module tb_stream_top #(
     frame_check.close();
     ctrl_check.close();
     $fclose(got_frames_file);
+    if (lane_file != 0) $fclose(lane_file);
     $display("PASS stream %s (%0d frames, %0d hits, %0d readbacks, %0d error blocks compared)",
              case_name, parser.frames, hit_check.hits_seen, ctrl_check.got_count,
              errors_expected.size());
