@@ -920,7 +920,22 @@ GATE_EXTRA_top     := $(GATE_DIR)/core/netlist.v
 GATE_TOP_TB        := $(filter dv/%,$(shell grep -v '^//' dv/tb/tb_top.f))
 GATE_TOP_NETLISTS  := $(GATE_DIR)/top/netlist.v $(GATE_EXTRA_top)
 
-.PHONY: gate-trig gate-core gate-top
+# The STREAM top at the geometry of its case, with the STREAM build of the
+# core as a netlist of its own in each of the core places
+GATE_STREAM_CASE        := late64
+GATE_BLOCK_core_stream  := erc_core
+GATE_PARAMS_core_stream := STREAM 1
+GATE_BLOCK_stream       := erc_stream_top
+GATE_STREAM_SIZE        := $(call stream_geometry,$(GATE_STREAM_CASE))
+GATE_PARAMS_stream      := N_CCOL $(subst x, N_CROW ,$(GATE_STREAM_SIZE))
+GATE_UNITS_stream       := erc_core
+GATE_EXTRA_stream       := $(GATE_DIR)/core_stream/netlist.v
+GATE_X_stream           := -DERC_GATE_STREAM
+GATE_XTB_stream         := dv/tb/tb_pll.sv
+GATE_STREAM_TB          := $(filter dv/%,$(shell grep -v '^//' dv/tb/tb_stream.f))
+GATE_STREAM_NETLISTS    := $(GATE_DIR)/stream/netlist.v $(GATE_EXTRA_stream)
+
+.PHONY: gate-trig gate-core gate-top gate-stream
 
 # $(1) netlist name
 define gate_netlist
@@ -939,7 +954,7 @@ $(GATE_DIR)/$(1)/reset_x.vvp: $(GATE_DIR)/$(1)/netlist.v $(GATE_EXTRA_$(1)) dv/g
 	  rtl/erc_ram_fakeregfile_128x64.sv $(CELL_MODELS) > $(GATE_DIR)/$(1)/reset_x_build.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/$(1)/reset_x_build.log; echo "FAIL gate-$(1): Icarus build"; exit 1; }
 endef
-$(foreach name,trig64 trig4 core top,$(eval $(call gate_netlist,$(name))))
+$(foreach name,trig64 trig4 core top core_stream stream,$(eval $(call gate_netlist,$(name))))
 
 $(GATE_DIR)/trig%/sim: $(GATE_DIR)/trig%/netlist.v dv/unit/trig/tb_trig_env.sv dv/gate/tb_trig_gate.sv \
   $(GATE_DIR)/seq_no_dff.v
@@ -979,6 +994,14 @@ $(GATE_DIR)/top/sim: $(GATE_TOP_NETLISTS) $(GATE_TOP_TB) $(GATE_DIR)/seq_no_dff.
 	  --top-module tb_top > $(@D)/build.log 2>&1 \
 	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_top.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "FAIL gate-top: build"; exit 1; }
+
+# The STREAM testbench in the same way, with the STREAM core netlist
+$(GATE_DIR)/stream/sim: $(GATE_STREAM_NETLISTS) $(GATE_STREAM_TB) $(GATE_DIR)/seq_no_dff.v dv/gate/gate.vlt
+	$(VERILATOR) $(GATE_VFLAGS) --timescale 1ps/1ps -j $(JOBS) $(call stream_params,$(GATE_STREAM_SIZE)) \
+	  -Mdir $(@D)/obj -o ../sim $(GATE_STREAM_TB) rtl/erc_ram_fakeregfile_128x64.sv $(GATE_STREAM_NETLISTS) \
+	  $(GATE_MODELS) --top-module tb_stream_top > $(@D)/build.log 2>&1 \
+	  && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_stream_top.mk -j $(JOBS) $(GATE_CFLAGS) >> $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "FAIL gate-stream: build"; exit 1; }
 
 # $(1) netlist name. Up to GATE_PAR runs go at once, each under
 # /usr/bin/time, and GATE_ONLY (an extended regular expression) picks lines
@@ -1058,6 +1081,43 @@ gate-top: $(BUILD)/top/sim $(GATE_DIR)/top/sim $(GATE_DIR)/top/reset_x.vvp
 	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ] && [ $$same = 1 ]; then echo "PASS gate-top nominal"; \
 	  else tail -5 $(GATE_DIR)/top/nominal/run.log | sed 's/^/  /'; echo "FAIL gate-top nominal"; exit 1; fi
 	$(call gate_reset_x,top)
+
+# The STREAM case late64 on the netlist and on the RTL, both from the files
+# of one model run with the eight-edge power-up reset, as in gate-top. It
+# fills the regions of one core column so that their frames leave the
+# sorter late, behind frames of the other column. Every file the two runs
+# write must be the same byte for byte, the lane words of every crossing
+# among them.
+GATE_STREAM_GOT := got_frames got_ctrl results lanes
+GATE_STREAM_DIR := $(GATE_DIR)/stream/$(GATE_STREAM_CASE)
+GATE_STREAM_SIM := $(BUILD)/stream/$(call stream_sim,$(GATE_STREAM_CASE))
+
+# $(1) simulator, $(2) output folder, $(3) log name
+gate_stream_run = /usr/bin/time -f "%e %M %x" -o $(2)/$(3).time $(1) $(RUNFLAGS) \
+	  $(filter-out +out=%,$(call stream_args,$(GATE_STREAM_DIR),$(GATE_STREAM_CASE))) +out=$(2) +lane_log=$(2)/lanes.txt \
+	  < /dev/null > $(2)/$(3).log 2>&1
+
+gate-stream: $(GATE_STREAM_SIM) $(GATE_DIR)/stream/sim $(GATE_DIR)/stream/reset_x.vvp
+	@rm -rf $(GATE_STREAM_DIR); mkdir -p $(GATE_STREAM_DIR)/rtl $(GATE_STREAM_DIR)/gate
+	@$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream/$(GATE_STREAM_CASE).yaml \
+	  --reset-edges $(GATE_TOP_EDGES) --out $(GATE_STREAM_DIR) > $(GATE_STREAM_DIR)/gen.log 2>&1 \
+	  || { cat $(GATE_STREAM_DIR)/gen.log; echo "FAIL gate-stream: model"; exit 1; }
+	@$(call gate_stream_run,$(GATE_STREAM_SIM),$(GATE_STREAM_DIR)/rtl,run); \
+	  grep -q "^PASS stream" $(GATE_STREAM_DIR)/rtl/run.log \
+	  || { tail -5 $(GATE_STREAM_DIR)/rtl/run.log | sed 's/^/  /'; echo "FAIL gate-stream: RTL run"; exit 1; }
+	@$(call gate_stream_run,$(GATE_DIR)/stream/sim,$(GATE_STREAM_DIR)/gate,run); \
+	  read -r wall peak status < <(tail -1 $(GATE_STREAM_DIR)/gate/run.time 2>/dev/null) || true; \
+	  gate=$$(grep "^PASS stream" $(GATE_STREAM_DIR)/gate/run.log); rtl=$$(grep "^PASS stream" $(GATE_STREAM_DIR)/rtl/run.log); \
+	  echo "[gate-stream] $(GATE_STREAM_CASE): $${gate:-no PASS line} ($$wall s, $$((peak / 1024)) MB, status $$status)"; \
+	  echo "[gate-stream] RTL run: $${rtl:-no PASS line}"; \
+	  same=1; for name in $(GATE_STREAM_GOT); do \
+	    if [ ! -s $(GATE_STREAM_DIR)/rtl/$$name.txt ]; then echo "[gate-stream] $$name.txt missing or empty in the RTL run"; same=0; \
+	    elif ! cmp $(GATE_STREAM_DIR)/gate/$$name.txt $(GATE_STREAM_DIR)/rtl/$$name.txt; then \
+	      echo "[gate-stream] $$name.txt differs from the RTL run"; same=0; fi; \
+	  done; \
+	  if [ "$$status" = 0 ] && [ -n "$$gate" ] && [ "$$gate" = "$$rtl" ] && [ $$same = 1 ]; then echo "PASS gate-stream $(GATE_STREAM_CASE)"; \
+	  else tail -5 $(GATE_STREAM_DIR)/gate/run.log | sed 's/^/  /'; echo "FAIL gate-stream $(GATE_STREAM_CASE)"; exit 1; fi
+	$(call gate_reset_x,stream)
 
 # $(1) folder and target suffix, $(2) testbench, $(3) simulators whose logs
 # must each end with a PASS line

@@ -56,6 +56,15 @@ export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
 export SDC_FILE           = $(ERC_ROOT)/syn/constraints.sdc
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# The STREAM top is synthesized in the same way for its own gate-level run,
+# at the size of the STREAM case it plays.
+else ifeq ($(PNR_BLOCK),erc_stream_top)
+ERC_FILE_LIST             = rtl/erc_stream.f
+ERC_PARAMS               ?= N_CCOL 2 N_CROW 4
+export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+export SDC_FILE           = $(ERC_ROOT)/syn/constraints.sdc
+export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 else
-$(error PNR_BLOCK must be erc_trig, erc_core or erc_top)
+$(error PNR_BLOCK must be erc_trig, erc_core, erc_top or erc_stream_top)
 endif

@@ -8,3 +8,4 @@
 lint_off -rule PINNOTFOUND -file "*dv/unit/trig/tb_trig_env.sv" -match "Parameter not found*"
 lint_off -rule PINNOTFOUND -file "*rtl/erc_matrix.sv" -match "Parameter not found*"
 lint_off -rule PINNOTFOUND -file "*dv/tb/tb_top.sv" -match "Parameter not found*"
+lint_off -rule PINNOTFOUND -file "*dv/tb/tb_stream_top.sv" -match "Parameter not found*"

@@ -7,7 +7,16 @@
 // Every port is joined to a vector wider than any port of the block. The
 // simulator pads the unused high bits of an output with zeros, so any X seen
 // comes from the netlist. ERC_GATE_CORE selects erc_core, ERC_GATE_TOP
-// erc_top, else erc_trig.
+// erc_top, ERC_GATE_STREAM erc_stream_top, else erc_trig.
+
+// The STREAM top has the ports and clocks of erc_top.
+`ifdef ERC_GATE_STREAM
+`define ERC_GATE_TOP
+`define ERC_GATE_TOP_MODULE erc_stream_top
+`else
+`define ERC_GATE_TOP_MODULE erc_top
+`endif
+
 module tb_reset_x;
 
   localparam int WIDE = 4096;
@@ -100,9 +109,14 @@ module tb_reset_x;
 `elsif ERC_GATE_TOP
 
   // ---------------------------------------------------------------------------
-  // erc_top, clk_bx at a tenth of clk_per with rising edges aligned
+  // erc_top or erc_stream_top, clk_bx at a tenth of clk_per with rising edges
+  // aligned
   // ---------------------------------------------------------------------------
+`ifdef ERC_GATE_STREAM
+  localparam string BLOCK = "erc_stream_top";
+`else
   localparam string BLOCK = "erc_top";
+`endif
   localparam int BX_RATIO = 10;
   localparam int RESET_CYCLES = 20 * BX_RATIO;
 
@@ -123,7 +137,7 @@ module tb_reset_x;
   );
 
   // Both resets are held together.
-  erc_top u_dut (
+  `ERC_GATE_TOP_MODULE u_dut (
     .i_clk_per  (clk),
     .i_clk_bx   (clk_bx),
     .i_rst_per_n(rst_n),
@@ -249,3 +263,5 @@ module tb_reset_x;
   end
 
 endmodule
+
+`undef ERC_GATE_TOP_MODULE
