@@ -2469,6 +2469,76 @@ files after the combined build had been stopped. On this tree the front end
 ran from a dry run of make, which still runs a recipe line that calls make,
 and the compile was then started by hand with the recipe's own command.
 
+STREAM top at gate level
+------------------------
+
+``make gate-stream`` plays the STREAM case late64 on the netlist of
+erc_stream_top at the geometry of that case (N_CCOL 2, N_CROW 4, EOC_GROUP
+8). The top is synthesized by the recipe of ``make gate-top`` with
+``PNR_BLOCK=erc_stream_top`` and ``ERC_UNITS=erc_core``, flat except for its
+eight erc_core instances, which stay black boxes. The STREAM build of
+erc_core (``STREAM 1``) is synthesized alone and its netlist takes each of
+the eight places. The seven register-file macros behind ``erc_ram_1r1w`` in
+erc_sort (the BCID table of erc_sort_bcid and the tables of erc_sort_cal
+and erc_sort_free) are simulated with their model. The flip-flop models, the order of the files
+and the two build steps are those of ``make gate-top``, and the testbench is
+tb_stream_top.
+
+late64 gives every region of the first core column one saturated hit in
+each of four crossings, so that some of their frames leave the sorter late,
+behind frames of the other core column. The model writes the case once with
+an eight-edge power-up reset (``gen_stream.py --reset-edges 8``), and the
+same files are played on the RTL simulator of ``make stream-late64`` and on
+the netlists, each from a random start state. The target passes only when
+the netlist run exits with status zero and prints the PASS line of the RTL
+run, and when each file that the two runs write is equal byte for byte to
+that of the other. These files are listed below. A missing or empty file of
+the RTL run fails the target. The reset from X is then checked in Icarus
+with ``ERC_GATE_STREAM``, as for erc_top.
+
+================  ==========================================================
+File              Contents
+================  ==========================================================
+got_frames.txt    every frame as decoded, with its BCID, flags and hits
+got_ctrl.txt      every readback, counters of the sorter included
+results.txt       frame, late-frame and hit counts, link load and lag
+lanes.txt         the four lane words of every crossing (``+lane_log``)
+================  ==========================================================
+
+With the eight-edge reset the RTL outputs did not depend on the start
+state. RTL runs of the same files with ``+verilator+seed`` 1 to 11 were
+made, and the seven that passed gave the four files equal to those of the
+RTL run of the target. The runs with seeds 4, 5, 7 and 10 stopped at
+10,000 ps, the first clock edge of the run, on an assertion (``a_occ_bound``
+and ``a_occ_sum`` of erc_eoc_buf, ``a_one_report_per_crossing`` of
+erc_guard_dec). Seeds 4, 5 and 10 stop in the same way on the files with the
+four-edge reset, and the default seed of ``make stream-late64`` does not. No
+reset can have passed its synchronizers at that edge, so these assertions
+appear to judge the random start state. The RTL bodies were not read and no
+RTL was changed.
+
+The runs and builds are listed below, each timed with ``/usr/bin/time`` on
+a machine shared with a layout and other jobs.
+
+==========================  ================================  ========================
+Step                        Result                            Wall time, memory
+==========================  ================================  ========================
+erc_core, STREAM 1          synthesis, 19,986 cells           2 min 48 s, 0.25 GB
+erc_stream_top, 2 x 4       synthesis with erc_core a black   7 min 35 s, 0.92 GB
+                            box, 161,519 cells
+``tb_stream_top`` RTL,      Verilator build, one job          2 min 16 s, 1.21 GB
+2 x 4
+Netlist simulation          Verilator front end and C++       12 min 5 s, 4.51 GB
+                            compile, one job each
+Reset check                 Icarus build                      38 s, 3.23 GB
+late64 on the netlist       passes. PASS line (203 frames, 2  43 s, 24 MB
+                            of them late, 453 hits, 14
+                            readbacks) and the four files
+                            equal to those of the RTL run
+Reset from X                passes, 2,000 clk_per cycles      part of the target's
+                            checked                           2 min 14 s, 1.23 GB
+==========================  ================================  ========================
+
 Layout
 ------
 
