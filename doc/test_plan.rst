@@ -2480,9 +2480,9 @@ eight erc_core instances, which stay black boxes. The STREAM build of
 erc_core (``STREAM 1``) is synthesized alone and its netlist takes each of
 the eight places. The seven register-file macros behind ``erc_ram_1r1w`` in
 erc_sort (the BCID table of erc_sort_bcid and the tables of erc_sort_cal
-and erc_sort_free) are simulated with their model. The flip-flop models, the order of the files
-and the two build steps are those of ``make gate-top``, and the testbench is
-tb_stream_top.
+and erc_sort_free) are simulated with their model. The flip-flop models,
+the order of the files and the two build steps are those of
+``make gate-top``, and the testbench is tb_stream_top.
 
 late64 gives every region of the first core column one saturated hit in
 each of four crossings, so that some of their frames leave the sorter late,
@@ -2499,7 +2499,7 @@ with ``ERC_GATE_STREAM``, as for erc_top.
 ================  ==========================================================
 File              Contents
 ================  ==========================================================
-got_frames.txt    every frame as decoded, with its BCID, flags and hits
+got_frames.txt    every frame as decoded, with its crossing, BCID, flags and hits
 got_ctrl.txt      every readback, counters of the sorter included
 results.txt       frame, late-frame and hit counts, link load and lag
 lanes.txt         the four lane words of every crossing (``+lane_log``)
@@ -2517,8 +2517,30 @@ reset can have passed its synchronizers at that edge, so these assertions
 appear to judge the random start state. The RTL bodies were not read and no
 RTL was changed.
 
+The eight-edge reset is needed for the lane words. On the files with the
+four-edge reset of ``make stream-late64``, RTL runs with seeds 1, 2, 3 and
+6 and with the default seed gave the same four files, but the run with seed
+8 sent its first alignment markers at crossing 8 instead of 12, and every
+later lane word differed, with the same frames, readbacks and results. The
+netlist played the files of the eight-edge reset from seeds 5 and 7 as well,
+and gave the four files of the RTL run each time.
+
+Two faults were planted in copies of the top netlist, each run by the whole
+target with ``GATE_DIR`` pointing at the copy. The flop of
+``u_sort.u_frame.buf_late_r`` was given a constant 0 at its D input in the
+first copy, and the second stage of the clk_bx periphery reset synchronizer
+(``u_periph.u_rst_per_bx.sync_r[1]``) the D input of the first stage in the
+second. Both runs failed, and the target named all four files as different
+from the RTL run. The first failed at crossing 605 on a frame of crossing
+504 that followed the frame of edge 514 without the late flag. The second
+failed at crossing 489 on a frame whose crossing lay outside its reset
+epoch. The testbench stopped both runs by itself, so neither fault shows a
+difference that only the comparison of files would find.
+
 The runs and builds are listed below, each timed with ``/usr/bin/time`` on
-a machine shared with a layout and other jobs.
+a machine shared with a layout and other jobs. For the first run the
+netlists and the two simulators were made by the target's own rules, each
+invoked alone, and ``make gate-stream`` then found them up to date.
 
 ==========================  ================================  ========================
 Step                        Result                            Wall time, memory
@@ -2537,6 +2559,11 @@ late64 on the netlist       passes. PASS line (203 frames, 2  43 s, 24 MB
                             equal to those of the RTL run
 Reset from X                passes, 2,000 clk_per cycles      part of the target's
                             checked                           2 min 14 s, 1.23 GB
+``make gate-stream`` again  passes as above                   2 min 23 s, 1.23 GB,
+with the builds made                                          netlist run 40 s
+Planted faults, each on     fail as described above           10 min 14 s and 9 min
+its copy of the netlist                                       28 s with the builds,
+                                                              4.51 GB
 ==========================  ================================  ========================
 
 Layout
