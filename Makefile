@@ -34,7 +34,7 @@ top_args   = +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl
 stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hits.txt \
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
-.PHONY: all ci lint test elab unit unit-rst_stretch-x top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
+.PHONY: all ci lint test elab unit unit-rst_stretch-x start-states top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
 .PHONY: slice-short targets-figures stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
@@ -164,6 +164,29 @@ tb-lanes: $(BUILD)/tb_lanes/sim
 top: $(addprefix top-,$(TOP_CASES)) tb-lanes
 
 # -----------------------------------------------------------------------------
+# Start states: one case of each build again from other random power-up
+# states of every flop, each in its own copy of the case folder
+# -----------------------------------------------------------------------------
+START_SEEDS ?= 1 2 3 4 5 6 7 8
+
+# $(1) build, $(2) case, $(3) simulator, $(4) arguments of a folder, $(5) PASS line
+define start_states
+	@fails=0; for seed in $(START_SEEDS); do \
+	  dir=$(BUILD)/start/$(2)_$$seed; rm -rf $$dir; mkdir -p $$dir; \
+	  cp $(BUILD)/$(1)/$(2)/*.txt $$dir/; rm -f $$dir/got_*.txt; \
+	  if $(3) +verilator+rand+reset+2 +verilator+seed+$$seed $(call $(4),$$dir,$(2)) > $$dir/run.log 2>&1 \
+	    && grep -q "^$(5)" $$dir/run.log; then :; \
+	  else echo "  $(2), start seed $$seed:"; tail -5 $$dir/run.log | sed 's/^/    /'; fails=$$((fails+1)); fi; \
+	done; \
+	if [ $$fails -eq 0 ]; then echo "PASS start-states $(2) (start seeds $(START_SEEDS))"; \
+	else echo "FAIL start-states $(2): $$fails start seeds"; exit 1; fi
+endef
+
+start-states: top-nominal stream-late64
+	$(call start_states,top,nominal,$(BUILD)/top/$(call top_sim,nominal),top_args,PASS top)
+	$(call start_states,stream,late64,$(BUILD)/stream/$(call stream_sim,late64),stream_args,PASS stream)
+
+# -----------------------------------------------------------------------------
 # STREAM top-level tests: gen_stream.py writes the files of each case in
 # dv/tests/cases/stream, and tb_stream_top plays and checks them. One
 # simulator is built per case geometry, named sim_<N_CCOL>x<N_CROW>, and
@@ -240,7 +263,7 @@ stream-load:
 
 stream: stream-load stream-lanes $(addprefix stream-,$(STREAM_CASES))
 
-test: unit unit-rst_stretch-x top stream
+test: unit unit-rst_stretch-x top stream start-states
 	@$(PYTHON) -m unittest discover -s dv/model -q
 
 # -----------------------------------------------------------------------------

@@ -28,6 +28,17 @@ of erc_top whose group count was rounded down, so that DCs 6 and 7 had no
 sweep copy, reset_per_groups failed on ``a_start_closed`` of the
 end-of-column buffer of DC 7.
 
+Each run starts from one random power-up state, that of the simulator's
+default seed. ``make start-states``, part of ``make test``, plays the TRIG
+case nominal and the STREAM case late64 again from the power-up states of
+start seeds 1 to 8 (``+verilator+seed``), each of which must pass as the
+default run does. The testbenches switch assertions off up to the second
+clk_bx edge, because the reset synchronizers clear only at their first
+clock edge with the pin low, and until then the design's assertions judged
+the random state. Without that, late64 failed from start seeds 4, 5 and 7,
+on ``a_one_report_per_crossing`` of erc_guard_dec and the occupancy
+assertions of the STREAM end-of-column buffer, at the first edge.
+
 The cases are listed below with their state.
 
 ==================  ==========================================================  ===========

@@ -97,6 +97,16 @@ module tb_stream_top #(
       .o_lane     (lane)
   );
 
+  // Power-up
+  // The reset synchronizers clear at their first clock edge with the pin low,
+  // so up to that edge the design's assertions would judge the random
+  // power-up state. They are switched on after two crossings.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk_bx);
+    $asserton;
+  end
+
   // ===========================================================================
   // Lane monitor and comparison
   // ===========================================================================

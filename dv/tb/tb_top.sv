@@ -103,6 +103,16 @@ module tb_top #(
       .N_CROW(N_CROW)
   ) u_cover ();
 
+  // Power-up
+  // The reset synchronizers clear at their first clock edge with the pin low,
+  // so up to that edge the design's assertions would judge the random
+  // power-up state. They are switched on after two crossings.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk_bx);
+    $asserton;
+  end
+
   // ===========================================================================
   // Lane monitor and comparison
   // ===========================================================================
