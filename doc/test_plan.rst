@@ -2611,8 +2611,9 @@ and ``a_occ_sum`` of erc_eoc_buf, ``a_one_report_per_crossing`` of
 erc_guard_dec). Seeds 4, 5 and 10 stop in the same way on the files with the
 four-edge reset, and the default seed of ``make stream-late64`` does not. No
 reset can have passed its synchronizers at that edge, so these assertions
-appear to judge the random start state. The RTL bodies were not read and no
-RTL was changed.
+judged the random start state. The top testbenches now switch assertions
+on at the second clk_bx edge, and ``make start-states`` plays late64 from
+start seeds 1 to 8 (section 1).
 
 The eight-edge reset is needed for the lane words. On the files with the
 four-edge reset of ``make stream-late64``, RTL runs with seeds 1, 2, 3 and
