@@ -434,50 +434,40 @@ less than 20,000 or when a seed's warm-up is shorter than 1,500 crossings.
 ``make targets-figures`` does the same for the TRIG seeds.
 
 The slice is built like the TRIG slice (see Slice run), with the core
-library verilated for STREAM. The model is built on two cores. The results
-below were taken on an earlier build, in which erc_core was a hierarchical
-block of Verilator, and the simulation wall times in the table belong to
-that build. The stand-in has been built for STREAM on 2 x 4 cores
-(``make build/stream_slice/sim`` with ``STREAM_SLICE_PARAMS="-GN_CCOL=2
--GN_CROW=4"``), where the STREAM cases rate, overload and late64 pass on it.
-The 48-column STREAM slice has not been built with it yet.
-
-Both cases pass ``make stream-slice`` on the STREAM RTL of this tree before
-the VERSION register, which holds the late buffer of erc_sort, with the
-slice testbench of an earlier tree, before later stimulus changes. The run
-took seeds 1 to 4 of each case, each with 5,000 measured crossings after
-1,500 of warm-up, on a prebuilt slice (``STREAM_SLICE_SIM``). Seeds 1 and 2
-ran first, four seeds side by side, and seeds 3 and 4 after them, and
-``make stream-slice-figures`` combined all four. The figures are listed
-below, with the full chip's load on the reference model
-(``make stream-load``, 4,000 crossings) for comparison.
+library verilated for STREAM and linked through the stand-in. Both cases
+pass ``make stream-slice`` on the STREAM RTL and slice testbench of the
+release tree, with seeds 1 to 4 of each case side by side, each with 5,000
+measured crossings after 1,500 of warm-up. The whole target took 19 min
+55 s with the slice build and 1.8 GB at most. The figures are listed below,
+with the full chip's load on the reference model (``make stream-load``,
+4,000 crossings) for comparison.
 
 ======================================  ===================  ===================
 Item                                    rated                double
 ======================================  ===================  ===================
 Measured crossings (warm-up)            20,000 (6,000)       20,000 (6,000)
 Pixel hits of the measured crossings    152,529              305,567
-Sent of them                            152,529              70,475
-Frames of them (late)                   17,068 (0)           39,175 (39,175)
+Sent of them                            152,529              70,574
+Frames of them (late)                   17,068 (0)           39,163 (39,163)
 Pixel hits, whole runs                  198,072              396,868
-Pixel hits sent, whole runs             198,072              105,579
-Link load, whole runs, first frame to   80.10 % of 26,428    98.41 % of 28,078
+Pixel hits sent, whole runs             198,072              105,690
+Link load, whole runs, first frame to   80.10 % of 26,430    98.41 % of 28,080
 last                                    crossings            crossings
-Pixel hits per link word, whole runs    2.410                0.985
-Frame bits per pixel hit sent           13.27                32.48
-Largest lag to the last bit             83 crossings         492 crossings
-DROP_FULL, DROP_ALIAS                   0, 0                 1,525, 266,301
-SORT_DROP_AGE (entries)                 0                    13,049
-SORT_LATE, SORT_STALLS                  0, 0                 48,819, 518
-Simulation wall time of a seed          13.7 to 25.0 min     13.8 to 26.5 min
+Pixel hits per link word, whole runs    2.410                0.986
+Largest lag to the last bit             82 crossings         492 crossings
+DROP_FULL, DROP_ALIAS                   0, 0                 1,523, 266,208
+SORT_DROP_AGE (entries)                 0                    13,104
+SORT_LATE, SORT_STALLS                  0, 0                 48,801, 526
+Simulation wall time of a seed          at most 4.4 min      at most 4.1 min
 Peak memory of a seed                   0.04 GB              0.04 GB
 ======================================  ===================  ===================
 
 The rated case uses 80.1 % of the link, against 82.5 % for the full chip on
-the reference model, and its frames take 13.3 bits per pixel hit against
-13.4 on the model. Every hit was sent in the frame of its own crossing, and
-no counter moved. A link word is one of the two 32-bit words of a data
-block. The slice build took 30.4 minutes and 2.6 GB with three jobs.
+the reference model. Every hit was sent in the frame of its own crossing,
+and no counter moved. A link word is one of the two 32-bit words of a data
+block. An earlier run, on a build that kept erc_core as a hierarchical
+block of Verilator, gave the same rated figures at 13.7 to 25.0 minutes a
+seed.
 
 At twice the flow the link is full, and from the end of the warm-up on every
 frame is late. Each late entry reaches erc_sort after its slot was released
@@ -487,10 +477,10 @@ age out in the regions (DROP_ALIAS) and in erc_sort (SORT_DROP_AGE), where
 they are counted. Every hit was sent once or counted once, frames not
 flagged late kept crossing order and no run hung, so the case passes.
 Because every measured frame is late, that order check acts only on the
-frames of the first crossings of each seed. These runs show no gain from the late buffer at this flow. The earlier
-``make stream-slice-short`` run without it gave 1.090 pixel hits per link
-word over 3,000 crossings, against 0.985 here, but the two runs differ in
-length and seeds and were not compared on the same stimulus.
+frames of the first crossings of each seed. ``make stream-slice-short``
+gives 1.090 pixel hits per link word over its 3,000 crossings on this tree,
+as it did on the same stimulus before the late buffer, so the late buffer
+shows no gain at this flow.
 
 Guard decision unit test
 ========================
@@ -835,26 +825,27 @@ Results
 -------
 
 ``make targets`` was run with its defaults (seeds 1 to 4, 12,500 measured
-crossings each after 1,500 of warm-up) on a prebuilt slice (``SLICE_SIM``),
-twice: on the build with Verilator's library wrapper and on the build with
-the core stand-in. Both builds hold the RTL of this tree's slice before the
-VERSION register and the slice testbench of an earlier tree, before later
-stimulus changes. The two runs gave the same events, counters and figures.
-The stand-in run took 625 to 631 s of CPU time a seed (27.6 crossings per
-CPU second), 12 min of wall time a seed and 15 min in all, at 0.03 GB a
-seed. Every seed's events, readbacks and counters matched the model, and the
-BITS and LATENCY lines of every run were reproduced from the decoded events
-and their times. The seeds gave the figures below.
+crossings each after 1,500 of warm-up) on the RTL and slice testbench of
+the release tree, slice build included. It took 26 min 21 s in all and 1.3
+GB at most, of which 10.1 to 10.3 min a seed at 0.03 GB. Every seed's
+events, readbacks and counters matched the model, and the BITS and LATENCY
+lines of every run were reproduced from the decoded events and their times.
+The seeds gave the figures below.
 
 ====  ======  ===========  ====  ===============  ============  =========
 Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
               windows            hit              p99.9
 ====  ======  ===========  ====  ===============  ============  =========
-1     279     9,718        0     12.14            1.025 us      42.8 min
-2     303     10,238       0     12.19            0.925 us      42.1 min
-3     266     8,811        0     12.29            0.975 us      41.5 min
-4     298     10,098       0     12.15            0.900 us      43.3 min
+1     279     9,718        0     12.14            1.000 us      10.3 min
+2     303     10,238       0     12.19            0.900 us      10.1 min
+3     266     8,811        0     12.29            0.950 us      10.2 min
+4     298     10,098       0     12.15            0.925 us      10.1 min
 ====  ======  ===========  ====  ===============  ============  =========
+
+Earlier runs of the same seeds, on the build with Verilator's library
+wrapper and on the stand-in, both on a tree before the two-crossing flush
+and the periphery reset stretch, gave the same events and counts, and 0.975 us
+at the 99.9th percentile.
 
 The combined figures are listed below against the targets. All three
 targets are met. No hit of a measured window was lost, so the drop
@@ -873,7 +864,7 @@ Inefficiency, measured events          0.0000 % (0 hits lost)                bel
 Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
                                        of the whole runs, all DROP_FULL)
 Encoded bits per pixel hit             12.19                                 at most 14
-Latency, 99.9th percentile             0.975 us (maximum 1.025 us) over      under 25 us
+Latency, 99.9th percentile             0.950 us (maximum 1.000 us) over      under 25 us
                                        1,146 events
 Command relock                         132 crossings (``make unit-cmd``)     256 crossings
 =====================================  ====================================  ==========

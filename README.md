@@ -144,10 +144,10 @@ clone, 304 s) passed.
 | `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 21 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M174 by k-induction on erc_trig_bcid with the target of the design in three copies beside the walk, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
 | `make coverage` | 99.0 % of lines (1,335 of 1,349) and 98.1 % of branches (1,096 of 1,117) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds but erc_pkg is at or above the goal of 90 % of lines and branches. erc_pkg has 14 of 22 lines, because the function that builds the position table of the BCID line code runs only at elaboration, so its lines count as never run (known issues). The checker arms of four assertions in erc_core and erc_pool and the overflow count arm of the STREAM end-of-column FIFO, which `formal-eoc_fifo_credit` proves unreachable, are excluded, each with its reason. The unit part took 2,211 s, the TRIG top-level part 648 s and the STREAM part 354 s on the loaded machine |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
-| `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up): every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.975 us at the 99.9th percentile over 1,146 events (target 25 us). The same figures came out of the earlier slice build with Verilator's own library wrapper on two threads (42 to 43 min a seed, 48 min in all) and of the slice with the core stand-in on one thread (12 min and 0.03 GB a seed, 27.6 crossings per CPU second, 15 min in all). On the reference model 12.16 bits per pixel hit |
-| `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.875 us at the 99.9th percentile (target 25 us), 5.4 min of simulation on the stand-in (21.2 min on the earlier build). Too short to stand for the targets |
-| `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 78.9 % of the link over the 3,107 crossings from the first frame to the last (81.7 % over the 3,000 crossings of traffic), 2.415 pixel hits per 32-bit link word. Twice that flow: each of 45,597 hits sent once or counted once (14,448 sent, DROP_ALIAS 28,365, DROP_FULL 129, SORT_DROP_AGE 1,510 entries), frames not flagged late in order, no hang, 97.0 % of the link, 1.090 pixel hits per link word, 5,481 of 5,909 frames late. Both taken before the late buffer of erc_sort |
-| `make stream-slice` | STREAM RTL, 48 x 384 pixels, with the late buffer of erc_sort, seeds 1 to 4 of each case with 5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2): every one of 198,072 hits sent in its own crossing's frame, 22,141 frames in order, none late, no counter moved, 80.10 % of the link and 2.410 pixel hits per 32-bit link word. At twice that flow: each of 396,868 hits sent once or counted once (105,579 sent, DROP_ALIAS 266,301, DROP_FULL 1,525, SORT_DROP_AGE 13,049 entries), frames not flagged late in order, no hang, 98.41 % of the link, 0.985 pixel hits per link word, and every frame of the measured crossings late (known issues). 14 to 27 min and 0.04 GB a seed |
+| `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up), on the RTL of this tree: every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.950 us at the 99.9th percentile over 1,146 events and 1.000 us at most (target 25 us), command relock within 132 crossings. 26 min 21 s in all with the slice build, 1.3 GB at most, 10.1 to 10.3 min a seed. On the reference model 12.16 bits per pixel hit |
+| `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.850 us at the 99.9th percentile (target 25 us). Too short to stand for the targets |
+| `make stream-slice-short` | STREAM RTL, 48 x 384 pixels, 3,000 crossings at the full chip's hit flow at 80 MHz/cm2: every one of 22,967 hits sent in its own crossing's frame, 2,553 frames in order, none late, 2.415 pixel hits per 32-bit link word. Twice that flow: 14,436 hits sent in 5,893 frames in order, 5,512 of them late, 1.090 pixel hits per link word, no hang. 3 min 12 s with the slice built. Too short to stand for the rated flow |
+| `make stream-slice` | STREAM RTL of this tree, 48 x 384 pixels, seeds 1 to 4 of each case with 5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2): every one of 198,072 hits sent in its own crossing's frame, 22,141 frames in order, none late, no drop counter moved, 80.10 % of the link and 2.410 pixel hits per 32-bit link word, a frame's last bit at most 82 crossings after its crossing. At twice that flow: each of 396,868 hits sent once or counted once (105,690 sent, DROP_ALIAS 266,208, DROP_FULL 1,523, SORT_DROP_AGE 13,104 entries), frames not flagged late in order, no hang, 98.41 % of the link, 0.986 pixel hits per link word, and every frame of the measured crossings late (known issues). 19 min 55 s in all with the slice build, 1.8 GB at most, 4.1 min the longest seed |
 | `make unit-cmd` | worst relock 132 crossings (127 after a loss, 132 after a slip) over three runs of 100,000 symbols at BER 1e-4 with bursts and slips (limit 256) |
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
