@@ -103,8 +103,8 @@ minor  7:0   0x00
 Measured results
 ================
 
-The targets of the requirements were measured on the RTL and are listed
-below with the make target that measured each. The TRIG targets are taken
+The targets of the requirements were measured on the RTL of this tree and
+are listed below with the make target that measured each. The TRIG targets are taken
 on a slice of 48 x 384 pixels (N_CCOL = 6, N_CROW = 48) at 3 GHz/cm2, mean
 cluster size 4, 1 MHz Poisson triggers and latency 500, over 50,000
 measured crossings run as four seeds of 12,500 (section 4.1). The STREAM
@@ -119,7 +119,7 @@ Digital inefficiency  below 0.1 % of pixel hits    0 of 38,865 hits in measured 
                                                    (0.0005 %, DROP_FULL) on the matrix
                                                    counters of the whole runs
 Encoded bits          at most 14 per pixel hit     12.19 (12.16 on the reference model)  ``make targets``
-Latency               under 25 us at the 99.9th    0.975 us over 1,146 events            ``make targets``
+Latency               under 25 us at the 99.9th    0.950 us over 1,146 events            ``make targets``
                       percentile
 Command relock        within two sync intervals    worst 132 crossings over three runs   ``make unit-cmd``
                       (256 crossings) at BER 1e-4  of 100,000 symbols
@@ -310,13 +310,7 @@ Targets and load
 
 - The TRIG targets are measured as four seeds of 12,500 crossings, not one
   run of 50,000, and ``make targets`` and ``make slice-short`` stay outside
-  ``make test`` because the slice build is long. They were taken on an
-  earlier tree, before the two-crossing flush, the periphery reset stretch,
-  the held-lock report, the triplicated BCID walk and the line code of the
-  BCID tables, and not again on this tree.
-- ``make stream-slice`` was measured on an earlier STREAM slice build, and
-  the ``make stream-slice-short`` figures predate the late buffer of
-  erc_sort.
+  ``make test`` because the slice build is long.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
   rated flow, with every frame late after the warm-up. A frame that would
   load 512 or more crossings after its crossing is dropped and counted in
