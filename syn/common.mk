@@ -5,7 +5,17 @@
 ERC_FILE_LIST               ?= rtl/erc_trig.f
 
 export PLATFORM              = asap7
-export VERILOG_FILES         = $(shell grep -v '^//' $(ERC_ROOT)/$(ERC_FILE_LIST) | sed 's|^|$(ERC_ROOT)/|')
+ERC_SOURCES                  = $(shell grep -v '^//' $(ERC_ROOT)/$(ERC_FILE_LIST) | sed 's|^|$(ERC_ROOT)/|')
+
+# The front end elaborates the body of every instance, black boxes included,
+# and 2,400 core bodies need some 50 GB. A block with ERC_STUB_DIR reads the
+# port-only copies found there in place of those units' sources.
+ifneq ($(ERC_STUB_DIR),)
+export VERILOG_FILES         = $(foreach file,$(ERC_SOURCES),$(firstword \
+                                 $(wildcard $(ERC_STUB_DIR)/$(notdir $(file))) $(file)))
+else
+export VERILOG_FILES         = $(ERC_SOURCES)
+endif
 export VERILOG_DEFINES       = -D ERC_ASAP7_CG
 
 export SYNTH_HDL_FRONTEND    = slang
