@@ -20,6 +20,10 @@ CELLS = re.compile(r"^\s+(\d+)\s+(\S+)\s+cells$")
 SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s{3}(\S+)$")
 CELL_TYPE = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
 AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([0-9.eE+]+)$")
+KNOWN = re.compile(r"^\s*$|^\s+[+|]|^\s+(\d+|-)\s+-\s+(wires|wire bits|public wires|public wire bits|ports"
+                   r"|port bits|memories|memory bits|processes|submodules)$"
+                   r"|^\s+of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$"
+                   r"|^\s+Area for cell type \\?\S+ is unknown!$")
 
 
 def parse(path, modules):
@@ -46,6 +50,8 @@ def parse(path, modules):
                 module["types"][match.group(3)] = int(match.group(1))
             elif match := AREA.match(line):
                 module["area"] = float(match.group(2))
+            elif not KNOWN.match(line):
+                sys.exit(f"cells.py: line not understood in {path}: {line}")
 
 
 def base(name):
