@@ -830,6 +830,95 @@ synth-chip:
 	$(PYTHON) syn/cells.py --chip $(PERIPH_CCOL) $(SYNTH_DIR)/cells.txt $(BUILD)/synth_periph_trig/cells.txt
 
 # -----------------------------------------------------------------------------
+# Full TRIG chip from the hierarchy, timed in one run
+# -----------------------------------------------------------------------------
+# erc_top at the product size with the core, the bus slice and the
+# end-of-column buffer as black boxes, synthesized once each as in make synth.
+# The timing run links the slice and buffer netlists and an extracted model
+# of the core at each corner, see syn/full.tcl.
+FULL_CCOL         ?= 50
+FULL_CROW         ?= 48
+FULL_UNITS        := erc_core erc_core_bus erc_eoc
+FULL_KEEP_SIZE    := 20000
+FULL_DIR          ?= $(CURDIR)/$(BUILD)/synth_full
+FULL_NETLIST      := $(FULL_DIR)/results/asap7/erc_top_full/base/1_2_yosys.v
+FULL_UNIT_NETLIST  = $(SYNTH_UNIT)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: synth-full synth-full-netlist
+
+# Port-only copy of a black box unit
+$(FULL_DIR)/stub/%.sv: rtl/%.sv
+	@mkdir -p $(@D)
+	{ awk '/^module /{on=1} on{print} on && /^ *\);/{exit}' $<; echo "endmodule"; } > $@.tmp
+	@grep -q "^ *);" $@.tmp || { echo "FAIL synth-full: no port list in $<"; exit 1; }
+	mv $@.tmp $@
+
+synth-full-netlist: $(foreach unit,$(FULL_UNITS),$(FULL_DIR)/stub/$(unit).sv)
+	@mkdir -p $(FULL_DIR)
+	@pids=""; for unit in $(FULL_UNITS); do \
+	  ($(call synth_unit,$(SYNTH_UNIT),$$unit,,$(TRIG_F))) & pids="$$pids $$!"; done; \
+	TMPDIR=/tmp /usr/bin/time -f "%e %M" -o $(FULL_DIR)/synth.time $(ORFS_TOP) WORK_HOME=$(FULL_DIR) \
+	  ERC_UNITS="$(FULL_UNITS)" ERC_N_CCOL=$(FULL_CCOL) ERC_N_CROW=$(FULL_CROW) ERC_KEEP_SIZE=$(FULL_KEEP_SIZE) \
+	  ERC_STUB_DIR=$(FULL_DIR)/stub SYNTH_SLANG_ARGS="--max-generate-steps 1000000" ERC_SIZE=full $(FULL_NETLIST) > $(FULL_DIR)/synth.log 2>&1 \
+	  || { tail -30 $(FULL_DIR)/synth.log; echo "FAIL synth-full: top"; exit 1; }; \
+	for pid in $$pids; do wait $$pid || { echo "FAIL synth-full: a unit, see $(SYNTH_UNIT)"; exit 1; }; done; \
+	read -r wall peak < $(FULL_DIR)/synth.time; \
+	echo "[synth-full] top synthesis $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"
+
+# Each unit is taken into the timing as its model at WC and BC. The port
+# paths of its netlist are found once and checked against both models. A
+# model that misses a path still goes into the timing, and the target fails
+# after the report.
+FULL_MODELS       := erc_core erc_core_bus erc_eoc
+FULL_SECTIONS     := design setup.group.clk_per setup.group.clk_bx hold.group.clk_per hold.group.clk_bx \
+  setup.group.asynchronous hold.group.asynchronous setup.into.the.cores hold.into.the.cores \
+  setup.out.of.the.cores hold.out.of.the.cores setup.through.the.cores hold.through.the.cores \
+  crossing.clk_per.to.clk_bx crossing.clk_bx.to.clk_per check.unconstrained_endpoints check.no_clock \
+  check.no_input_delay check.no_output_delay check.multiple_clock check.loops check.generated_clocks done
+full_libs = $$($(ORFS_TOP) print-$(1)_LIB_FILES | sed 's/^[^:]*: *//')
+
+synth-full: synth-full-netlist
+	@$(PYTHON) syn/cells.py --top erc_top $(FULL_DIR)/reports/asap7/erc_top_full/base/synth_stat.txt \
+	  $(foreach unit,$(FULL_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
+	  > $(FULL_DIR)/cells.txt || { echo "FAIL synth-full: cell report"; exit 1; }; cat $(FULL_DIR)/cells.txt
+	@mkdir -p $(FULL_DIR)/model
+	@rm -f $(FULL_DIR)/model/mismatch.txt
+	@for unit in $(FULL_MODELS); do \
+	  for corner in WC BC; do \
+	    out=$(FULL_DIR)/model/$${unit}_$$corner; expect=""; \
+	    [ $$corner = WC ] && expect=$(FULL_DIR)/model/$$unit.expect; \
+	    ERC_UNIT=$$unit ERC_CORNER=$$corner ERC_LIBS="$(call full_libs,$${corner})" \
+	      ERC_NETLIST=$(call FULL_UNIT_NETLIST,$$unit) ERC_SDC=syn/$$unit.sdc ERC_MODEL=$$out.lib \
+	      ERC_EXPECT=$$expect sta -exit -no_init syn/model.tcl > $$out.txt 2>&1 \
+	      || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
+	    grep -q "^== done" $$out.txt || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
+	    grep "^== inside" $$out.txt | sed "s/^== /== $$unit $$corner /"; \
+	  done; \
+	  for corner in WC BC; do \
+	    $(PYTHON) syn/model_check.py --title "$$unit $$corner" $(FULL_DIR)/model/$${unit}_$$corner.lib \
+	      $(FULL_DIR)/model/$$unit.expect || echo "$$unit $$corner" >> $(FULL_DIR)/model/mismatch.txt; \
+	  done; \
+	done
+	@out=$(FULL_DIR)/timing.txt; \
+	ERC_CORNER="WC setup, BC hold" ERC_SDC=syn/constraints.sdc ERC_MODELS="$(FULL_MODELS)" \
+	  ERC_WC_LIBS="$(call full_libs,WC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib)" \
+	  ERC_BC_LIBS="$(call full_libs,BC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_BC.lib)" \
+	  ERC_NETLIST=$(FULL_NETLIST) /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \
+	  > $$out 2>&1 || { tail -20 $$out; echo "FAIL synth-full: timing"; exit 1; }; \
+	grep "^==" $$out; read -r wall peak < $$out.time; \
+	echo "[synth-full] timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \
+	for section in $(FULL_SECTIONS); do \
+	  grep -E -q "^== $$(echo $$section | tr . ' ')([ :]|$$)" $$out || { echo "FAIL synth-full: no $$section line"; exit 1; }; \
+	done; \
+	grep -E "^== (setup|hold) " $$out | grep -E -v -q "(slack -?[0-9.]+ ps, |no path$$)" \
+	  && { echo "FAIL synth-full: a path line without slack"; exit 1; }; \
+	if grep -q "^== FAIL" $$out; then echo "FAIL synth-full: see $$out"; exit 1; fi; \
+	if grep -E -q "^== setup .*slack -" $$out; then echo "FAIL synth-full: negative setup slack"; exit 1; fi; \
+	if [ -s $(FULL_DIR)/model/mismatch.txt ]; then \
+	  echo "FAIL synth-full: a model without every port path of its netlist:" $$(cat $(FULL_DIR)/model/mismatch.txt); exit 1; fi; \
+	echo "PASS synth-full"
+
+# -----------------------------------------------------------------------------
 # Layout on ASAP7, one block per run
 # -----------------------------------------------------------------------------
 PNR_BLOCK   ?= erc_trig

@@ -2,14 +2,17 @@
 # report.tcl : timing summary and clock crossings of the netlist
 # =============================================================================
 
-foreach lib $::env(ERC_LIBS) {
-  read_liberty $lib
+# A caller that has linked the design itself sets erc_linked
+if {![info exists erc_linked]} {
+  foreach lib $::env(ERC_LIBS) {
+    read_liberty $lib
+  }
+  foreach netlist $::env(ERC_NETLIST) {
+    read_verilog $netlist
+  }
+  link_design $::env(ERC_TOP)
+  read_sdc $::env(ERC_SDC)
 }
-foreach netlist $::env(ERC_NETLIST) {
-  read_verilog $netlist
-}
-link_design $::env(ERC_TOP)
-read_sdc $::env(ERC_SDC)
 
 # -----------------------------------------------------------------------------
 # Worst slack per clock
@@ -143,4 +146,6 @@ foreach {from to} $crossings {
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max
 report_checks -path_delay min
-puts "== done"
+if {![info exists erc_linked]} {
+  puts "== done"
+}

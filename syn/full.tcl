@@ -1,0 +1,150 @@
+# =============================================================================
+# full.tcl : full chip timing, setup at WC and hold at BC
+# =============================================================================
+
+# WC libraries and models give the late arrivals, BC the early ones
+foreach lib $::env(ERC_WC_LIBS) {
+  read_liberty -max $lib
+}
+foreach lib $::env(ERC_BC_LIBS) {
+  read_liberty -min $lib
+}
+foreach netlist $::env(ERC_NETLIST) {
+  read_verilog $netlist
+}
+link_design erc_top
+read_sdc $::env(ERC_SDC)
+set erc_linked 1
+
+set leaves [get_cells -hierarchical *]
+puts [format "== design: %d leaf instances" [llength $leaves]]
+foreach model $::env(ERC_MODELS) {
+  set cells [get_cells -hierarchical -filter "ref_name == $model" *]
+  puts [format "== design: %d instances of the %s model" [llength $cells] $model]
+  if {[llength $cells] == 0} {
+    puts "== FAIL: no instance of $model"
+    exit 1
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Worst slack per path group
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] paths.tcl]
+
+# The groups of the clocks and of the recovery and removal checks. A group
+# without paths gives every path in this version, so the rest are left out.
+set groups {}
+foreach clock [all_clocks] {
+  lappend groups [get_name $clock]
+}
+lappend groups asynchronous
+foreach group $groups {
+  foreach {kind name} {max setup min hold} {
+    worst "$name group $group" [find_timing_paths -path_delay $kind -path_group $group -group_path_count 1]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Port paths of the cores
+# -----------------------------------------------------------------------------
+# Paths into a core end at the setup and hold arcs of its model, and paths
+# out of it start at its clock-to-output arcs. The broadcast bits that pass
+# through a core into its requests and words are given on their own.
+set cores [get_cells -hierarchical -filter "ref_name == erc_core" *]
+set core_inputs [get_pins -of_objects $cores -filter "direction == input"]
+set core_through_in [get_pins -of_objects $cores -filter "name =~ i_bcast*"]
+set core_through_out [get_pins -of_objects $cores -filter "name =~ o_req* || name =~ o_word*"]
+foreach {kind name} {max setup min hold} {
+  worst "$name into the cores" [find_timing_paths -path_delay $kind -to $core_inputs]
+  worst "$name out of the cores" [find_timing_paths -path_delay $kind -from $cores]
+  worst "$name through the cores" [find_timing_paths -path_delay $kind \
+    -through $core_through_in -through $core_through_out]
+}
+
+# -----------------------------------------------------------------------------
+# Registers and crossings
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] report.tcl]
+
+# -----------------------------------------------------------------------------
+# Constraint checks
+# -----------------------------------------------------------------------------
+# Each kind of check_setup is run alone, so that its count is known. The
+# reset inputs are false paths in constraints.sdc, so they have no input
+# delay and the flops that sample them are unconstrained endpoints. Any
+# other entry fails the run.
+set false_inputs {i_rst_per_n i_rst_bx_n}
+
+proc from_false_inputs {name} {
+  global false_inputs
+  if {[lsearch -exact $false_inputs $name] >= 0} {
+    return 1
+  }
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] != 1} {
+    return 0
+  }
+  set starts [get_fanin -to $pin -startpoints_only -flat]
+  if {[llength $starts] == 0} {
+    return 0
+  }
+  foreach start $starts {
+    if {[lsearch -exact $false_inputs [get_full_name $start]] < 0} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set kinds {
+  unconstrained_endpoints "unconstrained endpoints?"
+  no_clock "(register|latch)s? with no clock|unclocked register/latch pins?"
+  no_input_delay "unconstrained inputs? ports?|inputs? ports? (are|is) not constrained|input ports? missing set_input_delay"
+  no_output_delay "unconstrained outputs? ports?|outputs? ports? (are|is) not constrained|output ports? missing set_output_delay"
+  multiple_clock "registers? with multiple clocks|register/latch pins? with multiple clocks"
+  loops "combinational loops?"
+  generated_clocks "generated clocks?"
+}
+set failed 0
+foreach {kind pattern} $kinds {
+  sta::redirect_string_begin
+  check_setup -verbose -$kind
+  set text [sta::redirect_string_end]
+  set count 0
+  set names {}
+  foreach line [split $text "\n"] {
+    if {[string trim $line] eq ""} {
+      continue
+    }
+    if {[regexp -nocase "(\\d+) ($pattern)" $line -> number]} {
+      incr count $number
+    } elseif {[regexp {^\s+(\S+)\s*$} $line -> name]} {
+      lappend names $name
+    } else {
+      puts "== FAIL: check_setup -$kind line not understood: $line"
+      exit 1
+    }
+  }
+  set intended 0
+  foreach name $names {
+    if {($kind eq "unconstrained_endpoints" || $kind eq "no_input_delay") && [from_false_inputs $name]} {
+      incr intended
+    } else {
+      puts "   not intended: $name"
+    }
+  }
+  if {[llength $names] != $count} {
+    puts "== FAIL: check_setup -$kind counts $count and lists [llength $names]"
+    exit 1
+  }
+  puts [format "== check %s: %d, %d of them from the false-path reset inputs" $kind $count $intended]
+  if {$intended != $count} {
+    set failed 1
+  }
+}
+if {$failed} {
+  puts "== FAIL: an endpoint or port that the constraints mean to time is unconstrained"
+} else {
+  puts "== done"
+}
