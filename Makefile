@@ -857,27 +857,37 @@ synth-full-netlist: $(foreach unit,$(FULL_UNITS),$(FULL_DIR)/stub/$(unit).sv)
 	@mkdir -p $(FULL_DIR)
 	@pids=""; for unit in $(FULL_UNITS); do \
 	  ($(call synth_unit,$(SYNTH_UNIT),$$unit,,$(TRIG_F))) & pids="$$pids $$!"; done; \
-	TMPDIR=/tmp /usr/bin/time -f "%e %M" -o $(FULL_DIR)/synth.time $(ORFS_TOP) WORK_HOME=$(FULL_DIR) \
+	TMPDIR=/tmp $(ORFS_TOP) WORK_HOME=$(FULL_DIR) \
 	  ERC_UNITS="$(FULL_UNITS)" ERC_N_CCOL=$(FULL_CCOL) ERC_N_CROW=$(FULL_CROW) ERC_KEEP_SIZE=$(FULL_KEEP_SIZE) \
 	  ERC_STUB_DIR=$(FULL_DIR)/stub SYNTH_SLANG_ARGS="--max-generate-steps 1000000" ERC_SIZE=full $(FULL_NETLIST) > $(FULL_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(FULL_DIR)/synth.log; echo "FAIL synth-full: top"; exit 1; }; \
-	for pid in $$pids; do wait $$pid || { echo "FAIL synth-full: a unit, see $(SYNTH_UNIT)"; exit 1; }; done; \
-	read -r wall peak < $(FULL_DIR)/synth.time; \
-	echo "[synth-full] top synthesis $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"
+	for pid in $$pids; do wait $$pid || { echo "FAIL synth-full: a unit, see $(SYNTH_UNIT)"; exit 1; }; done
+	@awk '/Elapsed time:/ { sub(/\[.*/, "", $$3); count = split($$3, part, ":"); time = 0; \
+	    for (i = 1; i <= count; i++) time = time * 60 + part[i]; wall += time; \
+	    if (match($$0, /Peak memory: [0-9]+KB/)) { mem = substr($$0, RSTART + 13, RLENGTH - 15) + 0; \
+	      if (mem > peak) peak = mem } } \
+	  END { if (wall == 0 || peak == 0) exit 1; printf "[synth-full] top synthesis %.0f s, %d MB\n", wall, peak / 1024 }' \
+	  $(FULL_DIR)/logs/asap7/erc_top_full/base/1_1_yosys_canonicalize.log $(FULL_DIR)/logs/asap7/erc_top_full/base/1_2_yosys.log \
+	  || { echo "FAIL synth-full: no run time in the synthesis logs"; exit 1; }
 
-# Each unit is taken into the timing as its model at WC and BC. The port
-# paths of its netlist are found once and checked against both models. A
-# model that misses a path still goes into the timing, and the target fails
-# after the report.
-FULL_MODELS       := erc_core erc_core_bus erc_eoc
+# A unit of FULL_MODELS is taken into the timing as its model at WC and BC,
+# and the others as their netlists. The port paths of each modelled netlist
+# are found once and checked against both models. A model that misses a
+# path still goes into the timing, and the target fails after the report.
+# At the product size only models fit into memory.
+FULL_MODELS       ?= erc_core erc_core_bus erc_eoc
+FULL_GATES        := $(filter-out $(FULL_MODELS),$(FULL_UNITS))
 FULL_SECTIONS     := design setup.group.clk_per setup.group.clk_bx hold.group.clk_per hold.group.clk_bx \
   setup.group.asynchronous hold.group.asynchronous setup.into.the.cores hold.into.the.cores \
-  setup.out.of.the.cores hold.out.of.the.cores setup.through.the.cores hold.through.the.cores \
+  setup.into.the.cores.from.flops hold.into.the.cores.from.flops setup.out.of.the.cores \
+  hold.out.of.the.cores setup.out.of.the.cores.into.flops hold.out.of.the.cores.into.flops \
+  setup.through.the.cores hold.through.the.cores \
   crossing.clk_per.to.clk_bx crossing.clk_bx.to.clk_per check.unconstrained_endpoints check.no_clock \
   check.no_input_delay check.no_output_delay check.multiple_clock check.loops check.generated_clocks done
 full_libs = $$($(ORFS_TOP) print-$(1)_LIB_FILES | sed 's/^[^:]*: *//')
 
 synth-full: synth-full-netlist
+	@[ -n "$(filter erc_core,$(FULL_MODELS))" ] || { echo "FAIL synth-full: erc_core is timed only as a model"; exit 1; }
 	@$(PYTHON) syn/cells.py --top erc_top $(FULL_DIR)/reports/asap7/erc_top_full/base/synth_stat.txt \
 	  $(foreach unit,$(FULL_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
 	  > $(FULL_DIR)/cells.txt || { echo "FAIL synth-full: cell report"; exit 1; }; cat $(FULL_DIR)/cells.txt
@@ -903,7 +913,7 @@ synth-full: synth-full-netlist
 	ERC_CORNER="WC setup, BC hold" ERC_SDC=syn/constraints.sdc ERC_MODELS="$(FULL_MODELS)" \
 	  ERC_WC_LIBS="$(call full_libs,WC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib)" \
 	  ERC_BC_LIBS="$(call full_libs,BC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_BC.lib)" \
-	  ERC_NETLIST=$(FULL_NETLIST) /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \
+	  ERC_NETLIST="$(FULL_NETLIST) $(foreach unit,$(FULL_GATES),$(call FULL_UNIT_NETLIST,$(unit)))" /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \
 	  > $$out 2>&1 || { tail -20 $$out; echo "FAIL synth-full: timing"; exit 1; }; \
 	grep "^==" $$out; read -r wall peak < $$out.time; \
 	echo "[synth-full] timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \

@@ -55,9 +55,13 @@ set cores [get_cells -hierarchical -filter "ref_name == erc_core" *]
 set core_inputs [get_pins -of_objects $cores -filter "direction == input"]
 set core_through_in [get_pins -of_objects $cores -filter "name =~ i_bcast*"]
 set core_through_out [get_pins -of_objects $cores -filter "name =~ o_req* || name =~ o_word*"]
+set flops [all_registers -data_pins]
 foreach {kind name} {max setup min hold} {
   worst "$name into the cores" [find_timing_paths -path_delay $kind -to $core_inputs]
+  worst "$name into the cores from flops" [find_timing_paths -path_delay $kind -from [all_registers] \
+    -to $core_inputs]
   worst "$name out of the cores" [find_timing_paths -path_delay $kind -from $cores]
+  worst "$name out of the cores into flops" [find_timing_paths -path_delay $kind -from $cores -to $flops]
   worst "$name through the cores" [find_timing_paths -path_delay $kind \
     -through $core_through_in -through $core_through_out]
 }
