@@ -8,7 +8,8 @@ leaves as a black box is taken from the file that synthesized it, and a black
 box named by --open is listed without cells.
 
 With --chip, the tables of one core column and of each build's periphery at
-full width are joined into the full-chip count."""
+full width are joined into the full-chip count. A periphery table that
+holds a synthesized matrix is taken without it."""
 
 import argparse
 import re
@@ -84,7 +85,11 @@ def chip(columns, column_path, periph_paths):
     print(f"{'Part':<32} {'Cells':>13} {'Area um2':>12}")
     print(f"{f'erc_matrix, {columns} x one column':<32} {matrix_cells:>13,} {matrix_area:>12,.0f}")
     for path in periph_paths:
-        _, (top, cells, area) = read_table(path)
+        periph_units, (top, cells, area) = read_table(path)
+        # A periphery synthesized with its matrix lists it as a unit
+        if "erc_matrix" in periph_units:
+            cells -= periph_units["erc_matrix"][0]
+            area -= periph_units["erc_matrix"][1]
         print(f"{f'{top} without the matrix':<32} {cells:>13,} {area:>12,.0f}")
         print(f"== chip {top} {matrix_cells + cells:,} cells, {matrix_area + area:,.0f} um2")
 
