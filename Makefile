@@ -834,8 +834,7 @@ synth-chip:
 # -----------------------------------------------------------------------------
 # erc_top at the product size with the core, the bus slice and the
 # end-of-column buffer as black boxes, synthesized once each as in make synth.
-# The timing run links the slice and buffer netlists and an extracted model
-# of the core at each corner, see syn/full.tcl.
+# The timing run takes each unit as its extracted model or as its netlist.
 FULL_CCOL         ?= 50
 FULL_CROW         ?= 48
 FULL_UNITS        := erc_core erc_core_bus erc_eoc
@@ -877,7 +876,7 @@ synth-full-netlist: $(foreach unit,$(FULL_UNITS),$(FULL_DIR)/stub/$(unit).sv)
 # At the product size only models fit into memory.
 FULL_MODELS       ?= erc_core erc_core_bus erc_eoc
 FULL_GATES        := $(filter-out $(FULL_MODELS),$(FULL_UNITS))
-FULL_SECTIONS     := design setup.group.clk_per setup.group.clk_bx hold.group.clk_per hold.group.clk_bx \
+FULL_SECTIONS     := design slew.into.the.erc_core.models setup.group.clk_per setup.group.clk_bx hold.group.clk_per hold.group.clk_bx \
   setup.group.asynchronous hold.group.asynchronous setup.into.the.cores hold.into.the.cores \
   setup.into.the.cores.from.flops hold.into.the.cores.from.flops setup.out.of.the.cores \
   hold.out.of.the.cores setup.out.of.the.cores.into.flops hold.out.of.the.cores.into.flops \
@@ -892,7 +891,7 @@ synth-full: synth-full-netlist
 	  $(foreach unit,$(FULL_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
 	  > $(FULL_DIR)/cells.txt || { echo "FAIL synth-full: cell report"; exit 1; }; cat $(FULL_DIR)/cells.txt
 	@mkdir -p $(FULL_DIR)/model
-	@rm -f $(FULL_DIR)/model/mismatch.txt
+	@rm -f $(FULL_DIR)/model/mismatch.txt $(FULL_DIR)/model/inside.txt
 	@for unit in $(FULL_MODELS); do \
 	  for corner in WC BC; do \
 	    out=$(FULL_DIR)/model/$${unit}_$$corner; expect=""; \
@@ -902,7 +901,7 @@ synth-full: synth-full-netlist
 	      ERC_EXPECT=$$expect sta -exit -no_init syn/model.tcl > $$out.txt 2>&1 \
 	      || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
 	    grep -q "^== done" $$out.txt || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
-	    grep "^== inside" $$out.txt | sed "s/^== /== $$unit $$corner /"; \
+	    grep "^== inside" $$out.txt | sed "s/^== /== $$unit $$corner /" | tee -a $(FULL_DIR)/model/inside.txt; \
 	  done; \
 	  for corner in WC BC; do \
 	    $(PYTHON) syn/model_check.py --title "$$unit $$corner" $(FULL_DIR)/model/$${unit}_$$corner.lib \
@@ -920,8 +919,10 @@ synth-full: synth-full-netlist
 	for section in $(FULL_SECTIONS); do \
 	  grep -E -q "^== $$(echo $$section | tr . ' ')([ :]|$$)" $$out || { echo "FAIL synth-full: no $$section line"; exit 1; }; \
 	done; \
-	grep -E "^== (setup|hold) " $$out | grep -E -v -q "(slack -?[0-9.]+ ps, |no path$$)" \
+	grep -E "^== (setup|hold) " $$out | grep -E -v -q "slack -?[0-9.]+ ps, " \
 	  && { echo "FAIL synth-full: a path line without slack"; exit 1; }; \
+	if grep -E -q "inside max: slack -" $(FULL_DIR)/model/inside.txt; then \
+	  echo "FAIL synth-full: negative setup slack inside a unit"; exit 1; fi; \
 	if grep -q "^== FAIL" $$out; then echo "FAIL synth-full: see $$out"; exit 1; fi; \
 	if grep -E -q "^== setup .*slack -" $$out; then echo "FAIL synth-full: negative setup slack"; exit 1; fi; \
 	if [ -s $(FULL_DIR)/model/mismatch.txt ]; then \

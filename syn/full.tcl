@@ -16,8 +16,8 @@ link_design erc_top
 read_sdc $::env(ERC_SDC)
 set erc_linked 1
 
-set leaves [get_cells -hierarchical *]
-puts [format "== design: %d leaf instances" [llength $leaves]]
+set instances [get_cells -hierarchical *]
+puts [format "== design: %d instances" [llength $instances]]
 foreach model $::env(ERC_MODELS) {
   set cells [get_cells -hierarchical -filter "ref_name == $model" *]
   puts [format "== design: %d instances of the %s model" [llength $cells] $model]
@@ -25,6 +25,23 @@ foreach model $::env(ERC_MODELS) {
     puts "== FAIL: no instance of $model"
     exit 1
   }
+}
+
+# The setup and hold values of a model are single numbers found with a sharp
+# edge at its ports, so the extra delay of a slow edge inside the unit is
+# not seen. The slowest edge into each kind of model is given.
+foreach model $::env(ERC_MODELS) {
+  set cells [get_cells -hierarchical -filter "ref_name == $model" *]
+  set slowest -1.0
+  set where ""
+  foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
+    set slew [get_property $pin slew_max]
+    if {$slew > $slowest} {
+      set slowest $slew
+      set where [get_full_name $pin]
+    }
+  }
+  puts [format "== slew into the %s models: %.1f ps at %s" $model $slowest $where]
 }
 
 # -----------------------------------------------------------------------------
