@@ -204,6 +204,9 @@ STREAM periphery    1,196,200 cells at N_DC = 200, setup   ``make synth-periph B
 Full TRIG chip      108,048,684 cells and 15,507,554 um2,  ``make synth-chip``
                     counted from the core column and the
                     periphery
+One timing run      passes at 1 x 48 and 50 x 2 core       ``make synth-full``
+                    columns and rows, does not fit at
+                    50 x 48, see below
 erc_sort alone      61,239 cells at N_DC = 200, setup      ``make synth-sort``
                     +606.2 ps at o_ready, hold -1.7 ps
 ==================  =====================================  =======================================
@@ -211,6 +214,126 @@ erc_sort alone      61,239 cells at N_DC = 200, setup      ``make synth-sort``
 Each negative hold slack is a register-file write enable or read address
 driven straight from a flop, which is left to the hold repair of the layout
 flow.
+
+Full chip timing
+----------------
+
+``make synth-full`` synthesizes erc_top with erc_core, erc_core_bus and
+erc_eoc as black boxes, each unit synthesized once as in ``make synth``, and
+times the whole netlist in one OpenSTA run, with the WC libraries for setup
+and the BC libraries for hold. The size is set by ``FULL_CCOL`` and
+``FULL_CROW`` (50 and 48 by default). The front end reads port-only copies
+of the three units, because it elaborates the body of every instance,
+black boxes included.
+
+The core always enters the timing as a Liberty model that OpenSTA writes
+from its netlist at each corner (``write_timing_model``). The end-of-column
+buffer and the bus slice are models when named in ``FULL_MODELS`` and
+netlists otherwise. Before the timing run, the port paths of each modelled
+netlist are found with a zero delay on every port, and the model must carry
+exactly these arcs: setup and hold on every input that reaches a flop, a
+clock-to-output arc on every output driven from a flop, and a combinational
+arc for every path from port to port. The flop-to-flop paths inside a
+modelled unit are timed in the same step, at each corner.
+
+The run reports the worst setup and hold slack of each clock and of the
+recovery and removal checks, the worst paths into, out of and through the
+cores, the clock crossings of ``syn/report.tcl`` and every kind of
+``check_setup``. The reset inputs are false paths in the constraints, so
+they have no input delay and the flop that samples the periphery reset pin
+is an unconstrained endpoint. Any other entry fails the target, as do
+negative setup slack, a missing report line and a model that does not
+match its netlist.
+
+The product size does not fit this machine. Its front end took 254 s and
+3,443 MB, and the synthesis was stopped in its technology mapping after
+1,196 s at 7,858 MB, so no full-size netlist exists. Outside the units the
+matrix holds 34,398 cells per core column, so the full-size timing run
+would hold about 2.2 million instances, about 10 GB at the 4.4 kB per
+instance measured below. The runs at one column of 48 core
+rows and at 50 columns of two rows are listed below. The first has the full
+column height, the second the full periphery and the matrix root at full
+width.
+
+====================  ===================================  ===================================
+Item                  1 x 48                               50 x 2
+====================  ===================================  ===================================
+Make target           ``make synth-full FULL_CCOL=1        ``make synth-full FULL_CCOL=50
+                      FULL_CROW=48 FULL_MODELS=erc_core``  FULL_CROW=2 FULL_MODELS="erc_core
+                                                           erc_eoc"``
+Result                pass                                 pass
+Cells                 2,262,875 and 323,951 um2            6,210,035 and 902,446 um2
+Instances timed       217,076, of which 48 core models     742,354, of which 100 core and 200
+                                                           buffer models
+Setup, clk_per        +1,337.2 ps (encoder packer)         +650.5 ps (configuration register
+                                                           into a buffer model, see below)
+Setup, clk_bx         +1,981.0 ps                          +478.3 ps (clk_bx reset synchronizer
+                                                           into the timestamp)
+Hold                  -2.3 ps (clk_per, register file      -2.3 ps (clk_per, the same),
+                      write enable), +30.8 ps (clk_bx)     +30.8 ps (clk_bx)
+Recovery, removal     +2,252.8 ps, +86.9 ps                +1,160.3 ps, +399.4 ps
+Into the cores        setup +15,790.9 ps (reset),          setup +6,396.2 ps (reset),
+                      hold +151.0 ps                       hold +168.6 ps
+Out of the cores      setup +19,385.3 ps, hold +52.5 ps    setup +23,662.0 ps, hold +48.9 ps
+into flops            (hold: readback into the foot)       (hold: status into the segment sum)
+Through the cores     setup +16,601.6 ps, hold +493.4 ps   setup +17,827.5 ps, hold +785.2 ps
+clk_per to clk_bx     264 paths, worst +1,981.0 ps         1,250 paths, worst +1,596.8 ps
+clk_bx to clk_per     511 paths, worst +2,252.8 ps         15,515 paths to flops and buffer
+                                                           model pins, worst +1,160.3 ps
+Unconstrained         the periphery reset pin flop only    the periphery reset pin flop only
+Synthesis of the top  272 s, 610 MB                        925 s, 2,419 MB
+Timing run            61 s, 1,160 MB                       196 s, 3,437 MB
+====================  ===================================  ===================================
+
+The models of erc_core and erc_eoc carry every port path of their
+netlists at both corners. ``write_timing_model`` leaves the clock-to-output
+arc of o_bus[0], which the slice drives from its pointer flop, out of the
+erc_core_bus model, so both runs link the slice netlists, and a run with
+the slice as a model fails.
+
+The setup and hold values of a model are single numbers, found with a
+sharp edge at its ports, so a slow edge into a model pin is timed too
+optimistically. In the 50 x 2 run the worst clk_per path ends at the
+column limit input of a buffer model with a 2,327 ps edge, because the
+configuration flop drives all 200 buffers unbuffered. The buffer netlist
+alone loses 312 ps of setup slack from that input at that edge, so the
+path has about +338 ps, not +650.5 ps. On an earlier tree
+``make synth-periph``, which links the buffer netlists, gave +347.6 ps for
+a path from a configuration register into the buffers. Each run gives the
+slowest edge into each kind of model.
+
+The slowest edge into the cores is that of the clk_bx reset, which one
+synchronizer flop (u_periph/u_rst_bx.sync_r[1]) drives into every core
+with no buffer tree before placement: 19.3 ns at 1 x 48 and 40.1 ns at 50 x 2. With these edges the
+core netlist alone loses 4.5 ns and 9.4 ns of setup slack from i_rst_n to
+its region flops (o_automask). The reset path into the cores therefore has
+about +11.3 ns at 1 x 48 and about -3.0 ns at 50 x 2, not the +15,790.9 ps
+and +6,396.2 ps of the table. It fails before placement at 50 columns, and
+at 2,400 cores would fail by far more until the layout buffers the net.
+
+The full chip is counted from the two runs by ``syn/cells.py --chip 50``,
+as 50 times the matrix of the 1 x 48 run and the 50 x 2 run without its
+matrix. The table below compares it with ``make synth-chip``, which takes
+the same core column and the periphery of ``make synth-periph``.
+
+=========================  ==================  ====================  ==============
+Part                       By the full runs    ``make synth-chip``   Difference
+=========================  ==================  ====================  ==============
+Matrix, 50 x one column    106,362,300 cells   106,362,300 cells     none
+Periphery                  1,685,005 cells     1,686,384 cells       -1,379 cells
+Full TRIG chip             108,047,305 cells   108,048,684 cells     -1,379 cells
+Full TRIG chip, area       15,507,562 um2      15,507,554 um2        +8 um2
+=========================  ==================  ====================  ==============
+
+The matrix is the same column in both counts. The synthesis of
+``make synth-periph`` gives 1,686,957 cells and 245,676 um2 on this tree,
+573 cells more than the figure above, so the periphery has changed since
+that figure was taken. The periphery of the 50 x 2 run is 1,952 cells
+(0.12 %) below the run on this tree, because the flow maps the same
+modules differently beside a synthesized matrix than beside a black box.
+The merge tree is 1,446 cells smaller, the encoder 633 cells smaller and
+erc_trig 357 cells larger. Both counts repeat the matrix root registers and
+the readback of one column 50 times, where the chip has them once.
 
 Layout
 ------
@@ -279,11 +402,12 @@ Coverage goal           held           99.0 % of lines and 98.1 % of branches, a
 Mutant survivors        held           of the 170 rows, all run in CI, 147 are
                                        killed, 21 proved equivalent and 2 waived,
                                        none open
-Full-size synthesis     in parts       ``make synth-periph`` runs the periphery at full
-                                       width with the matrix a black box, ``make synth``
-                                       one core column with the core timed apart, and
-                                       ``make synth-chip`` counts the full chip from
-                                       them
+Full-size synthesis     in parts       ``make synth-full`` times erc_top in one run at
+                                       one column of 48 core rows and at 50 columns of
+                                       two rows, with the core as a model. At 50 x 48
+                                       its synthesis does not fit the memory of this
+                                       machine. ``make synth-chip`` counts the full
+                                       chip from the parts
 ``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
                                        has not been routed to the end in four starts
 Netlist top-level test  held           the erc_top netlist plays ``nominal`` as the RTL
@@ -341,8 +465,19 @@ Synthesis and timing
 - The DC bus chain meets the crossing only with the wiring it requires of
   the chip integration (M7, BUFx12f every 200 um), which no routed column
   has confirmed, and misses it on M5.
-- The full matrix is not synthesized in one run, and the port paths of the
-  core outside the DC bus chain and the broadcast are timed by no run.
+- The full matrix is not synthesized in one run. ``make synth-full`` times
+  the port paths of the core with a model of it at one column of 48 rows
+  and at 50 columns of two rows, but not at 50 x 48, whose synthesis passed
+  7.7 GiB and whose timing would need about 10 GB.
+- ``write_timing_model`` leaves the clock-to-output arc of o_bus[0] out of
+  the erc_core_bus model, so the slice is linked as its netlist.
+- The setup and hold values of a timing model do not depend on the edge at
+  its pin, so ``make synth-full`` is optimistic where a slow net drives a
+  model, by 312 ps on the worst clk_per path at 50 x 2.
+- Before placement the clk_bx reset net has no buffer tree. With the core
+  netlist at the edge that its model does not see, its path into the cores
+  fails setup by about 3.0 ns at 50 columns of two rows, and would fail by
+  far more at 2,400 cores until the layout buffers it.
 - ``make synth-periph`` leaves the matrix a black box and runs at two core
   rows.
 - The guard samples about 12,400 status flops at full size.
