@@ -838,12 +838,17 @@ PNR_CORES   ?= 4
 # Each size has its own folder. A run with ERC_PARAMS on the command line
 # needs a PNR_DIR of its own, because the flow does not see a parameter
 # change and would carry on from the synthesis already in the folder.
-PNR_DIR     ?= $(CURDIR)/$(BUILD)/pnr_$(PNR_BLOCK)$(if $(filter erc_trig,$(PNR_BLOCK)),_$(PNR_SIZE))
+# PNR_HIER=1 lays out erc_core from the abstracts of its units, each laid
+# out first in its own folder, or taken from there if it is up to date.
+PNR_HIER    ?= 0
+PNR_UNITS   := erc_region erc_pool
+PNR_DIR     ?= $(CURDIR)/$(BUILD)/pnr_$(PNR_BLOCK)$(if $(filter erc_trig,$(PNR_BLOCK)),_$(PNR_SIZE))$(if $(filter 1,$(PNR_HIER)),_hier)
 PNR_FLOW    := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) ERC_ROOT=$(CURDIR) \
-  PNR_BLOCK=$(PNR_BLOCK) PNR_SIZE=$(PNR_SIZE) NUM_CORES=$(PNR_CORES)
+  PNR_BLOCK=$(PNR_BLOCK) PNR_SIZE=$(PNR_SIZE) NUM_CORES=$(PNR_CORES) \
+  PNR_HIER=$(PNR_HIER) PNR_UNIT_HOME=$(CURDIR)/$(BUILD)
 
-.PHONY: pnr pnr-synth pnr-report
+.PHONY: pnr pnr-synth pnr-report pnr-units pnr-abstract
 
 # The flow's synthesis alone, for the cell count of a size before layout
 pnr-synth:
@@ -853,8 +858,17 @@ pnr-synth:
 	@$(PYTHON) syn/cells.py --top $(PNR_BLOCK) $(PNR_DIR)/reports/asap7/$(PNR_BLOCK)/base/synth_stat.txt \
 	  || { echo "FAIL pnr-synth: cell report"; exit 1; }
 
-pnr:
+# A core laid out from older abstracts of its units starts again.
+PNR_UNIT_FILES = $(if $(filter 1,$(PNR_HIER)),$(foreach unit,$(PNR_UNITS),\
+  $(addprefix $(CURDIR)/$(BUILD)/pnr_$(unit)/results/asap7/$(unit)/base/$(unit),.lef _WC.lib _BC.lib)))
+
+pnr: $(if $(filter 1,$(PNR_HIER)),pnr-units)
 	@mkdir -p $(PNR_DIR)
+	@if [ -n "$(PNR_UNIT_FILES)" ] && [ -e $(PNR_RESULTS)/1_synth.odb ] \
+	  && [ -n "$$(find $(PNR_UNIT_FILES) -newer $(PNR_RESULTS)/1_synth.odb)" ]; then \
+	  echo "Abstracts of the units are newer than the layout in $(PNR_DIR), which starts again"; \
+	  rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects; \
+	fi
 	TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_DIR)/flow.log; echo "FAIL pnr: flow"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-report
@@ -865,6 +879,33 @@ pnr-report:
 	@grep "^|" $(PNR_DIR)/report.log
 	@grep -q "^PASS pnr" $(PNR_DIR)/report.log || { grep "^FAIL" $(PNR_DIR)/report.log; exit 1; }
 	@grep "^PASS pnr" $(PNR_DIR)/report.log
+
+# A unit counts only once its own layout has passed the report.
+pnr-units:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-abstract PNR_BLOCK=$$unit PNR_HIER=0 PNR_DIR=$(CURDIR)/$(BUILD)/pnr_$$unit \
+	    || exit 1; \
+	done
+
+# The timing models of both corners name their library after the block.
+# Each library is renamed after its corner, because the timing step warns
+# of a second library of the same name, and each corner must read its own.
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(PNR_BLOCK)/base
+PNR_ABSTRACT = $(addprefix $(PNR_RESULTS)/$(PNR_BLOCK),.lef _WC.lib _BC.lib)
+
+pnr-abstract: pnr
+	@if [ -z "$$(find $(PNR_ABSTRACT) ! -newer $(PNR_RESULTS)/6_final.odb 2>&1)" ]; then \
+	  echo "Abstract of $(PNR_BLOCK) up to date"; \
+	else \
+	  $(PNR_FLOW) generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	    || { tail -20 $(PNR_DIR)/abstract.log; echo "FAIL pnr: abstract of $(PNR_BLOCK)"; exit 1; }; \
+	  for corner in WC BC; do \
+	    lib=$(PNR_RESULTS)/$(PNR_BLOCK)_$$corner.lib; \
+	    sed -i "1s/^library ($(PNR_BLOCK)) {/library ($(PNR_BLOCK)_$$corner) {/" $$lib \
+	      && grep -q "^library ($(PNR_BLOCK)_$$corner) {" $$lib \
+	      || { echo "FAIL pnr: library name of $$lib"; exit 1; }; \
+	  done; \
+	fi
 
 # -----------------------------------------------------------------------------
 # Gate-level runs: the flow's synthesized netlist of a block under its unit

@@ -2475,13 +2475,50 @@ Layout
 ``make pnr`` lays out one block (``PNR_BLOCK``, erc_trig by default) with
 the stock OpenROAD flow, ``syn/pnr.mk`` and ``syn/pnr.sdc``, and
 ``syn/pnr_report.tcl`` reads the result into a table. Each block is laid out
-flat. erc_core is laid out whole on clk_bx at 25,000 ps. erc_trig is laid out
+flat unless it is named below. erc_core, erc_region and erc_pool are laid out
+on clk_bx at 25,000 ps, erc_region and erc_core in the TRIG build
+(``STREAM`` 0). erc_trig is laid out
 on clk_per at 2,500 ps with its three register files, at the reduced size
 of 32 tags on 40 DCs by default (``PNR_SIZE=reduced``) or at the full
 chip's 64 tags on 200 DCs (``PNR_SIZE=full``), from the same config and SDC. Every
 input, reset included, has a maximum delay of 40 % and a minimum delay of 5 %
 of the period, and every output the same, as in the synthesis constraints.
 No path is excepted.
+
+erc_core is past 40,000 cells, and its flat detailed routing needs more
+memory than the layout machine has, so it is also laid out by unit
+(``make pnr PNR_BLOCK=erc_core PNR_HIER=1``). The units are laid out first,
+each in its own folder, from the same config and SDC as the core, and a
+unit that is already up to date is reused. Each unit must pass the report
+before the flow's ``generate_abstract`` step writes its LEF and one Liberty
+timing model per corner (WC and BC) from its extracted parasitics. The core
+is then synthesized with both units as black boxes, and its 16 regions and
+its pool are placed as hard macros by ``syn/pnr_core_macros.tcl`` before
+the glue is placed and routed. The regions stand in four columns of four,
+one column for each double-column slice and in the order of their rows, and
+the pool stands to their right. The channels between the macros are equal
+and at least 8 um wide, twice the macro halo. A core laid out from older
+abstracts starts again from synthesis. The folder of the core ends in
+``_hier``.
+
+The table below gives the parts of the hierarchical core.
+
+==========  ================================  ======================================
+Part        Layout                            View in the core
+==========  ================================  ======================================
+erc_region  alone, power grid up to M5        hard macro, 16 instances
+erc_pool    alone, power grid up to M5        hard macro, one instance
+glue        in the core, M6 stripes over the  standard cells
+            macros
+==========  ================================  ======================================
+
+Timing across a macro boundary comes from the Liberty models of the
+abstracts, which give each unit's interface paths from its routed layout,
+the insertion delay of its own clock tree included. The paths inside a
+unit are timed only by that unit's own run. The report of the core must
+count exactly 17 macros. Its power covers the glue only, because the
+timing models carry no power, and the power of the units is that of their
+own runs.
 
 The sizes of erc_trig are given below. ``make pnr-synth`` runs the flow's
 synthesis alone and counts the cells, the three register files included.

@@ -2,6 +2,14 @@
 # pnr.mk : OpenROAD layout settings of one block, ASAP7
 # =============================================================================
 
+# The hierarchical core takes its units as black boxes in synthesis, and as
+# the hard macros of their own layouts after it.
+PNR_HIER                 ?= 0
+PNR_UNITS                 = erc_region erc_pool
+ifeq ($(PNR_BLOCK)-$(PNR_HIER),erc_core-1)
+ERC_UNITS                 = $(PNR_UNITS)
+endif
+
 include $(ERC_ROOT)/syn/common.mk
 
 export DESIGN_NAME        = $(PNR_BLOCK)
@@ -42,9 +50,44 @@ export MACRO_PLACE_HALO   = 2 2
 else ifeq ($(PNR_BLOCK),erc_core)
 ERC_PARAMS               ?= STREAM 0
 export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+ifeq ($(PNR_HIER),1)
+# Abstracts of the routed units, with a timing model per corner. Synthesis
+# reads none of the models, because a unit read from Liberty takes the place
+# of its black box before blackbox.tcl has stripped the parameters of its
+# instances.
+UNIT_RESULTS              = $(foreach unit,$(PNR_UNITS),$(PNR_UNIT_HOME)/pnr_$(unit)/results/asap7/$(unit)/base/$(unit))
+export ADDITIONAL_LEFS    = $(addsuffix .lef,$(UNIT_RESULTS))
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(addsuffix _WC.lib,$(UNIT_RESULTS))
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(addsuffix _BC.lib,$(UNIT_RESULTS))
+export ADDITIONAL_GDS     = $(foreach unit,$(PNR_UNITS),$(PNR_UNIT_HOME)/pnr_$(unit)/results/asap7/$(unit)/base/6_final.gds)
+export PNR_MACRO_COUNT    = 17
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# The macros are placed in rows and columns by script, which leaves wide
+# channels for the glue at this utilisation.
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 0.8
+export CORE_MARGIN        = 2
+export MACRO_PLACE_HALO   = 4 4
+export MACRO_PLACEMENT_TCL = $(ERC_ROOT)/syn/pnr_core_macros.tcl
+else
 # At 50 % the pin access of the region banks left 19,101 router violations
 # after the first iteration, most of them M2 end-of-line spacing, so the
 # core is spread out. Its area stays far below the 400 x 400 um above it.
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.50
+endif
+
+# The units of the core are laid out alone as hard macros of the
+# hierarchical core. Their power grid reaches up to M5 only, and the core's
+# M6 stripes connect to it over each macro.
+else ifeq ($(PNR_BLOCK),erc_region)
+ERC_PARAMS               ?= STREAM 0
+export VERILOG_TOP_PARAMS = $(ERC_PARAMS)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+else ifeq ($(PNR_BLOCK),erc_pool)
+export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+# The routed region at 50 % kept M1 spacing faults through 20 minutes of
+# the router's stubborn-tile passes, so the larger pool is spread out.
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.50
 
@@ -57,5 +100,5 @@ export SDC_FILE           = $(ERC_ROOT)/syn/constraints.sdc
 export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 else
-$(error PNR_BLOCK must be erc_trig, erc_core or erc_top)
+$(error PNR_BLOCK must be erc_trig, erc_core, erc_region, erc_pool or erc_top)
 endif

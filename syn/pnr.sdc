@@ -6,7 +6,7 @@ set per_period 2500
 set bx_period  [expr {10 * $per_period}]
 
 # Clock of the block
-if {$::env(DESIGN_NAME) eq "erc_core"} {
+if {$::env(DESIGN_NAME) in {erc_core erc_region erc_pool}} {
   set clock_name   clk_bx
   set clock_period $bx_period
 } else {

@@ -150,6 +150,9 @@ set die [$block getDieArea]
 
 row "Standard cells" $cells
 row "Macros" $macros
+if {[info exists ::env(PNR_MACRO_COUNT)] && $::env(PNR_MACRO_COUNT) ne ""} {
+  check [expr {$macros == $::env(PNR_MACRO_COUNT)}] "$macros macros for $::env(PNR_MACRO_COUNT)"
+}
 row "Cell area, macros included (um2)" [format "%.1f" $area]
 
 # Before the floorplan the block has no die and no core
@@ -220,7 +223,7 @@ foreach corner {WC BC} {
   if {![string is double -strict $total]} {
     error "no total in the power report at corner $corner"
   }
-  row "Power $corner, default activity (mW)" [format "%.1f" [expr {1000.0 * $total}]]
+  row "Power $corner, default activity (mW)" [format "%.3f" [expr {1000.0 * $total}]]
 }
 
 puts "|------------------------------------------|------------------------------------------------------|"
