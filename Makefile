@@ -887,24 +887,16 @@ pnr-units:
 	    || exit 1; \
 	done
 
-# The timing models of both corners name their library after the block.
-# Each library is renamed after its corner, because the timing step warns
-# of a second library of the same name, and each corner must read its own.
 PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(PNR_BLOCK)/base
 PNR_ABSTRACT = $(addprefix $(PNR_RESULTS)/$(PNR_BLOCK),.lef _WC.lib _BC.lib)
 
 pnr-abstract: pnr
-	@if [ -z "$$(find $(PNR_ABSTRACT) ! -newer $(PNR_RESULTS)/6_final.odb 2>&1)" ]; then \
+	@if [ -z "$$(find $(PNR_ABSTRACT) \( ! -newer $(PNR_RESULTS)/6_final.odb -o ! -newer syn/pnr_abstract.tcl \) 2>&1)" ]; then \
 	  echo "Abstract of $(PNR_BLOCK) up to date"; \
 	else \
-	  $(PNR_FLOW) generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_abstract.tcl RUN_LOG_NAME_STEM=7_erc_abstract \
+	    > $(PNR_DIR)/abstract.log 2>&1 && ls $(PNR_ABSTRACT) > /dev/null \
 	    || { tail -20 $(PNR_DIR)/abstract.log; echo "FAIL pnr: abstract of $(PNR_BLOCK)"; exit 1; }; \
-	  for corner in WC BC; do \
-	    lib=$(PNR_RESULTS)/$(PNR_BLOCK)_$$corner.lib; \
-	    sed -i "1s/^library ($(PNR_BLOCK)) {/library ($(PNR_BLOCK)_$$corner) {/" $$lib \
-	      && grep -q "^library ($(PNR_BLOCK)_$$corner) {" $$lib \
-	      || { echo "FAIL pnr: library name of $$lib"; exit 1; }; \
-	  done; \
 	fi
 
 # -----------------------------------------------------------------------------

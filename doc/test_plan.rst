@@ -2490,8 +2490,13 @@ memory than the layout machine has, so it is also laid out by unit
 (``make pnr PNR_BLOCK=erc_core PNR_HIER=1``). The units are laid out first,
 each in its own folder, from the same config and SDC as the core, and a
 unit that is already up to date is reused. Each unit must pass the report
-before the flow's ``generate_abstract`` step writes its LEF and one Liberty
-timing model per corner (WC and BC) from its extracted parasitics. The core
+before ``syn/pnr_abstract.tcl`` writes its LEF and one Liberty timing model
+per corner (WC and BC) from its extracted parasitics, as the flow's
+``generate_abstract`` step does. The LEF keeps the unit's merged shapes on
+each layer. The flow's own abstract covers every used layer with one
+obstruction over the whole unit, and because the units route a few nets
+on M6 and M7, that obstruction kept the core's power grid from their M5
+pins. The core
 is then synthesized with both units as black boxes, and its 16 regions and
 its pool are placed as hard macros by ``syn/pnr_core_macros.tcl`` before
 the glue is placed and routed. The regions stand in four columns of four,
