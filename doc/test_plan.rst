@@ -2525,6 +2525,13 @@ count exactly 17 macros. Its power covers the glue only, because the
 timing models carry no power, and the power of the units is that of their
 own runs.
 
+Both units pass the report. The hierarchical core has not been routed to
+the end. Its detailed router grew by about 1 GB for every tenth of its
+first iteration, and it was stopped at 9 GB, once at 10 % of that
+iteration on four threads and once at 20 % on two. Its best figures are
+those of global routing (``make pnr-report PNR_BLOCK=erc_core PNR_HIER=1
+PNR_STAGE=5_1_grt``).
+
 The sizes of erc_trig are given below. ``make pnr-synth`` runs the flow's
 synthesis alone and counts the cells, the three register files included.
 The runs shared the machine with a layout and several simulations.

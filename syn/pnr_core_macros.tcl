@@ -7,9 +7,10 @@
 set block    [ord::get_db_block]
 set dbu      [$block getDbUnitsPerMicron]
 set core     [$block getCoreArea]
-set site     [[lindex [$block getRows] 0] getSite]
-set step_x   [$site getWidth]
-set step_y   [$site getHeight]
+# Macro origins sit on a grid of 0.576 um from the die origin, a common
+# multiple of the M3 to M7 track pitches. The units have the core's tracks,
+# so their pins then land on the core's tracks as well.
+set step     [expr {round(0.576 * $dbu)}]
 set slices   4
 set rows     4
 
@@ -21,8 +22,8 @@ proc macro_of {name} {
   return $inst
 }
 
-proc snap {value origin step} {
-  return [expr {$origin + (($value - $origin) / $step) * $step}]
+proc snap {value step} {
+  return [expr {($value / $step) * $step}]
 }
 
 set pool     [macro_of g_pool.u_pool]
@@ -49,7 +50,7 @@ for {set region 0} {$region < $slices * $rows} {incr region} {
   set x     [expr {[$core xMin] + $gap_x + $slice * ($width + $gap_x)}]
   set y     [expr {[$core yMin] + $gap_y + $row * ($height + $gap_y)}]
   $inst setOrient R0
-  $inst setLocation [snap $x [$core xMin] $step_x] [snap $y [$core yMin] $step_y]
+  $inst setLocation [snap $x $step] [snap $y $step]
   $inst setPlacementStatus FIRM
 }
 
@@ -57,5 +58,5 @@ for {set region 0} {$region < $slices * $rows} {incr region} {
 set x [expr {[$core xMin] + $gap_x + $slices * ($width + $gap_x)}]
 set y [expr {[$core yMin] + ([$core dy] - $pool_h) / 2}]
 $pool setOrient R0
-$pool setLocation [snap $x [$core xMin] $step_x] [snap $y [$core yMin] $step_y]
+$pool setLocation [snap $x $step] [snap $y $step]
 $pool setPlacementStatus FIRM
