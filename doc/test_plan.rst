@@ -2526,9 +2526,10 @@ timing models carry no power, and the power of the units is that of their
 own runs.
 
 Both units pass the report. The hierarchical core has not been routed to
-the end. Its detailed router grew by about 1 GB for every tenth of its
-first iteration, and it was stopped at 9 GB, once at 10 % of that
-iteration on four threads and once at 20 % on two. Its best figures are
+the end. Its detailed router grew with every part of its first iteration
+that it finished (3.8 GB at 10 % and 7.2 GB at 20 % on two threads), and
+it was stopped at 9 GB, once at 10 % of that iteration on four threads and
+once past 20 % on two. Its best figures are
 those of global routing (``make pnr-report PNR_BLOCK=erc_core PNR_HIER=1
 PNR_STAGE=5_1_grt``).
 
