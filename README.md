@@ -152,7 +152,7 @@ clone, 304 s) passed.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
-| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, on the tree one merge before this one, whose synthesized erc_trig equals this tree's but for source-line attributes: every net routed, no router violation, setup +738.7 ps at WC and hold +2.7 ps at BC. Not finished for the core (erc_core, flat, clk_bx at 40 MHz), whose detailed routing was killed for memory in its first iteration (known issues). See the layout table below |
+| `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, and for the core's two units alone (erc_region and erc_pool, clk_bx at 40 MHz): every net routed, no router violation, setup and hold non-negative at WC and BC. The whole core, flat or from its unit abstracts, did not finish detailed routing (known issues). See the layout tables below |
 | `make gate-trig` | The erc_trig netlist of the tree one merge before this one (with the line code of the BCID table; the last merge only moved its functions into erc_pkg) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
 | `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal. From X in Icarus every control output of the top netlist is known in all 2,000 cycles after reset. Run on the RTL of this tree but for an elaboration check of the reset stretch's parameter, which adds no logic. 45 min 13 s with synthesis and builds, 4.65 GB; the netlist run 190 s |
@@ -206,71 +206,66 @@ in memory. Run times were taken while the machine ran several other jobs.
 `make pnr` lays out one block with the stock OpenROAD flow from
 `syn/pnr.mk` and `syn/pnr.sdc`, and `syn/pnr_report.tcl` reads the result
 into a table and fails on a missing figure, an unrouted net, a router
-violation, a negative slack or a driver with a load and no parasitics. Each
-block is laid out flat. Each input and output has a maximum delay of 40 %
-and a minimum delay of 5 % of the clock period, and no path is excepted. The
+violation, a negative slack, a wrong macro count or a driver with a load
+and no parasitics. Each input and output has a maximum delay of 40 % and a
+minimum delay of 5 % of the clock period, and no path is excepted. The
 flow repairs hold with a margin of 20 ps (`HOLD_SLACK_MARGIN`). Power uses
 the tool's default switching activity.
 
-The trigger table is past 40,000 cells at full size, so it is laid out at a
-reduced size of 32 tags on 40 DCs with its three 128 x 64 register files
-(`make pnr PNR_BLOCK=erc_trig PNR_CORES=6`, where `PNR_SIZE=reduced` is the
-default), from the same config and SDC as the full size (`PNR_SIZE=full`, 64
-tags on 200 DCs). Only the done reduction of the sweep sequencer grows with
-N_DC, at about 14 cells a DC, so fewer DCs alone leave the block above
-40,000 cells. The reduced size halves the tags, which keeps every
-tag-indexed structure with one select level less, so its tag select paths
-are one mux level shorter than at full size (test plan, section on layout).
-The core is laid out whole (`make pnr PNR_BLOCK=erc_core PNR_CORES=6`).
+Both blocks are past 40,000 cells, so each is laid out as the requirements
+allow past that size. The trigger table is laid out flat at a reduced size
+of 32 tags on 40 DCs with its three 128 x 64 register files
+(`make pnr PNR_BLOCK=erc_trig`, where `PNR_SIZE=reduced` is the default),
+from the same config and SDC as the full size (`PNR_SIZE=full`, 64 tags on
+200 DCs). Only the done reduction of the sweep sequencer grows with N_DC,
+at about 14 cells a DC, so fewer DCs alone leave the block above 40,000
+cells. The reduced size halves the tags, which keeps every tag-indexed
+structure with one select level less, so its tag select paths are one mux
+level shorter than at full size (test plan, section on layout). The core
+(erc_core, 42,566 cells) is laid out unit by unit: its region
+(`make pnr PNR_BLOCK=erc_region`) and its spill pool
+(`make pnr PNR_BLOCK=erc_pool`), each alone on clk_bx. Its glue, 2,529
+cells of the 42,566, is placed and globally routed only in the
+hierarchical core below.
 
-The table below gives the layout runs. The erc_trig run, on the tree one
-merge before this one, passed `make pnr`. Its synthesized netlist equals
-that of this tree but for source-line attributes (`make pnr-synth`),
-because the last merge only moved the functions of the BCID line code into
-erc_pkg. The erc_core run did not finish: its detailed routing was killed
-by the system for memory in its first iteration (known issues), and its
-column gives the global routing stage, with parasitics estimated from the
-global routes (`make pnr-report PNR_BLOCK=erc_core PNR_STAGE=5_1_grt`).
+The table below gives the runs that passed `make pnr`. The erc_trig run
+was made on a tree whose synthesized erc_trig netlist equals that of this
+tree but for source-line attributes (`make pnr-synth`). The unit runs were
+made on this tree.
 
-| Item | erc_trig reduced, routed | erc_core, global routing stage |
+| Item | erc_trig reduced | erc_region | erc_pool |
+|---|---|---|---|
+| Make target | `make pnr PNR_BLOCK=erc_trig PNR_CORES=4`, PASS | `make pnr PNR_BLOCK=erc_region PNR_CORES=4`, PASS | `make pnr PNR_BLOCK=erc_pool PNR_CORES=4`, PASS |
+| Clock | clk_per, 2,500 ps | clk_bx, 25,000 ps | clk_bx, 25,000 ps |
+| Setup slack, WC and BC | +738.7 ps and +1,102.7 ps | +4,120.8 ps and +4,590.2 ps | +3,788.0 ps and +4,449.3 ps |
+| Hold slack, BC and WC | +2.7 ps and +62.0 ps | +36.7 ps and +81.8 ps | +53.8 ps and +111.3 ps |
+| Parasitics | extracted, every driver with a load annotated | extracted | extracted |
+| Nets without routing, router violations | 0, 0 after five iterations | 0, 0 | 0, 0 |
+| Standard cells | 28,367 | 2,489 | 6,083 |
+| Macros | 3 register files, 128 x 64 | none | none |
+| Cell area, macros included | 4,500.4 um2 | 371.9 um2 | 691.3 um2 |
+| Die, utilisation | 95.36 x 95.36 um, 51.8 % | 27.89 x 27.89 um, 56.2 % | 41.43 x 41.43 um, 44.9 % |
+| Power, WC and BC | 10.7 mW and 12.9 mW | 0.031 mW and 0.040 mW | 0.107 mW and 0.154 mW |
+| Wall time, peak memory | 49 min 56 s from a detailed routing that the system had killed for memory, 9.1 GB (detailed routing 46 min 23 s on four threads) | 37 min 58 s, 5.87 GB (detailed routing 32 min 12 s) | 21 min 25 s, 3.46 GB (detailed routing 18 min) |
+
+The whole core was also taken through the flow twice more, and neither
+run finished detailed routing, each stopped for memory in its first
+iteration. Their figures at global routing, with parasitics estimated from
+the global routes, are listed below (`make pnr-report PNR_STAGE=5_1_grt`).
+
+| Item | erc_core flat | erc_core from the unit abstracts |
 |---|---|---|
-| Make target | `make pnr PNR_BLOCK=erc_trig PNR_CORES=4`, PASS | `make pnr PNR_BLOCK=erc_core PNR_CORES=6`, not finished |
-| Clock | clk_per, 2,500 ps | clk_bx, 25,000 ps |
-| Setup slack at the slow corner (WC) | +738.7 ps | +3,780.4 ps |
-| Setup slack at the fast corner (BC) | +1,102.7 ps | +4,369.0 ps |
-| Hold slack at the fast corner (BC) | +2.7 ps | +44.0 ps |
-| Hold slack at the slow corner (WC) | +62.0 ps | +93.8 ps |
-| Parasitics | extracted, every driver with a load annotated (393 drivers without a load: unused inputs, unused register-file outputs and clock-tree dummy loads) | estimated from the global routes |
-| Nets without routing | 0 | routing not finished |
-| Router DRC violations | 0 after five iterations (7,464, 1,165, 867, 44, 0) | 11,417 at 80 % of the first iteration when the run was killed |
-| Standard cells | 28,367 | 42,566 |
-| Macros | 3 register files, 128 x 64 | none |
-| Cell area, macros included | 4,500.4 um2 | 7,140.1 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core |
-| Die | 95.36 x 95.36 um | 124.73 x 124.73 um |
-| Utilisation of the core | 51.8 % | 47.5 % (`CORE_UTILIZATION` 40) |
-| Power, WC and BC | 10.7 mW and 12.9 mW | 0.6 mW and 0.8 mW |
-| Wall time, peak memory | 54 min 50 s to the first detailed routing, which the system killed for memory at 9.5 GB while a CI run, a gate-level build and a synthesis shared the machine, then 49 min 56 s from that stage, 9.1 GB (detailed routing 46 min 23 s on four threads) | 57 min 18 s to the kill, 14.5 GB in detailed routing on six threads |
+| Make target | `make pnr PNR_BLOCK=erc_core PNR_CORES=6` | `make pnr PNR_BLOCK=erc_core PNR_HIER=1` |
+| Setup slack, WC | +3,780.4 ps | +3,690.0 ps |
+| Hold slack, BC | +44.0 ps | +39.6 ps |
+| Cells | 42,566 | 4,002 and 17 unit macros |
+| Cell area, macros included | 7,140.1 um2, 4.5 % of the 400 x 400 um of the 8 x 8 pixels above the core | 14,649.7 um2, 9.2 % of it |
+| Die | 124.73 x 124.73 um | 216.91 x 174.32 um, 23.6 % of it |
+| Detailed routing | 11,417 violations at 80 % of the first iteration when the system killed it at 14.5 GB on six threads | stopped at 9 GB, at 10 % of the first iteration on four threads and past 20 % on two, its memory growing with every part finished |
 
-An earlier run of erc_trig, on the tree before the triplicated walk and the
-held-lock report, routed with no violation, but missed hold by 9.5 ps at BC
-on the data inputs of the BCID table register file, where the flow's repair
-had left +0.9 ps on the global routing estimate. The hold margin above was
-added for that. The next run, on the tree before the line code of the BCID
-table, passed with setup +908.9 ps and hold +18.5 ps. The run in the table
-is the third.
-
-The flow stages of the two runs took the times below on a machine shared
-with a CI run and several simulations, as the flow logs them.
-
-| Stage | erc_trig reduced | erc_core |
-|---|---|---|
-| Synthesis | 58 s, 0.36 GB | 3 min 36 s, 0.38 GB |
-| Floorplan, macro placement, power grid | 2 min 29 s, 0.43 GB | 55 s, 0.52 GB |
-| Placement | 7 min 17 s, 0.71 GB | 6 min 31 s, 1.01 GB |
-| Clock tree and hold repair | 3 min 25 s, 0.59 GB | 2 min 20 s, 0.99 GB |
-| Global routing | 9 min 10 s, 0.97 GB | 6 min 52 s, 1.50 GB |
-| Detailed routing | 46 min 23 s, 8.9 GB (its first start was killed for memory) | killed after 36 min 11 s, 14.5 GB |
-| Fill, merge and final report | 2 min 9 s, 1.11 GB | not reached |
+The hierarchical core times the macro boundaries with the Liberty models of
+the units' abstracts, written from their routed layouts by
+`syn/pnr_abstract.tcl`.
 
 ## Known issues
 
@@ -355,20 +350,21 @@ with a CI run and several simulations, as the flow logs them.
   pixel ports of the black box, and at 48 rows the front end passed 13 GB.
   Yosys takes the round-robin pointer of erc_sort for a state machine, and
   its extraction takes most of the STREAM periphery synthesis.
-- `make pnr` has passed for erc_trig at its reduced size only. erc_core has
-  not been routed to the end in four starts: three at 59 % utilisation were
-  stopped for time in the first and second iterations of detailed routing
-  (19,101 violations after the first), and one at 47.5 % was killed by the
-  system for memory at 80 % of the first iteration, with 11,417 violations
-  and 14.5 GB on six threads, while a CI run and simulations shared the
-  machine. Its best figures are those of the global routing stage in the
-  layout table, and the miss is listed here after those attempts. The
-  violations are mostly end-of-line keep-out and spacing on M2 and M3 at
-  the pins of the region banks. What would go further is fewer router
-  threads for memory, a lower density again, or laying out the region alone
-  and the core from its abstract. erc_trig at full size was laid out only on
-  an earlier tree and stopped in global routing, and its tag select paths
-  are one mux level longer than at the reduced size.
+- erc_core is laid out unit by unit, and its glue of 2,529 cells (the
+  per-core readout bus slice, configuration decode and count sums) is not
+  laid out to the end by any run. The core was taken through the flow six
+  times whole: four flat starts (three at 59 % utilisation stopped for time
+  in detailed routing with 19,101 violations after the first iteration,
+  one at 47.5 % killed by the system at 14.5 GB and 80 % of the first
+  iteration with 11,417 violations) and two from the unit abstracts, whose
+  router grew past 9 GB within 10 to 20 % of its first iteration. The best
+  figures are those of global routing in the layout table. The hierarchical
+  core's power grid has M6 and M7 wires of the units partly covering their
+  M5 power pins (1.8 % of each region's, about 12 % of the pool's), which
+  the report does not check, and no DRC of its merged layout was run.
+  erc_trig at full size was laid out only on an earlier tree and stopped in
+  global routing, and its tag select paths are one mux level longer than at
+  the reduced size.
 - The layout report checks that every driver with a load has extracted
   parasitics, and it counts a net as unrouted only if it has no wire at
   all. An earlier version of the report read the extracted parasitics under
