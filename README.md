@@ -350,9 +350,9 @@ the units' abstracts, written from their routed layouts by
   pixel ports of the black box, and at 48 rows the front end passed 13 GB.
   Yosys takes the round-robin pointer of erc_sort for a state machine, and
   its extraction takes most of the STREAM periphery synthesis.
-- erc_core is laid out unit by unit, and its glue of 2,529 cells (the
-  per-core readout bus slice, configuration decode and count sums) is not
-  laid out to the end by any run. The core was taken through the flow six
+- erc_core is laid out unit by unit, and its glue of 2,529 cells (address
+  decode, the count sums of each DC slice and the pixel configuration
+  readback) is not laid out to the end by any run. The core was taken through the flow six
   times whole: four flat starts (three at 59 % utilisation stopped for time
   in detailed routing with 19,101 violations after the first iteration,
   one at 47.5 % killed by the system at 14.5 GB and 80 % of the first
