@@ -338,25 +338,30 @@ the readback of one column 50 times, where the chip has them once.
 Layout
 ------
 
-The layout runs of this tree's RTL are listed below. erc_trig was laid out
-at its reduced size of 32 tags on 40 DCs and passed ``make pnr``, on the
-tree one merge before this one, whose synthesized erc_trig netlist is the
-same but for source-line attributes. The
-detailed routing of erc_core was killed for memory in its first iteration,
-so its figures are those of global routing, with estimated parasitics.
+Both blocks are past 40,000 cells. erc_trig is laid out at its reduced size
+of 32 tags on 40 DCs, on a tree whose synthesized erc_trig netlist is the
+same as this tree's but for source-line attributes. erc_core is laid out
+unit by unit, its region and its spill pool each alone, on this tree. The
+runs that passed ``make pnr`` are listed below.
 
-=====================  ===============================  ===============================
-Item                   erc_trig                         erc_core
-=====================  ===============================  ===============================
-Make target            ``make pnr PNR_BLOCK=erc_trig``  ``make pnr PNR_BLOCK=erc_core``
-Last stage finished    final, extracted parasitics      global routing
-Setup slack, WC        +738.7 ps                        +3,780.4 ps
-Hold slack, BC         +2.7 ps                          +44.0 ps
-Router DRC violations  0                                11,417 at 80 % of the first
-                                                        iteration, not finished
-Standard cells         28,367 and 3 register files      42,566
-Die                    95.36 x 95.36 um                 124.73 x 124.73 um
-=====================  ===============================  ===============================
+=====================  ===================  ===================  ===================
+Item                   erc_trig reduced     erc_region           erc_pool
+=====================  ===================  ===================  ===================
+Clock                  clk_per, 2,500 ps    clk_bx, 25,000 ps    clk_bx, 25,000 ps
+Setup slack, WC        +738.7 ps            +4,120.8 ps          +3,788.0 ps
+Hold slack, BC         +2.7 ps              +36.7 ps             +53.8 ps
+Router DRC violations  0                    0                    0
+Standard cells         28,367               2,489                6,083
+Macros                 3 register files     none                 none
+Die                    95.36 x 95.36 um     27.89 x 27.89 um     41.43 x 41.43 um
+=====================  ===================  ===================  ===================
+
+The whole core did not finish detailed routing, flat (``make pnr
+PNR_BLOCK=erc_core``) or with its 16 regions and pool as macros from their
+abstracts (``PNR_HIER=1``). At global routing the flat core had setup
++3,780.4 ps and hold +44.0 ps on 7,140 um2, and the hierarchical core
++3,690.0 ps and +39.6 ps on a die of 216.91 x 174.32 um. Its glue of 2,529
+cells is therefore laid out by no finished run.
 
 Gate-level runs
 ---------------
@@ -368,18 +373,20 @@ Run                     Result                                           Make ta
 ======================  ===============================================  ==================
 erc_trig, unit-trig     every line of the seeds file but the upset runs  ``make gate-trig``
                         passes, with the RTL runs' counts of checks, on
-                        the netlists of the tree one merge before this
-                        one
+                        a netlist equal to this tree's but for
+                        source-line attributes
 erc_trig, reset from X  every control output known after reset           ``make gate-trig``
 erc_core, unit-dcol     seeds 1 to 5 pass with the RTL runs' counts      ``make gate-core``
 erc_core, reset from X  every control output known after reset           ``make gate-core``
 erc_top, top-level      passes with the eight-edge power-up reset, and   ``make gate-top``
-case nominal            every event, readback, block, departure
-                        crossing and lane word equals the RTL run's, on
-                        the netlists of the tree one merge before this
-                        one
-erc_top, reset from X   fails, o_cal and o_lane stay unknown, because    ``make gate-top``
-                        the reset stretch flops have no reset
+case nominal            every event, readback, block and departure
+                        crossing equals the RTL run's
+erc_top, reset from X   every control output known after reset           ``make gate-top``
+erc_stream_top, case    passes with the eight-edge power-up reset, and   ``make gate-stream``
+late64                  every frame, readback, result and lane word
+                        equals the RTL run's
+erc_stream_top, reset   every control output known after reset           ``make gate-stream``
+from X
 ======================  ===============================================  ==================
 
 Every netlist run simulates the flip-flops with nonblocking models.
