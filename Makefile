@@ -888,7 +888,7 @@ FULL_DIR          ?= $(CURDIR)/$(BUILD)/synth_full
 FULL_NETLIST      := $(FULL_DIR)/results/asap7/erc_top_full/base/1_2_yosys.v
 FULL_UNIT_NETLIST  = $(SYNTH_UNIT)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-.PHONY: synth-full synth-full-netlist
+.PHONY: synth-full synth-full-netlist synth-full-timing
 
 # Port-only copy of a black box unit
 $(FULL_DIR)/stub/%.sv: rtl/%.sv
@@ -931,6 +931,10 @@ FULL_SECTIONS     := design slew.into.the.erc_core.models setup.group.clk_per se
 full_libs = $$($(ORFS_TOP) print-$(1)_LIB_FILES | sed 's/^[^:]*: *//')
 
 synth-full: synth-full-netlist
+	@$(MAKE) --no-print-directory synth-full-timing
+
+# The models and the timing run on netlists that are already made
+synth-full-timing:
 	@[ -n "$(filter erc_core,$(FULL_MODELS))" ] || { echo "FAIL synth-full: erc_core is timed only as a model"; exit 1; }
 	@$(PYTHON) syn/cells.py --top erc_top $(FULL_DIR)/reports/asap7/erc_top_full/base/synth_stat.txt \
 	  $(foreach unit,$(FULL_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
@@ -947,6 +951,9 @@ synth-full: synth-full-netlist
 	      || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
 	    grep -q "^== done" $$out.txt || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
 	    grep "^== inside" $$out.txt | sed "s/^== /== $$unit $$corner /" | tee -a $(FULL_DIR)/model/inside.txt; \
+	    $(PYTHON) syn/model_range.py $$out.lib $(call FULL_UNIT_NETLIST,$$unit) $(call full_libs,$${corner}) > $$out.range \
+	      || { echo "FAIL synth-full: no edge range for the model of $$unit at $$corner"; exit 1; }; \
+	    echo "== $$unit $$corner model edge range: $$(cat $$out.range | sed "s/ / ps from the /")"; \
 	  done; \
 	  for corner in WC BC; do \
 	    $(PYTHON) syn/model_check.py --title "$$unit $$corner" $(FULL_DIR)/model/$${unit}_$$corner.lib \
@@ -955,6 +962,7 @@ synth-full: synth-full-netlist
 	done
 	@out=$(FULL_DIR)/timing.txt; \
 	ERC_CORNER="WC setup, BC hold" ERC_SDC=syn/constraints.sdc ERC_MODELS="$(FULL_MODELS)" \
+	  ERC_MODEL_RANGES="$(foreach unit,$(FULL_MODELS),$$(cat $(FULL_DIR)/model/$(unit)_WC.range) $$(cat $(FULL_DIR)/model/$(unit)_BC.range))" \
 	  ERC_WC_LIBS="$(call full_libs,WC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib)" \
 	  ERC_BC_LIBS="$(call full_libs,BC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_BC.lib)" \
 	  ERC_NETLIST="$(FULL_NETLIST) $(foreach unit,$(FULL_GATES),$(call FULL_UNIT_NETLIST,$(unit)))" /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \

@@ -27,21 +27,48 @@ foreach model $::env(ERC_MODELS) {
   }
 }
 
-# The setup and hold values of a model are single numbers found with a sharp
-# edge at its ports, so the extra delay of a slow edge inside the unit is
-# not seen. The slowest edge into each kind of model is given.
+# Edges into the models
+# The setup and hold values of a model hold only for edges within the range
+# it was taken in (syn/model_range.py). A slower edge adds delay inside the
+# unit that the model does not see, so every input pin beyond the range at
+# either corner is listed and fails the run.
+set ranges $::env(ERC_MODEL_RANGES)
 foreach model $::env(ERC_MODELS) {
+  lassign [lrange $ranges 0 3] wc_limit wc_source bc_limit bc_source
+  set ranges [lrange $ranges 4 end]
+  if {![string is double -strict $wc_limit] || ![string is double -strict $bc_limit]} {
+    puts "== FAIL: no edge range for the $model model"
+    exit 1
+  }
   set cells [get_cells -hierarchical -filter "ref_name == $model" *]
-  set slowest -1.0
-  set where ""
+  set beyond {}
+  set worst {WC -1.0 WC_pin "" BC -1.0 BC_pin ""}
   foreach pin [get_pins -of_objects $cells -filter "direction == input"] {
-    set slew [get_property $pin slew_max]
-    if {$slew > $slowest} {
-      set slowest $slew
-      set where [get_full_name $pin]
+    foreach {corner property limit} [list WC slew_max $wc_limit BC slew_min $bc_limit] {
+      set slew [get_property $pin $property]
+      if {$slew > [dict get $worst $corner]} {
+        dict set worst $corner $slew
+        dict set worst ${corner}_pin [get_full_name $pin]
+      }
+      if {$slew > $limit} {
+        lappend beyond [list $slew $corner [get_full_name $pin] $limit]
+      }
     }
   }
-  puts [format "== slew into the %s models: %.1f ps at %s" $model $slowest $where]
+  puts [format "== slew into the %s models: %.1f ps at WC (%s), %.1f ps at BC (%s), taken up to %.1f ps at WC and %.1f ps at BC (%s), %d edges beyond" \
+    $model [dict get $worst WC] [dict get $worst WC_pin] [dict get $worst BC] [dict get $worst BC_pin] \
+    $wc_limit $bc_limit [expr {$wc_source eq "model" ? "model tables" : "library default_max_transition"}] \
+    [llength $beyond]]
+  set beyond [lsort -real -decreasing -index 0 $beyond]
+  foreach edge $beyond {
+    lassign $edge slew corner name limit
+    puts [format "   beyond: %s %.1f ps at %s, range %.1f ps" $name $slew $corner $limit]
+  }
+  if {[llength $beyond] > 0} {
+    lassign [lindex $beyond 0] slew corner name limit
+    puts [format "== FAIL: edge into %s of %.1f ps at %s is beyond the %.1f ps the %s model was taken with, %d edges beyond in all" \
+      $name $slew $corner $limit $model [llength $beyond]]
+  }
 }
 
 # -----------------------------------------------------------------------------
