@@ -929,6 +929,20 @@ FULL_SECTIONS     := design slew.into.the.erc_core.models setup.group.clk_per se
   crossing.clk_per.to.clk_bx crossing.clk_bx.to.clk_per check.unconstrained_endpoints check.no_clock \
   check.no_input_delay check.no_output_delay check.multiple_clock check.loops check.generated_clocks done
 full_libs = $$($(ORFS_TOP) print-$(1)_LIB_FILES | sed 's/^[^:]*: *//')
+full_lefs = $$($(ORFS_TOP) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | sed 's/^[^:]*: *//' | tr '\n' ' ')
+FULL_BUFFERED = $(FULL_DIR)/buffer/$(1).v
+
+# $(1) netlist name, $(2) top module, $(3) LEF files, $(4) libraries,
+# $(5) netlists in, $(6) constraints
+define full_buffer
+out=$(FULL_DIR)/buffer/$(1); \
+	  ERC_TOP=$(2) ERC_LEFS="$(3)" ERC_LIBS="$(4)" ERC_NETLIST="$(5)" ERC_SDC=$(6) ERC_OUT=$$out.v \
+	    /usr/bin/time -f "%e %M" -o $$out.time openroad -exit -no_init syn/buffer.tcl > $$out.txt 2>&1 \
+	    || { tail -20 $$out.txt; echo "FAIL synth-full: buffering of $(1)"; exit 1; }; \
+	  grep -q "^== done" $$out.txt || { tail -20 $$out.txt; echo "FAIL synth-full: buffering of $(1) cut short"; exit 1; }; \
+	  read -r wall peak < $$out.time; \
+	  echo "$$(grep "^== buffer" $$out.txt), $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"
+endef
 
 synth-full: synth-full-netlist
 	@$(MAKE) --no-print-directory synth-full-timing
@@ -939,19 +953,22 @@ synth-full-timing:
 	@$(PYTHON) syn/cells.py --top erc_top $(FULL_DIR)/reports/asap7/erc_top_full/base/synth_stat.txt \
 	  $(foreach unit,$(FULL_UNITS),$(SYNTH_UNIT)/$(unit)/reports/asap7/$(unit)/base/synth_stat.txt) \
 	  > $(FULL_DIR)/cells.txt || { echo "FAIL synth-full: cell report"; exit 1; }; cat $(FULL_DIR)/cells.txt
-	@mkdir -p $(FULL_DIR)/model
+	@mkdir -p $(FULL_DIR)/model $(FULL_DIR)/buffer
 	@rm -f $(FULL_DIR)/model/mismatch.txt $(FULL_DIR)/model/inside.txt
+	@for unit in $(FULL_UNITS); do \
+	  $(call full_buffer,$$unit,$$unit,$(call full_lefs),$(call full_libs,WC),$(call FULL_UNIT_NETLIST,$$unit),syn/$$unit.sdc); \
+	done
 	@for unit in $(FULL_MODELS); do \
 	  for corner in WC BC; do \
 	    out=$(FULL_DIR)/model/$${unit}_$$corner; expect=""; \
 	    [ $$corner = WC ] && expect=$(FULL_DIR)/model/$$unit.expect; \
 	    ERC_UNIT=$$unit ERC_CORNER=$$corner ERC_LIBS="$(call full_libs,$${corner})" \
-	      ERC_NETLIST=$(call FULL_UNIT_NETLIST,$$unit) ERC_SDC=syn/$$unit.sdc ERC_MODEL=$$out.lib \
+	      ERC_NETLIST=$(call FULL_BUFFERED,$$unit) ERC_SDC=syn/$$unit.sdc ERC_MODEL=$$out.lib \
 	      ERC_EXPECT=$$expect sta -exit -no_init syn/model.tcl > $$out.txt 2>&1 \
 	      || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
 	    grep -q "^== done" $$out.txt || { tail -20 $$out.txt; echo "FAIL synth-full: model of $$unit at $$corner"; exit 1; }; \
 	    grep "^== inside" $$out.txt | sed "s/^== /== $$unit $$corner /" | tee -a $(FULL_DIR)/model/inside.txt; \
-	    $(PYTHON) syn/model_range.py $$out.lib $(call FULL_UNIT_NETLIST,$$unit) $(call full_libs,$${corner}) > $$out.range \
+	    $(PYTHON) syn/model_range.py $$out.lib $(call FULL_BUFFERED,$$unit) $(call full_libs,$${corner}) > $$out.range \
 	      || { echo "FAIL synth-full: no edge range for the model of $$unit at $$corner"; exit 1; }; \
 	    echo "== $$unit $$corner model edge range: $$(cat $$out.range | sed "s/ / ps from the /")"; \
 	  done; \
@@ -960,12 +977,17 @@ synth-full-timing:
 	      $(FULL_DIR)/model/$$unit.expect || echo "$$unit $$corner" >> $(FULL_DIR)/model/mismatch.txt; \
 	  done; \
 	done
+	@$(PYTHON) syn/model_lef.py $(FULL_DIR)/buffer/models.lef $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib) \
+	  || { echo "FAIL synth-full: LEF view of the models"; exit 1; }
+	@$(call full_buffer,erc_top,erc_top,$(call full_lefs) $(FULL_DIR)/buffer/models.lef,$(call full_libs,WC) \
+	  $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib),$(FULL_NETLIST) \
+	  $(foreach unit,$(FULL_GATES),$(call FULL_BUFFERED,$(unit))),syn/constraints.sdc)
 	@out=$(FULL_DIR)/timing.txt; \
 	ERC_CORNER="WC setup, BC hold" ERC_SDC=syn/constraints.sdc ERC_MODELS="$(FULL_MODELS)" \
 	  ERC_MODEL_RANGES="$(foreach unit,$(FULL_MODELS),$$(cat $(FULL_DIR)/model/$(unit)_WC.range) $$(cat $(FULL_DIR)/model/$(unit)_BC.range))" \
 	  ERC_WC_LIBS="$(call full_libs,WC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_WC.lib)" \
 	  ERC_BC_LIBS="$(call full_libs,BC) $(foreach unit,$(FULL_MODELS),$(FULL_DIR)/model/$(unit)_BC.lib)" \
-	  ERC_NETLIST="$(FULL_NETLIST) $(foreach unit,$(FULL_GATES),$(call FULL_UNIT_NETLIST,$(unit)))" /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \
+	  ERC_NETLIST=$(call FULL_BUFFERED,erc_top) /usr/bin/time -f "%e %M" -o $$out.time sta -exit -no_init syn/full.tcl \
 	  > $$out 2>&1 || { tail -20 $$out; echo "FAIL synth-full: timing"; exit 1; }; \
 	grep "^==" $$out; read -r wall peak < $$out.time; \
 	echo "[synth-full] timing $$(printf %.0f $$wall) s, $$((peak / 1024)) MB"; \

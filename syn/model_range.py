@@ -20,7 +20,7 @@ VARIABLE = re.compile(r"^\s*variable_([123])\s*:\s*(\w+)\s*;")
 INDEX = re.compile(r'^\s*index_([123])\s*\(\s*"([^"]*)"\s*\)\s*;')
 CELL = re.compile(r'^\s*cell\s*\(\s*"?([^")\s]+)"?\s*\)\s*\{')
 DEFAULT_MAX = re.compile(r"^\s*default_max_transition\s*:\s*([0-9.eE+-]+)\s*;")
-INSTANCE = re.compile(r"^\s*(\w+)\s+\S+\s*\(\s*$")
+INSTANCE = re.compile(r"^\s*(\w+)\s+\S+\s*\(\s*(\.|$)")
 INPUT_VARIABLES = {"input_net_transition", "constrained_pin_transition", "related_pin_transition"}
 SCALE = {"ps": 1.0, "ns": 1000.0}
 
