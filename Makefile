@@ -918,6 +918,7 @@ synth-full-netlist: $(foreach unit,$(FULL_UNITS),$(FULL_DIR)/stub/$(unit).sv)
 # and the others as their netlists. The port paths of each modelled netlist
 # are found once and checked against both models. A model that misses a
 # path still goes into the timing, and the target fails after the report.
+# Every unit netlist and then the top are buffered by the resizer first.
 # At the product size only models fit into memory.
 FULL_MODELS       ?= erc_core erc_core_bus erc_eoc
 FULL_GATES        := $(filter-out $(FULL_MODELS),$(FULL_UNITS))

@@ -245,6 +245,15 @@ is an unconstrained endpoint. Any other entry fails the target, as do
 negative setup slack, a missing report line and a model that does not
 match its netlist.
 
+A model holds only for the edges it was taken with. The range is the
+largest input transition in the tables of the model, or, when its tables
+have none, the smallest ``default_max_transition`` of the corner's
+libraries that hold a cell of the unit (``syn/model_range.py``). The models
+of ``write_timing_model`` carry single setup and hold values, so the
+library limit of 320 ps applies at both corners. Every model input pin is
+checked at WC and BC, and any edge beyond the range is listed in the
+timing report and fails the target, naming the pin and its edge.
+
 The product size does not fit this machine. Its front end took 254 s and
 3,443 MB, and the synthesis was stopped in its technology mapping after
 1,196 s at 7,858 MB, so no full-size netlist exists. Outside the units the
@@ -261,7 +270,8 @@ Item                  1 x 48                               50 x 2
 Make target           ``make synth-full FULL_CCOL=1        ``make synth-full FULL_CCOL=50
                       FULL_CROW=48 FULL_MODELS=erc_core``  FULL_CROW=2 FULL_MODELS="erc_core
                                                            erc_eoc"``
-Result                pass                                 pass
+Result                fail, 6,624 edges beyond 320 ps      fail, 16,100 core and 5,609 buffer
+                      into the core models                 model edges beyond 320 ps
 Cells                 2,262,875 and 323,951 um2            6,210,035 and 902,446 um2
 Instances timed       217,076, of which 48 core models     742,354, of which 100 core and 200
                                                            buffer models
@@ -291,25 +301,74 @@ arc of o_bus[0], which the slice drives from its pointer flop, out of the
 erc_core_bus model, so both runs link the slice netlists, and a run with
 the slice as a model fails.
 
-The setup and hold values of a model are single numbers, found with a
-sharp edge at its ports, so a slow edge into a model pin is timed too
-optimistically. In the 50 x 2 run the worst clk_per path ends at the
-column limit input of a buffer model with a 2,327 ps edge, because the
-configuration flop drives all 200 buffers unbuffered. The buffer netlist
-alone loses 312 ps of setup slack from that input at that edge, so the
-path has about +338 ps, not +650.5 ps. On an earlier tree
-``make synth-periph``, which links the buffer netlists, gave +347.6 ps for
-a path from a configuration register into the buffers. Each run gives the
-slowest edge into each kind of model.
+The slack figures of the table are those of the models, which see sharp
+edges, so they are too optimistic wherever an edge is beyond the range.
+The slowest edges per model input are given in the table below, at WC and
+BC, with the number of pin and corner pairs beyond 320 ps.
 
-The slowest edge into the cores is that of the clk_bx reset, which one
-synchronizer flop (u_periph/u_rst_bx.sync_r[1]) drives into every core
-with no buffer tree before placement: 19.3 ns at 1 x 48 and 40.1 ns at 50 x 2. With these edges the
-core netlist alone loses 4.5 ns and 9.4 ns of setup slack from i_rst_n to
-its region flops (o_automask). The reset path into the cores therefore has
-about +11.3 ns at 1 x 48 and about -3.0 ns at 50 x 2, not the +15,790.9 ps
-and +6,396.2 ps of the table. It fails before placement at 50 columns, and
-at 2,400 cores would fail by far more until the layout buffers the net.
+===========  ============  ================================  ================================
+Model        Input         1 x 48                            50 x 2
+===========  ============  ================================  ================================
+erc_core     i_rst_n       19,296 ps and 7,574 ps, 96        40,051 ps and 15,735 ps, 200
+erc_core     i_bcast       11,579 ps and 4,923 ps, 4,704     24,117 ps and 10,253 ps, 10,700
+erc_core     i_ts          8,620 ps and 3,621 ps, 864        17,940 ps and 7,536 ps, 1,800
+erc_core     i_pcfg        1,347 ps and 560 ps, 960          2,800 ps and 1,164 ps, 3,400
+erc_eoc      i_col_limit   not a model                       2,327 ps and 971 ps, 5,200
+erc_eoc      i_bx_stb      not a model                       1,106 ps and 464 ps, 400
+erc_eoc      i_foot        not a model                       366 ps at WC, 9
+===========  ============  ================================  ================================
+
+One synchronizer flop (u_periph/u_rst_bx.sync_r[1]) drives the clk_bx
+reset into every core with no buffer tree before placement. With its edges
+the core netlist alone loses 4.5 ns and 9.4 ns of setup slack from i_rst_n to
+its region flops (o_automask), so the reset path into the cores has about
++11.3 ns at 1 x 48 and about -3.0 ns at 50 x 2, not the +15,790.9 ps and
++6,396.2 ps of the table. In the 50 x 2 run the worst clk_per path ends at
+the column limit input of a buffer model with a 2,327 ps edge, because the
+configuration flop drives all 200 buffers unbuffered. The buffer netlist
+alone loses 312 ps of setup slack at that edge, so the path has about
++338 ps, not +650.5 ps.
+
+Before the models are written, ``make synth-full`` buffers each unit
+netlist with the resizer of OpenROAD (``repair_design -pre_placement``) at
+WC, as the layout flow does ahead of placement, and the top netlist with
+the unit models linked through an abstract LEF view (``syn/model_lef.py``).
+Nothing is placed, so every net is timed with pin loads only and no wire
+capacitance. The tables above were taken before this step. The runs after
+it are given below.
+
+====================  ===================================  ===================================
+Item                  1 x 48                               50 x 2
+====================  ===================================  ===================================
+Result                fail, 1,788 edges beyond 320 ps      fail, 2,000 edges beyond 320 ps
+Buffers, units        erc_core 3,327, erc_eoc 476,         the same
+                      erc_core_bus 20
+Buffers, top          15,155 (222,615 to 237,770           64,609 (749,935 to 814,544
+                      instances), 82 s, 1,345 MB           instances), 254 s, 4,089 MB
+Setup, clk_per        +1,193.6 ps (encoder packer)         +1,164.7 ps (encoder packer)
+Setup, clk_bx         +2,314.3 ps (timestamp)              +2,304.6 ps (timestamp)
+Hold                  +10.7 ps (clk_per), +33.1 ps         +10.7 ps (clk_per), +33.1 ps
+                      (clk_bx)                             (clk_bx)
+Recovery, removal     +2,240.0 ps, +86.7 ps                +2,246.5 ps, +86.2 ps
+Reset into the cores  setup +23,836.2 ps, hold +413.0 ps,  setup +23,131.2 ps, hold +727.6 ps,
+                      edge 1,527 ps at WC                  edge 3,174 ps at WC
+Edges beyond 320 ps   i_ts 8,596 ps, i_bcast 6,044 ps,     i_ts 17,893 ps, i_bcast 12,584 ps,
+                      i_rst_n 1,527 ps (WC)                i_rst_n 3,174 ps (WC), none into
+                                                           the buffer models
+Timing run            78 s, 1,238 MB                       215 s, 3,673 MB
+====================  ===================================  ===================================
+
+The whole target took 257 s at 1,345 MB peak at 1 x 48 and 605 s at
+4,089 MB at 50 x 2, on netlists already made. The resizer sizes the reset
+driver up to one INVx13 that drives every core, so the reset edge stays at
+1,527 ps and 3,174 ps. It ends with 19 and 10 slew and capacitance
+violations, on the timestamp nets from u_periph/u_tbase.o_ts, on some
+broadcast nets and on the reset, which it leaves as they are (the cause was
+not found), so the target still fails. The model slack of the reset path
+holds only for a sharp edge, and the core netlist was not timed alone with
+the buffered edge. The reset row was found by a separate OpenSTA query of
+the buffered top, with the paths from u_periph/u_rst_bx.sync_r[1] to the
+i_rst_n pins of the core models. Wire loads are left to the layout.
 
 The full chip is counted from the two runs by ``syn/cells.py --chip 50``,
 as 50 times the matrix of the 1 x 48 run and the 50 x 2 run without its
