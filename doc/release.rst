@@ -224,7 +224,8 @@ times the whole netlist in one OpenSTA run, with the WC libraries for setup
 and the BC libraries for hold. The size is set by ``FULL_CCOL`` and
 ``FULL_CROW`` (50 and 48 by default). The front end reads port-only copies
 of the three units, because it elaborates the body of every instance,
-black boxes included.
+black boxes included. ``make synth-full-timing`` repeats the buffering,
+the models and the timing on netlists already made.
 
 The core always enters the timing as a Liberty model that OpenSTA writes
 from its netlist at each corner (``write_timing_model``). The end-of-column
@@ -315,7 +316,7 @@ erc_core     i_ts          8,620 ps and 3,621 ps, 864        17,940 ps and 7,536
 erc_core     i_pcfg        1,347 ps and 560 ps, 960          2,800 ps and 1,164 ps, 3,400
 erc_eoc      i_col_limit   not a model                       2,327 ps and 971 ps, 5,200
 erc_eoc      i_bx_stb      not a model                       1,106 ps and 464 ps, 400
-erc_eoc      i_foot        not a model                       366 ps at WC, 9
+erc_eoc      i_foot        not a model                       366 ps at WC only, 9
 ===========  ============  ================================  ================================
 
 One synchronizer flop (u_periph/u_rst_bx.sync_r[1]) drives the clk_bx
