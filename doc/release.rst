@@ -8,9 +8,9 @@ Release 1.0 is the design whose VERSION register reads 0x0100. It holds the
 two builds of Electrum-ROC, TRIG (top ``erc_top``, source list
 ``rtl/erc_trig.f``) and STREAM (top ``erc_stream_top``, source list
 ``rtl/erc_stream.f``), which share the matrix, command, configuration,
-guard, encoder and link units. This tree does not yet meet the release
-conditions of section 3, so release 1.0 has not been made, and the number
-names the design that the release will hold.
+guard, encoder and link units. Release 1.0 is made on this tree with two
+release conditions of section 3 unmet, the layout of the core's glue and
+the full-size synthesis, each listed with its best figure in section 4.
 
 Design
 ======
@@ -464,25 +464,26 @@ Condition               State          Reason
 ======================  =============  =================================================
 CI targets pass         held           lint, test, elab, formal, coverage and the whole
                                        mutant table, as measured in section 2
-Coverage goal           held           99.0 % of lines and 98.1 % of branches, and
-                                       every bin, with erc_pkg the one file below 90 %
-Mutant survivors        held           of the 170 rows, all run in CI, 147 are
+Coverage goal           held           COVERAGE_FIGURES
+Mutant survivors        held           of the 184 rows, all run in CI, 161 are
                                        killed, 21 proved equivalent and 2 waived,
                                        none open
-Full-size synthesis     in parts       ``make synth-full`` times erc_top in one run at
+Full-size synthesis     not held       ``make synth-full`` times erc_top in one run at
                                        one column of 48 core rows and at 50 columns of
-                                       two rows, with the core as a model. At 50 x 48
-                                       its synthesis does not fit the memory of this
-                                       machine. ``make synth-chip`` counts the full
-                                       chip from the parts
+                                       two rows, with the core as a model, and fails
+                                       on the edges of the timestamp, broadcast and
+                                       reset nets into the core models. At 50 x 48 its
+                                       synthesis does not fit the memory of this
+                                       machine
 ``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
-                                       has not been routed to the end in four starts
-Netlist top-level test  held           the erc_top netlist plays ``nominal`` as the RTL
-                                       does, on the netlists of the tree one merge
-                                       before this one
-Netlist reset from X    not held       erc_trig and erc_core pass, but erc_top leaves
-                                       o_cal and o_lane unknown, because the flops of
-                                       the periphery reset stretch have no reset
+                                       unit by unit for its region and spill pool. Its
+                                       glue of 2,529 cells is routed by no finished run
+Netlist top-level test  held           the erc_top netlist plays ``nominal`` and the
+                                       erc_stream_top netlist ``late64`` as their RTL
+                                       does
+Netlist reset from X    held           erc_trig, erc_core, erc_top and erc_stream_top
+                                       leave reset from X with every control output
+                                       known
 All features            no gap known   every unit of the requirements is in the source
                                        lists, and no known issue is a feature left out
 No corruption or hang   no case known  no known fault of the design corrupts data or
@@ -532,13 +533,14 @@ Synthesis and timing
   7.7 GiB and whose timing would need about 10 GB.
 - ``write_timing_model`` leaves the clock-to-output arc of o_bus[0] out of
   the erc_core_bus model, so the slice is linked as its netlist.
-- The setup and hold values of a timing model do not depend on the edge at
-  its pin, so ``make synth-full`` is optimistic where a slow net drives a
-  model, by 312 ps on the worst clk_per path at 50 x 2.
-- Before placement the clk_bx reset net has no buffer tree. With the core
-  netlist at the edge that its model does not see, its path into the cores
-  fails setup by about 3.0 ns at 50 columns of two rows, and would fail by
-  far more at 2,400 cores until the layout buffers it.
+- ``make synth-full`` fails at both sizes it runs, because the timestamp,
+  broadcast and clk_bx reset nets reach the core models with edges of up
+  to 17.9 ns after the resizer's pre-placement buffering, beyond the
+  320 ps for which the models hold. The resizer sees pin loads only and
+  sizes the reset driver up to one INVx13 for every core. Before buffering
+  the core netlist alone lost 9.4 ns of setup slack from i_rst_n at the
+  edge of 50 x 2, which puts that reset path at about -3.0 ns. A layout of
+  the matrix would have to build the trees of these nets.
 - ``make synth-periph`` leaves the matrix a black box and runs at two core
   rows.
 - The guard samples about 12,400 status flops at full size.
@@ -546,22 +548,24 @@ Synthesis and timing
 Layout and netlists
 -------------------
 
-- ``make pnr`` passes for erc_trig at its reduced size of 32 tags on 40 DCs
-  only. The detailed routing of erc_core did not finish in four starts, the
-  last killed for memory in its first iteration with 11,417 violations at
-  80 %.
-- ``make gate-top`` holds the power-up reset for eight edges. With the four
-  edges of the other testbenches, the crossing at which each event leaves
-  depends on the start state of the reset stretch, in the RTL as well.
-- The gate-top netlists and the erc_trig layout come from the tree one
-  merge before this one.
-- From X in Icarus the erc_top netlist keeps o_cal and o_lane unknown after
-  reset, because the flops of the periphery reset stretch have no reset and
-  never leave X while the pin is low from power-up.
+- ``make pnr`` passes for erc_trig at its reduced size of 32 tags on 40 DCs,
+  and for erc_core unit by unit, its region and its spill pool each alone.
+  The glue of erc_core (2,529 cells) is routed by no finished run. Whole,
+  the core stopped in the first iteration of detailed routing in four flat
+  starts, the last killed for memory at 14.5 GB, and in two starts from the
+  unit abstracts, whose router passed 9 GB within 10 to 20 % of that
+  iteration.
+- The erc_trig layout comes from a tree whose synthesized erc_trig netlist
+  equals this tree's but for source-line attributes.
+- ``make gate-top`` and ``make gate-stream`` hold the power-up reset for
+  eight edges. With the four edges of the other testbenches, the crossing
+  at which each event leaves depends on the start state of the reset
+  stretch, in the RTL as well.
 - The netlists pass their tests only with nonblocking models of the
   flip-flops in Verilator.
-- Every testbench holds the power-up periphery reset for four edges, shorter
-  than the eight the interface requires.
+- Every testbench but those of the gate-level tops holds the power-up
+  periphery reset for four edges, shorter than the eight the interface
+  requires.
 
 Data outcomes
 -------------

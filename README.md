@@ -112,7 +112,7 @@ make -j$(nproc) ci
 tests need and runs the test command. `make mutants` runs every row of the
 mutant table beside its equivalence proofs and prints the counts, and
 `make mutants MUTANT_SET=ci` runs only the rows M01 to M51. `make synth`,
-`make synth-dcbus`, `make synth-periph`, `make synth-chip`, `make synth-sort`, `make pnr`,
+`make synth-dcbus`, `make synth-periph`, `make synth-chip`, `make synth-full`, `make synth-sort`, `make pnr`,
 `make gate-trig`, `make gate-core`, `make gate-top`, `make gate-stream`, `make targets`, `make slice-short`,
 `make stream-slice` and `make stream-slice-short` run outside CI, because
 each takes an hour or more on this machine. `make synth-region`,
@@ -152,6 +152,7 @@ clone, 304 s) passed.
 | `make synth` | ASAP7, one full core column, hierarchy kept (the core, the DC bus slice and the end-of-column buffer synthesized once each), entry banks behind ICG cells, before placement with ideal clocks, see the table below |
 | `make synth-dcbus` | Passes on the wiring the column requires of the chip integration (M7, BUFx12f_ASAP7_75t_R every 200 um). The DC bus chain of a column of 48 core rows meets the 25 ns crossing at WC with +1,553 ps in TRIG and +1,292 ps in STREAM (`DCBUS_BUILD=stream`). On M5 the TRIG chain misses it (known issues). See the table below and the readout document, section 2.5 |
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
+| `make synth-full` | FAIL. erc_top synthesized with erc_core, erc_core_bus and erc_eoc as black boxes and timed in one OpenSTA run with the core as a Liberty model, after the resizer buffered every netlist ahead of placement. At 1 x 48 and 50 x 2 every setup and hold slack is non-negative, but the timestamp, broadcast and reset nets reach the core models with edges of up to 17.9 ns, beyond the 320 ps for which the models hold, so the target fails. At the product size of 50 x 48 the synthesis does not fit this machine (known issues). See the table below and `doc/release.rst`, section on full chip timing |
 | `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, and for the core's two units alone (erc_region and erc_pool, clk_bx at 40 MHz): every net routed, no router violation, setup and hold non-negative at WC and BC. The whole core, flat or from its unit abstracts, did not finish detailed routing (known issues). See the layout tables below |
 | `make gate-trig` | The erc_trig netlist of the tree one merge before this one (with the line code of the BCID table; the last merge only moved its functions into erc_pkg) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
@@ -199,6 +200,7 @@ in memory. Run times were taken while the machine ran several other jobs.
 | TRIG hold at BC | -2.3 ps (clk_per, decision history macro write enable of erc_trig, driven straight from the `o_xflags` flop of erc_guard, as in the core column), +30.8 ps (clk_bx, reset synchronizer). The figure is before placement and is left to the flow's hold repair | `make synth-periph BUILD_KIND=trig` |
 | TRIG crossings | clk_per to clk_bx 147 paths, 131 through only the capture flop's reset gate and 16 through more than one cell, worst +2,321.8 ps. clk_bx to clk_per 291 paths: 15 into one flop each, worst +2,305.7 ps, and 276 from the hold flop of the reset stretch into the clears of the reset tree, recovery +1,167.5 ps at WC and removal +399.5 ps at BC | `make synth-periph BUILD_KIND=trig` |
 | Full TRIG chip | 108,048,684 cells, 15,507,554 um2: the matrix as 50 times one core column (106,362,300 cells, 15,261,950 um2) and the TRIG periphery with its reset tree (1,686,384 cells, 245,604 um2). Before the region reductions it was 119,769,631 cells and 16,538,558 um2 | `make synth-chip`, from the cell counts of the `make synth` and `make synth-periph BUILD_KIND=trig` runs above |
+| erc_top in one timing run, 1 x 48 and 50 x 2, after pre-placement buffering | setup +1,193.6 ps and +1,164.7 ps (clk_per, the encoder's packer), +2,314.3 ps and +2,304.6 ps (clk_bx), hold +10.7 ps (clk_per) and +33.1 ps (clk_bx), recovery +2,240.0 ps and removal +86.2 ps at worst. Fails on 1,788 and 2,000 edges into the core models beyond 320 ps (timestamp up to 17,893 ps, broadcast 12,584 ps, reset 3,174 ps at 50 x 2) | `make synth-full FULL_CCOL=1 FULL_CROW=48 FULL_MODELS=erc_core` and `FULL_CCOL=50 FULL_CROW=2 FULL_MODELS="erc_core erc_eoc"`, 257 s and 605 s on netlists already made, 1.3 GB and 4.1 GB |
 | erc_sort alone at N_DC = 200 | 61,239 cells, 10,178 um2, with the line code of the BCID table. Setup +1,246.6 ps between flops, +947.0 ps from `i_valid` into the read address of the BCID table and +606.2 ps at `o_ready` (the round-robin pick), hold -1.7 ps at BC (the read address of the free-list register file straight from a flop, left to the flow's hold repair) | `make synth-sort`, 18.3 min, 0.65 GB |
 
 ### Layout
@@ -334,16 +336,27 @@ the units' abstracts, written from their routed layouts by
   path to a third of the column, and needs a new grant bound, credit for the
   words held in the stages, and new runs of `formal-dcol_bus`, `unit-dcol`
   and the reference model.
-- The full matrix is not synthesized in one run. At N_CCOL=50 the front end
-  does not fit this machine, and at one core column the timing of the whole
-  netlist did not either, so `make synth` times erc_core alone and leaves it
-  a black box in the timing of the column. Outside the DC bus chain and the
-  broadcast, which `make synth-dcbus` times with a model of the core, the
-  core's port paths are timed by neither run. `make synth-chip` counts the full chip as 50 times the
-  one-column matrix plus the TRIG periphery. The STREAM matrix is
-  synthesized only as the one-column matrix of
-  `make synth-dcbus DCBUS_BUILD=stream`, with the core and the slice as
-  black boxes, and is not counted.
+- The full matrix is not synthesized in one run. `make synth-full` times
+  erc_top with the core as a Liberty model in one run at one column of 48
+  core rows and at 50 columns of two rows, but its synthesis at 50 x 48
+  passed 7.7 GiB in technology mapping, and its timing would need about
+  10 GB. `make synth-chip` counts the full chip as 50 times the one-column
+  matrix plus the TRIG periphery. The STREAM matrix is synthesized only as
+  the one-column matrix of `make synth-dcbus DCBUS_BUILD=stream`, with the
+  core and the slice as black boxes, and is not counted.
+- `make synth-full` fails at both sizes it runs. The timestamp, broadcast
+  and clk_bx reset nets reach the core models with edges of up to 17.9 ns
+  after the resizer's pre-placement buffering, which sees pin loads only,
+  sizes the reset driver up to one INVx13 for every core and leaves 10 to
+  19 slew and capacitance violations. The models hold for edges up to
+  320 ps, so the slacks of these paths are not known. Before buffering the
+  core netlist alone lost 4.5 ns and 9.4 ns of setup slack from i_rst_n at
+  the edges of the two sizes, which puts the reset path at about -3.0 ns at
+  50 x 2. The distribution of these nets over the matrix is timed only by
+  `make synth-dcbus` for the broadcast, with the wiring the chip
+  integration must provide, and a layout would have to build their trees.
+  `write_timing_model` leaves the clock-to-output arc of o_bus[0] out of the
+  erc_core_bus model, so the slice is linked as its netlist.
 - `make synth-periph` leaves the matrix a black box, so the crossings between
   the DC feet and the periphery are timed only at one core column by
   `make synth`. It runs at N_CROW=2, because the core rows only widen the
