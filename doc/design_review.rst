@@ -51,8 +51,10 @@ R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for
                                                                  of 85 % of the link on the reference model.     (full-chip link load on the reference model).
 R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth-region: the TRIG region alone is 2,091
                  slice too large to lay out.                     layout by slice or unit.                        cells, over its budget (listed in the README).
-                                                                                                                 make pnr of erc_core reached global routing and
-                                                                                                                 has not finished.
+                                                                                                                 make pnr passes for erc_region and erc_pool
+                                                                                                                 alone. The whole erc_core reached global routing
+                                                                                                                 flat and from the unit abstracts, and its glue
+                                                                                                                 is routed by no finished run.
 R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth and make synth-periph BUILD_KIND=trig
                  margin for wires across the periphery.          across the periphery registered.                at the slow corner before placement: worst
                                                                                                                  clk_per setup slack +1,295 ps on the core column
