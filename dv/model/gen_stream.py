@@ -59,8 +59,8 @@ WIPE_BAND     = 120   # crossings, ending SORT_RELEASE before a periphery
 
 
 class StreamBuilder(gen.Builder):
-    def __init__(self, case):
-        super().__init__(case)
+    def __init__(self, case, reset_edges=gen.RESET_EDGES):
+        super().__init__(case, reset_edges)
         self.exact = case.get("exact", True)
         self.bx_spans = []
         self.per_spans = []
@@ -1452,8 +1452,8 @@ def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48):
 # =============================================================================
 # Command line
 # =============================================================================
-def generate(case, out, lanes=False, faults=False):
-    builder = StreamBuilder(case)
+def generate(case, out, lanes=False, faults=False, reset_edges=gen.RESET_EDGES):
+    builder = StreamBuilder(case, reset_edges)
     CASES[case.get("kind", case["name"])](builder)
     gen.refuse_unpredicted_slips(builder)
     frames, flags = builder.run_stream()
@@ -1471,11 +1471,9 @@ def main(argv=None):
     parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
     parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
     parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
-    parser.add_argument("--reset-edges", type=int,
+    parser.add_argument("--reset-edges", type=int, default=gen.RESET_EDGES,
                         help=f"edges of the initial reset of both domains (default {gen.RESET_EDGES})")
     args = parser.parse_args(argv)
-    if args.reset_edges is not None:
-        gen.RESET_EDGES = args.reset_edges
     if args.chip_load:
         result = chip_load()
         for name, value in result.items():
@@ -1497,7 +1495,7 @@ def main(argv=None):
     if args.warmup is not None:
         case["warmup"] = args.warmup
     try:
-        builder, frames, last = generate(case, args.out, args.lanes, args.faults)
+        builder, frames, last = generate(case, args.out, args.lanes, args.faults, args.reset_edges)
     except (CaseError, Unpredictable) as error:
         print(f"FAIL case {case.get('name')}: {error}", file=sys.stderr)
         return 1
