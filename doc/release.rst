@@ -255,9 +255,11 @@ library limit of 320 ps applies at both corners. Every model input pin is
 checked at WC and BC, and any edge beyond the range is listed in the
 timing report and fails the target, naming the pin and its edge.
 
-The product size does not fit this machine. Its front end took 254 s and
-3,443 MB, and the synthesis was stopped in its technology mapping after
-1,196 s at 7,858 MB, so no full-size netlist exists. Outside the units the
+The product size has not run to the end on this machine. Its front end
+took 254 s and 3,443 MB. One synthesis was stopped in its technology
+mapping after 1,196 s at 7,858 MB, and a second reached the ABC mapping of
+the periphery modules after 45 minutes at about 9 GB and was stopped to
+leave memory for a CI run, so no full-size netlist exists. Outside the units the
 matrix holds 34,398 cells per core column, so the full-size timing run
 would hold about 2.2 million instances, about 10 GB at the 4.4 kB per
 instance measured below. The runs at one column of 48 core
@@ -529,8 +531,10 @@ Synthesis and timing
   has confirmed, and misses it on M5.
 - The full matrix is not synthesized in one run. ``make synth-full`` times
   the port paths of the core with a model of it at one column of 48 rows
-  and at 50 columns of two rows, but not at 50 x 48, whose synthesis passed
-  7.7 GiB and whose timing would need about 10 GB.
+  and at 50 columns of two rows, but not at 50 x 48. One synthesis there passed
+  7.7 GiB in technology mapping, and a second reached the ABC mapping of
+  the periphery after 45 minutes at about 9 GB and was stopped to leave
+  memory for a CI run. Its timing would need about 10 GB.
 - ``write_timing_model`` leaves the clock-to-output arc of o_bus[0] out of
   the erc_core_bus model, so the slice is linked as its netlist.
 - ``make synth-full`` fails at both sizes it runs, because the timestamp,

@@ -346,9 +346,11 @@ the units' abstracts, written from their routed layouts by
   and the reference model.
 - The full matrix is not synthesized in one run. `make synth-full` times
   erc_top with the core as a Liberty model in one run at one column of 48
-  core rows and at 50 columns of two rows, but its synthesis at 50 x 48
-  passed 7.7 GiB in technology mapping, and its timing would need about
-  10 GB. `make synth-chip` counts the full chip as 50 times the one-column
+  core rows and at 50 columns of two rows, but at 50 x 48 it has not run to
+  the end. One run passed 7.7 GiB in technology mapping, and a second, with
+  the machine to itself at first, reached the ABC mapping of the periphery
+  after 45 minutes at about 9 GB and was stopped to leave memory for a CI
+  run. Its timing would need about 10 GB. `make synth-chip` counts the full chip as 50 times the one-column
   matrix plus the TRIG periphery. The STREAM matrix is synthesized only as
   the one-column matrix of `make synth-dcbus DCBUS_BUILD=stream`, with the
   core and the slice as black boxes, and is not counted.
