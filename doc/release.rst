@@ -475,7 +475,7 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
                                        two rows, with the core as a model, and fails
                                        on the edges of the timestamp, broadcast and
                                        reset nets into the core models. At 50 x 48 its
-                                       synthesis does not fit the memory of this
+                                       synthesis has not run to the end on this
                                        machine
 ``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
                                        unit by unit for its region and spill pool. Its

@@ -55,8 +55,9 @@ unmet, and each is listed in the known issues with its best figure:
   model at one column of 48 core rows and at 50 columns of two rows, and
   fails at both: the timestamp, broadcast and reset nets reach the core
   models with edges of up to 17.9 ns before placement, beyond the 320 ps
-  for which the models hold. At 50 x 48 its synthesis does not fit the
-  memory of this machine. Every setup and hold slack of those runs is
+  for which the models hold. At 50 x 48 its synthesis has not run to the
+  end: two runs were stopped in technology mapping at 7.7 GiB and at about
+  9 GB. Every setup and hold slack of those runs is
   non-negative (clk_per +1,164.7 ps, clk_bx +2,304.6 ps, hold +10.7 ps).
 
 ## Features
