@@ -204,8 +204,9 @@ STREAM periphery    1,196,200 cells at N_DC = 200, setup   ``make synth-periph B
 Full TRIG chip      108,048,684 cells and 15,507,554 um2,  ``make synth-chip``
                     counted from the core column and the
                     periphery
-One timing run      passes at 1 x 48 and 50 x 2 core       ``make synth-full``
-                    columns and rows, does not fit at
+One timing run      fails at 1 x 48 and 50 x 2 core        ``make synth-full``
+                    columns and rows on edges into the
+                    core models, not run to the end at
                     50 x 48, see below
 erc_sort alone      61,239 cells at N_DC = 200, setup      ``make synth-sort``
                     +606.2 ps at o_ready, hold -1.7 ps
