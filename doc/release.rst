@@ -150,26 +150,27 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 
 The results of the CI targets are listed below. They were taken by
 ``bash .ci/run`` on a clean clone of this tree before its last changes,
-which touch the documents, the result column of the mutant table, the
-recipe of ``make gate-top`` and a model option that only that recipe uses.
-``make lint``, the model unit tests and ``make test`` passed after them.
-It passed every target in 62.7 minutes on a machine shared with a layout, a
-gate-level build and a synthesis.
+which touch the documents and the STREAM stimulus generator, whose
+power-up reset length now reaches its builder as an argument with the
+default output unchanged. It passed every target in 27.9 minutes and 2.5 GB
+at most.
 
 =================  ===============================================================
 Make target        Result
 =================  ===============================================================
 ``make lint``      Verilator -Wall and slang clean on both builds
-``make test``      15 unit testbenches (126 seeded runs), 39 TRIG and 25 STREAM
-                   top-level cases, the lane and frame decoder self-tests and the
-                   reference-model unit tests pass
+``make test``      15 unit testbenches (126 seeded runs), the reset stretch from
+                   X in Icarus, 39 TRIG and 25 STREAM top-level cases, nominal and
+                   late64 from eight more start states, the lane and frame
+                   decoder self-tests and the reference-model unit tests pass
 ``make elab``      no latch, loop, undriven or multiply driven net in either build
-``make formal``    29 tasks, none failed, 27 proved and 2 bounded at depth 28.
+``make formal``    30 tasks, none failed, 28 proved and 2 bounded at depth 28.
                    The whole-core task ``formal-core_hits`` is undecided and runs
                    outside ``make formal``
-``make coverage``  99.0 % of lines and 98.1 % of branches, 37 of 37 cover point
-                   bins, every file but erc_pkg at or above the goal of 90 %
-``make mutants``   all 170 rows, 147 killed, 21 proved equivalent, 2 waived,
+``make coverage``  99.0 % of lines (1,340 of 1,354) and 98.1 % of branches
+                   (1,096 of 1,117), 37 of 37 cover point bins, every file but
+                   erc_pkg at or above the goal of 90 %
+``make mutants``   all 184 rows, 161 killed, 21 proved equivalent, 2 waived,
                    none open, and every proof of ``make mutant-equiv``
 =================  ===============================================================
 
@@ -467,7 +468,8 @@ Condition               State          Reason
 ======================  =============  =================================================
 CI targets pass         held           lint, test, elab, formal, coverage and the whole
                                        mutant table, as measured in section 2
-Coverage goal           held           COVERAGE_FIGURES
+Coverage goal           held           99.0 % of lines and 98.1 % of branches, and
+                                       every bin, with erc_pkg the one file below 90 %
 Mutant survivors        held           of the 184 rows, all run in CI, 161 are
                                        killed, 21 proved equivalent and 2 waived,
                                        none open

@@ -1094,7 +1094,7 @@ prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
 The tasks are listed below. The ``make formal`` run inside ``make ci`` on
-this tree ran 29 tasks, and all passed, 27 proved and 2 bounded. The wall times and peak memory in the table come from
+this tree ran 30 tasks, and all passed, 28 proved and 2 bounded. The wall times and peak memory in the table come from
 an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
 beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
 ``region_contract`` from ``make formal-<task>`` run alone on the same shared
@@ -1785,11 +1785,11 @@ ran into the result column of the table. Runs of single rows side by side
 write the column under a lock on its folder.
 
 The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree. The rows up to M175 are given as
-``make mutants`` gave them in the ``bash .ci/run`` of this tree: 170 rows run
-in 2,733 s on a loaded machine, 147 killed, 21 proved equivalent, 2 waived,
-none open and none failing. The 14 rows from M176 to M190 were drawn after
-that run, and each was run with ``MUTANT_RECORD=1 scripts/mutants_run.sh``.
+the state of each on this tree, as ``make mutants`` gave them in the
+``bash .ci/run`` of this tree: 184 rows run in 1,238 s, 161 killed, 21
+proved equivalent, 2 waived, none open and none failing. The rows from M176
+to M190 were first run one by one with ``MUTANT_RECORD=1
+scripts/mutants_run.sh``.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result

@@ -135,23 +135,22 @@ Makefile and print XFAIL. The list is empty.
 
 Every figure below was measured by the make target named. The CI targets
 (lint, test, elab, formal, mutants and coverage) were run by `bash .ci/run`
-on a clean clone of this tree before its last changes: 162 passed and none
-failed, in 62.7 minutes and 2.5 GB at most, on eight cores shared with a
-layout, a gate-level build and a synthesis. The later changes touch the
-README, the documents, the result column of the mutant table, the recipe of
-`make gate-top` and an option of the model that only that recipe uses.
-After them `make lint`, the model unit tests and `make test` (on a clean
-clone, 304 s) passed.
+on a clean clone of this tree before its last changes, with an empty HOME:
+166 passed and none failed, in 27.9 minutes and 2.5 GB at most, on eight
+cores, using about 4 GB of disk. The later changes touch the README, the
+documents, and the STREAM stimulus generator, whose power-up reset length
+now reaches its builder as an argument with the default output unchanged.
+FINAL_CI_LINE
 
 | Target | Measured |
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds (one waiver file, each waiver with its reason) |
 | `make elab` | Yosys with read_slang, one core column of two core rows, each build: no latch, loop, undriven or multiply driven net |
-| `make test` | 15 unit testbenches (126 seeded runs, the core hit checks among them), 39 TRIG and 25 STREAM top-level cases against the reference model through the ports, the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
-| `make formal` | 29 SymbiYosys tasks, none failed: 27 proved (24 unbounded proofs, seven of them on erc_sort with time order and entry count, the end-of-column marker order and overflow and the STREAM end-of-column FIFO overflow behind the foot credit by k-induction, and three cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
-| `make mutants` | Runs all 170 rows of the mutant table beside `make mutant-equiv`: 147 killed, 21 survivors proved equivalent, 2 waived (M55 and M133), none open and none failing, in 2,733 s on 8 cores shared with the rest of `make ci` and with a layout, a gate-level build and a synthesis (`bash .ci/run` on this tree). The rows M174 and M175 bring back the faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now do the job (`doc/test_plan.rst`) |
+| `make test` | 15 unit testbenches (126 seeded runs, the core hit checks among them), the reset stretch started from X in Icarus (`make unit-rst_stretch-x`), 39 TRIG and 25 STREAM top-level cases against the reference model through the ports, the cases nominal and late64 again from start seeds 1 to 8 (`make start-states`), the lane and frame decoder self-tests and the reference-model unit tests, all passing, none listed as a known failure |
+| `make formal` | 30 SymbiYosys tasks, none failed: 28 proved (25 unbounded proofs, the reset stretch from every power-up state among them, seven of them on erc_sort with time order and entry count, the end-of-column marker order and overflow and the STREAM end-of-column FIFO overflow behind the foot credit by k-induction, and three cover runs with every cover reached) and 2 bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core and four tags is proved by parts: `make formal-region_contract` (port rules of one region with free neighbours) and `make formal-core_split` (one concrete region among 15 free ones, with the pool, bus slices and count sums), both by 1-induction, and `make formal-core_split_reach` reaches all 10 covers. All three run in `make formal`. The whole-core task `make formal-core_hits` is undecided and runs outside `make formal`. Table with times in `doc/test_plan.rst` |
+| `make mutants` | Runs all 184 rows of the mutant table beside `make mutant-equiv`: 161 killed, 21 survivors proved equivalent, 2 waived (M55 and M133), none open and none failing, in 1,238 s on 8 cores beside the rest of `make ci`. The rows M174 and M175 bring back the faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now do the job, and M176 to M190 fill the files added since the last draw (`doc/test_plan.rst`) |
 | `make mutant-equiv` | Runs within `make mutants`, and every proof passed in the CI run. 21 rows proved equivalent: M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction, M174 by k-induction on erc_trig_bcid with the target of the design in three copies beside the walk, M53 by k-induction on a region of each build and the TRIG spill pool behind their broadcast registers, M84 by k-induction on two cores of each build behind the configuration register of the design and of the mutant, M169 by k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit, M154 by k-induction on every BCID that the specification defines, M165 by k-induction with the register of the design beside the mutant copy, M164 by k-induction on erc_sort_frame, M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at every register (`scripts/mutants_netlist.sh`) |
-| `make coverage` | 99.0 % of lines (1,335 of 1,349) and 98.1 % of branches (1,096 of 1,117) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds but erc_pkg is at or above the goal of 90 % of lines and branches. erc_pkg has 14 of 22 lines, because the function that builds the position table of the BCID line code runs only at elaboration, so its lines count as never run (known issues). The checker arms of four assertions in erc_core and erc_pool and the overflow count arm of the STREAM end-of-column FIFO, which `formal-eoc_fifo_credit` proves unreachable, are excluded, each with its reason. The unit part took 2,211 s, the TRIG top-level part 648 s and the STREAM part 354 s on the loaded machine |
+| `make coverage` | 99.0 % of lines (1,340 of 1,354) and 98.1 % of branches (1,096 of 1,117) over every unit and top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds but erc_pkg is at or above the goal of 90 % of lines and branches. erc_pkg has 14 of 22 lines, because the function that builds the position table of the BCID line code runs only at elaboration, so its lines count as never run (known issues). The checker arms of four assertions in erc_core and erc_pool and the overflow count arm of the STREAM end-of-column FIFO, which `formal-eoc_fifo_credit` proves unreachable, are excluded, each with its reason. The unit part took 963 s, the TRIG top-level part 341 s and the STREAM part 181 s |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2, on the reference model (budget 85 %) |
 | `make targets` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500, 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after 1,500 crossings of warm-up), on the RTL of this tree: every event, readback and counter as the model, 0 of 38,865 hits in measured triggered windows lost (target 0.1 %, no loss of any cause), 9 of 1,909,425 pixel hits dropped by the matrix over the whole runs (0.0005 %, DROP_FULL), 12.19 encoded bits per pixel hit (target 14), 0.950 us at the 99.9th percentile over 1,146 events and 1.000 us at most (target 25 us), command relock within 132 crossings. 26 min 21 s in all with the slice build, 1.3 GB at most, 10.1 to 10.3 min a seed. On the reference model 12.16 bits per pixel hit |
 | `make slice-short` | the RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers, latency 500, over 2,000 crossings: every event and readback as the model, 0 of 1,676 hits in triggered windows lost, 12.27 bits per pixel hit (target 14), 0.850 us at the 99.9th percentile (target 25 us). Too short to stand for the targets |
