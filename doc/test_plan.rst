@@ -2436,20 +2436,19 @@ events and readbacks for both reset lengths.
 ``make gate-top`` now generates the case nominal with
 ``gen.py --reset-edges 8`` twice, plays one copy on the RTL simulator of
 ``make top-nominal`` and the other on the netlist, and compares the two. On
-the netlists of that tree it passes (netlist run 275 s, 24 MB). From X in
-Icarus the top netlist then fails: o_cal and o_lane stay unknown in every
+the netlists of that tree it passed (netlist run 275 s, 24 MB), but from X
+in Icarus the top netlist failed: o_cal and o_lane stayed unknown in every
 one of the 2,000 cycles after a reset of 200 clk_per cycles (3,938
-failures), where the netlist of the tree before the reset stretch passed.
-The flops of ``erc_rst_stretch`` have no reset. With the pin low from power
-up, the first low sample finds the previous sample X, so the hold flop and
-its count stay X, and the hold flop holds the reset tree at X. In silicon
-any start state ends the hold within eight edges, and the RTL tests start
-from random values, so neither shows it.
-The netlists are one merge older than this tree. That merge changed the
-STREAM BCID table, moved the functions of the TRIG line code into erc_pkg
-and added a STREAM correction input to the SEU_CORR count of erc_cfg, and
-the target was not run again after it. Every other top-level case keeps
-the four-edge power-up reset (known issues).
+failures). The flops of ``erc_rst_stretch`` have no reset, and with the pin
+low from power up the first low sample found the previous sample X, so the
+hold flop and its count stayed X and held the reset tree at X. The stretch
+now clears its hold once the pin has been sampled low at eight edges in a
+row (section on the reset stretch proof). On the RTL of the release tree
+``make gate-top`` passes both parts: the netlist plays nominal as the RTL
+does (netlist run 190 s, 24 MB), and from X every control output is known
+in all 2,000 cycles after reset. The whole target took 45 min 13 s with
+its synthesis and builds, at 4.65 GB. Every other top-level case keeps the
+four-edge power-up reset (known issues).
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a

@@ -162,7 +162,7 @@ FINAL_CI_LINE
 | `make synth-periph` | ASAP7, the periphery of each build at N_DC = 200 and 64 tags with the matrix as a black box, see the table below |
 | `make synth-full` | FAIL. erc_top synthesized with erc_core, erc_core_bus and erc_eoc as black boxes and timed in one OpenSTA run with the core as a Liberty model, after the resizer buffered every netlist ahead of placement. At 1 x 48 and 50 x 2 every setup and hold slack is non-negative, but the timestamp, broadcast and reset nets reach the core models with edges of up to 17.9 ns, beyond the 320 ps for which the models hold, so the target fails. At the product size of 50 x 48 the synthesis has not run to the end (known issues). See the table below and `doc/release.rst`, section on full chip timing |
 | `make pnr` | Passes for the trigger table (erc_trig, flat, three 128 x 64 register files, clk_per at 400 MHz) at its reduced size of 32 tags on 40 DCs, and for the core's two units alone (erc_region and erc_pool, clk_bx at 40 MHz): every net routed, no router violation, setup and hold non-negative at WC and BC. The whole core, flat or from its unit abstracts, did not finish detailed routing (known issues). See the layout tables below |
-| `make gate-trig` | The erc_trig netlist of the tree one merge before this one (with the line code of the BCID table; the last merge only moved its functions into erc_pkg) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
+| `make gate-trig` | An erc_trig netlist equal to this tree's but for source-line attributes (with the line code of the BCID table) under the unit-trig testbench, with the flip-flops simulated by `dv/gate/cells_dff.v`: all 11 lines of 64 tags and all 7 of 4 tags pass, each with the check count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X in Icarus every control output is known after reset. 13 min 41 s for the target with its synthesis and builds on a loaded machine, 0.85 GB. The `+upset` lines need RTL signal names and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61 and 62 (`+done_skew`) made fewer checks than the RTL run (known issues) |
 | `make gate-core` | From X in Icarus every control output of this tree's erc_core netlist (41,437 cells) is known after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops simulated by `dv/gate/cells_dff.v`, passes seeds 1 to 5, each with the RTL run's counts (32,032 to 33,475 checks), 4.1 to 10.7 min and 18 MB a seed with two seeds at once (`GATE_PAR=2`, 21 min 44 s for the target with its reset check). The same netlist with the platform's UDP flip-flops failed every seed at cycle 11 (known issues) |
 | `make gate-top` | The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the case `nominal` with the eight-edge power-up reset of the interface, and the RTL plays the same files: the PASS line (430 events, 7 readbacks) and every event, readback, block and departure crossing are equal. From X in Icarus every control output of the top netlist is known in all 2,000 cycles after reset. Run on the RTL of this tree but for an elaboration check of the reset stretch's parameter, which adds no logic. 45 min 13 s with synthesis and builds, 4.65 GB; the netlist run 190 s |
 | `make gate-stream` | The netlist of erc_stream_top at the size of the case `late64` (2 x 4 cores), with the STREAM erc_core netlist in its eight places and the seven register files of erc_sort on their model, plays `late64` with the eight-edge power-up reset, and its frames, readbacks, results and the lane words of every crossing equal those of the RTL run byte for byte (203 frames, 2 late, 453 hits, 14 readbacks). From X in Icarus every control output is known after reset. Synthesis 2 min 48 s (core, 19,986 cells) and 7 min 35 s (top, 161,519 cells), the netlist build 12 min 5 s and 4.51 GB, the target with its builds made 2 min 14 s |
