@@ -153,7 +153,8 @@ The results of the CI targets are listed below. They were taken by
 which touch the documents and the STREAM stimulus generator, whose
 power-up reset length now reaches its builder as an argument with the
 default output unchanged. It passed every target in 27.9 minutes and 2.5 GB
-at most.
+at most, and ``make lint`` and ``make test`` passed again after those
+changes.
 
 =================  ===============================================================
 Make target        Result

@@ -140,7 +140,7 @@ on a clean clone of this tree before its last changes, with an empty HOME:
 cores, using about 4 GB of disk. The later changes touch the README, the
 documents, and the STREAM stimulus generator, whose power-up reset length
 now reaches its builder as an argument with the default output unchanged.
-FINAL_CI_LINE
+After them `make lint` and `make test` passed on a clean clone (4.0 minutes).
 
 | Target | Measured |
 |---|---|
