@@ -19,9 +19,9 @@ core records followed by an end-of-frame code. The grammar is given below.
 
 .. code-block:: text
 
-   event   := header { "1" frame } "0" trailer
+   event   := header [ "00" options ] { "1" frame } "0" trailer
    frame   := { core } "00"
-   core    := address tree [ tot ]
+   core    := address tree { [ tot ] [ ft ] }
 
 The symbols that a decoder reads at each point are listed below.
 
@@ -30,8 +30,10 @@ Position          Code    Meaning
 ================  ======  ==============================================
 event start       0       header follows
 event start       1       fill, skip to the next 64-bit block boundary
+after header      00      the option field follows
 after header      1       a frame starts
-or after a frame  0       the trailer follows
+or options or     0       the trailer follows (not ``00`` directly after
+a frame                   the header)
 inside a frame    1       core in the same core column as the last one
 inside a frame    01      core in a higher core column
 inside a frame    00      end of frame
@@ -60,13 +62,36 @@ two. When the line read for the event holds a detected double error, the
 BCID field carries the value of its slot as read, without correction, and
 the trailer carries the bcid_err flag.
 
+Option field
+============
+
+An event whose header is followed by ``00`` carries the 4-bit option field
+below, sent most significant bit first. The code is free in release 1.0,
+because an event with no frames is rejected and its trailer is extended, so
+``00`` never follows a header there. An event without options is read with
+the release 1.0 rules.
+
+=========  =====  ========================================================
+Bits       Width  Contents
+=========  =====  ========================================================
+3:2        2      reserved, sent as 0
+1:0        2      fine-time bits per hit pixel (FT_BITS, 1 to 3)
+=========  =====  ========================================================
+
+erc_enc sends the option field when the ft_en bit of CTRL is set as it
+takes the start item, the same instant at which tot_drop is taken, and that
+value holds for the whole event. A write of ft_en therefore never splits an
+event. A build with FT_BITS = 0 never sends it. A decoder rejects an event
+whose reserved bits or fine-time width are not as listed.
+
 Core records
 ============
 
 Cores of a frame are sent in ascending core column, and within a column in
 ascending core row. Only cores with at least one pixel hit are sent. A core
-record is the address, the quad-tree code of its 8 x 8 hit map and, unless
-``tot_drop`` is set, the ToT of every hit pixel.
+record is the address, the quad-tree code of its 8 x 8 hit map and, for
+every hit pixel, its ToT unless ``tot_drop`` is set and its fine time when
+the event has options.
 
 Core address
 ------------
@@ -137,13 +162,15 @@ m (3:0)    Code      m (3:0)    Code
 A core with one hit pixel has a tree code of 6 to 12 bits, and a full core
 has 126 bits.
 
-ToT
----
+ToT and fine time
+-----------------
 
-When ``tot_drop`` is clear, the tree code is followed by one 4-bit ToT value
-for every hit pixel, in tree order. The value is the region's ToT field of
-that pixel, and ``4'hF`` is the saturation code. When ``tot_drop`` is set no
-ToT is sent.
+The tree code is followed by one hit field for every hit pixel, in tree
+order. Without options the hit field is the 4-bit ToT value, or nothing when
+``tot_drop`` is set. With options each hit field is the ToT followed by the
+fine time, a binary bin of FT_BITS bits (:doc:`interface`), or the fine time
+alone when ``tot_drop`` is set. The ToT value is the region's ToT field of
+the pixel, and ``4'hF`` is the saturation code.
 
 Trailer
 =======
@@ -189,15 +216,17 @@ cmd_slip, bit 8 is rej_spacing and bit 0 is timeout) in lower case. The lines ar
 ==================================================  ==============================
 Line                                                Written
 ==================================================  ==============================
-``EVENT <label> <bcid> <trig_cnt>``                 once, from the header
+``EVENT <label> <bcid> <trig_cnt> [<ft_bits>]``     once, from the header and options
 ``FRAME <index>``                                   for every frame, from 0
-``HIT <pixel column> <pixel row> <tot>``            for every hit pixel
+``HIT <pixel column> <pixel row> <tot> [<ft>]``     for every hit pixel
 ``END <hits> <dropped> <evq_lost> <flags>``         once, from the trailer
 ==================================================  ==============================
 
 HIT lines follow stream order, that is core order and then tree order within
 a core. Pixel coordinates are global. ``<tot>`` is ``-`` when ``tot_drop`` is
-set. ``<hits>`` is the number of HIT lines of the event, and a clean trailer
+set. ``<ft_bits>`` and ``<ft>`` are written only for an event with options,
+the first as the option field's fine-time width and the second as the bin
+of the hit. ``<hits>`` is the number of HIT lines of the event, and a clean trailer
 gives ``0 0 000``. As an example, a window-1 event with label 9, BCID 100,
 trigger count 7 and one 2 x 2 cluster at pixel columns 6 and 7, rows 0 and 1
 (core 0, 0, region in DC 3, row 0), with ToT 3, 4, 5 and 6, decodes as below.
@@ -241,7 +270,10 @@ Bits per pixel hit, no ToT  8.2                8.2
 
 The event overhead for window 1 is 43 bits (38 header, 1 frame start, 2 end
 of frame, 1 stop, 1 trailer). Each further frame of a wider window adds
-3 bits, and an extended trailer adds 43 bits.
+3 bits, and an extended trailer adds 43 bits. Fine time adds the 6-bit option
+code to each event and FT_BITS bits to each pixel hit, about 15.2 bits per
+pixel hit in all at FT_BITS = 3. The measured figure and the highest hit
+rate at which the link carries it are given in :doc:`reference_model`.
 
 STREAM frames
 =============
@@ -262,13 +294,14 @@ below.
    frame   := "0" header { "1" core } "0"
    header  := "1" EG0(delta - 1)
             | "0" tot_drop crossing bcid flags
-   core    := ccol crow tree [ tot ]
+            | "1" "00000000" options tot_drop crossing bcid flags
+   core    := ccol crow tree { [ tot ] [ ft ] }
 
 Frame header
 ------------
 
-A frame starts with a 0 bit. The header that follows is either an increment
-header or a full header.
+A frame starts with a 0 bit. The header that follows is an increment
+header, a full header or a full header with options.
 
 The increment header is a 1 bit and EG0(delta - 1), where delta is the
 crossing count of this frame less that of the previous frame, modulo 65536.
@@ -286,13 +319,21 @@ bcid       12     BCID of the frame's crossing
 flags      4      bcid_err, late, hist_lost and hits_lost, bcid_err first
 =========  =====  ===================================================
 
+The full header with options starts with a 1 bit and eight 0 bits, a code
+that no increment header gives, because EG0(delta - 1) has at most seven
+leading zeros for delta up to FRAME_DELTA_MAX. The 4-bit option field of the
+TRIG format follows, and then the fields of the full header. erc_enc takes
+ft_en once per frame, as it takes tot_drop, and writes every full header of
+a frame with fine time in this form. An increment header takes the options
+of the previous frame.
+
 erc_enc writes an increment header only when all of the following hold, and a
 full header otherwise:
 
 * a frame has been written since the periphery reset;
 * delta is 1 to FRAME_DELTA_MAX (255);
 * the BCID equals the previous frame's BCID plus delta, modulo 4096;
-* tot_drop equals that of the previous frame;
+* tot_drop and ft_en equal those of the previous frame;
 * every flag is zero;
 * fewer than FRAME_FULL_PERIOD - 1 (31) increment headers have been written
   since the last full header.
@@ -325,8 +366,7 @@ Core records in frames
 
 Each core record starts with a 1 bit, and a 0 bit ends the frame. The core
 address is absolute, 6 bits of core column and 6 bits of core row, followed
-by the quad-tree code and, unless tot_drop is set, the ToT values exactly as
-in the TRIG format. Within a frame, cores are in ascending core column and
+by the quad-tree code and the hit fields exactly as in the TRIG format. Within a frame, cores are in ascending core column and
 then core row, except where the crossing held more than SORT_GROUP (16)
 region entries. Such a frame is written as several groups, each of at most
 16 entries and sorted, so a core can appear in more than one record of the
@@ -345,13 +385,14 @@ bit 3, late in bit 2, hist_lost in bit 1 and hits_lost in bit 0.
 ==================================================  ==============================
 Line                                                Written
 ==================================================  ==============================
-``FRAME <crossing> <bcid> <flags>``                 once, from the header
-``HIT <pixel column> <pixel row> <tot>``            for every hit pixel
+``FRAME <crossing> <bcid> <flags> [<ft_bits>]``     once, from the header
+``HIT <pixel column> <pixel row> <tot> [<ft>]``     for every hit pixel
 ==================================================  ==============================
 
 HIT lines of a frame are compared as a set, sorted by pixel column and then
 pixel row, because the split of a full crossing into groups depends on
-arrival order.
+arrival order. ``<ft_bits>`` and ``<ft>`` are written for every frame that
+carries fine time, whether its header is full or an increment.
 
 Frame budget
 ------------

@@ -26,6 +26,7 @@ N_CCOL      1 to 50    50        core columns of 8 pixel columns (4 DCs)
 N_CROW      1 to 48    48        core rows of 8 pixel rows
 TAG_BITS    2 to 6     6         2\ :sup:`TAG_BITS` tags in flight
 EOC_GROUP   1 or more  8         buffers per group of reset and broadcast copies
+FT_BITS     0 to 3     3         fine-time bits per pixel, 0 builds no fine time
 ==========  =========  ========  =============================================
 
 EOC_GROUP sets only how resets and broadcasts are copied along the matrix
@@ -48,6 +49,7 @@ i_clk_bx       in   1                                  crossing clock, 40 MHz, e
 i_rst_per_n    in   1                                  periphery reset, active low
 i_rst_bx_n     in   1                                  matrix reset, active low
 i_disc         in   8*N_CROW x 8*N_CCOL                discriminator of each pixel
+i_ft           in   8*N_CROW x 8*N_CCOL x FT_BITS      Gray-coded fine time of each pixel
 o_inj          out  8*N_CROW x 8*N_CCOL                injection enable of each pixel (level)
 o_cal          out  1                                  calibration strobe to the front ends
 i_cmd          in   4                                  command nibble, one per crossing
@@ -59,6 +61,12 @@ through a two-flop synchronizer and two rows of a reset tree in their own
 domain (Resets in :doc:`microarchitecture`).
 The rising edges of the two clocks coincide, and clk_per is exactly ten times
 clk_bx.
+
+``i_ft`` is a flat vector in which the code of the pixel in row r and column
+c occupies bits ``(r * 8 * N_CCOL + c) * FT_BITS`` upwards, the same order as
+``i_disc`` with FT_BITS bits per pixel. With FT_BITS = 0 the port is one
+unused bit wide, because a port cannot have zero width, and the design
+holds no fine-time flop.
 
 Timing at the ports
 ===================
@@ -75,6 +83,28 @@ edges at which it is sampled high, saturating at 15. A pixel whose input
 stays high after saturation gives no new hit until it has been sampled low.
 A masked pixel (configured mask or auto-mask) gives no hit, and a mask set
 during a pulse ends the pulse at that point, with the ToT counted so far.
+
+Fine time
+---------
+
+The front end of each pixel gives the phase of its leading edge within the
+crossing as a Gray code of FT_BITS bits on ``i_ft``. Bin b (0 is the
+earliest, 3.125 ns wide at FT_BITS = 3) is given as b XOR (b >> 1). The code
+is sampled with ``i_disc`` and is valid at the edge at which i_disc is first
+sampled high, and the chip ignores it at every other edge.
+
+A hit in crossing n carries the bin whose code was sampled at edge n when
+i_disc was sampled low at edge n - 1. A hit whose input was already high at
+edge n - 1 has no valid code and carries bin 0, the bin of an edge that came
+before the crossing began. This holds for a pixel unmasked (configured mask
+or auto-mask) while its input is high, and for a hit at edge b + 5, the
+first sample after a matrix reset that ended at b (Resets). An injected
+pulse carries the code that its front end gives.
+
+The chip decodes the Gray code at the end of column and sends the bin in
+binary after the hit's ToT when the ft_en bit of CTRL was set at the start
+of the event or frame (:doc:`event_format`). FT_EN changes only which
+events and frames carry fine time, never which hits are stored or sent.
 
 Triggers and events
 -------------------
@@ -287,11 +317,14 @@ Parameter   Range      Product   Meaning
 N_CCOL      1 to 50    50        core columns of 8 pixel columns (4 DCs)
 N_CROW      1 to 48    48        core rows of 8 pixel rows
 EOC_GROUP   1 or more  8         end-of-column FIFOs per reset and broadcast copy
+FT_BITS     0 to 3     3         fine-time bits per pixel, 0 builds no fine time
 ==========  =========  ========  =============================================
 
 Its ports are those of ``erc_top``, with the same names, widths and timing:
 ``i_clk_per``, ``i_clk_bx``, ``i_rst_per_n``, ``i_rst_bx_n``, ``i_disc``,
-``o_inj``, ``o_cal``, ``i_cmd`` and ``o_lane``.
+``i_ft``, ``o_inj``, ``o_cal``, ``i_cmd`` and ``o_lane``. Fine time follows
+the rules of the TRIG build, and each frame carries it when ft_en was set
+at the start of the frame.
 
 Crossing count
 --------------

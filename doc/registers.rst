@@ -23,7 +23,8 @@ returns 0, and a write to it is ignored.
 =======  ===================  =====  ======  ===========  =============================================
 Address  Name                 Width  Access  Reset        Meaning
 =======  ===================  =====  ======  ===========  =============================================
-0x0000   CTRL                 1      RW      0            bit 0 tot_drop: events carry no ToT values
+0x0000   CTRL                 2      RW      0            bit 0 tot_drop: events carry no ToT values,
+                                                          bit 1 ft_en: hits carry fine time
 0x0001   LATENCY              9      RW      500          trigger latency in crossings
 0x0002   WINDOW               4      RW      1            crossings per trigger window
 0x0003   SPACING              8      RW      1            minimum crossings between accepted triggers
@@ -42,7 +43,7 @@ Address  Name                 Width  Access  Reset        Meaning
 0x0010   PIXCFG               28     W       0            pixel configuration request (section 3)
 0x0011   PIXCFG_RDATA         32     R       0            last pixel configuration readback
 0x0012   CNT_CLEAR            -      W       0            any write clears every counter
-0x00FE   VERSION              16     R       0x0101       design release, major in bits 15:8, minor in 7:0
+0x00FE   VERSION              16     R       0x0102       design release, major in bits 15:8, minor in 7:0
 0x00FF   CHIP_ID              32     R       0xE7C00001   chip identifier
 0x0100   CMD_STATUS           1      R       0            bit 0: command decoder locked
 0x0101   CMD_INVALID          16     R       0            invalid command symbols
@@ -88,7 +89,9 @@ SEU_CORR, RDBK_DROP and BCID_DERR). CNT_CLEAR clears every counter.
 
 VERSION 0x0101 adds the bcid_err flag to the event trailer, whose flags
 field becomes 11 bits, and to the full header of STREAM frames, whose flags
-field becomes 4 bits (:doc:`event_format`). Release 1.0 reads 0x0100.
+field becomes 4 bits (:doc:`event_format`). VERSION 0x0102 adds fine time,
+the ft_en bit of CTRL and the option field of the event and frame headers.
+Release 1.0 reads 0x0100.
 
 Global registers
 ================
@@ -100,8 +103,8 @@ Write values
 ------------
 
 A write to a global register (0x0000 to 0x000F) stores a legal value, so
-the units never see an illegal setting. CTRL takes data bit 0 and ignores
-the rest. The other registers take the 32-bit data word as an unsigned
+the units never see an illegal setting. CTRL takes data bits 1:0 and
+ignores the rest. A build with FT_BITS = 0 stores 0 in ft_en. The other registers take the 32-bit data word as an unsigned
 number and limit it as listed below.
 
 ===============  ===========================  ==========================================
@@ -286,8 +289,8 @@ below.
 =================================  ===============================================================
 Register                           In STREAM
 =================================  ===============================================================
-CTRL                               tot_drop acts on each frame from the next full header, and a
-                                   change forces a full header
+CTRL                               tot_drop and ft_en act on each frame from the next full
+                                   header, and a change of either forces a full header
 LATENCY, WINDOW, SPACING,          stored and read back, no effect
 HIT_LIMIT, COL_LIMIT, EVB_TIMEOUT
 TRIG_RECEIVED to TRIG_EVQ_OVF      read 0

@@ -29,7 +29,12 @@ package erc_pkg;
   localparam int unsigned BCID_W = 12;
   localparam int unsigned TOT_W = 4;
   localparam logic [TOT_W-1:0] TOT_SAT = 4'hF;
-  localparam int unsigned CORE_WORD_W = TS_W + PIX_PER_REGION * (TOT_W + 1);
+
+  // Fine-time fields hold FT_MAX bits per pixel. A build with FT_BITS below
+  // FT_MAX keeps the upper bits of each field at zero, so synthesis drops them.
+  localparam int unsigned FT_MAX = 3;
+  localparam int unsigned FT_FIELD_W = PIX_PER_REGION * FT_MAX;
+  localparam int unsigned CORE_WORD_W = TS_W + PIX_PER_REGION * (TOT_W + 1) + FT_FIELD_W;
   localparam int unsigned REGION_ENTRIES = 8;
   localparam int unsigned POOL_ENTRIES = 4;
   localparam int unsigned NREAD_W = 3;
@@ -169,13 +174,15 @@ package erc_pkg;
   // ---------------------------------------------------------------------------
   // DC foot, matrix to periphery, one value per crossing
   // ---------------------------------------------------------------------------
-  // ts is the entry's matrix timestamp in STREAM and 0 in TRIG.
+  // ts is the entry's matrix timestamp in STREAM and 0 in TRIG. ft carries
+  // the raw Gray codes of the front ends, decoded at the end of column.
   typedef struct packed {
     logic                       valid;
     logic [ROW_W-1:0]           row;
     logic [TS_W-1:0]            ts;
     logic [PIX_PER_REGION-1:0]  hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
+    logic [FT_FIELD_W-1:0]      ft;
   } bus_word_t;
 
   typedef struct packed {
@@ -240,6 +247,7 @@ package erc_pkg;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
     logic [DC_CNT_W-1:0]             dropped;
     logic                            col_ovf;
+    logic [FT_FIELD_W-1:0]           ft;
   } eoc_item_t;
 
   // ---------------------------------------------------------------------------
@@ -250,6 +258,7 @@ package erc_pkg;
     logic [ROW_W-1:0]                row;
     logic [PIX_PER_REGION-1:0]       hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
+    logic [FT_FIELD_W-1:0]           ft;
   } str_item_t;
 
   // ---------------------------------------------------------------------------
@@ -291,6 +300,7 @@ package erc_pkg;
     logic [1:0]                      row_in_core;
     logic [PIX_PER_REGION-1:0]       hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
+    logic [FT_FIELD_W-1:0]           ft;
     // ITEM_END
     logic [EV_CNT_W-1:0]             hits;
     logic [EV_CNT_W-1:0]             dropped;
@@ -494,6 +504,7 @@ package erc_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                 tot_drop;
+    logic                 ft_en;
     logic [TS_W-1:0]      latency;
     logic [WIN_W-1:0]     window;
     logic [7:0]           spacing;
@@ -576,7 +587,7 @@ package erc_pkg;
   localparam logic [15:0] REG_BCID_DERR       = 16'h0142;
 
   localparam logic [31:0] CHIP_ID_VALUE       = 32'hE7C0_0001;
-  localparam logic [31:0] VERSION_VALUE       = 32'h0000_0101;
+  localparam logic [31:0] VERSION_VALUE       = 32'h0000_0102;
 
   // ---------------------------------------------------------------------------
   // Counters reported by the units, read through erc_cfg
@@ -635,6 +646,16 @@ package erc_pkg;
   // ---------------------------------------------------------------------------
   function automatic logic [2:0] popcount4(input logic [3:0] bits);
     return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
+  endfunction
+
+  // Binary value of one pixel's Gray-coded fine time
+  function automatic logic [FT_MAX-1:0] gray_to_bin(input logic [FT_MAX-1:0] gray);
+    logic [FT_MAX-1:0] value;
+    value[FT_MAX-1] = gray[FT_MAX-1];
+    for (int i = FT_MAX - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ gray[i];
+    end
+    return value;
   endfunction
 
 endpackage
