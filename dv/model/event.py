@@ -101,23 +101,38 @@ def _core_address(ccol, crow, previous):
 # -----------------------------------------------------------------------------
 # Events
 # -----------------------------------------------------------------------------
-def encode(event, tot_drop=False):
-    """Bit string of one event, '0' and '1' characters in wire order."""
+def options(ft_bits):
+    """Option field code after the header, empty for an event without options."""
+    if not ft_bits:
+        return ""
+    if not 1 <= ft_bits <= params.FT_MAX:
+        raise ValueError(f"fine-time width {ft_bits} is not 1..{params.FT_MAX}")
+    return "00" + bits(0, 2) + bits(ft_bits, 2)
+
+
+def hit_field(hit, tot_drop, ft_bits):
+    return ("" if tot_drop else bits(hit.tot, 4)) + (bits(hit.ft, ft_bits) if ft_bits else "")
+
+
+def encode(event, tot_drop=False, ft_bits=None):
+    """Bit string of one event, '0' and '1' characters in wire order. The
+    fine-time width is the event's own unless given."""
+    if ft_bits is None:
+        ft_bits = getattr(event, "ft_bits", 0)
     out = ["0", str(int(tot_drop)), bits(event.label, 8),
-           bits(event.bcid or 0, params.BCID_W), bits(event.trig_cnt, 16)]
+           bits(event.bcid or 0, params.BCID_W), bits(event.trig_cnt, 16), options(ft_bits)]
     for frame in event.frames:
         out.append("1")
         cores = {}
         for hit in frame:
             key = (hit.col // params.CORE_PIX, hit.row // params.CORE_PIX)
-            cores.setdefault(key, {})[(hit.col % params.CORE_PIX, hit.row % params.CORE_PIX)] = hit.tot
+            cores.setdefault(key, {})[(hit.col % params.CORE_PIX, hit.row % params.CORE_PIX)] = hit
         previous = (0, -1)
         for ccol, crow in sorted(cores):
             out.append(_core_address(ccol, crow, previous))
             code, order = tree_code(cores[(ccol, crow)])
             out.append(code)
-            if not tot_drop:
-                out.extend(bits(tot, 4) for _, _, tot in order)
+            out.extend(hit_field(hit, tot_drop, ft_bits) for _, _, hit in order)
             previous = (ccol, crow)
         out.append("00")
     out.append("0")
@@ -191,7 +206,17 @@ def decode(reader):
     label = reader.take(8)
     bcid = reader.take(params.BCID_W)
     trig_cnt = reader.take(16)
-    lines = [f"EVENT {label} {bcid} {trig_cnt}"]
+
+    # Option field, which "00" announces only directly after the header
+    ft_bits = 0
+    start = reader.position
+    if reader.bit() == 0 and reader.bit() == 0:
+        reserved, ft_bits = reader.take(2), reader.take(2)
+        if reserved or not 1 <= ft_bits <= params.FT_MAX:
+            raise ValueError(f"option field {reserved:02b}{ft_bits:02b} of event {label} is not legal")
+    else:
+        reader.position = start
+    lines = [f"EVENT {label} {bcid} {trig_cnt}" + (f" {ft_bits}" if ft_bits else "")]
     hits = 0
     frame = 0
     while reader.bit() == 1:
@@ -210,7 +235,8 @@ def decode(reader):
             _read_tree(reader, 0, 0, params.CORE_PIX, pixels)
             for x, y in pixels:
                 tot = "-" if tot_drop else str(reader.take(4))
-                lines.append(f"HIT {8 * ccol + x} {8 * crow + y} {tot}")
+                ft = f" {reader.take(ft_bits)}" if ft_bits else ""
+                lines.append(f"HIT {8 * ccol + x} {8 * crow + y} {tot}{ft}")
                 hits += 1
             previous = (ccol, crow)
         frame += 1
@@ -225,14 +251,17 @@ def decode(reader):
 # -----------------------------------------------------------------------------
 # Text form
 # -----------------------------------------------------------------------------
-def text(event, tot_drop=False):
+def text(event, tot_drop=False, ft_bits=None):
+    if ft_bits is None:
+        ft_bits = getattr(event, "ft_bits", 0)
     bcid = "*" if event.bcid is None else event.bcid
-    lines = [f"EVENT {event.label} {bcid} {event.trig_cnt}"]
+    lines = [f"EVENT {event.label} {bcid} {event.trig_cnt}" + (f" {ft_bits}" if ft_bits else "")]
     hits = 0
     for index, frame in enumerate(event.frames):
         lines.append(f"FRAME {index}")
         for hit in tree_order(frame):
-            lines.append(f"HIT {hit.col} {hit.row} {'-' if tot_drop else hit.tot}")
+            ft = f" {hit.ft}" if ft_bits else ""
+            lines.append(f"HIT {hit.col} {hit.row} {'-' if tot_drop else hit.tot}{ft}")
             hits += 1
     dropped = getattr(event, "dropped", 0)
     lines.append(f"END {hits} {dropped} {event.evq_lost} {flag_word(event.flags):03x}")

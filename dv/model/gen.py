@@ -6,6 +6,7 @@
 import argparse
 import os
 import sys
+from collections import defaultdict
 
 import numpy as np
 import yaml
@@ -81,10 +82,11 @@ WIDTH = {"CTRL": 1, "LATENCY": 9, "WINDOW": 4, "SPACING": 8, "HIT_LIMIT": 16, "C
 LEGAL = {"LATENCY": (24, 511), "WINDOW": (1, 8), "CTRL_CAP": (1, 15)}
 
 
-def stored_value(name, value):
-    """Value a global register holds after a write."""
+def stored_value(name, value, ft_bits=params.FT_MAX):
+    """Value a global register holds after a write. CTRL keeps ft_en only in
+    a build with fine time."""
     if name == "CTRL":
-        return value & 1
+        return value & (3 if ft_bits else 1)
     if name not in WIDTH:
         return value
     low, high = LEGAL.get(name, (0, (1 << WIDTH[name]) - 1))
@@ -107,8 +109,12 @@ class Builder:
         self.reset_edges = reset_edges
         geometry = case.get("geometry", {})
         self.geometry = params.Geometry(geometry.get("n_ccol", 2), geometry.get("n_crow", 2),
-                                        geometry.get("tag_bits", 6))
+                                        geometry.get("tag_bits", 6), geometry.get("ft_bits", params.FT_MAX))
+        self.ft_bits = self.geometry.ft_bits
         self.rng = np.random.default_rng(case.get("seed", 1))
+        self.ft_rng = stimulus.ft_rng(case.get("seed", 1))
+        self.chosen_bins = {}
+        self.bins = None
         self.regs = {"LATENCY": 500}
         self.stream = command.CommandStream(STREAM_START)
         self.lock_edge = self._lock_after(0)
@@ -179,7 +185,7 @@ class Builder:
         return self.stream.edge(slots[0]), self.stream.edge(slots[-1], 3)
 
     def write(self, edge, name, value):
-        value = stored_value(name, value)
+        value = stored_value(name, value, self.ft_bits)
         first, last = self.frame(edge, command.write_frame(ADDRESS[name], value), ("write", name, value))
         act = last + REG_SETTLE
         self.reg_log.append((last, act, name, value))
@@ -280,10 +286,37 @@ class Builder:
     # -------------------------------------------------------------------------
     # Pixels
     # -------------------------------------------------------------------------
-    def pulse(self, n, col, row, length):
+    def pulse(self, n, col, row, length, bin=None):
+        """Pulse of one pixel. A bin given here replaces the drawn one."""
         if not (0 <= col < self.geometry.cols and 0 <= row < self.geometry.rows and length >= 1):
             raise CaseError(f"bad pulse {n} {col} {row} {length}")
         self.pulses.append((n, col, row, length))
+        if bin is not None:
+            if not 0 <= bin < 1 << self.ft_bits:
+                raise CaseError(f"bin {bin} of the pulse at {n} does not fit FT_BITS {self.ft_bits}")
+            self.chosen_bins[(n, col, row, length)] = bin
+
+    def pulse_bins(self):
+        """Bin of every pulse in stimulus order, drawn once for the case."""
+        if self.bins is None:
+            ordered = sorted(self.pulses)
+            drawn = stimulus.draw_bins(self.ft_rng, len(ordered), self.ft_bits)
+            self.bins = [(pulse, self.chosen_bins.get(pulse, bin)) for pulse, bin in zip(ordered, drawn)]
+        return self.bins
+
+    def leading_bins(self, injections):
+        """{(col, row): {edge: bin}} of every pulse start. Where a pulse of
+        the stimulus and an injection start at one edge, the stimulus bin
+        is the one driven, and of two stimulus pulses the first record's."""
+        starts = defaultdict(dict)
+        for n, col, row, _ in injections:
+            starts[(col, row)][n] = stimulus.injection_bin(col, row, self.ft_bits)
+        stim = defaultdict(dict)
+        for (n, col, row, _), bin in self.pulse_bins():
+            stim[(col, row)].setdefault(n, bin)
+        for pixel, bins in stim.items():
+            starts[pixel].update(bins)
+        return starts
 
     def random_hits(self, first, last, scale):
         longest = params.TOT_SAT + 6
@@ -510,14 +543,15 @@ class Builder:
                     raise CaseError(f"pulse of {col},{row} at {n} meets a quiet interval {lo}..{hi}")
 
         waveforms = {}
-        for n, col, row, length in self.pulses + self.injection_pulses():
+        injections = self.injection_pulses()
+        for n, col, row, length in self.pulses + injections:
             waveforms.setdefault((col, row), []).append((n, n + length - 1))
         masked = {key: list(v) for key, v in self.masked.items()}
         for key, (lo, hi) in self.mask_state.items():
             masked.setdefault(key, []).append((lo, 1 << 40))
 
         model = TrigModel(self.geometry, self.final_regs(), self.drain)
-        model.hits = pixel_hits(waveforms, masked, self.ignored)
+        model.hits = pixel_hits(waveforms, masked, self.ignored, self.leading_bins(injections))
         model.triggers = self.triggers
         model.wipes = self.wipes
         model.history = self.history
@@ -539,6 +573,7 @@ class Builder:
                    for h in model.by_crossing[c]):
                 raise CaseError(f"hot region {region} may overflow, so its count is not known")
         self.mark_losses(events)
+        self.fine_time_modes()
         self.storm_blocks()
         for step in self.after_run:
             step(self)
@@ -579,6 +614,42 @@ class Builder:
                 event.dropped = "*"
             elif event.flags["col_ovf"] or event.flags["trunc"]:
                 raise CaseError(f"limits act on event {event.label} whose hits may be lost")
+
+    def ft_en_changes(self):
+        """(first, settled, ft_en) of every CTRL write and periphery reset,
+        the new value in effect from some edge in first..settled."""
+        changes = []
+        for last, act, name, value in sorted(self.reg_log, key=lambda entry: entry[1]):
+            if name == "CTRL":
+                changes.append((last, act, bool(value & 2)))
+            elif name == "*":
+                changes.append((last, act, False))
+        return changes
+
+    def fine_time_modes(self):
+        """Fine-time mode of every event. erc_enc takes ft_en at the start
+        item, which comes after the trigger's arrival and before the event
+        leaves, at the latest drain crossings after its last decision. An
+        event whose span meets a change may take either value, and its
+        expected lines carry fine time, with the other mode allowed."""
+        changes = self.ft_en_changes()
+        for trig, event in self.pairs:
+            if not self.ft_bits:
+                continue
+            lo = trig.arrival
+            hi = max(lo, trig.crossing + trig.window - 1 + self.model._latency_at(lo)) + self.drain
+            before = False
+            for first, settled, value in changes:
+                if settled <= lo:
+                    before = value
+            moving = [value for first, settled, value in changes if settled > lo and first <= hi]
+            values = [before] + moving
+            flips = sum(a != b for a, b in zip(values, values[1:]))
+            if flips > 1:
+                raise CaseError(f"ft_en changes twice while event {event.label} at {lo} may start")
+            event.ft_bits = self.ft_bits if values[-1] else 0
+            if flips:
+                event.ft_other = self.ft_bits - event.ft_bits
 
     def storm_blocks(self):
         for crossing, total in self.model.storm_starts:
@@ -655,8 +726,9 @@ class Builder:
         records = []
         for n, domain, length in self.resets:
             records.append((n, 0, f"R {n} {domain} {length}"))
-        for n, col, row, length in sorted(self.pulses):
-            records.append((n, 1, f"H {n} {col} {row} {length}"))
+        for (n, col, row, length), bin in self.pulse_bins():
+            field = f" {bin}" if self.ft_bits else ""
+            records.append((n, 1, f"H {n} {col} {row} {length}{field}"))
         records += self.command_records()
         last = max(r[0] for r in records)
         last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
@@ -666,7 +738,8 @@ class Builder:
         with open(os.path.join(out, "stim.txt"), "w") as f:
             g = self.geometry
             f.write(f"# case {self.case['name']}, seed {self.case.get('seed', 1)}\n")
-            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}\n")
+            width = f" {g.ft_bits}" if g.ft_bits != params.FT_MAX else ""
+            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}{width}\n")
             for record in records:
                 f.write(record[2] + "\n")
 
@@ -680,7 +753,11 @@ class Builder:
                     f.write(f"LOSS {event.crossing} {' '.join(event.loss)}\n")
                 if event.drain is not None:
                     f.write(f"DRAIN {event.drain}\n")
-                for line in ev.text(event, tot_drop):
+                ft_bits = event.ft_bits
+                if event.ft_other is not None:
+                    f.write(f"EITHER {int(bool(event.ft_bits))}\n")
+                    ft_bits = max(event.ft_bits, event.ft_other)
+                for line in ev.text(event, tot_drop, ft_bits):
                     f.write(line + "\n")
 
         blocks = list(self.blocks)
@@ -1416,7 +1493,8 @@ def case_regs(b):
 
     # Values outside the legal range are limited
     for name, value, stored in (("LATENCY", 10, 24), ("LATENCY", 0xFFFFFFFF, 511), ("WINDOW", 0, 1),
-                                ("WINDOW", 12, 8), ("SPACING", 0x1FF, 0xFF), ("CTRL", 0xFFFFFFFE, 0),
+                                ("WINDOW", 12, 8), ("SPACING", 0x1FF, 0xFF),
+                                ("CTRL", 0xFFFFFFFE, stored_value("CTRL", 0xFFFFFFFE, b.ft_bits)),
                                 ("CTRL_CAP", 0, 1), ("COL_LIMIT", 0xFFFF, 0x3FFF)):
         edge = b.write(edge, name, value)
         edge = b.read(edge, name, stored)
@@ -2616,6 +2694,8 @@ def generate(case, out, reset_edges=RESET_EDGES):
     refuse_unpredicted_slips(builder)
     events = builder.run_model()
     tot_drop = bool(case.get("registers", {}).get("CTRL", 0) & 1)
+    if events and any(name == "CTRL" and bool(value & 1) != tot_drop for _, _, name, value in builder.reg_log):
+        raise CaseError("tot_drop changes during a case with events")
     last = builder.write_files(out, events, tot_drop)
     return builder, events, last
 

@@ -19,6 +19,7 @@ BCID_W           = 12
 BCID_MOD         = 1 << BCID_W
 BX_MOD           = 1 << 16
 TOT_SAT          = 15
+FT_MAX           = 3
 DEC_PIPE         = 8
 EDGE_PIPE        = 1    # crossings of the matrix edge registers, inside DEC_PIPE
 LATENCY_MIN      = 24
@@ -51,10 +52,13 @@ TRIGGER_RATE     = 1.0 / 40.0
 
 
 class Geometry:
-    def __init__(self, n_ccol, n_crow, tag_bits=6):
+    def __init__(self, n_ccol, n_crow, tag_bits=6, ft_bits=FT_MAX):
+        if not 0 <= ft_bits <= FT_MAX:
+            raise ValueError(f"FT_BITS {ft_bits} outside 0..{FT_MAX}")
         self.n_ccol = n_ccol
         self.n_crow = n_crow
         self.tag_bits = tag_bits
+        self.ft_bits = ft_bits
         self.cols = CORE_PIX * n_ccol
         self.rows = CORE_PIX * n_crow
         self.tags = 1 << tag_bits

@@ -76,6 +76,31 @@ def draw_clusters(rng, geometry, first, last, scale=1.0, quiet=()):
 
 
 # -----------------------------------------------------------------------------
+# Fine time
+# -----------------------------------------------------------------------------
+# The bins come from a generator of their own, seeded from the case seed and
+# this second word, so that adding them leaves every other draw of a case
+# as it was.
+FT_SEED_WORD = 0xF7
+
+
+def ft_rng(seed):
+    return np.random.default_rng((seed, FT_SEED_WORD))
+
+
+def draw_bins(rng, count, ft_bits):
+    return [int(b) for b in rng.integers(0, 1 << ft_bits, count)]
+
+
+def gray(value):
+    return value ^ (value >> 1)
+
+
+def injection_bin(col, row, ft_bits):
+    return (3 * row + col) % (1 << ft_bits)
+
+
+# -----------------------------------------------------------------------------
 # Triggers
 # -----------------------------------------------------------------------------
 def draw_trigger_crossings(rng, first, last, rate=params.TRIGGER_RATE):

@@ -770,7 +770,7 @@ class Cases(unittest.TestCase):
         records = [line.split() for line in open(os.path.join(out, "stim.txt")) if line.startswith(("H ", "E "))]
         last = int(records[-1][1]) + 2
         high = np.zeros((builder.geometry.cols, builder.geometry.rows, last + 1), dtype=bool)
-        for _, n, col, row, length in (r for r in records if r[0] == "H"):
+        for _, n, col, row, length, *_ in (r for r in records if r[0] == "H"):
             high[int(col), int(row), int(n):int(n) + int(length)] = True
         rising = high[:, :, 1:] & ~high[:, :, :-1]
         for e in events:
@@ -790,7 +790,7 @@ class Cases(unittest.TestCase):
         records = [line.split() for line in open(os.path.join(out, "stim.txt")) if line.startswith(("H ", "E "))]
         last = int(records[-1][1]) + 2
         high = np.zeros((builder.geometry.cols, builder.geometry.rows, last + 16), dtype=bool)
-        for _, n, col, row, length in (r for r in records if r[0] == "H"):
+        for _, n, col, row, length, *_ in (r for r in records if r[0] == "H"):
             high[int(col), int(row), int(n):int(n) + int(length)] = True
         rising = high[:, :, 1:] & ~high[:, :, :-1]
         edges = {}

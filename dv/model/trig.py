@@ -48,6 +48,7 @@ class Hit:
     col: int
     row: int
     tot: int
+    ft: int = 0
 
 
 @dataclass
@@ -74,6 +75,8 @@ class Event:
     loss: tuple = ()
     drain: object = None
     queue: str = "kept"
+    ft_bits: int = 0
+    ft_other: object = None
 
     @property
     def accepted(self):
@@ -133,19 +136,28 @@ def _subtract(intervals, holes):
     return result
 
 
-def pixel_hits(pulses, masked, ignored):
+def pixel_hits(pulses, masked, ignored, starts=None):
     """Hits from high intervals after gating by mask and matrix reset.
 
     pulses: {(col, row): [(first, last), ...]} edges sampled high.
     masked: {(col, row): [(first, last), ...]} edges at which the pixel is masked.
     ignored: [(first, last), ...] edges at which the matrix ignores its inputs.
+    starts: {(col, row): {edge: bin}} fine-time bin of each leading edge.
+
+    A hit carries the bin of its first edge only when the input was low and
+    the matrix was sampling at the edge before. Otherwise it carries bin 0.
     """
     hits = []
+    starts = starts or {}
     for pixel, intervals in pulses.items():
-        high = _merge(intervals)
-        high = _subtract(high, list(masked.get(pixel, [])) + list(ignored))
+        raw = _merge(intervals)
+        leading = {lo for lo, _ in raw}
+        high = _subtract(raw, list(masked.get(pixel, [])) + list(ignored))
+        bins = starts.get(pixel, {})
         for lo, hi in high:
-            hits.append(Hit(lo, pixel[0], pixel[1], min(hi - lo + 1, params.TOT_SAT)))
+            live = not any(a <= lo - 1 <= b for a, b in ignored)
+            ft = bins.get(lo, 0) if lo in leading and live else 0
+            hits.append(Hit(lo, pixel[0], pixel[1], min(hi - lo + 1, params.TOT_SAT), ft))
     hits.sort(key=lambda h: (h.crossing, h.col, h.row))
     return hits
 

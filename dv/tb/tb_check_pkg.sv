@@ -77,7 +77,8 @@ package tb_check_pkg;
 
     // Conservation directives of the event file are read by event_checker
     static function bit is_directive(string line);
-      return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN");
+      return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN" ||
+                                 line.substr(0, 4) == "EITHE");
     endfunction
 
     // A hexadecimal expected field lo..hi matches a seen hexadecimal field
@@ -294,6 +295,12 @@ package tb_check_pkg;
   // those flags, and the flags themselves are not compared. A DRAIN event has
   // no hits, and its dropped count may fall short of the model's hits by the
   // hits lost. Lost hits are tallied for the counter relations.
+  //
+  // An event preceded by "EITHER <mode>" may come with or without fine time,
+  // because a write of ft_en may land on either side of its start. Its
+  // expected lines carry fine time, which is struck from them when the seen
+  // event has none. Mode is the one taken after the write, and once an
+  // event of such a run shows it, no later event of the run may go back.
   class event_checker;
     string name;
     string lines      [$];
@@ -304,6 +311,8 @@ package tb_check_pkg;
     int    event_cross[$];
     int    event_drain[$];
     bit    event_optional[$];
+    int    event_either[$];
+    bit    either_taken;
     int    got_count;
     int    position;
     int    carry;
@@ -332,6 +341,7 @@ package tb_check_pkg;
       int    drain;
       int    bit_index;
       bit    optional;
+      int    either;
       name           = title;
       got_count      = 0;
       position       = 0;
@@ -346,6 +356,8 @@ package tb_check_pkg;
       must           = 0;
       first_crossing = 0;
       drain          = -1;
+      either         = -1;
+      either_taken   = 1'b0;
       for (int b = 0; b < FLAG_W; b++) begin
         missing_sum[flag_name(b)]    = 0;
         missing_unique[flag_name(b)] = 0;
@@ -381,6 +393,12 @@ package tb_check_pkg;
             optional = 1'b1;
             continue;
           end
+          "EITHER": begin
+            if (fields.size() != 2 || !(fields[1] inside {"0", "1"}))
+              message = $sformatf("bad directive '%s'", text[i]);
+            else either = fields[1].atoi();
+            continue;
+          end
           "EVENT": begin
             event_optional.push_back(optional);
             optional = 1'b0;
@@ -390,9 +408,11 @@ package tb_check_pkg;
             event_must.push_back(must);
             event_cross.push_back(first_crossing);
             event_drain.push_back(drain);
-            loss  = 0;
-            must  = 0;
-            drain = -1;
+            event_either.push_back(either);
+            loss   = 0;
+            must   = 0;
+            drain  = -1;
+            either = -1;
           end
           default: ;
         endcase
@@ -456,6 +476,43 @@ package tb_check_pkg;
       return 1'b0;
     endfunction
 
+    static function bit has_fine_time(string header);
+      string fields[$];
+      split_fields(header, fields);
+      return fields.size() == 5;
+    endfunction
+
+    // Expected lines of one event without their fine-time fields
+    function void strike_fine_time(int index);
+      string fields[$];
+      string line;
+      for (int i = event_first[index]; i < event_first[index] + event_size[index]; i++) begin
+        split_fields(lines[i], fields);
+        if (!(fields[0] inside {"EVENT", "HIT"}) || fields.size() != 5) continue;
+        line = fields[0];
+        for (int k = 1; k < 4; k++) line = {line, " ", fields[k]};
+        lines[i] = line;
+      end
+    endfunction
+
+    // Returns 0 when the seen event's fine-time mode is not allowed
+    function bit take_mode(int index, string header);
+      bit seen_ft;
+      if (event_either[index] < 0) begin
+        either_taken = 1'b0;
+        return 1'b1;
+      end
+      seen_ft = has_fine_time(header);
+      if (seen_ft == bit'(event_either[index])) begin
+        either_taken = 1'b1;
+      end else if (either_taken) begin
+        return mismatch(index, $sformatf("fine time %s, as the event before", seen_ft ? "off" : "on"),
+                        header);
+      end
+      if (!seen_ft) strike_fine_time(index);
+      return 1'b1;
+    endfunction
+
     // Returns 0 and fills message on the first difference
     function bit add(string seen[$]);
       int    index;
@@ -473,6 +530,7 @@ package tb_check_pkg;
         message = $sformatf("%s: event %0d seen and none expected: '%s'", name, index, seen[0]);
         return 1'b0;
       end
+      if (!take_mode(index, seen[0])) return 1'b0;
       first = event_first[index];
       size  = event_size[index];
       if (event_loss[index] == 0) begin

@@ -11,6 +11,7 @@ package tb_event_pkg;
 
   localparam int unsigned EG_ZEROS_MAX = 24;
   localparam int unsigned FLAG_W = 11;
+  localparam int unsigned FT_MAX = 3;
 
   class event_parser;
     int     n_ccol;
@@ -28,8 +29,10 @@ package tb_event_pkg;
     int     hit_x      [$];
     int     hit_y      [$];
     int     hit_tot    [$];
+    int     hit_ft     [$];
     int     frame_hits [$];
     int     label;
+    int     ft_bits;
     /* verilator lint_off UNUSEDSIGNAL */
     longint last_bit;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -109,8 +112,9 @@ package tb_event_pkg;
     // =========================================================================
     // Returns 1 when a whole event was decoded into lines. Returns 0 when the
     // stream ends first, and the same event is decoded again with more data.
-    // Quad tree of one core, depth first, then its ToT in tree order. The
-    // hits go to hit_x, hit_y and hit_tot, and the count is returned.
+    // Quad tree of one core, depth first, then the hit fields in tree order.
+    // The hits go to hit_x, hit_y, hit_tot and hit_ft, and the count is
+    // returned.
     function int read_core(link_rx link, int core_col, int core_row, bit tot_drop);
       bit [3:0] mask8;
       bit [3:0] mask4;
@@ -138,6 +142,7 @@ package tb_event_pkg;
         hit_x.push_back(8 * core_col + pixel_x[k]);
         hit_y.push_back(8 * core_row + pixel_y[k]);
         hit_tot.push_back(tot_drop ? -1 : int'(read(link, 4)));
+        hit_ft.push_back(ft_bits > 0 ? int'(read(link, ft_bits)) : -1);
       end
       return pixel_x.size();
     endfunction
@@ -153,12 +158,15 @@ package tb_event_pkg;
       bit [FLAG_W-1:0] flags;
       int       dropped;
       int       evq_lost;
+      longint   after_header;
+      bit [1:0] reserved;
 
       short = 1'b0;
       lines.delete();
       hit_x.delete();
       hit_y.delete();
       hit_tot.delete();
+      hit_ft.delete();
       frame_hits.delete();
 
       // Fill up to the next block
@@ -176,6 +184,22 @@ package tb_event_pkg;
       label    = int'(read(link, 8));
       bcid     = int'(read(link, 12));
       trig_cnt = int'(read(link, 16));
+
+      // Option field, announced by 00 directly after the header
+      ft_bits      = 0;
+      after_header = cursor;
+      if (read(link, 1) == 0 && read(link, 1) == 0) begin
+        reserved = 2'(read(link, 2));
+        ft_bits  = int'(read(link, 2));
+        if (short) return 1'b0;
+        if (reserved != 2'b00 || ft_bits < 1 || ft_bits > FT_MAX) begin
+          error = $sformatf("option field %b%b in event label %0d", reserved, 2'(ft_bits), label);
+          return 1'b0;
+        end
+      end else begin
+        if (short) return 1'b0;
+        cursor = after_header;
+      end
 
       // Frames
       hits     = 0;
@@ -225,13 +249,18 @@ package tb_event_pkg;
       if (short) return 1'b0;
 
       // Text form, written once the whole event is in
-      lines.push_back($sformatf("EVENT %0d %0d %0d", label, bcid, trig_cnt));
+      if (ft_bits > 0)
+        lines.push_back($sformatf("EVENT %0d %0d %0d %0d", label, bcid, trig_cnt, ft_bits));
+      else lines.push_back($sformatf("EVENT %0d %0d %0d", label, bcid, trig_cnt));
       frame_hits.push_back(hits);
       for (int f = 0; f < frame; f++) begin
         lines.push_back($sformatf("FRAME %0d", f));
         for (int h = frame_hits[f]; h < frame_hits[f+1]; h++) begin
-          if (hit_tot[h] < 0) lines.push_back($sformatf("HIT %0d %0d -", hit_x[h], hit_y[h]));
-          else lines.push_back($sformatf("HIT %0d %0d %0d", hit_x[h], hit_y[h], hit_tot[h]));
+          string tot;
+          tot = (hit_tot[h] < 0) ? "-" : $sformatf("%0d", hit_tot[h]);
+          if (hit_ft[h] >= 0)
+            lines.push_back($sformatf("HIT %0d %0d %s %0d", hit_x[h], hit_y[h], tot, hit_ft[h]));
+          else lines.push_back($sformatf("HIT %0d %0d %s", hit_x[h], hit_y[h], tot));
         end
       end
       lines.push_back($sformatf("END %0d %0d %0d %03h", hits, dropped, evq_lost, flags));

@@ -8,10 +8,12 @@ module tb_stim_player
     parameter int unsigned N_CCOL   = 2,
     parameter int unsigned N_CROW   = 2,
     parameter int unsigned TAG_BITS = 6,
+    parameter int unsigned FT_BITS  = 3,
     parameter int unsigned DRIVE_PS = 5000
 ) (
     input  logic                              i_clk_bx,
     output logic [8*N_CROW-1:0][8*N_CCOL-1:0] o_disc,
+    output logic [8*N_CROW-1:0][8*N_CCOL-1:0][2:0] o_ft,
     output logic [         3:0]               o_cmd,
     output logic                              o_rst_per_n,
     output logic                              o_rst_bx_n,
@@ -21,6 +23,7 @@ module tb_stim_player
 
   localparam int unsigned ROWS = 8 * N_CROW;
   localparam int unsigned COLS = 8 * N_CCOL;
+  localparam int unsigned FT_DEFAULT = 3;
 
   int    file;
   string path;
@@ -31,6 +34,7 @@ module tb_stim_player
 
   int    pulse_start[ROWS][COLS];
   int    pulse_end  [ROWS][COLS];
+  int    pulse_bin  [ROWS][COLS];
   int    rst_per_end;
   int    rst_bx_end;
   int    keep_from;
@@ -79,6 +83,10 @@ module tb_stim_player
     end
   endtask
 
+  function automatic logic [2:0] gray(input int bin);
+    return 3'(bin ^ (bin >> 1));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Record actions
   // ---------------------------------------------------------------------------
@@ -86,6 +94,7 @@ module tb_stim_player
     int        col;
     int        row;
     int        len;
+    int        bin;
     int        phase;
     bit [15:0] symbol;
     while (have_pending && pending_edge <= edge_index) begin
@@ -93,19 +102,24 @@ module tb_stim_player
         fail($sformatf("record for edge %0d out of order", pending_edge));
       case (pending[0])
         "H": begin
-          if (pending.size() != 5) fail("H needs 4 fields");
+          if (pending.size() != 5 && pending.size() != 6) fail("H needs 4 or 5 fields");
           col = pending[2].atoi();
           row = pending[3].atoi();
           len = pending[4].atoi();
+          bin = (pending.size() == 6) ? pending[5].atoi() : 0;
           if (col < 0 || col >= COLS || row < 0 || row >= ROWS || len < 1) begin
             fail($sformatf("bad pixel pulse col %0d row %0d len %0d", col, row, len));
           end
+          if (bin < 0 || bin >= (1 << FT_BITS)) fail($sformatf("fine-time bin %0d out of range", bin));
+
+          // A pulse that joins the one before it has no leading edge of its own
           if (edge_index <= pulse_end[row][col] + 1) begin
             pulse_end[row][col] = (edge_index + len - 1 > pulse_end[row][col]) ?
                 edge_index + len - 1 : pulse_end[row][col];
           end else begin
             pulse_start[row][col] = edge_index;
             pulse_end[row][col]   = edge_index + len - 1;
+            pulse_bin[row][col]   = bin;
           end
         end
         "C": begin
@@ -153,6 +167,7 @@ module tb_stim_player
     for (int r = 0; r < ROWS; r++) begin
       for (int c = 0; c < COLS; c++) begin
         o_disc[r][c] = (edge_index >= pulse_start[r][c]) && (edge_index <= pulse_end[r][c]);
+        o_ft[r][c]   = gray(pulse_bin[r][c]);
       end
     end
   endtask
@@ -164,6 +179,7 @@ module tb_stim_player
     int edge_index;
 
     o_disc      = '0;
+    o_ft        = '0;
     o_cmd       = '0;
     o_rst_per_n = 1'b1;
     o_rst_bx_n  = 1'b1;
@@ -177,6 +193,7 @@ module tb_stim_player
       for (int c = 0; c < COLS; c++) begin
         pulse_start[r][c] = -1;
         pulse_end[r][c]   = -2;
+        pulse_bin[r][c]   = 0;
       end
     end
 
@@ -191,16 +208,21 @@ module tb_stim_player
     end
 
     read_record();
-    if (!have_pending || pending[0] != "P" || pending.size() != 4) fail("first record must be P");
-    if (pending[1].atoi() != N_CCOL || pending[2].atoi() != N_CROW || pending[3].atoi() != TAG_BITS) begin
+    if (!have_pending || pending[0] != "P" || (pending.size() != 4 && pending.size() != 5))
+      fail("first record must be P");
+    if (pending.size() == 4) pending.push_back($sformatf("%0d", FT_DEFAULT));
+    if (pending[1].atoi() != N_CCOL || pending[2].atoi() != N_CROW || pending[3].atoi() != TAG_BITS ||
+        pending[4].atoi() != FT_BITS) begin
       fail($sformatf(
-           "case needs N_CCOL %s N_CROW %s TAG_BITS %s, testbench has %0d %0d %0d",
+           "case needs N_CCOL %s N_CROW %s TAG_BITS %s FT_BITS %s, testbench has %0d %0d %0d %0d",
            pending[1],
            pending[2],
            pending[3],
+           pending[4],
            N_CCOL,
            N_CROW,
-           TAG_BITS
+           TAG_BITS,
+           FT_BITS
            ));
     end
     read_record();

@@ -6,7 +6,8 @@ module tb_top #(
     parameter int unsigned N_CCOL    = 2,
     parameter int unsigned N_CROW    = 2,
     parameter int unsigned TAG_BITS  = 6,
-    parameter int unsigned EOC_GROUP = 8
+    parameter int unsigned EOC_GROUP = 8,
+    parameter int unsigned FT_BITS   = 3
 );
 
   import tb_link_pkg::*;
@@ -16,6 +17,7 @@ module tb_top #(
 
   localparam int unsigned ROWS = 8 * N_CROW;
   localparam int unsigned COLS = 8 * N_CCOL;
+  localparam int unsigned FT_PORT_W = FT_BITS > 0 ? ROWS * COLS * FT_BITS : 1;
   localparam int unsigned SAMPLE_PS = 12500;
   localparam int unsigned MARGIN = 1000;
   localparam int unsigned WATCHDOG = 20000;
@@ -29,6 +31,9 @@ module tb_top #(
   logic                      clk_bx;
   logic [ROWS-1:0][COLS-1:0] stim_disc;
   logic [ROWS-1:0][COLS-1:0] disc;
+  logic [ROWS-1:0][COLS-1:0][2:0] stim_ft;
+  logic [ROWS-1:0][COLS-1:0][2:0] ft;
+  logic [ FT_PORT_W-1:0]          ft_port;
   logic [ROWS-1:0][COLS-1:0] inj;
   logic                      cal;
   logic [     3:0]           stim_cmd;
@@ -50,10 +55,12 @@ module tb_top #(
   tb_stim_player #(
       .N_CCOL  (N_CCOL),
       .N_CROW  (N_CROW),
-      .TAG_BITS(TAG_BITS)
+      .TAG_BITS(TAG_BITS),
+      .FT_BITS (FT_BITS)
   ) u_player (
       .i_clk_bx   (clk_bx),
       .o_disc     (stim_disc),
+      .o_ft       (stim_ft),
       .o_cmd      (stim_cmd),
       .o_rst_per_n(rst_per_n),
       .o_rst_bx_n (rst_bx_n),
@@ -62,16 +69,32 @@ module tb_top #(
   );
 
   tb_front_end #(
-      .N_CCOL(N_CCOL),
-      .N_CROW(N_CROW)
+      .N_CCOL (N_CCOL),
+      .N_CROW (N_CROW),
+      .FT_BITS(FT_BITS)
   ) u_front_end (
       .i_clk_bx   (clk_bx),
       .i_stim_disc(stim_disc),
+      .i_stim_ft  (stim_ft),
       .i_inj      (inj),
       .i_cal      (cal),
       .o_disc     (disc),
+      .o_ft       (ft),
       .o_cal_count(cal_count)
   );
+
+  // Flat fine-time port, pixel by pixel in the order of i_disc
+  if (FT_BITS > 0) begin : g_ft
+    always_comb begin
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          ft_port[(r*COLS+c)*FT_BITS+:FT_BITS] = ft[r][c][FT_BITS-1:0];
+        end
+      end
+    end
+  end else begin : g_no_ft
+    assign ft_port = '0;
+  end
 
   tb_cmd_cdr u_cdr (
       .i_clk_bx(clk_bx),
@@ -85,13 +108,15 @@ module tb_top #(
       .N_CCOL   (N_CCOL),
       .N_CROW   (N_CROW),
       .TAG_BITS (TAG_BITS),
-      .EOC_GROUP(EOC_GROUP)
+      .EOC_GROUP(EOC_GROUP),
+      .FT_BITS  (FT_BITS)
   ) u_dut (
       .i_clk_per  (clk_per),
       .i_clk_bx   (clk_bx),
       .i_rst_per_n(rst_per_n),
       .i_rst_bx_n (rst_bx_n),
       .i_disc     (disc),
+      .i_ft       (ft_port),
       .o_inj      (inj),
       .o_cal      (cal),
       .i_cmd      (cmd),
