@@ -115,10 +115,13 @@ unit-rst_stretch-x: rtl/erc_sync.sv rtl/erc_rst_sync.sv rtl/erc_rst_stretch.sv \
 # -----------------------------------------------------------------------------
 
 # A case whose file holds "build: {eoc_group: N}" runs on a testbench built
-# with end-of-column groups of N buffers, named sim_gN, and every other case
-# on sim with the default of 8.
+# with end-of-column groups of N buffers, named sim_gN, one whose geometry
+# holds "ft_bits: N" on one built with FT_BITS = N, named sim_ftN, and every
+# other case on sim with the defaults of 8 and 3.
 CASE_GROUP := sed -n 's/^build: *{eoc_group: *\([0-9]*\)}.*/\1/p'
-top_sim    = sim$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/$(1).yaml))
+CASE_FT    := sed -n 's/^geometry: *{.*ft_bits: *\([0-9]*\).*}.*/\1/p'
+top_sim    = sim$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/$(1).yaml))$(addprefix \
+             _ft,$(shell $(CASE_FT) dv/tests/cases/$(1).yaml))
 
 # Each case of $(1) as case:simulator, the simulator named by function $(2),
 # and the simulators of such pairs
@@ -135,6 +138,9 @@ $(BUILD)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 
 $(BUILD)/top/sim_g%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	$(call top_build,$(@D),sim_g$*,-GEOC_GROUP=$*)
+
+$(BUILD)/top/sim_ft%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	$(call top_build,$(@D),sim_ft$*,-GFT_BITS=$*)
 
 $(addprefix top-,$(TOP_CASES)): top-%: $(BUILD)/top/$$(call top_sim,$$*)
 	@mkdir -p $(BUILD)/top/$*

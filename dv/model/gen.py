@@ -157,6 +157,7 @@ class Builder:
         self.decoder_counts = {}
         self.decoder_run = False
         self.after_run = []
+        self.floating = []
 
     # -------------------------------------------------------------------------
     # Command stream
@@ -295,6 +296,13 @@ class Builder:
             if not 0 <= bin < 1 << self.ft_bits:
                 raise CaseError(f"bin {bin} of the pulse at {n} does not fit FT_BITS {self.ft_bits}")
             self.chosen_bins[(n, col, row, length)] = bin
+
+    def floating_pulse(self, n, col, row, length, bin, lo, hi):
+        """Pulse left out of the model, whose one hit falls at some crossing
+        in lo..hi that the stimulus does not fix. The case triggers every
+        crossing of lo..hi, and the hit must show in exactly one event."""
+        self.pulse(n, col, row, length, bin)
+        self.floating.append(((n, col, row, length), lo, hi))
 
     def pulse_bins(self):
         """Bin of every pulse in stimulus order, drawn once for the case."""
@@ -530,8 +538,9 @@ class Builder:
         return pulses
 
     def run_model(self):
+        left_out = {pulse for pulse, _, _ in self.floating}
         for key, lo, hi in self.pixel_quiet:
-            for n, col, row, length in self.pulses + self.injection_pulses():
+            for n, col, row, length in [p for p in self.pulses if p not in left_out] + self.injection_pulses():
                 if (col, row) == key and n <= hi and n + length - 1 >= lo:
                     if ((n, col, row, length) in self.held and (key, lo, hi) in self.mask_sets
                             and n + params.TOT_SAT <= lo and n + length - 1 > hi):
@@ -544,7 +553,8 @@ class Builder:
 
         waveforms = {}
         injections = self.injection_pulses()
-        for n, col, row, length in self.pulses + injections:
+        left_out = {pulse for pulse, _, _ in self.floating}
+        for n, col, row, length in [p for p in self.pulses if p not in left_out] + injections:
             waveforms.setdefault((col, row), []).append((n, n + length - 1))
         masked = {key: list(v) for key, v in self.masked.items()}
         for key, (lo, hi) in self.mask_state.items():
@@ -753,6 +763,8 @@ class Builder:
                     f.write(f"LOSS {event.crossing} {' '.join(event.loss)}\n")
                 if event.drain is not None:
                     f.write(f"DRAIN {event.drain}\n")
+                for group, col, row, tot, ft in event.may_hits:
+                    f.write(f"MAYHIT {group} {col} {row} {'-' if tot_drop else tot} {ft}\n")
                 ft_bits = event.ft_bits
                 if event.ft_other is not None:
                     f.write(f"EITHER {int(bool(event.ft_bits))}\n")
@@ -920,7 +932,18 @@ def _queued(b, edge, count):
     return count([e for _, e in pairs if e.queue == "kept"])
 
 
+def _ctrl(b, edge):
+    value = 0
+    for last, act, name, written in sorted(b.reg_log, key=lambda entry: entry[1]):
+        if act <= edge and name in ("CTRL", "*"):
+            value = written or 0
+        elif last <= edge and name == "CTRL":
+            raise CaseError(f"CTRL is changing at the read at edge {edge}")
+    return value
+
+
 COUNTERS = {
+    "CTRL":           _ctrl,
     "CHIP_ID":        lambda b, edge: CHIP_ID_VALUE,
     "VERSION":        lambda b, edge: VERSION_VALUE,
     "TRIG_RECEIVED":  lambda b, edge: len(_since_reset(b, edge)),
@@ -2652,6 +2675,169 @@ def case_errq_overflow(b):
     b.blocks.append(("ERR*", ERR_ERRQ_OVF << 52, 0xF << 52))
 
 
+# =============================================================================
+# Fine time
+# =============================================================================
+def case_ft_switch(b):
+    """Nominal traffic with ft_en written on and then off again. An event
+    whose start may meet a write takes either mode, and every other event
+    the mode in effect over its whole span."""
+    start = preamble(b)
+    cfg = b.case
+    span = cfg.get("crossings", 6000)
+    latency = b.regs["LATENCY"]
+    last_hit = start + span
+    ctrl = b.regs.get("CTRL") or 0
+    periodic_bcr(b, start, last_hit + latency)
+    b.random_hits(start, last_hit, cfg.get("rate_scale", 1.0))
+    poisson_triggers(b, start + 1, last_hit, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    for k, fraction in enumerate(cfg.get("switch_at", (0.3, 0.65))):
+        b.write(start + latency + int(fraction * span), "CTRL", ctrl ^ 2 if k % 2 == 0 else ctrl)
+    counter_reads(b, last_hit + latency + DRAIN, ["CTRL", "TRIG_RECEIVED", "TRIG_ACCEPTED"])
+
+    def check_modes(b):
+        modes = [e.ft_bits for _, e in b.pairs if e.ft_other is None]
+        either = sum(e.ft_other is not None for _, e in b.pairs)
+        if not (0 in modes and b.ft_bits in modes and either):
+            raise CaseError("the writes of ft_en do not give events of both modes and between them")
+        b.notes.append(f"{either} events may take either fine-time mode")
+
+    b.after_run.append(check_modes)
+
+
+def case_ft_unmask(b):
+    """A pixel unmasked while its input is high gives a hit with bin 0 at
+    the edge at which the unmask lands. That edge is known only to lie in
+    the write's settle interval, so every crossing of it is triggered, and
+    the hit must show in exactly one of those events. The pulse starts while
+    the pixel is masked, with a bin of its own that must not be sent. A
+    second pixel rises after the unmask and keeps its bin."""
+    start = preamble(b)
+    cfg = b.case
+    col, row = cfg.get("pixel", (6, 9))
+    d, r, p = col // 2, row // 2, col % 2 + 2 * (row % 2)
+    other = (col ^ 1, row)
+    bin = cfg.get("masked_bin", (1 << b.ft_bits) - 1)
+    if b.regs["WINDOW"] != 1:
+        raise CaseError("ft_unmask triggers single crossings")
+
+    # Hits before the mask, with their own bins
+    c1 = b.free_crossing(start + 40)
+    b.pulse(c1, col, row, 3)
+    b.pulse(c1, *other, 2)
+    b.trigger(c1)
+    edge = b.pixcfg(c1 + 30, PCFG_WRITE, dc=d, row=r, mask=1 << p)
+
+    # High while masked, through the unmask and 15 edges past its latest
+    # landing, so the hit saturates wherever it lands
+    rise = edge + 20
+    edge = b.pixcfg(rise + 40, PCFG_WRITE, dc=d, row=r, mask=0)
+    last, settle, _ = b.pcfg_requests[-1]
+    b.floating_pulse(rise, col, row, settle + params.TOT_SAT + 4 - rise, bin, last, settle)
+    for x in range(last, settle + 1):
+        b.trigger(x)
+
+    # A leading edge of the neighbour once the unmask has landed, and of the
+    # pixel itself after its pulse
+    c2 = b.free_crossing(settle + QUIET_MARGIN + 2)
+    b.pulse(c2, *other, 4)
+    b.trigger(c2)
+    c3 = b.free_crossing(settle + params.TOT_SAT + 30)
+    b.pulse(c3, col, row, 2)
+    b.trigger(c3)
+
+    def float_hits(b):
+        for trig, event in b.pairs:
+            if last <= trig.crossing <= settle:
+                if not event.accepted or event.loss:
+                    raise CaseError(f"event of crossing {trig.crossing} is not predicted exactly")
+                event.may_hits.append((0, col, row, params.TOT_SAT, 0))
+
+    b.after_run.append(float_hits)
+
+
+def case_ft_reset_high(b):
+    """Inputs high as the matrix leaves an exact reset, and pulses that rise
+    on the first edges after it. The hits of b + 5 are freed by the flush
+    at the release, so a pixel high from inside the reset gives no hit at
+    all. Pulses that rise at b + 6 and b + 7 carry their own bins."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    length = cfg.get("reset_edges", 16)
+    offsets = range(-1, 4)
+    n = start + 200
+    while True:
+        release = n + length + params.BX_RESET_EDGES
+        if all(b.trigger_slot_free(release + k) for k in offsets):
+            break
+        n += 1
+    b.reset_bx(n, length, exact=True)
+    top = (1 << b.ft_bits) - 1
+
+    # High from inside the reset, one of them rising on its last edge b + 4
+    for k, (col, row) in enumerate(((1, 1), (4, 6), (9, 14), (15, 0))):
+        x = release - 3 + (k == 3) * 2
+        b.pulse(x, col, row, 6 + k, top - k % 2)
+        b.access.append((x, col, row))
+
+    # Rising on the first edge out of reset b + 5 and on the next two
+    b.pulse(release, 2, 3, 3, top)
+    b.pulse(release + 1, 3, 3, 2, top)
+    b.pulse(release + 1, 12, 7, 4, 1)
+    b.pulse(release + 2, 5, 12, 3, top - 1)
+    for offset in offsets:
+        b.trigger(release + offset)
+
+    # Traffic after the reset
+    after = release + QUIET_MARGIN + 8
+    last = after + cfg.get("traffic", 2000)
+    b.random_hits(after, last, cfg.get("rate_scale", 0.5))
+    poisson_triggers(b, after, last, cfg.get("trigger_rate", params.TRIGGER_RATE))
+
+    def check_release(b):
+        shown = {(h.crossing, h.col, h.row, h.ft) for _, e in b.pairs for f in e.frames for h in f}
+        wanted = {(release + 1, 3, 3, top), (release + 1, 12, 7, 1), (release + 2, 5, 12, top - 1)}
+        if not wanted <= shown or any(c <= release for c, *_ in shown if release - 3 <= c):
+            raise CaseError("the events around the release are not as planned")
+
+    b.after_run.append(check_release)
+
+
+def case_ft_spill(b):
+    """One region of one core takes hits on twelve crossings within a
+    latency, so the last four go to the core's spill pool, which holds four.
+    Every crossing of the region is triggered, and no hit may be lost."""
+    start = preamble(b)
+    cfg = b.case
+    crossings = cfg.get("spill_crossings", params.REGION_ENTRIES + params.POOL_ENTRIES)
+    col, row = cfg.get("region_pixel", (2, 4))
+    region = [(col + p % 2, row + p // 2) for p in range(4)]
+    x = b.free_crossing(start + 40)
+    for k in range(crossings):
+        pixels = [region[(k + j) % 4] for j in range(1 + k % 4)]
+        for pixel in pixels:
+            b.pulse(x, *pixel, 1 + (k + pixel[0]) % 3)
+        b.trigger(x)
+        x = b.free_crossing(x + 2)
+
+    # Sparse traffic once the spill has been read
+    spilled = x
+    edge = after_events(b)
+    last = edge + cfg.get("traffic", 2000)
+    b.random_hits(edge, last, cfg.get("rate_scale", 0.3))
+    poisson_triggers(b, edge, last, cfg.get("trigger_rate", params.TRIGGER_RATE))
+    edge = after_events(b)
+    b.read(edge, "DROP_FULL", 0)
+    counter_reads(b, edge + 40, ["HITS_ACCEPTED"])
+
+    def check_spill(b):
+        if not b.model.risk or max(b.model.risk) >= spilled:
+            raise CaseError("the pool is used elsewhere than by the planned region, or not at all")
+
+    b.after_run.append(check_spill)
+
+
 WIN_LAST = params.WIN_MAX
 
 CASES = {
@@ -2682,6 +2868,10 @@ CASES = {
     "clear_hold":       case_clear_hold,
     "cmd_slip":         case_cmd_slip,
     "cmd_slip_back":    case_cmd_slip_back,
+    "ft_switch":        case_ft_switch,
+    "ft_unmask":        case_ft_unmask,
+    "ft_reset_high":    case_ft_reset_high,
+    "ft_spill":         case_ft_spill,
 }
 
 

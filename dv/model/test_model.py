@@ -21,6 +21,14 @@ from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpre
 CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
 
 
+def generate_case(name):
+    with open(os.path.join(CASES, name + ".yaml")) as f:
+        case = yaml.safe_load(f)
+    out = tempfile.mkdtemp(prefix="erc_model_")
+    builder, events, _ = gen.generate(case, out)
+    return builder, events, out
+
+
 def random_event(rng, geometry, window, tot_drop=False):
     flags = {name: rng.random() < 0.1 for name in FLAG_NAMES}
     event = Event(label=rng.randrange(256), bcid=rng.randrange(4096), trig_cnt=rng.randrange(65536),
@@ -533,11 +541,7 @@ class Behaviour(unittest.TestCase):
 # =============================================================================
 class Cases(unittest.TestCase):
     def _generate(self, name):
-        with open(os.path.join(CASES, name + ".yaml")) as f:
-            case = yaml.safe_load(f)
-        out = tempfile.mkdtemp(prefix="erc_model_")
-        builder, events, _ = gen.generate(case, out)
-        return builder, events, out
+        return generate_case(name)
 
     def _symbols(self, path, start):
         nibbles = {}
@@ -561,7 +565,8 @@ class Cases(unittest.TestCase):
                      "flush_wrap", "reset_bx_wrap", "reset_bx_leaf", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
-                     "lanes_reset_bx", "cmd_errors", "bcr_burst"):
+                     "lanes_reset_bx", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
+                     "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):
@@ -877,6 +882,162 @@ class Cases(unittest.TestCase):
         decoded, _, _ = link.receive(words)
         expected = [line.rstrip("\n") for line in open(os.path.join(out, "events.txt"))]
         self.assertEqual([line for lines in decoded for line in lines], expected)
+
+
+# =============================================================================
+# Fine time
+# =============================================================================
+class FineTime(unittest.TestCase):
+    def _event(self, ft_bits=3):
+        event = Event(label=9, bcid=100, trig_cnt=7, crossing=0, window=1,
+                      flags=dict.fromkeys(FLAG_NAMES, False), ft_bits=ft_bits)
+        event.frames = [[Hit(0, 7, 1, 6, 7), Hit(0, 6, 0, 3, 0), Hit(0, 6, 1, 5, 2), Hit(0, 7, 0, 4, 5)]]
+        return event
+
+    def test_worked_example_with_options(self):
+        event = self._event()
+        expected = ("0" "0" "00001001" "000001100100" "0000000000000111" "00" "0011" "1" "110"
+                    "100100111111" "0011000" "0100101" "0101010" "0110111" "00" "0" "0")
+        self.assertEqual(ev.encode(event), expected)
+        self.assertEqual(ev.text(event), ["EVENT 9 100 7 3", "FRAME 0", "HIT 6 0 3 0", "HIT 7 0 4 5",
+                                          "HIT 6 1 5 2", "HIT 7 1 6 7", "END 4 0 0 000"])
+        self.assertEqual(ev.decode(ev.BitReader(expected)), ev.text(event))
+
+    def test_fine_time_alone_when_tot_is_dropped(self):
+        event = self._event(2)
+        for hit in event.frames[0]:
+            hit.ft &= 3
+        stream = ev.encode(event, tot_drop=True)
+        self.assertEqual(stream[38:44], "000010")
+        self.assertEqual(ev.decode(ev.BitReader(stream)), ev.text(event, tot_drop=True))
+        self.assertIn("HIT 7 0 - 1", ev.text(event, tot_drop=True))
+
+    def test_release_format_without_options(self):
+        event = self._event(0)
+        self.assertEqual(ev.encode(event), ev.encode(event, ft_bits=0))
+        self.assertEqual(len(ev.encode(self._event(3))) - len(ev.encode(event)), 6 + 4 * 3)
+        self.assertEqual(ev.text(event)[0], "EVENT 9 100 7")
+
+    def test_decoder_rejects_bad_options(self):
+        stream = ev.encode(self._event())
+        for options in ("1011", "0111", "0000"):
+            bad = stream[:40] + options + stream[44:]
+            with self.assertRaises(ValueError):
+                ev.decode(ev.BitReader(bad))
+
+    def test_empty_event_keeps_its_trailer_apart_from_options(self):
+        event = self._event(0)
+        event.frames = []
+        event.flags["rej_capacity"] = True
+        self.assertEqual(ev.decode(ev.BitReader(ev.encode(event))), ev.text(event))
+        event.ft_bits = 1
+        self.assertEqual(ev.decode(ev.BitReader(ev.encode(event))), ev.text(event))
+
+    def test_round_trip(self):
+        rng = random.Random(11)
+        geometry = params.Geometry(6, 48)
+        for trial in range(300):
+            tot_drop = trial % 5 == 0
+            ft_bits = trial % 4
+            event = random_event(rng, geometry, rng.randrange(1, 9), tot_drop)
+            event.ft_bits = ft_bits
+            for frame in event.frames:
+                for hit in frame:
+                    hit.ft = rng.randrange(1 << ft_bits)
+            stream = ev.encode(event, tot_drop)
+            reader = ev.BitReader(stream)
+            self.assertEqual(ev.decode(reader), ev.text(event, tot_drop))
+            self.assertEqual(reader.position, len(stream))
+
+    def test_bins_of_leading_edges(self):
+        pulses = {(0, 0): [(20, 23)], (1, 0): [(20, 22), (23, 25)], (2, 0): [(20, 30)],
+                  (3, 0): [(8, 12)], (4, 0): [(11, 12)], (5, 0): [(30, 31)]}
+        starts = {(0, 0): {20: 5}, (1, 0): {20: 6, 23: 2}, (2, 0): {20: 7},
+                  (3, 0): {8: 3}, (4, 0): {11: 4}, (5, 0): {30: 1}}
+        hits = pixel_hits(pulses, {(2, 0): [(0, 24)]}, [(0, 10)], starts)
+        got = {(h.col, h.crossing): h.ft for h in hits}
+
+        # Leading edge, joined pulse, unmasked while high, out of reset while
+        # high, first edge after reset, and a plain one
+        self.assertEqual(got, {(0, 20): 5, (1, 20): 6, (2, 25): 0, (3, 11): 0, (4, 11): 0, (5, 30): 1})
+
+    def test_stimulus_bin_wins_over_injection(self):
+        builder = gen.Builder({"name": "t", "seed": 2})
+        builder.pulse(40, 3, 5, 2, bin=6)
+        builder.pulse(50, 3, 5, 2, bin=6)
+        starts = builder.leading_bins([(40, 3, 5, 4), (60, 3, 5, 4)])
+        self.assertEqual(starts[(3, 5)], {40: 6, 50: 6, 60: stimulus.injection_bin(3, 5, 3)})
+        self.assertEqual(stimulus.injection_bin(3, 5, 3), (3 * 5 + 3) % 8)
+
+    def test_bins_leave_the_other_stimulus_unchanged(self):
+        with open(os.path.join(CASES, "nominal.yaml")) as f:
+            case = yaml.safe_load(f)
+        files = []
+        for ft_bits in (3, 0):
+            case["geometry"]["ft_bits"] = ft_bits
+            out = tempfile.mkdtemp(prefix="erc_model_")
+            gen.generate(case, out)
+            with open(os.path.join(out, "stim.txt")) as f:
+                lines = [line.split() for line in f if line[0] in "HRCKE"]
+            files.append([line[:5] if line[0] == "H" else line for line in lines])
+            with open(os.path.join(out, "events.txt")) as f:
+                events = [line.split() for line in f]
+            files.append([line[:4] if line[0] in ("EVENT", "HIT") else line for line in events])
+        self.assertEqual(files[0], files[2])
+        self.assertEqual(files[1], files[3])
+
+    def _generate(self, name):
+        return generate_case(name)
+
+    def test_every_hit_carries_the_bin_of_its_record(self):
+        builder, events, out = self._generate("ft_nominal")
+        rising = {}
+        high = {}
+        with open(os.path.join(out, "stim.txt")) as f:
+            records = [line.split() for line in f if line.startswith("H ")]
+        for _, n, col, row, length, bin in records:
+            n, key = int(n), (int(col), int(row))
+            if not any(lo <= n - 1 and n <= hi + 1 for lo, hi in high.get(key, [])):
+                rising.setdefault((n,) + key, int(bin))
+            high.setdefault(key, []).append((n, n + int(length) - 1))
+        checked = 0
+        for event in events:
+            self.assertEqual(event.ft_bits, 3)
+            for hit in (h for frame in event.frames for h in frame):
+                self.assertEqual(hit.ft, rising[(hit.crossing, hit.col, hit.row)])
+                checked += 1
+        self.assertGreater(checked, 100)
+        self.assertGreater(len({h.ft for e in events for f in e.frames for h in f}), 6)
+
+    def test_switch_band(self):
+        builder, events, out = self._generate("ft_switch")
+        modes = [(t.arrival, t.window, e.ft_bits, e.ft_other) for t, e in builder.pairs]
+        writes = [(last, act) for last, act, name, _ in builder.reg_log if name == "CTRL"][1:]
+        self.assertEqual(len(writes), 2)
+        for arrival, window, ft_bits, other in modes:
+            lo, hi = arrival, arrival + params.DEC_PIPE + window - 1 + builder.drain
+            meets = any(first <= hi and act > lo for first, act in writes)
+            self.assertEqual(other is not None, meets)
+            if not meets:
+                on = writes[0][1] <= lo and hi < writes[1][0]
+                self.assertEqual(ft_bits, 3 if on else 0)
+        with open(os.path.join(out, "events.txt")) as f:
+            text = f.read()
+        self.assertEqual(text.count("EITHER"), sum(other is not None for *_, other in modes))
+
+    def test_unmask_hit_floats(self):
+        builder, events, out = self._generate("ft_unmask")
+        floating = [e for e in events if e.may_hits]
+        self.assertGreater(len(floating), 10)
+        self.assertTrue(all(e.may_hits == [(0, 6, 9, params.TOT_SAT, 0)] for e in floating))
+        self.assertFalse(any(h.col == 6 and h.row == 9 for e in floating for f in e.frames for h in f))
+
+    def test_build_without_fine_time(self):
+        builder, events, out = self._generate("ft_none")
+        self.assertTrue(all(e.ft_bits == 0 for e in events))
+        self.assertEqual([v(builder, e) for e, a, v in builder.reads if a == 0], [0])
+        self.assertEqual(gen.stored_value("CTRL", 0xFFFFFFFF, 0), 1)
+        self.assertEqual(gen.stored_value("CTRL", 0xFFFFFFFF, 3), 3)
 
 
 if __name__ == "__main__":

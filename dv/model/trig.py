@@ -77,6 +77,7 @@ class Event:
     queue: str = "kept"
     ft_bits: int = 0
     ft_other: object = None
+    may_hits: list = field(default_factory=list)
 
     @property
     def accepted(self):

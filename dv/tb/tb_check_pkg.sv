@@ -78,7 +78,7 @@ package tb_check_pkg;
     // Conservation directives of the event file are read by event_checker
     static function bit is_directive(string line);
       return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN" ||
-                                 line.substr(0, 4) == "EITHE");
+                                 line.substr(0, 4) == "EITHE" || line.substr(0, 4) == "MAYHI");
     endfunction
 
     // A hexadecimal expected field lo..hi matches a seen hexadecimal field
@@ -301,6 +301,10 @@ package tb_check_pkg;
   // expected lines carry fine time, which is struck from them when the seen
   // event has none. Mode is the one taken after the write, and once an
   // event of such a run shows it, no later event of the run may go back.
+  //
+  // "MAYHIT <group> <col> <row> <tot> <ft>" before an event allows one more
+  // hit of that pixel in it, which is taken out before the comparison. The
+  // hit of a group must be seen in exactly one event of the run.
   class event_checker;
     string name;
     string lines      [$];
@@ -312,6 +316,9 @@ package tb_check_pkg;
     int    event_drain[$];
     bit    event_optional[$];
     int    event_either[$];
+    string event_may[$];
+    int    event_may_group[$];
+    int    may_found[int];
     bit    either_taken;
     int    got_count;
     int    position;
@@ -342,6 +349,8 @@ package tb_check_pkg;
       int    bit_index;
       bit    optional;
       int    either;
+      string may;
+      int    may_group;
       name           = title;
       got_count      = 0;
       position       = 0;
@@ -358,6 +367,8 @@ package tb_check_pkg;
       drain          = -1;
       either         = -1;
       either_taken   = 1'b0;
+      may            = "";
+      may_group      = -1;
       for (int b = 0; b < FLAG_W; b++) begin
         missing_sum[flag_name(b)]    = 0;
         missing_unique[flag_name(b)] = 0;
@@ -393,6 +404,13 @@ package tb_check_pkg;
             optional = 1'b1;
             continue;
           end
+          "MAYHIT": begin
+            if (fields.size() != 6 || may.len() > 0) message = $sformatf("bad directive '%s'", text[i]);
+            may_group = fields[1].atoi();
+            may       = $sformatf("HIT %s %s %s %s", fields[2], fields[3], fields[4], fields[5]);
+            if (!may_found.exists(may_group)) may_found[may_group] = 0;
+            continue;
+          end
           "EITHER": begin
             if (fields.size() != 2 || !(fields[1] inside {"0", "1"}))
               message = $sformatf("bad directive '%s'", text[i]);
@@ -409,6 +427,9 @@ package tb_check_pkg;
             event_cross.push_back(first_crossing);
             event_drain.push_back(drain);
             event_either.push_back(either);
+            event_may.push_back(may);
+            event_may_group.push_back(may_group);
+            may    = "";
             loss   = 0;
             must   = 0;
             drain  = -1;
@@ -513,6 +534,37 @@ package tb_check_pkg;
       return 1'b1;
     endfunction
 
+    // Takes the allowed extra hit out of the seen lines
+    function void take_may_hit(int index, ref string seen[$]);
+      string fields[$];
+      string wanted;
+      if (event_may[index].len() == 0) return;
+      split_fields(event_may[index], fields);
+      wanted = $sformatf("HIT %s %s %s", fields[1], fields[2], fields[3]);
+      if (has_fine_time(seen[0])) wanted = {wanted, " ", fields[4]};
+      for (int i = 1; i < seen.size() - 1; i++) begin
+        if (seen[i] != wanted) continue;
+        seen.delete(i);
+        split_fields(seen[seen.size()-1], fields);
+        seen[seen.size()-1] = $sformatf("END %0d %s %s %s", fields[1].atoi() - 1, fields[2], fields[3],
+                                        fields[4]);
+        may_found[event_may_group[index]]++;
+        return;
+      end
+    endfunction
+
+    // Every group of allowed extra hits seen exactly once
+    function bit may_hits_complete();
+      foreach (may_found[group]) begin
+        if (may_found[group] != 1) begin
+          message = $sformatf("%s: the hit of MAYHIT group %0d was seen in %0d events, not 1", name,
+                              group, may_found[group]);
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // Returns 0 and fills message on the first difference
     function bit add(string seen[$]);
       int    index;
@@ -531,6 +583,7 @@ package tb_check_pkg;
         return 1'b0;
       end
       if (!take_mode(index, seen[0])) return 1'b0;
+      take_may_hit(index, seen);
       first = event_first[index];
       size  = event_size[index];
       if (event_loss[index] == 0) begin

@@ -400,6 +400,7 @@ module tb_top #(
 
     if (!record_events && !relations.run(readback, event_check, block_check))
       fail(relations.message);
+    if (!record_events && !event_check.may_hits_complete()) fail(event_check.message);
     u_cover.finish(flips, slips);
     summary(finish_at);
     event_check.close();
