@@ -35,7 +35,7 @@ stream_args = +stim=$(1)/stim.txt +exp_frames=$(1)/frames.txt +exp_hits=$(1)/hit
               +exp_ctrl=$(1)/ctrl.txt +exp_errors=$(1)/errors.txt +out=$(1) +case=$(2)
 
 .PHONY: all ci lint test elab unit unit-rst_stretch-x start-states top tb-lanes formal mutants mutant-equiv mutant-rows synth targets clean
-.PHONY: slice-short targets-figures stream-slice-figures coverage
+.PHONY: slice-short targets-figures slice-rate-model stream-slice-figures coverage
 .PHONY: $(addprefix unit-,$(UNITS)) $(addprefix formal-,$(FORMALS)) $(addprefix top-,$(TOP_CASES))
 
 all: lint test elab
@@ -405,7 +405,13 @@ SLICE_SEEDS     ?= 1 2 3 4
 SLICE_CROSSINGS ?= 12500
 SLICE_WARMUP    ?= 1500
 SLICE_PAR       ?= 4
-SLICE_OUT       ?= $(BUILD)/slice/targets
+# FT_EN=1 writes ft_en with the settings, so every event carries fine time,
+# and SLICE_RATE scales the hit rate of 3 GHz/cm2. Either gives the runs a
+# folder of their own.
+FT_EN           ?= 0
+SLICE_RATE      ?= 1.0
+SLICE_TAG       := $(if $(filter 1,$(FT_EN)),_ft)$(if $(filter-out 1 1.0,$(SLICE_RATE)),_rate$(SLICE_RATE))
+SLICE_OUT       ?= $(BUILD)/slice/targets$(SLICE_TAG)
 # A prebuilt slice binary can be named here, and is then not rebuilt
 SLICE_SIM       ?= $(BUILD)/slice/sim
 # SLICE_RECORD=1 writes the events without the testbench's own comparison,
@@ -460,6 +466,7 @@ $(BUILD)/slice/sim: $(BUILD)/slice/obj/Vtb_top.mk $(BUILD)/slice/core/liberc_cor
 define slice_run
 	@mkdir -p $(1); rm -f $(1)/run.log $(1)/time.txt $(1)/figures.json $(1)/results.txt
 	$(PYTHON) dv/model/targets.py generate --crossings $(2) --warmup $(5) --seed $(4) --out $(1) \
+	  --ft-en $(FT_EN) --rate-scale $(SLICE_RATE) \
 	  > $(1)/gen.log 2>&1 || { cat $(1)/gen.log; echo "FAIL $(3): model"; exit 1; }
 	@start=$$(date +%s); /usr/bin/time -v -o $(1)/time.txt $(SLICE_SIM) $(RUNFLAGS) $(6) \
 	  +stim=$(1)/stim.txt +exp_events=$(1)/events.txt +exp_ctrl=$(1)/ctrl.txt +out=$(1) \
@@ -473,7 +480,7 @@ endef
 FORCE:
 
 slice-short: $(SLICE_SIM) unit-cmd
-	$(call slice_run,$(BUILD)/slice/short,$(SLICE_SHORT),slice-short,$(SLICE_SEED),0,$(if $(SLICE_RECORD),+record_events))
+	$(call slice_run,$(BUILD)/slice/short$(SLICE_TAG),$(SLICE_SHORT),slice-short,$(SLICE_SEED),0,$(if $(SLICE_RECORD),+record_events))
 
 # One seed of make targets
 slice-seed-%: FORCE
@@ -485,15 +492,24 @@ define slice_figures
 	  || { echo "FAIL targets: see $(SLICE_OUT)/combined.txt"; exit 1; }
 endef
 
-# A seed that fails leaves no figures, which fails the combination
+# A seed that fails leaves no figures, which fails the combination. With
+# fine time the model's bits per hit exceed the release target of 14, so its
+# verdict does not stop the slice runs, and the combined verdict still
+# judges the RTL figure against that target.
 targets: $(SLICE_SIM) unit-cmd
-	$(PYTHON) dv/model/targets.py model
+	$(PYTHON) dv/model/targets.py model --ft-en $(FT_EN) --rate-scale $(SLICE_RATE) $(if $(filter 1,$(FT_EN)),|| true)
 	-$(MAKE) --no-print-directory -k -j $(SLICE_PAR) $(addprefix slice-seed-,$(SLICE_SEEDS))
 	$(slice_figures)
 
 # Figures of seeds already run, without simulating again
 targets-figures:
 	$(slice_figures)
+
+# Highest hit-rate scale at which the reference model's link keeps up, with
+# fine time unless FT_EN=0 is given
+RATE_FT_EN ?= $(if $(filter command line,$(origin FT_EN)),$(FT_EN),1)
+slice-rate-model:
+	$(PYTHON) dv/model/targets.py rate --ft-en $(RATE_FT_EN)
 
 # -----------------------------------------------------------------------------
 # STREAM slice on the RTL: 48 columns at the full chip's hit flow and twice it

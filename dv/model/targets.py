@@ -57,10 +57,11 @@ REJECTED  = ("rej_spacing", "rej_capacity")
 # =============================================================================
 # Model figures
 # =============================================================================
-def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500, link=True):
+def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500, link=True, scale=1.0,
+            ft_bits=0):
     geometry = params.Geometry(n_ccol, n_crow)
     rng = np.random.default_rng(seed)
-    pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1)
+    pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1, scale)
     waveforms = defaultdict(list)
     for n, col, row, length in pulses:
         waveforms[(col, row)].append((n, n + length - 1))
@@ -73,9 +74,26 @@ def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500,
     events = []
     for index, crossing in enumerate(triggers):
         event = Event(label=index % 256, bcid=crossing % params.BCID_MOD, trig_cnt=index % 65536,
-                      crossing=crossing, window=window, flags=dict.fromkeys(FLAG_NAMES, False))
+                      crossing=crossing, window=window, flags=dict.fromkeys(FLAG_NAMES, False),
+                      ft_bits=ft_bits)
         event.frames = [by_crossing[crossing + f] for f in range(window)]
         events.append(event)
+
+    # Groups that find their region holding REGION_ENTRIES crossings still
+    # waiting for their decision, and so go to the pool or are dropped. Kept
+    # entries are taken to leave at once, so this is a lower bound.
+    regions = defaultdict(set)
+    group_hits = defaultdict(int)
+    for crossing, hits in by_crossing.items():
+        for hit in hits:
+            key = geometry.region(hit.col, hit.row)
+            regions[key].add(crossing)
+            group_hits[(key, crossing)] += 1
+    full_hits = 0
+    for key, crossings_of in regions.items():
+        ordered = np.array(sorted(crossings_of))
+        waiting = np.arange(ordered.size) - np.searchsorted(ordered, ordered - latency + 1)
+        full_hits += sum(group_hits[(key, int(c))] for c in ordered[waiting >= params.REGION_ENTRIES])
 
     encoded = [ev.encode(event) for event in events]
     bits = sum(len(e) for e in encoded)
@@ -90,25 +108,48 @@ def measure(n_ccol=6, n_crow=48, crossings=50000, seed=1, window=1, latency=500,
         "bits per hit":     bits / hits if hits else float("inf"),
         "bits per event":   bits / len(events) if events else 0.0,
         "payload load %":   100.0 * bits / (crossings * LINK_PAYLOAD),
+        "region full %":    100.0 * full_hits / max(1, sum(group_hits.values())),
     }
 
     if link:
+        # Each event is offered at its last decision and waits behind the
+        # events ahead of it. Its wait ends with its last bit in a block.
         lanes = LinkModel(align_period=1024, scramble=False)
         arrivals = defaultdict(list)
         for event, bits_of in zip(events, encoded):
-            arrivals[event.crossing + latency].append(bits_of)
-        for t in range(crossings + latency):
+            arrivals[event.crossing + window - 1 + latency].append(bits_of)
+        offered = 0
+        waiting = []
+        waits = []
+        most_waiting = 0
+        t = 0
+        while t < crossings + latency or waiting:
             for bits_of in arrivals.get(t, ()):
                 lanes.offer_event(bits_of)
+                offered += len(bits_of)
+                waiting.append((offered, t))
+            most_waiting = max(most_waiting, len(waiting))
             lanes.advance_blocks(t)
+            sent = offered - len(lanes.pending)
+            while waiting and waiting[0][0] <= sent:
+                waits.append(t - waiting.pop(0)[1])
+            t += 1
         total = sum(lanes.blocks.values())
+        p999 = percentile(waits)
         result["data blocks"] = lanes.blocks["data"]
         result["block load %"] = 100.0 * lanes.blocks["data"] / total
+        result["link wait p99.9"] = p999 if p999 is not None else 0
+        result["events waiting, most"] = most_waiting
+        result["link fits"] = most_waiting < params.EVQ_DEPTH and (
+            (latency + (p999 or 0)) * CROSSING_US < LATENCY_P999_MAX)
     return result
 
 
 def model_main(args):
-    result = measure(crossings=args.crossings, seed=args.seed)
+    ft_bits = params.FT_MAX if args.ft_en else 0
+    result = measure(crossings=args.crossings, seed=args.seed, scale=args.rate_scale, ft_bits=ft_bits)
+    print(f"{'fine time bits':<20} {ft_bits:>12}")
+    print(f"{'rate scale':<20} {args.rate_scale:>12.2f}")
     for name, value in result.items():
         text = f"{value:.2f}" if isinstance(value, float) else str(value)
         print(f"{name:<20} {text:>12}")
@@ -119,12 +160,39 @@ def model_main(args):
     return 0
 
 
+def rate_main(args):
+    """Highest hit-rate scale, in steps, at which the model's link keeps up:
+    fewer events waiting for it than the event queue holds, and the 99.9th
+    percentile of latency plus link wait under the latency target."""
+    ft_bits = params.FT_MAX if args.ft_en else 0
+    print(f"{'Scale':>6}  {'Hits/crossing':>13}  {'Bits/hit':>8}  {'Payload %':>9}  {'Wait p99.9':>10}  "
+          f"{'Waiting':>7}  {'Region full %':>13}  Fits")
+    fitting = None
+    scale = args.first
+    while scale <= args.last + 1e-9:
+        result = measure(crossings=args.crossings, seed=args.seed, scale=scale, ft_bits=ft_bits)
+        print(f"{scale:>6.2f}  {result['hits per crossing']:>13.1f}  {result['bits per hit']:>8.2f}  "
+              f"{result['payload load %']:>9.2f}  {result['link wait p99.9']:>10}  "
+              f"{result['events waiting, most']:>7}  {result['region full %']:>13.4f}  "
+              f"{'yes' if result['link fits'] else 'no'}")
+        if not result["link fits"]:
+            break
+        fitting = scale
+        scale += args.increment
+    if fitting is None:
+        print(f"FAIL rate: the link does not keep up at scale {args.first:.2f}")
+        return 1
+    print(f"PASS rate: the model's link keeps up to scale {fitting:.2f} of 3 GHz/cm2 "
+          f"with fine time {'on' if ft_bits else 'off'}")
+    return 0
+
+
 # =============================================================================
 # Slice case for the RTL
 # =============================================================================
-def build_slice(crossings, seed, geometry=SLICE, warmup=0):
-    case = {"name": f"slice_{crossings}", "seed": seed, "geometry": geometry,
-            "registers": dict(REGISTERS)}
+def build_slice(crossings, seed, geometry=SLICE, warmup=0, ft_en=False, scale=1.0):
+    registers = dict(REGISTERS, CTRL=2) if ft_en else dict(REGISTERS)
+    case = {"name": f"slice_{crossings}", "seed": seed, "geometry": geometry, "registers": registers}
     builder = gen.Builder(case)
     start = gen.preamble(builder)
     window = REGISTERS["WINDOW"]
@@ -132,7 +200,7 @@ def build_slice(crossings, seed, geometry=SLICE, warmup=0):
     last_hit = start + warmup + crossings - 1
 
     gen.periodic_bcr(builder, start, last_hit + latency)
-    builder.random_hits(start, last_hit, 1.0)
+    builder.random_hits(start, last_hit, scale)
     gen.poisson_triggers(builder, start, last_hit - window + 1, params.TRIGGER_RATE)
 
     # Counters once every event has left. Those the model does not predict
@@ -155,7 +223,8 @@ def command_edge(trigger):
 def generate_main(args):
     try:
         geometry = dict(SLICE, n_ccol=args.core_cols, n_crow=args.core_rows)
-        builder, start, last_hit = build_slice(args.crossings, args.seed, geometry, args.warmup)
+        builder, start, last_hit = build_slice(args.crossings, args.seed, geometry, args.warmup,
+                                               args.ft_en, args.rate_scale)
         events = builder.run_model()
         last = builder.write_files(args.out, events)
         measured_from = start + args.warmup
@@ -175,6 +244,7 @@ def generate_main(args):
 
     measured = sum(row.endswith(" 1") for row in rows)
     info = {"crossings": args.crossings, "warmup": args.warmup, "seed": args.seed,
+            "ft_en": bool(args.ft_en), "rate_scale": args.rate_scale,
             "first_hit": start, "measured_from": measured_from, "last_hit": last_hit,
             "last_edge": last, "pixel_hits": len(builder.model.hits),
             "triggers": len(builder.triggers), "measured_triggers": measured,
@@ -197,11 +267,12 @@ def read_events(path):
     with open(path) as f:
         for raw in f:
             line = raw.strip()
-            if not line or line.startswith(("#", "LOSS", "DRAIN", "OPTIONAL")):
+            if not line or line.startswith(("#", "LOSS", "DRAIN", "OPTIONAL", "EITHER", "MAYHIT")):
                 continue
             word = line.split()
             if word[0] == "EVENT":
                 events.append({"label": int(word[1]), "bcid": word[2], "trig_cnt": int(word[3]),
+                               "ft_bits": int(word[4]) if len(word) > 4 else 0,
                                "frames": [], "lines": [line]})
                 continue
             current = events[-1]
@@ -209,7 +280,8 @@ def read_events(path):
             if word[0] == "FRAME":
                 current["frames"].append([])
             elif word[0] == "HIT":
-                current["frames"][-1].append((int(word[1]), int(word[2]), word[3]))
+                current["frames"][-1].append((int(word[1]), int(word[2]), word[3],
+                                              int(word[4]) if len(word) > 4 else None))
             elif word[0] == "END":
                 current["end"] = [int(word[1]), int(word[2]), int(word[3]), int(word[4], 16)]
     return events
@@ -253,13 +325,13 @@ def flags_of(word):
 def encoded_length(event):
     """Bits of a decoded event from its start bit to the end of its trailer."""
     tot_drop = any(hit[2] == "-" for frame in event["frames"] for hit in frame)
-    frames = [[SimpleNamespace(col=c, row=r, tot=0 if tot == "-" else int(tot)) for c, r, tot in frame]
-              for frame in event["frames"]]
+    frames = [[SimpleNamespace(col=c, row=r, tot=0 if tot == "-" else int(tot), ft=ft or 0)
+               for c, r, tot, ft in frame] for frame in event["frames"]]
     hits, dropped, evq_lost, word = event["end"]
     item = SimpleNamespace(label=event["label"], bcid=int(event["bcid"]), trig_cnt=event["trig_cnt"],
                            frames=frames, flags={name: name in flags_of(word) for name in FLAG_NAMES},
                            dropped=dropped, evq_lost=evq_lost, drain=None)
-    return len(ev.encode(item, tot_drop))
+    return len(ev.encode(item, tot_drop, event["ft_bits"]))
 
 
 def percentile(samples, fraction=0.999):
@@ -869,6 +941,15 @@ def main(argv=None):
     model = sub.add_parser("model", help="bits per hit and link load on the reference model")
     model.add_argument("--crossings", type=int, default=50000)
     model.add_argument("--seed", type=int, default=1)
+    model.add_argument("--ft-en", type=int, default=0, help="1: events carry fine time")
+    model.add_argument("--rate-scale", type=float, default=1.0, help="hit rate in units of 3 GHz/cm2")
+    rate = sub.add_parser("rate", help="highest hit-rate scale at which the model's link keeps up")
+    rate.add_argument("--crossings", type=int, default=20000)
+    rate.add_argument("--seed", type=int, default=1)
+    rate.add_argument("--ft-en", type=int, default=1)
+    rate.add_argument("--first", type=float, default=1.0)
+    rate.add_argument("--last", type=float, default=16.0)
+    rate.add_argument("--increment", type=float, default=0.5)
     generate = sub.add_parser("generate", help="stimulus and expected files of the slice run")
     generate.add_argument("--crossings", type=int, default=50000, help="measured crossings")
     generate.add_argument("--warmup", type=int, default=0, help="crossings before the measured ones")
@@ -876,6 +957,8 @@ def main(argv=None):
     generate.add_argument("--out", required=True)
     generate.add_argument("--core-cols", type=int, default=SLICE["n_ccol"])
     generate.add_argument("--core-rows", type=int, default=SLICE["n_crow"])
+    generate.add_argument("--ft-en", type=int, default=0, help="1: ft_en written with the settings")
+    generate.add_argument("--rate-scale", type=float, default=1.0, help="hit rate in units of 3 GHz/cm2")
     check = sub.add_parser("check", help="figures and checks of a finished slice run")
     check.add_argument("--out", required=True)
     check.add_argument("--cmd-logs", nargs="*", default=[])
@@ -892,7 +975,7 @@ def main(argv=None):
     args = parser.parse_args(argv)
     if args.step in ("check", "combine") and args.cmd_logs:
         args.cmd_logs = sorted(p for pattern in args.cmd_logs for p in glob.glob(pattern))
-    steps = {"model": model_main, "generate": generate_main, "check": check_main, "combine": combine_main,
+    steps = {"model": model_main, "rate": rate_main, "generate": generate_main, "check": check_main, "combine": combine_main,
              "stream": stream_main}
     return steps[args.step](args)
 
