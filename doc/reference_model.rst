@@ -152,6 +152,35 @@ of either build that does not run the decoder model itself is run through it
 once after it is built, and is refused when the model gives a slip report
 there.
 
+Fine time
+---------
+
+Every pulse of the stimulus gets a fine-time bin, drawn uniformly from 0 to
+2\ :sup:`FT_BITS` - 1 by a generator of its own, seeded from the case seed
+and the constant 0xF7. The hits, triggers and commands of a case therefore
+stay those of the release 1.0 model. An injected pulse takes bin
+(3 row + col) mod 2\ :sup:`FT_BITS`, with global pixel coordinates, and a
+stimulus pulse that starts at the same edge as an injection gives its own
+bin. A hit carries the bin of the pulse that starts at its first edge, if
+the pixel input was low at the edge before and the matrix was sampling then.
+A hit whose input was already high at the edge before (a pixel unmasked while
+high, or joined pulses) carries bin 0, and so does a hit at edge b + 5, the
+first sample after a matrix reset that ended at b.
+
+erc_enc takes ft_en at the start item of each event, and the model cannot
+know that cycle. The start item comes after the trigger's arrival, edge
+x + LATENCY - 8 for window crossing x, and before the event has left, which
+the model bounds by DRAIN crossings after the decision of the last window
+crossing. A CTRL write has its effect at some edge from the last nibble of
+its frame to REG_SETTLE crossings later. An event whose span from arrival to
+that bound meets the effect interval of a write may take either mode, and
+its expected lines are written with fine time and preceded by
+``EITHER <mode>``, where mode is 1 when the write sets ft_en. Every other
+event takes the mode in effect over its whole span. A case in which ft_en
+may change twice within the span of one event is refused, and so is a case
+that changes tot_drop while events are sent. A periphery reset counts as a
+write of 0.
+
 Event queue overflow is not modelled, and every case keeps the queue below
 its depth. Status blocks are predicted only in the quiet tail of the
 noisy_stuck case, where every one carries the final counts and their number
@@ -393,9 +422,40 @@ cmd_slip_back      a lost and a repeated command nibble 12 slots apart in one
 bcr_burst          BCR symbols in 30 % to all free slots around triggered
                    crossings (at least 12 BCRs within each latency), and BCRs
                    on triggered crossings
+ft_nominal         nominal with ft_en set by the preamble, 8,000 crossings and
+                   seed 3, so every HIT line carries its bin
+ft_switch          nominal traffic at window 2 and 2 MHz triggers with ft_en
+                   written 1 after 30 % of the crossings and 0 after 65 %, and
+                   DRAIN 100. The events near each write take either mode,
+                   and every other event the mode in effect
+ft_tot_drop        tot_drop with ft_en set, so each hit field is the fine time
+                   alone and HIT lines carry ``-`` and the bin
+ft_unmask          latency 200. A pixel masked through PIXCFG, a pulse of bin
+                   7 that starts while it is masked and stays high until 15
+                   crossings after the latest landing of the unmask, and a
+                   trigger on every crossing of the unmask's settle interval.
+                   The hit, ToT 15 and bin 0, must show in exactly one of those
+                   events (``MAYHIT``). Hits of the pixel and its neighbour
+                   before the mask and after the unmask carry their bins
+ft_reset_high      a 16-edge matrix reset, exact at the release. Four pixels
+                   high from edges b + 2 and b + 4 to past b + 7 give no hit,
+                   because the hits of b + 5 are freed by the flush, a pulse
+                   that rises at b + 5 is freed as well, and pulses that rise
+                   at b + 6 and b + 7 carry their bins. Triggers on b + 4 to
+                   b + 8, then Poisson traffic
+ft_storm           storm with ft_en set and seed 8, so the events after the
+                   recovery bound carry fine time
+ft_spill           one region of core 0, 0 with hits in 12 crossings 2 apart,
+                   every one triggered, so the last four wait in the spill
+                   pool. DROP_FULL must read 0, and HITS_ACCEPTED every hit
+ft_none            nominal with ft_en written 1 on erc_top built with
+                   FT_BITS = 0 (geometry key ``ft_bits: 0``). CTRL reads 0,
+                   and the events keep the release 1.0 format
 =================  =============================================================
 
-The nominal case runs at the full 3 GHz/cm2.
+The nominal case runs at the full 3 GHz/cm2. A case geometry may name
+``ft_bits`` (0 to 3, default 3), which the testbench build must match. Every
+fine-time case compares the bin of every hit it sends.
 
 Files
 =====
@@ -410,7 +470,9 @@ File           Contents
 stim.txt       stimulus for the testbench player
 events.txt     every event in the decoded text form of the event format, with
                ``LOSS`` and ``DRAIN`` lines before events compared in
-               conservation mode
+               conservation mode, ``EITHER`` before events that may take
+               either fine-time mode and ``MAYHIT`` before events that may
+               hold one more hit
 ctrl.txt       one ``RDBK <addr hex4> <data hex8>`` line per readback, in order,
                with ``*`` as data where a relation checks it
 blocks.txt     every status and error block, value and care mask
@@ -426,8 +488,11 @@ lines starting with ``#`` are comments.
 =========================  =====================================================
 Record                     Meaning
 =========================  =====================================================
-``P N_CCOL N_CROW TAG``    configuration the case needs, first record
-``H n col row len``        pixel discriminator high from edge n for len edges
+``P N_CCOL N_CROW TAG FT``  configuration the case needs, first record. FT is
+                           left out when it is 3
+``H n col row len bin``    pixel discriminator high from edge n for len edges,
+                           with the fine-time bin of its leading edge. bin is
+                           left out in a case with FT_BITS = 0 and then reads 0
 ``C n nibble``             i_cmd at edge n, in hexadecimal, for every edge from
                            the first to the last command
 ``R n bx|per len``         that reset input low at edges n to n + len - 1
@@ -474,6 +539,30 @@ The payload load is the encoded bits over the data capacity of four lanes
 (124 bits per crossing). The block figure also counts fill and alignment
 markers every 1,024 blocks. Status and readback blocks are not included.
 
+With ``--ft-en 1`` (``make targets FT_EN=1``) every event carries the option
+field and three fine-time bits per pixel hit. The model then gives the
+figures below, and fails its bits-per-hit check, whose target of 14 is that
+of the release 1.0 format.
+
+=========================  ==========
+Figure                     Result
+=========================  ==========
+Bits per pixel hit         15.34
+Payload load of the link   10.6 %
+=========================  ==========
+
+``python3 dv/model/targets.py rate`` (``make slice-rate-model``) repeats the
+model at hit-rate scales from 1 upwards in steps and reports the highest at
+which the link keeps up. The model offers each event at the decision of its
+last window crossing and waits for its last bit to leave in a data block.
+The link is taken to keep up while fewer events wait than the event queue
+holds (128) and while the latency plus the 99.9th percentile of that wait
+is under 25 us. Events lost to the event queue (evq_ovf) and an end-of-column
+overflow (col_ovf) are the outcomes of a link that does not keep up. The
+model does not give the region and pool overflow (hits_lost) that a higher
+hit rate causes in the matrix, and prints only the share of hit groups that
+find their region full as a lower bound. RATE_RESULT
+
 Self-checks
 ===========
 
@@ -507,6 +596,19 @@ HeldLock                                   a held report after a slip and a slip
                                            an interval with a command, span 257
                                            after a missed slot, none without a
                                            command, held clear on a move
+FineTime                                   the worked example with options bit
+                                           for bit, fine time without ToT, the
+                                           release format without options, bad
+                                           option fields rejected, 300 random
+                                           events of every width through
+                                           encoder and decoder, the bin rules
+                                           of leading edges, the stimulus bin
+                                           over an injection, nominal stimulus
+                                           and events unchanged by the bins,
+                                           every ft_nominal hit against the
+                                           bin of its record, the ft_switch
+                                           modes, the ft_unmask hit and the
+                                           FT_BITS = 0 build
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm

@@ -118,7 +118,30 @@ cmd_slip            a lost nibble makes the misaligned window after a trigger   
 cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
                     trigger symbol between them read one nibble late, held
                     CMD_SLIP block and cmd_slip flag
+ft_nominal          nominal traffic with ft_en set, the bin of every hit        STATE_ft_nominal
+ft_switch           ft_en written on and then off in traffic, each event        STATE_ft_switch
+                    wholly in one mode, either mode only near a write
+ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        STATE_ft_tot_drop
+ft_unmask           a pixel unmasked while its input is high sends bin 0        STATE_ft_unmask
+ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      STATE_ft_reset_high
+                    that rise on the first edges after it
+ft_storm            storm followed by normal triggers with ft_en set            STATE_ft_storm
+ft_spill            a full region whose last four crossings wait in the         STATE_ft_spill
+                    spill pool, none lost, their bins sent
+ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   STATE_ft_none
+                    CTRL reads 0 and events keep the release 1.0 format
 ==================  ==========================================================  ===========
+
+The fine-time cases run on erc_top with FT_BITS = 3, except ft_none, which a
+case file selects with ``ft_bits: 0`` in its geometry and which runs on a
+build named sim_ft0. Every fine-time case compares the bin of every hit it
+sends, so a design that sends a wrong or stale code fails it, and the
+front end drives a pseudo-random code at every edge other than a leading
+edge (:doc:`testbench`). In TRIG the hit of edge b + 5 after a matrix reset
+is freed by the flush at the release, so the bin 0 of that edge is not seen
+in an event. ft_reset_high checks instead that a pixel high from inside
+the reset gives no hit, and that a pulse rising at b + 6 already carries its
+bin.
 
 The matrix leaves reset after edge b + 4, where b is the last edge at which
 ``i_rst_bx_n`` is sampled low, behind the two rows of its reset tree. On the
@@ -272,6 +295,33 @@ reset_bx_leaf         A matrix reset alone with its pin low at edges n to b (64 
                       its neighbour does, and PIXCFG_RDATA shows the mask after a
                       read request. A read of PIXCFG whose frame starts at edge b + 5
                       returns the written word.
+====================  ==================================================================
+
+The checks of the fine-time cases are given below.
+
+====================  ==================================================================
+Case                  Checked
+====================  ==================================================================
+ft_switch             ft_en is written 1 after 30 % and 0 after 65 % of 6,000
+                      crossings of nominal traffic. An event whose span from trigger
+                      arrival to DRAIN (100) crossings after its last decision meets
+                      the settle interval of a write may come in either mode, and one
+                      seen in the new mode ends the old mode for the rest of that
+                      run. Every other event must be in the mode in effect, and every
+                      event is decoded as wholly one mode from its option field.
+ft_unmask             A pulse with bin 7 starts while its pixel is masked and stays
+                      high until 15 crossings after the latest landing of the
+                      unmask. Every crossing of the unmask's settle interval is
+                      triggered, and exactly one of those events holds the pixel
+                      with ToT 15 and bin 0. A hit of the pixel after the pulse and
+                      one of its neighbour after the unmask carry their own bins.
+ft_reset_high         Pixels high from b + 2 or b + 4 through b + 7 give no hit in
+                      the events of b + 4 to b + 8. A pulse rising at b + 5 is freed,
+                      and pulses rising at b + 6 and b + 7 carry their bins.
+ft_spill              Hits of one region on 12 crossings 2 crossings apart, all
+                      triggered. The last four groups find the region's 8 entries
+                      busy and wait in the pool. DROP_FULL reads 0, HITS_ACCEPTED
+                      every hit, and the events hold every hit with its bin.
 ====================  ==================================================================
 
 Every case runs its command stream to the end of the run in SYNC and IDLE

@@ -24,7 +24,7 @@ PLL                 tb_pll          clk_per of 2.5 ns and clk_bx of 25 ns, risin
 Stimulus player     tb_stim_player  pixel pulses, command nibbles and resets from
                                     ``stim.txt``
 Front ends          tb_front_end    discriminator outputs, stimulus ORed with
-                                    calibration injection
+                                    calibration injection, and fine-time codes
 Command CDR         tb_cmd_cdr      nibble stream with optional bit errors and a
                                     one-bit slip
 Lane receiver       tb_link_pkg     gearbox, block lock, descrambler, marker checks,
@@ -46,6 +46,18 @@ Front ends
 A pixel is high at an edge when a stimulus pulse covers it or when injection
 does. When o_cal is high at edge n, every pixel whose o_inj is high at the
 same edge is driven high at edges n + 1 to n + 4, which gives a ToT code of 4.
+
+The testbench is built with the FT_BITS of the case (``-GFT_BITS``, default
+3), and i_ft holds the Gray code (b XOR b >> 1) of FT_BITS bits for every
+pixel. At the edge at which a pixel's i_disc goes high after a low edge,
+the code is that of the bin of the stimulus pulse starting there, or of the
+injection starting there, whose bin is (3 row + col) mod 2\ :sup:`FT_BITS`.
+The stimulus bin is given when both start at the same edge. At every other
+edge the code is pseudo-random, from a 32-bit xorshift generator of the
+front end with a fixed seed, so a design that samples the code at another
+edge sends a wrong bin. The generator is the front end's own, because
+``$urandom`` shares its seed with the CDR's bit errors, and drawing from it
+would change them.
 
 Command CDR
 -----------
@@ -84,16 +96,18 @@ The files consumed by the testbench are given below. Lines that begin with
 ==============  ==============================================================
 File            Lines
 ==============  ==============================================================
-stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS>`` first, then ``H <n> <col>
-                <row> <len>`` (pixel high at edges n to n + len - 1),
+stim.txt        ``P <N_CCOL> <N_CROW> <TAG_BITS> [<FT_BITS>]`` first (FT_BITS 3
+                when left out), then ``H <n> <col> <row> <len> [<bin>]``
+                (pixel high at edges n to n + len - 1, fine-time bin of its
+                leading edge, 0 when left out),
                 ``C <n> <nibble>`` (i_cmd from edge n on), ``K <n>`` (SYNC
                 from edge n and every 128 edges after it, IDLE between, to
                 the end of the run), ``R <n> bx|per <len>`` (reset low at
                 edges n to n + len - 1) and ``E <n>`` (last stimulus edge),
                 sorted by n
 events.txt      expected EVENT, FRAME, HIT and END lines of the event format,
-                each event optionally preceded by ``LOSS``, ``DRAIN`` and
-                ``OPTIONAL`` lines (section 4)
+                each event optionally preceded by ``LOSS``, ``DRAIN``,
+                ``OPTIONAL``, ``EITHER`` and ``MAYHIT`` lines (section 4)
 ctrl.txt        ``RDBK <addr> <data>`` per readback block, 4 and 8 hexadecimal
                 digits in lower case, or ``*`` for data checked by a relation
 blocks.txt      ``ERR <value> <care>`` or ``STAT <value> <care>`` per status or
@@ -105,8 +119,9 @@ lanes.txt       ``W <n> <lane0> <lane1> <lane2> <lane3>``, four 8-digit words
 ==============  ==============================================================
 
 The P record must match the testbench parameters, and records out of order,
-after E or a C record after K fail the run. A pulse that overlaps an earlier pulse of the same
-pixel extends it. The testbench reads ``blocks.txt`` and ``relations.txt``
+after E or a C record after K fail the run, as does a bin outside 0 to
+2\ :sup:`FT_BITS` - 1. A pulse that overlaps or adjoins an earlier pulse of
+the same pixel extends it, and keeps the bin of the earlier one. The testbench reads ``blocks.txt`` and ``relations.txt``
 from the folder of ``+exp_events``, and a missing file fails the run.
 
 Options
@@ -186,6 +201,27 @@ line, the optional event is taken as lost and skipped. The evq_lost count
 of a skipped event, plus one for the event itself, is then added to the
 evq_lost of the next event that is decoded, and that event must carry the
 evq_ovf flag. Optional events left at the end of the run count as lost.
+
+The event decoder reads the option field when ``00`` follows the header, and
+fails the run on reserved bits other than 0 or a fine-time width outside 1
+to 3. Each hit field is then the ToT, unless tot_drop is set, followed by the
+binary bin. An event with options gives ``EVENT <label> <bcid> <trig_cnt>
+<ft_bits>`` and ``HIT <col> <row> <tot> <ft>`` lines, and one without gives
+the release 1.0 lines.
+
+An event preceded by ``EITHER <mode>`` may come with or without fine time,
+because a write of ft_en may take effect on either side of its start. Its
+expected lines carry fine time, and when the seen event has none the fine
+time is struck from the expected lines before the comparison. Mode is 1
+when the write sets ft_en. Once an EITHER event of a run of such events has
+been seen in that mode, a later one of the run seen in the other mode fails,
+so the mode changes once.
+
+An event preceded by ``MAYHIT <group> <col> <row> <tot> <ft>`` may hold one
+hit more than its expected lines, whose crossing the model does not know.
+That HIT line is taken out of the seen event, and its hit count out of the
+END line, before the comparison. At the end of the run the hit of every
+group must have been seen in exactly one event.
 
 Blocks
 ------
