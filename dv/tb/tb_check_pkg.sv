@@ -527,8 +527,8 @@ package tb_check_pkg;
       if (seen_ft == bit'(event_either[index])) begin
         either_taken = 1'b1;
       end else if (either_taken) begin
-        return mismatch(index, $sformatf("fine time %s, as the event before", seen_ft ? "off" : "on"),
-                        header);
+        return mismatch(index, seen_ft ? "no fine time, as the event before" :
+                        "fine time, as the event before", header);
       end
       if (!seen_ft) strike_fine_time(index);
       return 1'b1;
