@@ -5,8 +5,9 @@
 module erc_eoc
   import erc_pkg::*;
 #(
-  parameter bit          STREAM = 1'b0,
-  parameter int unsigned DEPTH  = EOC_DEPTH
+  parameter bit          STREAM  = 1'b0,
+  parameter int unsigned DEPTH   = EOC_DEPTH,
+  parameter int unsigned FT_BITS = FT_MAX
 ) (
   input  logic                        i_clk,
   input  logic                        i_rst_n,
@@ -25,6 +26,20 @@ module erc_eoc
   output logic                        o_ovf
 );
 
+  localparam logic [FT_MAX-1:0] FT_KEEP = FT_MAX'((1 << FT_BITS) - 1);
+
+  // ---------------------------------------------------------------------------
+  // Fine-time decoder
+  // ---------------------------------------------------------------------------
+  dc_foot_t foot;
+
+  always_comb begin
+    foot = i_foot;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      foot.word.ft[p*FT_MAX+:FT_MAX] = gray_to_bin(i_foot.word.ft[p*FT_MAX+:FT_MAX] & FT_KEEP);
+    end
+  end
+
   if (STREAM) begin : g_stream
     // A STREAM column has no sweeps, and its status and readback fields go
     // to the guard and the configuration unit.
@@ -32,18 +47,19 @@ module erc_eoc
     logic unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused     = ^{i_foot, i_sweep, i_col_limit, i_cnt_clear};
+    assign unused     = ^{foot, i_sweep, i_col_limit, i_cnt_clear};
     assign o_done_seq = '0;
     assign o_item     = '0;
 
     erc_eoc_fifo #(
-      .DEPTH(DEPTH)
+      .DEPTH  (DEPTH),
+      .FT_BITS(FT_BITS)
     ) u_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_bx_stb  (i_bx_stb),
       .i_bx_count(i_bx_count),
-      .i_word    (i_foot.word),
+      .i_word    (foot.word),
       .o_free    (o_free),
       .o_item    (o_str_item),
       .o_valid   (o_valid),
@@ -62,12 +78,13 @@ module erc_eoc
     assign o_ovf      = 1'b0;
 
     erc_eoc_trig #(
-      .DEPTH(DEPTH)
+      .DEPTH  (DEPTH),
+      .FT_BITS(FT_BITS)
     ) u_trig (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_bx_stb   (i_bx_stb),
-      .i_foot     (i_foot),
+      .i_foot     (foot),
       .i_sweep    (i_sweep),
       .i_col_limit(i_col_limit),
       .i_cnt_clear(i_cnt_clear),
@@ -78,5 +95,21 @@ module erc_eoc
       .i_ready    (i_ready)
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < PIX_PER_REGION; p++) begin : g_ft_check
+    a_ft_in_hitmap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bx_stb && i_foot.word.valid && !i_foot.word.hitmap[p])
+        |-> (i_foot.word.ft[p*FT_MAX+:FT_MAX] == '0));
+
+    a_ft_width :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_bx_stb && i_foot.word.valid) |-> ((i_foot.word.ft[p*FT_MAX+:FT_MAX] & ~FT_KEEP) == '0));
+  end
+`endif
 
 endmodule

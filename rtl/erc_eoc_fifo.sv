@@ -5,7 +5,8 @@
 module erc_eoc_fifo
   import erc_pkg::*;
 #(
-  parameter int unsigned DEPTH = EOC_DEPTH
+  parameter int unsigned DEPTH   = EOC_DEPTH,
+  parameter int unsigned FT_BITS = FT_MAX
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -21,6 +22,7 @@ module erc_eoc_fifo
 
   localparam int unsigned OCC_W = $clog2(DEPTH) + 2;
   localparam int unsigned ITEM_W = $bits(str_item_t);
+  localparam logic [FT_FIELD_W-1:0] FT_KEEP = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
 
   // Crossings from the region's age check to the sample here
   localparam int unsigned AGE_SLACK = 4;
@@ -34,6 +36,7 @@ module erc_eoc_fifo
   logic [               ROW_W-1:0] sample_row_r;
   logic [      PIX_PER_REGION-1:0] sample_hitmap_r;
   logic [PIX_PER_REGION*TOT_W-1:0] sample_tot_r;
+  logic [          FT_FIELD_W-1:0] sample_ft_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -50,6 +53,7 @@ module erc_eoc_fifo
       sample_row_r    <= i_word.row;
       sample_hitmap_r <= i_word.hitmap;
       sample_tot_r    <= i_word.tot;
+      sample_ft_r     <= i_word.ft & FT_KEEP;
     end
   end
 
@@ -68,6 +72,7 @@ module erc_eoc_fifo
     wr_item.row    = sample_row_r;
     wr_item.hitmap = sample_hitmap_r;
     wr_item.tot    = sample_tot_r;
+    wr_item.ft     = sample_ft_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -80,8 +85,9 @@ module erc_eoc_fifo
   assign full = (occ == OCC_W'(DEPTH));
 
   erc_eoc_buf #(
-    .DEPTH(DEPTH),
-    .WIDTH(ITEM_W)
+    .DEPTH  (DEPTH),
+    .WIDTH  (ITEM_W),
+    .FT_BITS(FT_BITS)
   ) u_buf (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),

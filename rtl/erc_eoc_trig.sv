@@ -5,7 +5,8 @@
 module erc_eoc_trig
   import erc_pkg::*;
 #(
-  parameter int unsigned DEPTH = EOC_DEPTH
+  parameter int unsigned DEPTH   = EOC_DEPTH,
+  parameter int unsigned FT_BITS = FT_MAX
 ) (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
@@ -29,6 +30,7 @@ module erc_eoc_trig
 
   localparam int unsigned OCC_W = $clog2(DEPTH) + 2;
   localparam int unsigned ITEM_W = $bits(eoc_item_t);
+  localparam logic [FT_FIELD_W-1:0] FT_KEEP = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
 
   // ---------------------------------------------------------------------------
   // Sweep state
@@ -48,6 +50,7 @@ module erc_eoc_trig
   logic [               ROW_W-1:0] sample_row_r;
   logic [      PIX_PER_REGION-1:0] sample_hitmap_r;
   logic [PIX_PER_REGION*TOT_W-1:0] sample_tot_r;
+  logic [          FT_FIELD_W-1:0] sample_ft_r;
   logic [               SEQ_W-1:0] sample_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -65,6 +68,7 @@ module erc_eoc_trig
       sample_row_r    <= i_foot.word.row;
       sample_hitmap_r <= i_foot.word.hitmap;
       sample_tot_r    <= i_foot.word.tot;
+      sample_ft_r     <= i_foot.word.ft & FT_KEEP;
       sample_done_r <= i_foot.done_seq;
     end
   end
@@ -77,6 +81,7 @@ module erc_eoc_trig
   logic [               ROW_W-1:0] count_row_r;
   logic [      PIX_PER_REGION-1:0] count_hitmap_r;
   logic [PIX_PER_REGION*TOT_W-1:0] count_tot_r;
+  logic [          FT_FIELD_W-1:0] count_ft_r;
   logic [                     2:0] count_hits_r;
   logic [            DC_CNT_W-1:0] count_sum_r;
 
@@ -94,6 +99,7 @@ module erc_eoc_trig
     count_row_r    <= sample_row_r;
     count_hitmap_r <= sample_hitmap_r;
     count_tot_r    <= sample_tot_r;
+    count_ft_r     <= sample_ft_r;
     count_hits_r <= popcount4(sample_hitmap_r);
     count_sum_r  <= tag_hits_r + DC_CNT_W'(popcount4(sample_hitmap_r));
   end
@@ -183,6 +189,7 @@ module erc_eoc_trig
       wr_item.row    = count_row_r;
       wr_item.hitmap = count_hitmap_r;
       wr_item.tot    = count_tot_r;
+      wr_item.ft     = count_ft_r;
     end else begin
       wr_item.marker  = 1'b1;
       wr_item.seq     = marker_seq_r;
@@ -192,8 +199,9 @@ module erc_eoc_trig
   end
 
   erc_eoc_buf #(
-    .DEPTH(DEPTH),
-    .WIDTH(ITEM_W)
+    .DEPTH  (DEPTH),
+    .WIDTH  (ITEM_W),
+    .FT_BITS(FT_BITS)
   ) u_buf (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),

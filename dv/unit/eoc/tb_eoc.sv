@@ -61,6 +61,94 @@ module tb_eoc;
     .o_ovf      ()
   );
 
+  // ---------------------------------------------------------------------------
+  // Fine time
+  // ---------------------------------------------------------------------------
+  // The testbench draws binary ft_bin and sends their Gray codes. Copies of the
+  // buffer with fewer fine-time bits take the same words, with codes of the
+  // ft_bin cut to their width, and must keep step with the full one.
+  localparam int unsigned NARROW = 2;
+  localparam int unsigned NARROW_BITS[NARROW] = '{0, 1};
+  localparam int unsigned STR_NARROW_BITS[NARROW] = '{0, 2};
+
+  function automatic logic [FT_FIELD_W-1:0] ft_cut(input logic [FT_FIELD_W-1:0] ft_bin,
+                                                   input int unsigned bits);
+    logic [FT_FIELD_W-1:0] cut;
+    cut = '0;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      for (int b = 0; b < int'(bits); b++) cut[p*FT_MAX+b] = ft_bin[p*FT_MAX+b];
+    end
+    return cut;
+  endfunction
+
+  function automatic logic [FT_FIELD_W-1:0] ft_gray(input logic [FT_FIELD_W-1:0] ft_bin,
+                                                    input int unsigned bits);
+    logic [FT_FIELD_W-1:0] cut;
+    logic [FT_FIELD_W-1:0] code;
+    cut  = ft_cut(ft_bin, bits);
+    code = '0;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      logic [FT_MAX-1:0] bin;
+      bin = cut[p*FT_MAX+:FT_MAX];
+      code[p*FT_MAX+:FT_MAX] = bin ^ (bin >> 1);
+    end
+    return code;
+  endfunction
+
+  function automatic eoc_item_t eoc_cut(input eoc_item_t it, input int unsigned bits);
+    it.ft = ft_cut(it.ft, bits);
+    return it;
+  endfunction
+
+  function automatic str_item_t str_cut(input str_item_t it, input int unsigned bits);
+    it.ft = ft_cut(it.ft, bits);
+    return it;
+  endfunction
+
+  function automatic logic [FT_FIELD_W-1:0] ft_draw(input logic [PIX_PER_REGION-1:0] hitmap);
+    logic [FT_FIELD_W-1:0] ft_bin;
+    ft_bin = '0;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      if (hitmap[p]) ft_bin[p*FT_MAX+:FT_MAX] = FT_MAX'($urandom);
+    end
+    return ft_bin;
+  endfunction
+
+  logic      [FT_FIELD_W-1:0] foot_bins;
+  dc_foot_t  [    NARROW-1:0] narrow_foot;
+  logic      [    NARROW-1:0][EOC_FREE_W-1:0] narrow_free;
+  logic      [    NARROW-1:0][   SEQ_W-1:0] narrow_done_seq;
+  eoc_item_t [    NARROW-1:0] narrow_item;
+  logic      [    NARROW-1:0] narrow_valid;
+
+  for (genvar n = 0; n < NARROW; n++) begin : g_narrow
+    always_comb begin
+      narrow_foot[n]         = foot;
+      narrow_foot[n].word.ft = ft_gray(foot_bins, NARROW_BITS[n]);
+    end
+
+    erc_eoc #(
+      .STREAM (1'b0),
+      .FT_BITS(NARROW_BITS[n])
+    ) u_dut (
+      .i_clk      (clk_per),
+      .i_rst_n    (rst_n),
+      .i_bx_stb   (bx_stb),
+      .i_bx_count ('0),
+      .i_foot     (narrow_foot[n]),
+      .i_sweep    (sweep),
+      .i_col_limit(col_limit),
+      .i_cnt_clear(1'b0),
+      .o_free     (narrow_free[n]),
+      .o_done_seq (narrow_done_seq[n]),
+      .o_item     (narrow_item[n]),
+      .o_str_item (),
+      .o_valid    (narrow_valid[n]),
+      .i_ready    (ready),
+      .o_ovf      ()
+    );
+  end
+
   // STREAM variant with its own foot and crossing count
   logic      [      BX_W-1:0] str_count;
   dc_foot_t                   str_foot;
@@ -103,6 +191,8 @@ module tb_eoc;
 
   eoc_item_t               expected     [$];
   bus_word_t               pending      [$];
+  logic [FT_FIELD_W-1:0]   pending_bins [$];
+  int unsigned             ft_items;
   logic                    bfm_go;
   logic                    bfm_finished;
   logic        [SEQ_W-1:0] bfm_seq;
@@ -117,14 +207,15 @@ module tb_eoc;
 
   function automatic string item_str(input eoc_item_t it);
     return $sformatf(
-        "{marker %0d seq %0d row %0d hitmap %h tot %h dropped %0d col_ovf %0d}",
+        "{marker %0d seq %0d row %0d hitmap %h tot %h dropped %0d col_ovf %0d ft %h}",
         it.marker,
         it.seq,
         it.row,
         it.hitmap,
         it.tot,
         it.dropped,
-        it.col_ovf
+        it.col_ovf,
+        it.ft
     );
   endfunction
 
@@ -169,6 +260,7 @@ module tb_eoc;
           bus_word_t word;
           word = pending.pop_front();
           foot.word <= word;
+          foot_bins <= pending_bins.pop_front();
           words_sent++;
           if (!hits_in.exists(int'(bfm_seq))) hits_in[int'(bfm_seq)] = 0;
           hits_in[int'(bfm_seq)] += pop4(word.hitmap);
@@ -200,6 +292,7 @@ module tb_eoc;
         $fatal(1);
       end
       checks++;
+      if (!item.marker && item.ft != '0) ft_items++;
       if (item.marker) begin
         markers_seen++;
         if (item.col_ovf) ovf_markers++;
@@ -351,14 +444,86 @@ module tb_eoc;
         want.row    = ROW_W'($urandom);
         want.hitmap = 4'($urandom % 15 + 1);
         want.tot    = 16'($urandom);
+        want.ft     = ft_draw(want.hitmap);
         word.valid  = 1'b1;
         word.row    = want.row;
         word.ts     = want.bx[TS_W-1:0];
         word.hitmap = want.hitmap;
         word.tot    = want.tot;
+        word.ft     = ft_gray(want.ft, FT_MAX);
         str_foot.word <= word;
+        str_foot_bins <= want.ft;
         str_expected.push_back(want);
         str_sent++;
+      end
+    end
+  end
+
+  logic      [FT_FIELD_W-1:0] str_foot_bins;
+  dc_foot_t  [    NARROW-1:0] str_narrow_foot;
+  str_item_t [    NARROW-1:0] str_narrow_item;
+  logic      [    NARROW-1:0] str_narrow_valid;
+  logic      [    NARROW-1:0][EOC_FREE_W-1:0] str_narrow_free;
+  logic      [    NARROW-1:0] str_narrow_ovf;
+
+  for (genvar n = 0; n < NARROW; n++) begin : g_str_narrow
+    always_comb begin
+      str_narrow_foot[n]         = str_foot;
+      str_narrow_foot[n].word.ft = ft_gray(str_foot_bins, STR_NARROW_BITS[n]);
+    end
+
+    erc_eoc #(
+      .STREAM (1'b1),
+      .FT_BITS(STR_NARROW_BITS[n])
+    ) u_str (
+      .i_clk      (clk_per),
+      .i_rst_n    (rst_n),
+      .i_bx_stb   (bx_stb),
+      .i_bx_count (str_count),
+      .i_foot     (str_narrow_foot[n]),
+      .i_sweep    ('0),
+      .i_col_limit('0),
+      .i_cnt_clear(1'b0),
+      .o_free     (str_narrow_free[n]),
+      .o_done_seq (),
+      .o_item     (),
+      .o_str_item (str_narrow_item[n]),
+      .o_valid    (str_narrow_valid[n]),
+      .i_ready    (str_ready),
+      .o_ovf      (str_narrow_ovf[n])
+    );
+  end
+
+  // The narrow copies keep step with the full one and give its items with
+  // their fine time cut to their width.
+  int unsigned ft_checks;
+
+  always @(posedge clk_per) begin
+    if (rst_n) begin
+      for (int n = 0; n < NARROW; n++) begin
+        if (narrow_valid[n] !== valid || narrow_free[n] !== free
+            || narrow_done_seq[n] !== done_seq) begin
+          $display("FAIL copy of %0d fine-time bits out of step: valid %b free %0d done %0d, full copy %b %0d %0d",
+                   NARROW_BITS[n], narrow_valid[n], narrow_free[n], narrow_done_seq[n], valid,
+                   free, done_seq);
+          $fatal(1);
+        end
+        if (valid && narrow_item[n] !== eoc_cut(item, NARROW_BITS[n])) begin
+          $display("FAIL copy of %0d fine-time bits: item %s, full copy %s", NARROW_BITS[n],
+                   item_str(narrow_item[n]), item_str(item));
+          $fatal(1);
+        end
+        if (str_narrow_valid[n] !== str_valid || str_narrow_free[n] !== str_free
+            || str_narrow_ovf[n] !== str_ovf) begin
+          $display("FAIL stream copy of %0d fine-time bits out of step", STR_NARROW_BITS[n]);
+          $fatal(1);
+        end
+        if (str_valid && str_narrow_item[n] !== str_cut(str_item, STR_NARROW_BITS[n])) begin
+          $display("FAIL stream copy of %0d fine-time bits: ft %h, full copy %h", STR_NARROW_BITS[n],
+                   str_narrow_item[n].ft, str_item.ft);
+          $fatal(1);
+        end
+        if (valid || str_valid) ft_checks++;
       end
     end
   end
@@ -373,12 +538,13 @@ module tb_eoc;
       end
       want = str_expected.pop_front();
       if (str_item !== want) begin
-        $display("FAIL stream: expected bx %0d row %0d hitmap %h tot %h, seen bx %0d row %0d hitmap %h tot %h",
-                 want.bx, want.row, want.hitmap, want.tot, str_item.bx, str_item.row,
-                 str_item.hitmap, str_item.tot);
+        $display("FAIL stream: expected bx %0d row %0d hitmap %h tot %h ft %h, seen bx %0d row %0d hitmap %h tot %h ft %h",
+                 want.bx, want.row, want.hitmap, want.tot, want.ft, str_item.bx, str_item.row,
+                 str_item.hitmap, str_item.tot, str_item.ft);
         $fatal(1);
       end
       str_checks++;
+      if (str_item.ft != '0) ft_items++;
     end
     if (rst_n && str_ovf) begin
       $display("FAIL stream: overflow under the foot's credit");
@@ -430,14 +596,18 @@ module tb_eoc;
     sweep.start <= 1'b0;
 
     for (int unsigned w = 0; w < n_words; w++) begin
-      bus_word_t   word;
-      int unsigned hits;
+      bus_word_t             word;
+      int unsigned           hits;
+      logic [FT_FIELD_W-1:0] ft_bin;
       word.valid  = 1'b1;
       word.row    = ROW_W'($urandom);
       word.hitmap = 4'($urandom % 15 + 1);
       word.tot    = 16'($urandom);
+      ft_bin        = ft_draw(word.hitmap);
+      word.ft     = ft_gray(ft_bin, FT_MAX);
       hits        = pop4(word.hitmap);
       pending.push_back(word);
+      pending_bins.push_back(ft_bin);
       if (drain) begin
         dropped += hits;
         drain_drops += hits;
@@ -451,6 +621,7 @@ module tb_eoc;
         stored.row    = word.row;
         stored.hitmap = word.hitmap;
         stored.tot    = word.tot;
+        stored.ft     = ft_bin;
         expected.push_back(stored);
         tag_hits += hits;
       end
@@ -491,6 +662,7 @@ module tb_eoc;
     rst_n <= 1'b0;
     bfm_go = 1'b0;
     pending.delete();
+    pending_bins.delete();
     @(posedge clk_per);
     expected.delete();
     hits_in.delete();
@@ -555,6 +727,10 @@ module tb_eoc;
 
     rst_n           = 1'b0;
     foot            = '0;
+    foot_bins       = '0;
+    str_foot_bins   = '0;
+    ft_items        = 0;
+    ft_checks       = 0;
     sweep           = '0;
     ready           = 1'b0;
     bfm_go          = 1'b0;
@@ -675,6 +851,11 @@ module tb_eoc;
                stalls, ovf_markers, drain_drops);
       $fatal(1);
     end
+    if (ft_items == 0 || ft_checks == 0) begin
+      $display("FAIL coverage: %0d items with fine time, %0d checks of the narrow copies", ft_items,
+               ft_checks);
+      $fatal(1);
+    end
     if (stream) begin
       $display("PASS tb_eoc stream seed %0d: %0d items, %0d stalled crossings, %0d full crossings",
                seed, str_checks, str_stalls, str_full);
@@ -682,6 +863,8 @@ module tb_eoc;
       $display("PASS tb_eoc seed %0d: %0d checks, %0d words, %0d markers, %0d stalled crossings",
                seed, checks, words_sent, markers_seen, stalls);
     end
+    $display("fine time: %0d items with fine time, %0d cycles of the narrow copies compared",
+             ft_items, ft_checks);
     if (fill) begin
       $display("fill: %0d strobes with o_free 0, %0d full, %0d markers near full", zero_checks,
                full_crossings, full_markers);
