@@ -63,6 +63,7 @@ module erc_evb
             row: i_eoc_item[d].row,
             hitmap: i_eoc_item[d].hitmap,
             tot: i_eoc_item[d].tot,
+            ft: i_eoc_item[d].ft,
             dropped: EV_CNT_W'(i_eoc_item[d].dropped),
             col_ovf: i_eoc_item[d].col_ovf
         };
@@ -213,6 +214,7 @@ module erc_evb
               out.item.row_in_core = root.row[1:0];
               out.item.hitmap      = root.hitmap;
               out.item.tot         = root.tot;
+              out.item.ft          = root.ft;
               room_nxt             = room_r - EV_CNT_W'(pix);
               hits_nxt             = hits_r + EV_CNT_W'(pix);
             end else begin
@@ -408,6 +410,12 @@ module erc_evb
   a_abort_pulse_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    abort_fire |-> state_r inside {S_WAIT_FIRST, S_SWEEP});
+  for (genvar p = 0; p < PIX_PER_REGION; p++) begin : g_ft_check
+    a_ft_in_hitmap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     emit && (out.item.kind == ITEM_HIT) && !out.item.hitmap[p]
+                     |-> out.item.ft[p*FT_MAX+:FT_MAX] == '0);
+  end
   for (genvar d = 0; d < N_DC; d++) begin : g_in_hold
     a_eoc_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ package erc_evb_pkg;
     logic [ROW_W-1:0]                row;
     logic [PIX_PER_REGION-1:0]       hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
+    logic [FT_FIELD_W-1:0]           ft;
     logic [EV_CNT_W-1:0]             dropped;
     logic                            col_ovf;
   } mrg_item_t;

@@ -105,6 +105,7 @@ module tb_evb_env #(
   int        n_accepted = 0;
   int        n_trunc = 0;
   int        n_timeouts = 0;
+  int        n_ft = 0;
   int        burst_first = -1;
   int        burst_last = -1;
   int        burst_hits = 0;
@@ -197,6 +198,9 @@ module tb_evb_env #(
             di.item.row    = ROW_W'(rows[i]);
             di.item.hitmap = 4'(1 + rnd(15));
             di.item.tot    = 16'(rnd(65536));
+            for (int p = 0; p < PIX_PER_REGION; p++) begin
+              if (di.item.hitmap[p]) di.item.ft[p*FT_MAX+:FT_MAX] = FT_MAX'(rnd(1 << FT_MAX));
+            end
             di.sweep       = s;
             di.wait_abort  = 0;
             // purged after an abort: counted in the marker, never sent
@@ -249,6 +253,8 @@ module tb_evb_env #(
             it.row_in_core = merged[i].item.row[1:0];
             it.hitmap      = merged[i].item.hitmap;
             it.tot         = merged[i].item.tot;
+            it.ft          = merged[i].item.ft;
+            if (it.ft != '0) n_ft++;
             exp_q.push_back(it);
             hits += pc;
             fwd++;
@@ -283,13 +289,14 @@ module tb_evb_env #(
       ITEM_FRAME: return $sformatf("FRAME %0d", it.frame);
       ITEM_HIT:
       return $sformatf(
-          "HIT ccol %0d crow %0d dc %0d row %0d map %x tot %x",
+          "HIT ccol %0d crow %0d dc %0d row %0d map %x tot %x ft %x",
           it.ccol,
           it.crow,
           it.dc_in_core,
           it.row_in_core,
           it.hitmap,
-          it.tot
+          it.tot,
+          it.ft
       );
       default:
       return $sformatf(
@@ -439,7 +446,7 @@ module tb_evb_env #(
           ITEM_HIT:
           ok = g.ccol == e.ccol && g.crow == e.crow && g.dc_in_core == e.dc_in_core
                            && g.row_in_core == e.row_in_core && g.hitmap == e.hitmap
-                           && g.tot == e.tot;
+                           && g.tot == e.tot && g.ft == e.ft;
           default:
           ok = g.hits == e.hits && g.dropped == e.dropped
                            && g.evq_lost == e.evq_lost && g.flags == e.flags;
@@ -507,6 +514,8 @@ module tb_evb_env #(
     end
     checks += 4;
 
+    if (n_ft == 0) $fatal(1, "FAIL env %0d no hit item with fine time", ENV);
+
     // The burst sweep must leave at one entry per cycle
     if (burst_last - burst_first + 1 > burst_hits + burst_hits / 20 + 4) begin
       $fatal(1, "FAIL env %0d burst of %0d root entries took %0d cycles", ENV, burst_hits,
@@ -514,8 +523,8 @@ module tb_evb_env #(
     end
     checks++;
     $display(
-        "env %0d N_DC %0d: %0d events, %0d sweeps, %0d aborts, %0d truncated, burst %0d entries in %0d cycles",
-        ENV, N_DC, n_events, n_sweeps, n_aborts, stat.truncated, burst_hits,
+        "env %0d N_DC %0d: %0d events, %0d sweeps, %0d aborts, %0d truncated, %0d hits with fine time, burst %0d entries in %0d cycles",
+        ENV, N_DC, n_events, n_sweeps, n_aborts, stat.truncated, n_ft, burst_hits,
         burst_last - burst_first + 1);
     o_checks = checks;
     o_done   = 1'b1;
