@@ -14,7 +14,8 @@ module erc_sort
   parameter int unsigned GROUP     = SORT_GROUP,
   parameter int unsigned TABLE     = BCID_TABLE,
   parameter int unsigned BCR_LAG   = SORT_BCR_LAG,
-  parameter int unsigned HIST_BACK = SORT_HIST_BACK
+  parameter int unsigned HIST_BACK = SORT_HIST_BACK,
+  parameter int unsigned FT_BITS   = FT_MAX
 ) (
   input  logic                        i_clk,
   input  logic                        i_rst_n,
@@ -37,6 +38,8 @@ module erc_sort
   localparam int unsigned TW       = $clog2(TABLE);
   localparam int unsigned PW       = $clog2(ENTRIES);
   localparam int unsigned CW       = $clog2(GROUP + 1);
+
+  localparam logic [FT_FIELD_W-1:0] FT_KEEP = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
 
   // ---------------------------------------------------------------------------
   // Round-robin input
@@ -174,7 +177,8 @@ module erc_sort
     dc:     in_dc_r,
     row:    in_item_r.row,
     hitmap: in_item_r.hitmap,
-    tot:    in_item_r.tot
+    tot:    in_item_r.tot,
+    ft:     in_item_r.ft & FT_KEEP
   };
   assign in_xing  = '{bx: in_item_r.bx, bcid: in_bcid, bcid_err: in_bcid_err};
 
@@ -203,7 +207,8 @@ module erc_sort
   erc_sort_cal #(
     .SLOTS  (SLOTS),
     .ENTRIES(ENTRIES),
-    .RELEASE(RELEASE)
+    .RELEASE(RELEASE),
+    .FT_BITS(FT_BITS)
   ) u_cal (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),

@@ -9,6 +9,7 @@ module erc_sort_cal
   parameter int unsigned SLOTS   = SORT_SLOTS,
   parameter int unsigned ENTRIES = SORT_ENTRIES,
   parameter int unsigned RELEASE = SORT_RELEASE,
+  parameter int unsigned FT_BITS = FT_MAX,
   localparam int unsigned SW     = $clog2(SLOTS),
   localparam int unsigned PW     = $clog2(ENTRIES)
 ) (
@@ -33,6 +34,9 @@ module erc_sort_cal
 );
 
   localparam int unsigned EPOCH_W = BX_W - SW;
+  localparam int unsigned ENTRY_W = $bits(sort_entry_t);
+  localparam int unsigned FT_RAM_W = PIX_PER_REGION * FT_BITS;
+  localparam int unsigned RAM_W = ENTRY_W - FT_FIELD_W + FT_RAM_W;
 
   typedef struct packed {
     logic [PW-1:0]     ptr;
@@ -188,18 +192,45 @@ module erc_sort_cal
     .o_rdata(next_ptr)
   );
 
+  // The payload keeps FT_BITS bits of each pixel's fine time.
+  function automatic logic [RAM_W-1:0] pack(input sort_entry_t entry);
+    logic [RAM_W-1:0] word;
+    word = RAM_W'(entry[ENTRY_W-1:FT_FIELD_W]) << FT_RAM_W;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      for (int b = 0; b < int'(FT_BITS); b++) begin
+        word[p*FT_BITS+b] = entry.ft[p*FT_MAX+b];
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic sort_entry_t unpack(input logic [RAM_W-1:0] word);
+    logic [ENTRY_W-1:0] entry;
+    entry = ENTRY_W'(word >> FT_RAM_W) << FT_FIELD_W;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      for (int b = 0; b < int'(FT_BITS); b++) begin
+        entry[p*FT_MAX+b] = word[p*FT_BITS+b];
+      end
+    end
+    return sort_entry_t'(entry);
+  endfunction
+
+  logic [RAM_W-1:0] entry_word;
+
   erc_ram_1r1w #(
     .DEPTH(ENTRIES),
-    .WIDTH($bits(sort_entry_t))
+    .WIDTH(RAM_W)
   ) u_payload (
     .i_clk  (i_clk),
     .i_we   (i_ins),
     .i_waddr(free_ptr),
-    .i_wdata(i_ins_entry),
+    .i_wdata(pack(i_ins_entry)),
     .i_re   (walk_re),
     .i_raddr(walk_addr),
-    .o_rdata(o_entry)
+    .o_rdata(entry_word)
   );
+
+  assign o_entry = unpack(entry_word);
 
   // ---------------------------------------------------------------------------
   // Free list
@@ -261,6 +292,10 @@ module erc_sort_cal
 `ifndef SYNTHESIS
   a_insert_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins |-> !o_busy && free_avail);
+
+  a_ft_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ins |-> (unpack(pack(i_ins_entry)) == i_ins_entry));
 
   a_release_not_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

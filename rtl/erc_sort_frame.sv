@@ -233,6 +233,7 @@ module erc_sort_frame
       o_item.row_in_core = buf_entry_r[0].row[1:0];
       o_item.hitmap      = buf_entry_r[0].hitmap;
       o_item.tot         = buf_entry_r[0].tot;
+      o_item.ft          = buf_entry_r[0].ft;
     end else begin
       o_item.kind = ITEM_END;
     end

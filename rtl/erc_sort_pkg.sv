@@ -26,6 +26,7 @@ package erc_sort_pkg;
     logic [ROW_W-1:0]                row;
     logic [PIX_PER_REGION-1:0]       hitmap;
     logic [PIX_PER_REGION*TOT_W-1:0] tot;
+    logic [FT_FIELD_W-1:0]           ft;
   } sort_entry_t;
 
   // ---------------------------------------------------------------------------

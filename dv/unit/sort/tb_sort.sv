@@ -32,6 +32,7 @@ module tb_sort;
     int      row;
     int      hitmap;
     int      tot;
+    int      ft;
     longint  x;
     longint  hs;
     longint  next_hs;
@@ -49,6 +50,7 @@ module tb_sort;
     int row_in_core;
     int hitmap;
     int tot;
+    int ft;
   } hit_t;
 
   int seed = 1;
@@ -110,6 +112,58 @@ module tb_sort;
     .i_ready    (out_ready),
     .o_stat     (stat)
   );
+
+  // A copy with one fine-time bit takes the same inputs and must keep step,
+  // with the fine time of its hit items cut to one bit per pixel.
+  localparam int unsigned NARROW_BITS = 1;
+
+  logic       [N_DC-1:0]  narrow_ready;
+  evb_item_t              narrow_item;
+  logic                   narrow_valid;
+  sort_stat_t             narrow_stat;
+  int unsigned            narrow_checks = 0;
+
+  erc_sort #(
+    .N_DC   (N_DC),
+    .FT_BITS(NARROW_BITS)
+  ) u_narrow (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_bx_stb   (bx_stb),
+    .i_bx_count (bx_count),
+    .i_bcr      (bcr),
+    .i_xflags   (xflags),
+    .i_mat_rst  (mat_rst),
+    .i_cnt_clear(cnt_clear),
+    .i_item     (in_item),
+    .i_valid    (in_valid),
+    .o_ready    (narrow_ready),
+    .o_item     (narrow_item),
+    .o_valid    (narrow_valid),
+    .i_ready    (out_ready),
+    .o_stat     (narrow_stat)
+  );
+
+  function automatic evb_item_t ft_cut(input evb_item_t item, input int unsigned bits);
+    logic [FT_FIELD_W-1:0] cut;
+    cut = '0;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      for (int b = 0; b < int'(bits); b++) cut[p*FT_MAX+b] = item.ft[p*FT_MAX+b];
+    end
+    item.ft = cut;
+    return item;
+  endfunction
+
+  // Fine-time bins of an entry, binary and zero outside the hit map, from its
+  // id so that the random stream of the test is left as it was
+  function automatic int ft_of(int id, int hitmap);
+    int unsigned mix = 32'(id) * 32'd2654435761;
+    int          ft = 0;
+    for (int p = 0; p < PIX_PER_REGION; p++) begin
+      if (hitmap[p]) ft |= int'((mix >> (7 + 3 * p)) & 7) << (FT_MAX * p);
+    end
+    return ft;
+  endfunction
 
   // ===========================================================================
   // Model state
@@ -218,6 +272,7 @@ module tb_sort;
     e.row     = rnd(ROWS);
     e.hitmap  = 1 + rnd(15);
     e.tot     = id & 16'hFFFF;
+    e.ft      = ft_of(id, e.hitmap);
     e.x       = x;
     e.hs      = -1;
     e.next_hs = -1;
@@ -304,7 +359,7 @@ module tb_sort;
         e = ents[fifo[d][0]];
         in_valid[d] <= 1'b1;
         in_item[d]  <= '{bx: BX_W'(e.x), row: ROW_W'(e.row), hitmap: PIX_PER_REGION'(e.hitmap),
-                         tot: (PIX_PER_REGION * TOT_W)'(e.tot)};
+                         tot: (PIX_PER_REGION * TOT_W)'(e.tot), ft: FT_FIELD_W'(e.ft)};
       end else begin
         in_valid[d] <= 1'b0;
         in_item[d]  <= '0;
@@ -331,6 +386,17 @@ module tb_sort;
     if (rst_n && stat.seu_corr) seu_seen++;
     if (rst_n && bcr.valid && u_dut.u_bcid.queue_pop) bcr_at_pop++;
     if (rst_n && stat.bcid_derr) derr_seen++;
+
+    if (rst_n) begin
+      narrow_checks++;
+      if (narrow_ready !== in_ready || narrow_valid !== out_valid
+          || (out_valid && narrow_item.kind !== out_item.kind)
+          || (out_valid && out_item.kind == ITEM_HIT && narrow_item !== ft_cut(out_item, NARROW_BITS))
+          || narrow_stat.frames !== stat.frames || narrow_stat.late !== stat.late
+          || narrow_stat.drop_age !== stat.drop_age || narrow_stat.stalls !== stat.stalls)
+        fail($sformatf("copy of %0d fine-time bits out of step: ft %h, full copy %h", NARROW_BITS,
+                       narrow_item.ft, out_item.ft));
+    end
 
     if (!rst_n) begin
       check(in_ready == '0 && !out_valid, "transfer offered in reset");
@@ -425,6 +491,7 @@ module tb_sort;
         h.row_in_core = int'(out_item.row_in_core);
         h.hitmap      = int'(out_item.hitmap);
         h.tot         = int'(out_item.tot);
+        h.ft          = int'(out_item.ft);
         frame_hits.push_back(h);
         check(out_item.bx == '0 && !out_item.late && out_item.flags == '0,
               "hit item carries other fields");
@@ -486,7 +553,7 @@ module tb_sort;
       ents[id].sent = 1'b1;
       if (first_id < 0) first_id = id;
       check(h.ccol * 4 + h.dc_in_core == e.dc && h.crow * 4 + h.row_in_core == e.row
-            && h.hitmap == e.hitmap, $sformatf("hit %0d fields", h.tot));
+            && h.hitmap == e.hitmap && h.ft == e.ft, $sformatf("hit %0d fields", h.tot));
       check(frame_bx == int'(e.x & 64'hFFFF), $sformatf("hit %0d in frame %0d, crossing %0d",
             h.tot, frame_bx, e.x));
       if (x < 0) x = e.x;
@@ -1086,8 +1153,11 @@ module tb_sort;
     check(bcid_unknown < frames_seen + 200, "BCID rarely known");
     if (bcr_phase == 1) check(bcr_at_pop > 0, "no BCR arrived as another left the queue");
     if (errors != 0 || checks == 0) $fatal(1, "FAIL tb_sort seed %0d: %0d errors", seed, errors);
+    check(narrow_checks != 0, "copy of fewer fine-time bits never compared");
+    if (errors != 0) $fatal(1, "FAIL tb_sort seed %0d: %0d errors", seed, errors);
     $display("PASS tb_sort seed %0d: %0d checks, %0d frames without a known BCID, %0d entries dropped with frames that could not load before TABLE",
              seed, checks, bcid_unknown, stale_drops);
+    $display("fine time: %0d cycles of the copy with %0d bit compared", narrow_checks, NARROW_BITS);
     $finish;
   end
 
