@@ -142,6 +142,7 @@ module evb_node_fv
     // Fields that only ride along are held at zero to keep the state small.
     assume (i_a.hitmap == '0 && i_a.tot[15:4] == '0 && i_a.dropped == '0 && !i_a.col_ovf);
     assume (i_b.hitmap == '0 && i_b.tot[15:4] == '0 && i_b.dropped == '0 && !i_b.col_ovf);
+    assume (i_a.ft == '0 && i_b.ft == '0);
     assume (i_a.dc[DC_W-1:2] == '0 && i_a.row[ROW_W-1:4] == '0 && i_a.row[1:0] == '0);
     assume (i_b.dc[DC_W-1:2] == '0 && i_b.row[ROW_W-1:4] == '0 && i_b.row[1:0] == '0);
     if (i_a_valid) begin

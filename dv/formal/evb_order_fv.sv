@@ -124,7 +124,7 @@ module evb_order_fv
     // Payload that only rides along is held at zero to keep the solver fast.
     assume (i_timeout <= 16'd3 && i_hit_limit <= EV_CNT_W'(7));
     for (int d = 0; d < 2; d++) begin
-      assume (i_eoc_item[d].tot == '0 && i_eoc_item[d].row[ROW_W-1:3] == '0);
+      assume (i_eoc_item[d].tot == '0 && i_eoc_item[d].ft == '0 && i_eoc_item[d].row[ROW_W-1:3] == '0);
       assume (i_eoc_item[d].dropped == '0 && !i_eoc_item[d].col_ovf);
       if (eoc_wait_r[d]) begin
         assume (i_eoc_valid[d] && (i_eoc_item[d] == eoc_q[d]));

@@ -339,7 +339,7 @@ module sort_order
       age[d] = bx_count_r - i_item[d].bx;
       assume (age[d] <= BX_W'(7));
       // Payload rides along. Row bit 2 alone gives two core rows to sort.
-      assume (i_item[d].tot == '0 && i_item[d].hitmap == 4'h1);
+      assume (i_item[d].tot == '0 && i_item[d].ft == '0 && i_item[d].hitmap == 4'h1);
       assume ((i_item[d].row & ~ROW_W'(4)) == '0);
       if (hold_r[d]) begin
         assume (i_valid[d] && (i_item[d] == item_q[d]));
