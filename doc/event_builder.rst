@@ -15,7 +15,9 @@ Ports
 The ports of erc_evb are listed below. The parameter N_DC is the number of
 double columns. DC d is core column ``d / 4`` and DC ``d % 4`` in the core,
 and the row of an end-of-column item is the region row in the DC, so its core
-row is ``row / 4`` and its row in the core is ``row % 4``.
+row is ``row / 4`` and its row in the core is ``row % 4``. The ``ft`` field of
+an item holds the binary fine-time bin of each pixel, FT_MAX (3) bits per
+pixel in the order of ``tot``, as decoded by erc_eoc.
 
 =============  ===  ============================  ===============================================
 Port           Dir  Type                          Meaning
@@ -54,6 +56,7 @@ i_item         in   evb_item_t    item from erc_evb
 i_valid        in   logic         item valid
 o_ready        out  logic         item taken when valid and ready
 i_tot_drop     in   logic         drop ToT, sampled with each start item
+i_ft_en        in   logic         write fine time, sampled with each start item
 o_chunk        out  enc_chunk_t   bits of the stream, left aligned
 o_valid        out  logic         chunk valid
 i_ready        in   logic         chunk taken when valid and ready
@@ -77,8 +80,9 @@ buffer whose ready depends only on its own fill state. A node passes an item
 only when both of its inputs hold one. It passes the entry with the lower key,
 and a marker sorts after every entry. When both heads are markers they leave
 as one marker with the sum of the dropped counts (saturating at 16 bits) and
-the OR of the column overflow flags. The root therefore gives one marker per
-sweep, and with every input busy it gives one item per cycle.
+the OR of the column overflow flags. Row, hit map, ToT and fine time travel
+with the key and are not changed by the tree. The root therefore gives one
+marker per sweep, and with every input busy it gives one item per cycle.
 
 Event building
 ==============
@@ -93,7 +97,8 @@ follows.
    entry and i_tag_flags is sampled one cycle later) and gives the start
    item.
 #. For each of the W sweeps it gives a frame item with the sweep index,
-   then each entry of the sweep as a hit item, and takes the marker.
+   then each entry of the sweep as a hit item with its hit map, ToT and
+   fine time, and takes the marker.
 #. After the W-th marker it gives the end item.
 
 The flags of the items are listed below. A start item carries only the flags
@@ -133,8 +138,9 @@ Truncation
 
 Every entry is checked on its own. An entry is forwarded only if the pixel
 hits forwarded so far plus its own stay within i_hit_limit. Otherwise its
-pixel hits are added to dropped and the event is flagged trunc. A later,
-smaller entry of the same event can still be forwarded. i_hit_limit is
+pixel hits are added to dropped and the event is flagged trunc. The entry
+leaves the tree whole, so no fine time of it reaches a later hit item. A
+later, smaller entry of the same event can still be forwarded. i_hit_limit is
 sampled when the entry is taken from the event queue.
 
 Timeout
@@ -182,6 +188,9 @@ tb_evb          N_DC of 8 and 24 side by side against a model of this
                 dropped sums, truncation, timeouts of stuck columns with the
                 later sweeps of the tag as markers alone, rejected events,
                 tag release, and a 1-entry-per-cycle check on a full sweep.
+                Every entry carries random fine-time bins on the pixels of
+                its hit map, and every hit item must carry those of its
+                entry.
 tb_enc          Round trip through a decoder written from the event format.
                 Every mask code at every tree level, ToT dropped, rejected
                 and multi-frame events, back-to-back events, stalled output
@@ -190,10 +199,11 @@ evb_node        Full proof (abc pdr) on one merge node. Keys never decrease
                 within a sweep, the entries of each input leave once and in
                 order, and a marker leaves after every entry of its sweep.
                 Fields that only ride along (hit map, ToT above bit 3,
-                dropped) are held at zero.
+                fine time, dropped) are held at zero.
 evb_order       Full proof (abc pdr) of erc_evb with N_DC of 2, windows of
                 1 and 2, i_timeout up to 3 and i_hit_limit up to 7.
                 Events leave once each in queue order, every accepted event
                 has W frames and takes W markers, and marker sequence
-                numbers follow each other.
+                numbers follow each other. ToT and fine time are held at
+                zero.
 ==============  ============================================================

@@ -415,6 +415,11 @@ group of 8 buffers in the top, so every buffer sees it on the same edge, one
 clk_per cycle after erc_trig gives it. That edge still comes several clk_per
 cycles before the clk_bx edge at which the matrix takes ``sw_start``.
 
+The bus word brings the raw Gray codes of the pixels' fine time. erc_eoc
+holds the one decoder of its DC, ahead of the foot sample, so items carry
+binary bins in ``ft`` and the matrix holds no decoder. The buffer keeps
+FT_BITS bits per pixel (:doc:`readout`).
+
 Event builder
 -------------
 
@@ -424,7 +429,8 @@ node takes the lower key of two entries and joins two markers into one.
 erc_evb takes events from ``evq_entry_t`` in order, asks for the flags of
 the tag at the head with ``o_flag_tag`` and ``i_tag_flags`` once the first
 item of the tag's first sweep has reached the root, and gives ``evb_item_t``
-to the encoder. Each accepted event consumes exactly W markers. A rejected
+to the encoder. Hit items carry the hit map, ToT and fine time of their
+entry. Each accepted event consumes exactly W markers. A rejected
 event consumes none. ``o_tag_free`` pulses once when the end item of an
 accepted event is taken by the encoder. ``o_abort`` asks erc_trig to abort
 the sweep with sequence ``o_abort_seq``.
@@ -506,10 +512,10 @@ End-of-column buffer
 In STREAM erc_eoc is a 16-entry FIFO of ``str_item_t``. The 9-bit timestamp
 of each word is extended to the 16-bit crossing count when the word is
 taken from the foot, which is exact because no entry is older than
-STR_AGE_MAX crossings. The foot grants from its credit count in both builds,
-so the FIFO never overflows. A word lost to a full FIFO would pulse
-``o_ovf`` of its erc_eoc once, for the ``eoc_ovf`` counter of
-``sort_stat_t``.
+STR_AGE_MAX crossings. The fine time is decoded as in TRIG. The foot grants
+from its credit count in both builds, so the FIFO never overflows. A word
+lost to a full FIFO would pulse ``o_ovf`` of its erc_eoc once, for the
+``eoc_ovf`` counter of ``sort_stat_t``.
 
 erc_sort
 --------
@@ -518,7 +524,8 @@ erc_sort takes one ``str_item_t`` per clk_per cycle from the end-of-column
 FIFOs in round-robin order, with the index of the DC it came from. It gives
 ``evb_item_t`` items to erc_enc on a valid and ready handshake. A frame is an
 ``ITEM_START`` with ``bx``, ``bcid``, ``late`` and the flags ``bcid_err``,
-``hist_lost`` and ``hits_lost``, one ``ITEM_HIT`` per region entry, and an ``ITEM_END``.
+``hist_lost`` and ``hits_lost``, one ``ITEM_HIT`` per region entry with its
+hit map, ToT and fine time, and an ``ITEM_END``.
 Other fields of the items are 0. A late frame holds up to 16 late entries of
 one crossing, collected in the late buffer of :doc:`sort`. The counters of ``sort_stat_t`` are read
 through erc_cfg.

@@ -144,14 +144,15 @@ i_ahead_below  in   logic                         a lower slice above the last s
 o_ahead_below  out  logic                         the same line to the core row above
 i_ahead_any    in   logic                         top of that line (STREAM)
 i_req          in   logic [3:0]                   requests of the slice's regions
-i_word         in   logic [3:0][CORE_WORD_W-1:0]  {ts, hitmap, tot} of each region
+i_word         in   logic [3:0][CORE_WORD_W-1:0]  {ts, hitmap, tot, ft} of each region
 o_gnt          out  logic [3:0]                   grant, at most one
 i_bus          in   bus_word_t                    word from the core row above
 o_bus          out  bus_word_t                    word towards the foot
 =============  ===  ============================  =========================================================
 
 The bus word carries the entry's timestamp in ``ts`` in STREAM and 0 in TRIG.
-Its row is ``{i_crow, row_in_core}``.
+Its row is ``{i_crow, row_in_core}``. Its ``ft`` field holds the raw Gray
+codes of the pixels' fine time, which are decoded only at the foot.
 
 Grant bound
 -----------
@@ -344,7 +345,8 @@ Every double column has one erc_eoc, which buffers the words of that column.
 In TRIG it is ``erc_eoc_trig``, which adds sweep markers, and in STREAM
 ``erc_eoc_fifo``, a plain FIFO. Both keep their items in ``erc_eoc_buf``, a
 RAM behind erc_ram_1r1w with a two-entry output stage, and both give one
-item per clk_per cycle while ``i_ready`` is high.
+item per clk_per cycle while ``i_ready`` is high. erc_eoc also holds the
+fine-time decoder of the DC.
 
 Ports
 -----
@@ -371,7 +373,9 @@ i_ready         in   logic                   the item is taken
 o_ovf           out  logic                   pulse per word lost to a full FIFO (STREAM)
 ==============  ===  ======================  ===========================================
 
-Outputs of the other build are 0.
+Outputs of the other build are 0. The parameters STREAM, DEPTH (EOC_DEPTH,
+16) and FT_BITS (FT_MAX, 3) select the build, the buffer size and the
+fine-time bits kept per pixel.
 
 Words and markers
 -----------------
@@ -413,6 +417,35 @@ crossings after its hit, and the foot adds one crossing, so the age modulo
 512 is the true age and the extension is exact, also across the wrap of the
 count. A word that finds the FIFO full is lost and pulses ``o_ovf``, which
 the credit prevents and an assertion checks.
+
+Fine time
+---------
+
+The ``ft`` field of the foot word holds FT_MAX (3) bits per pixel, pixel p at
+bits ``[3p+2:3p]``. Each is the Gray code of the pixel's fine-time bin, with
+the bits above FT_BITS at 0, and it is 0 for a pixel outside the hit map.
+erc_eoc keeps the low FT_BITS bits of each code and converts them to a
+binary bin with ``gray_to_bin`` of erc_pkg before the foot is sampled. The
+items of both builds carry the bins in their ``ft`` field, in the same
+places, and markers carry 0. The assertions ``a_ft_in_hitmap`` and
+``a_ft_width`` check every valid foot word against these rules.
+
+The buffer RAM and its output slots keep FT_BITS bits per pixel.
+erc_eoc_buf packs the 12-bit field to 4 x FT_BITS bits on write and widens
+it again on read, and ``a_ft_packed`` checks that the packing loses no bit
+of a word written. The widths are listed below.
+
+======  ============  ==========  ====================  ====================  =======
+Build   Item          Item bits   RAM word              RAM at FT_BITS = 3    Storage
+======  ============  ==========  ====================  ====================  =======
+TRIG    eoc_item_t    64          52 + 4 x FT_BITS      16 x 64 = 1,024       flops
+STREAM  str_item_t    56          44 + 4 x FT_BITS      16 x 56 = 896         flops
+======  ============  ==========  ====================  ====================  =======
+
+Both arrays stay below the 4,096 bits above which erc_ram_1r1w maps an array
+onto a register file macro, so they remain flops at every FT_BITS. The
+sample registers keep the other bits of the field at 0, which synthesis
+removes, so FT_BITS = 0 adds no flop to the unit.
 
 Free count
 ----------
@@ -459,7 +492,14 @@ unit-eoc                 erc_eoc alone. TRIG: 400 sweeps per seed against a mode
                          strobe (2 seeds). STREAM: 3,000 words per seed with ages
                          1 to 385 crossings, the count wrapping, output phases from
                          free to stopped, the FIFO full under the credit and every
-                         item compared (3 seeds)
+                         item compared (3 seeds). Every word carries random
+                         fine-time bins on the pixels of its hit map, sent as Gray
+                         codes, and every item must carry the bins. Copies with
+                         FT_BITS of 0 and 1 (TRIG) and 0 and 2 (STREAM) take the
+                         same words with the codes of the bins cut to their width.
+                         They must keep step with the full copy in valid, free
+                         count and done sequence, and give its items with the fine
+                         time cut to their width
 unit-dcol                one core column of four real cores (4 DCs, N_CROW = 4)
                          with the edge registers and their buffers, against a model
                          of the regions, the pool, bus order, round robin, status

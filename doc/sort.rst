@@ -66,6 +66,7 @@ GROUP       16              insertion sorter size (SORT_GROUP)
 TABLE       512             BCID table and flag entries (BCID_TABLE), a power of two
 BCR_LAG     4               crossings from a crossing to the write of its BCID (SORT_BCR_LAG)
 HIST_BACK   384             crossings before a matrix reset that are flagged (STR_AGE_MAX)
+FT_BITS     3               fine-time bits kept per pixel (FT_MAX), 0 to 3
 ==========  ==============  ====================================================
 
 No ready output is high and o_valid is low while i_rst_n is low. The reset
@@ -235,7 +236,7 @@ epoch           crossing of the slot, upper bits  128 x 9          flops
 tail            last entry of the slot's list     128 x 9          flops
 head            first entry, BCID and bcid_err    128 x 22         erc_ram_1r1w
 next            next entry of each entry          512 x 9          erc_ram_1r1w
-payload         DC, row, hit map and ToT          512 x 36         erc_ram_1r1w
+payload         DC, row, hit map, ToT, fine time  512 x 48         erc_ram_1r1w
 free list       free entries                      512 x 9          erc_ram_1r1w
 BCID table      four BCIDs and their code a line  128 x 55         erc_ram_1r1w
 ==============  ================================  ===============  ==============
@@ -243,6 +244,16 @@ BCID table      four BCIDs and their code a line  128 x 55         erc_ram_1r1w
 Occupancy, crossing and tail are read and written by every insert in one
 cycle, so they are flops. Every other array is behind the RAM wrapper, and
 those over 4,096 bits become macros in synthesis.
+
+An entry carries the binary fine-time bin of each pixel from erc_eoc in the
+``ft`` field of ``sort_entry_t``, FT_MAX (3) bits per pixel. The arrival
+stage keeps the low FT_BITS bits of each and sets the others to 0. The
+payload RAM keeps FT_BITS bits per pixel, packed to 4 x FT_BITS bits on
+write and widened again on read, so its word is 36 + 4 x FT_BITS bits, 48 at
+the default. Every width from 36 to 48 bits fits one 64-bit tile of the
+register file macro per row, so the payload stays four macros of 128 x 64 at
+every FT_BITS. The assertion ``a_ft_packed`` of erc_sort_cal checks that the
+packing loses no bit of an entry written.
 
 An insert takes an entry from the free list and writes its payload. The
 first entry of a slot writes head and BCID and sets occ and epoch. A later
@@ -294,7 +305,7 @@ Item        Fields
 ==========  ====================================================================
 ITEM_START  bx (16-bit crossing), bcid, late, flags.bcid_err, flags.hist_lost,
             flags.hits_lost
-ITEM_HIT    ccol, crow, dc_in_core, row_in_core, hitmap, tot
+ITEM_HIT    ccol, crow, dc_in_core, row_in_core, hitmap, tot, ft
 ITEM_END    none
 ==========  ====================================================================
 
@@ -513,6 +524,12 @@ tb_sort        N_DC of 8 at the default sizes against a model of this
                periphery resets in mid-traffic and two counter clears.
                Seeds with upsets flip bits of the BCID table, its line
                buffer and one copy of the BCR state after the random phase.
+               Every entry carries fine-time bins on the pixels of its hit
+               map, which its hit item must carry. A copy with FT_BITS of 1
+               takes the same inputs and must keep step in ready, valid,
+               item kind and the frame, late, drop and stall counters, its
+               hit items equal to those of the full copy with the fine time
+               cut to one bit.
 sort_lists     Unbounded proof (make formal-sort_lists). Every calendar
                entry is in exactly one place: the list of a slot, the
                pending slot, the walk, the free list or the entries not yet
@@ -632,7 +649,8 @@ few crossings meets the rule of Frame flags. It writes the properties as immedia
 auxiliary state. Its environment holds every input entry until taken, keeps
 ages from 0 to 7 crossings, starts the count six crossings before its wrap
 and lets the strobe come in any cycle. Matrix flags, matrix resets, counter
-clears and BCRs are held off, because they only set labels and counters. The
+clears and BCRs are held off, because they only set labels and counters.
+ToT and fine time are held at 0, because they only ride along. The
 entry count is checked step by step from the empty design after reset, which
 equals comparing the totals.
 
