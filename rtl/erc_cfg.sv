@@ -4,7 +4,9 @@
 
 module erc_cfg
   import erc_pkg::*;
-(
+#(
+    parameter int unsigned FT_BITS = FT_MAX
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_bx_stb,
@@ -31,6 +33,7 @@ module erc_cfg
 
   localparam cfg_t CFG_RESET = '{
       tot_drop: 1'b0,
+      ft_en: 1'b0,
       latency: TS_W'(500),
       window: WIN_W'(1),
       spacing: 8'd1,
@@ -106,7 +109,10 @@ module erc_cfg
     written = majority;
     if (write_en) begin
       unique case (req_r.addr)
-        REG_CTRL:            written.tot_drop = req_r.data[0];
+        REG_CTRL: begin
+          written.tot_drop = req_r.data[0];
+          written.ft_en    = (FT_BITS > 0) && req_r.data[1];
+        end
         REG_LATENCY:         written.latency = TS_W'(clamp(req_r.data, LATENCY_MIN, LATENCY_MAX));
         REG_WINDOW:          written.window = WIN_W'(clamp(req_r.data, 1, WIN_MAX));
         REG_SPACING:         written.spacing = 8'(saturate(req_r.data, 32'hFF));
@@ -256,7 +262,7 @@ module erc_cfg
 
   always_comb begin
     unique case (req_r.addr)
-      REG_CTRL:            read_value = 32'(majority.tot_drop);
+      REG_CTRL:            read_value = 32'({majority.ft_en, majority.tot_drop});
       REG_LATENCY:         read_value = 32'(majority.latency);
       REG_WINDOW:          read_value = 32'(majority.window);
       REG_SPACING:         read_value = 32'(majority.spacing);

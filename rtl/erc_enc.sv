@@ -6,7 +6,8 @@ module erc_enc
   import erc_pkg::*;
   import erc_enc_pkg::*;
 #(
-    parameter bit STREAM = 1'b0
+    parameter bit          STREAM  = 1'b0,
+    parameter int unsigned FT_BITS = FT_MAX
 ) (
     input  logic       i_clk,
     input  logic       i_rst_n,
@@ -14,12 +15,34 @@ module erc_enc
     input  logic       i_valid,
     output logic       o_ready,
     input  logic       i_tot_drop,
+    input  logic       i_ft_en,
     output enc_chunk_t o_chunk,
     output logic       o_valid,
     input  logic       i_ready
 );
 
+  // Hit field strings of a region, a quadrant and a core, ToT then fine time
+  localparam int unsigned FT_W = (FT_BITS > 0) ? FT_BITS : 1;
+  localparam int unsigned RFT_W = PIX_PER_REGION * FT_W;
+  localparam int unsigned HIT_W = TOT_W + FT_BITS;
+  localparam int unsigned RHIT_W = PIX_PER_REGION * HIT_W;
+  localparam int unsigned QHIT_W = 4 * RHIT_W;
+  localparam int unsigned CHIT_W = 16 * RHIT_W;
+  localparam int unsigned RHIT_LEN_W = $clog2(RHIT_W + 1);
+  localparam int unsigned QHIT_LEN_W = $clog2(QHIT_W + 1);
+  localparam int unsigned CHIT_LEN_W = $clog2(CHIT_W + 1);
+
+  // A record holds a core and the control item that closed it, in whole
+  // words. A STREAM core has a fixed address and is closed by a hit or the
+  // 1-bit end of frame.
+  localparam int unsigned CORE_ADDR_MAX = STREAM ? STR_ADDR_LEN : ADDR_MAX_LEN;
+  localparam int unsigned CORE_CTL_MAX = STREAM ? 1 : CORE_CTL_MAX_LEN;
+  localparam int unsigned REC_MAX_LEN = CORE_ADDR_MAX + TREE_MAX_LEN + CHIT_W + CORE_CTL_MAX;
+  localparam int unsigned REC_W = CHUNK_W * ((REC_MAX_LEN + CHUNK_W - 1) / CHUNK_W);
   localparam int unsigned REC_LEN_W = $clog2(REC_W) + 1;
+
+  // Option field: reserved bits, then the fine-time width
+  localparam logic [OPT_W-1:0] OPTIONS = {2'b00, 2'(FT_BITS)};
 
   // ===========================================================================
   // Core collection
@@ -35,6 +58,8 @@ module erc_enc
   logic     [  CROW_W:0]                     prev_crow_p1_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                      tot_drop_r;
+  logic                                      ft_en_r;
+  logic                                      ft_take;
   logic                                      frame_open_r;
   enc_tok_t                                  tok_r;
   enc_tok_t                                  tok_nxt;
@@ -64,13 +89,16 @@ module erc_enc
   assign make_tok  = in_fire && (!is_hit || (bank_valid_r && !same_core));
   assign region    = morton(i_item.dc_in_core, i_item.row_in_core);
 
+  // A build without fine time never sends options
+  assign ft_take = (FT_BITS > 0) && i_ft_en;
+
   assign start_fire = in_fire && (i_item.kind == ITEM_START);
   assign bx_step    = i_item.bx - prev_bx_r;
   assign bcid_step  = i_item.bcid - prev_bcid_r;
   assign inc_ok     = have_prev_r
                       && (bx_step != '0) && (bx_step <= BX_W'(FRAME_DELTA_MAX))
                       && (bcid_step == bx_step[BCID_W-1:0])
-                      && (i_tot_drop == tot_drop_r)
+                      && (i_tot_drop == tot_drop_r) && (ft_take == ft_en_r)
                       && !i_item.late && !i_item.flags.hist_lost && !i_item.flags.hits_lost
                       && !i_item.flags.bcid_err
                       && (inc_cnt_r != INC_CNT_W'(FRAME_FULL_PERIOD - 1));
@@ -85,6 +113,7 @@ module erc_enc
     tok_nxt.map        = bank_map_r;
     tok_nxt.tot        = bank_tot_r;
     tok_nxt.tot_drop   = (i_item.kind == ITEM_START) ? i_tot_drop : tot_drop_r;
+    tok_nxt.ft_en      = (i_item.kind == ITEM_START) ? ft_take : ft_en_r;
     tok_nxt.ctl        = !is_hit;
     tok_nxt.kind       = i_item.kind;
     tok_nxt.frame_open = frame_open_r;
@@ -111,6 +140,7 @@ module erc_enc
       prev_ccol_r    <= '0;
       prev_crow_p1_r <= '0;
       tot_drop_r     <= 1'b0;
+      ft_en_r        <= 1'b0;
       frame_open_r   <= 1'b0;
       tok_valid_r    <= 1'b0;
     end else begin
@@ -145,6 +175,7 @@ module erc_enc
       end
       if (in_fire && (i_item.kind == ITEM_START)) begin
         tot_drop_r <= i_tot_drop;
+        ft_en_r    <= ft_take;
       end
       if (in_fire && !is_hit) begin
         frame_open_r <= (i_item.kind == ITEM_FRAME) || (STREAM && i_item.kind == ITEM_START);
@@ -181,35 +212,60 @@ module erc_enc
     end
   end
 
+  // Fine time of the pixels that are hit, kept like the ToT
+  logic [15:0][RFT_W-1:0] tok_ft;
+
+  if (FT_BITS > 0) begin : g_ft
+    logic [15:0][RFT_W-1:0] bank_ft_r;
+    logic [15:0][RFT_W-1:0] tok_ft_r;
+
+    always_ff @(posedge i_clk) begin
+      if (in_fire && is_hit) begin
+        for (int p = 0; p < PIX_PER_REGION; p++) begin
+          if (i_item.hitmap[p] || !same_core) begin
+            bank_ft_r[region][FT_W*p+:FT_W] <= i_item.ft[FT_MAX*p+:FT_W];
+          end
+        end
+      end
+      if (make_tok) begin
+        tok_ft_r <= bank_ft_r;
+      end
+    end
+
+    assign tok_ft = tok_ft_r;
+  end else begin : g_no_ft
+    assign tok_ft = '0;
+  end
+
   // ===========================================================================
   // Stage 1: codes of masks, address, ToT and control
   // ===========================================================================
-  logic                            s1_valid_r;
-  logic                            s1_ready;
-  logic                            s1_end_r;
-  logic [ ADDR_W-1:0]              s1_addr_r;
-  logic [        5:0]              s1_addr_len_r;
-  logic [MCODE_W-1:0]              s1_top_r;
-  logic [        2:0]              s1_top_len_r;
-  logic [        3:0][MCODE_W-1:0] s1_quad_r;
-  logic [        3:0][        2:0] s1_quad_len_r;
-  logic [       15:0][MCODE_W-1:0] s1_pix_r;
-  logic [       15:0][        2:0] s1_pix_len_r;
-  logic [       15:0][ RTOT_W-1:0] s1_tot_r;
-  logic [       15:0][        4:0] s1_tot_len_r;
-  logic [  CTL_W-1:0]              s1_ctl_r;
-  logic [        5:0]              s1_ctl_len_r;
+  logic                               s1_valid_r;
+  logic                               s1_ready;
+  logic                               s1_end_r;
+  logic [ ADDR_W-1:0]                 s1_addr_r;
+  logic [        5:0]                 s1_addr_len_r;
+  logic [MCODE_W-1:0]                 s1_top_r;
+  logic [        2:0]                 s1_top_len_r;
+  logic [        3:0][   MCODE_W-1:0] s1_quad_r;
+  logic [        3:0][           2:0] s1_quad_len_r;
+  logic [       15:0][   MCODE_W-1:0] s1_pix_r;
+  logic [       15:0][           2:0] s1_pix_len_r;
+  logic [       15:0][    RHIT_W-1:0] s1_hit_r;
+  logic [       15:0][RHIT_LEN_W-1:0] s1_hit_len_r;
+  logic [  CTL_W-1:0]                 s1_ctl_r;
+  logic [        5:0]                 s1_ctl_len_r;
 
-  logic [ ADDR_W-1:0]              addr;
-  logic [        5:0]              addr_len;
-  logic [        3:0]              top_mask;
-  logic [        3:0][        3:0] quad_mask;
-  logic [  CTL_W-1:0]              ctl;
-  logic [        5:0]              ctl_len;
-  logic [       15:0][ RTOT_W-1:0] rtot;
-  logic [       15:0][        4:0] rtot_len;
-  logic [       10:0]              eg_col;
-  logic [       10:0]              eg_row;
+  logic [ ADDR_W-1:0]                 addr;
+  logic [        5:0]                 addr_len;
+  logic [        3:0]                 top_mask;
+  logic [        3:0][           3:0] quad_mask;
+  logic [  CTL_W-1:0]                 ctl;
+  logic [        5:0]                 ctl_len;
+  logic [       15:0][    RHIT_W-1:0] rhit;
+  logic [       15:0][RHIT_LEN_W-1:0] rhit_len;
+  logic [       10:0]                 eg_col;
+  logic [       10:0]                 eg_row;
 
   assign tok_ready = !s1_valid_r || s1_ready;
   assign eg_col    = exp_golomb(tok_r.col_step, 1'b0);
@@ -234,7 +290,7 @@ module erc_enc
     end
   end
 
-  // Child masks and compacted ToT
+  // Child masks and the hit fields of each region
   always_comb begin
     for (int q = 0; q < 4; q++) begin
       for (int k = 0; k < 4; k++) begin
@@ -243,12 +299,16 @@ module erc_enc
       top_mask[q] = (quad_mask[q] != '0);
     end
     for (int r = 0; r < 16; r++) begin
-      rtot[r]     = '0;
-      rtot_len[r] = '0;
+      rhit[r]     = '0;
+      rhit_len[r] = '0;
       for (int p = 0; p < PIX_PER_REGION; p++) begin
         if (tok_r.core && !tok_r.tot_drop && tok_r.map[r][p]) begin
-          rtot[r]     = (rtot[r] << TOT_W) | RTOT_W'(tok_r.tot[r][TOT_W*p+:TOT_W]);
-          rtot_len[r] = rtot_len[r] + 5'(TOT_W);
+          rhit[r]     = (rhit[r] << TOT_W) | RHIT_W'(tok_r.tot[r][TOT_W*p+:TOT_W]);
+          rhit_len[r] = rhit_len[r] + RHIT_LEN_W'(TOT_W);
+        end
+        if (tok_r.core && tok_r.ft_en && tok_r.map[r][p]) begin
+          rhit[r]     = (rhit[r] << FT_BITS) | RHIT_W'(tok_ft[r][FT_W*p+:FT_W]);
+          rhit_len[r] = rhit_len[r] + RHIT_LEN_W'(FT_BITS);
         end
       end
     end
@@ -263,6 +323,10 @@ module erc_enc
         ITEM_START: begin
           if (tok_r.inc) begin
             {ctl, ctl_len} = (CTL_W + 6)'(inc_header(tok_r.delta));
+          end else if (tok_r.ft_en) begin
+            ctl = CTL_W'({2'b01, OPT_ZEROS'(0), OPTIONS, tok_r.tot_drop, tok_r.bx, tok_r.bcid,
+                          tok_r.frame_flags});
+            ctl_len = 6'(FULL_HDR_LEN + OPT_ZEROS + OPT_W);
           end else begin
             ctl = CTL_W'({2'b00, tok_r.tot_drop, tok_r.bx, tok_r.bcid, tok_r.frame_flags});
             ctl_len = 6'(FULL_HDR_LEN);
@@ -278,8 +342,14 @@ module erc_enc
     end else if (tok_r.ctl) begin
       unique case (tok_r.kind)
         ITEM_START: begin
-          ctl     = CTL_W'({1'b0, tok_r.tot_drop, tok_r.label, tok_r.bcid, tok_r.trig_cnt});
-          ctl_len = 6'(HDR_LEN);
+          if (tok_r.ft_en) begin
+            ctl = CTL_W'({1'b0, tok_r.tot_drop, tok_r.label, tok_r.bcid, tok_r.trig_cnt, 2'b00,
+                          OPTIONS});
+            ctl_len = 6'(HDR_LEN + OPT_LEN);
+          end else begin
+            ctl     = CTL_W'({1'b0, tok_r.tot_drop, tok_r.label, tok_r.bcid, tok_r.trig_cnt});
+            ctl_len = 6'(HDR_LEN);
+          end
         end
         ITEM_FRAME: begin
           ctl     = tok_r.frame_open ? CTL_W'(3'b001) : CTL_W'(1'b1);
@@ -320,8 +390,8 @@ module erc_enc
       for (int r = 0; r < 16; r++) begin
         {s1_pix_r[r], s1_pix_len_r[r]} <= mask_code(tok_r.core ? tok_r.map[r] : 4'b0000);
       end
-      s1_tot_r     <= rtot;
-      s1_tot_len_r <= rtot_len;
+      s1_hit_r     <= rhit;
+      s1_hit_len_r <= rhit_len;
       s1_ctl_r     <= ctl;
       s1_ctl_len_r <= ctl_len;
     end
@@ -330,24 +400,24 @@ module erc_enc
   // ===========================================================================
   // Stage 2: quadrant strings
   // ===========================================================================
-  logic                           s2_valid_r;
-  logic                           s2_ready;
-  logic                           s2_end_r;
-  logic [ ADDR_W-1:0]             s2_addr_r;
-  logic [        5:0]             s2_addr_len_r;
-  logic [MCODE_W-1:0]             s2_top_r;
-  logic [        2:0]             s2_top_len_r;
-  logic [        3:0][QUAD_W-1:0] s2_quad_r;
-  logic [        3:0][       5:0] s2_quad_len_r;
-  logic [        3:0][QTOT_W-1:0] s2_qtot_r;
-  logic [        3:0][       6:0] s2_qtot_len_r;
-  logic [  CTL_W-1:0]             s2_ctl_r;
-  logic [        5:0]             s2_ctl_len_r;
+  logic                               s2_valid_r;
+  logic                               s2_ready;
+  logic                               s2_end_r;
+  logic [ ADDR_W-1:0]                 s2_addr_r;
+  logic [        5:0]                 s2_addr_len_r;
+  logic [MCODE_W-1:0]                 s2_top_r;
+  logic [        2:0]                 s2_top_len_r;
+  logic [        3:0][    QUAD_W-1:0] s2_quad_r;
+  logic [        3:0][           5:0] s2_quad_len_r;
+  logic [        3:0][    QHIT_W-1:0] s2_qhit_r;
+  logic [        3:0][QHIT_LEN_W-1:0] s2_qhit_len_r;
+  logic [  CTL_W-1:0]                 s2_ctl_r;
+  logic [        5:0]                 s2_ctl_len_r;
 
-  logic [        3:0][QUAD_W-1:0] quad;
-  logic [        3:0][       5:0] quad_len;
-  logic [        3:0][QTOT_W-1:0] qtot;
-  logic [        3:0][       6:0] qtot_len;
+  logic [        3:0][    QUAD_W-1:0] quad;
+  logic [        3:0][           5:0] quad_len;
+  logic [        3:0][    QHIT_W-1:0] qhit;
+  logic [        3:0][QHIT_LEN_W-1:0] qhit_len;
 
   assign s1_ready = !s2_valid_r || s2_ready;
 
@@ -356,13 +426,13 @@ module erc_enc
     for (int q = 0; q < 4; q++) begin
       quad[q]     = '0;
       quad_len[q] = '0;
-      qtot[q]     = '0;
-      qtot_len[q] = '0;
+      qhit[q]     = '0;
+      qhit_len[q] = '0;
       for (int k = 3; k >= 0; k--) begin
         quad[q]     = quad[q] | (QUAD_W'(s1_pix_r[4*q+k]) << quad_len[q]);
         quad_len[q] = quad_len[q] + 6'(s1_pix_len_r[4*q+k]);
-        qtot[q]     = qtot[q] | (QTOT_W'(s1_tot_r[4*q+k]) << qtot_len[q]);
-        qtot_len[q] = qtot_len[q] + 7'(s1_tot_len_r[4*q+k]);
+        qhit[q]     = qhit[q] | (QHIT_W'(s1_hit_r[4*q+k]) << qhit_len[q]);
+        qhit_len[q] = qhit_len[q] + QHIT_LEN_W'(s1_hit_len_r[4*q+k]);
       end
       quad[q]     = quad[q] | (QUAD_W'(s1_quad_r[q]) << quad_len[q]);
       quad_len[q] = quad_len[q] + 6'(s1_quad_len_r[q]);
@@ -386,43 +456,43 @@ module erc_enc
       s2_top_len_r  <= s1_top_len_r;
       s2_quad_r     <= quad;
       s2_quad_len_r <= quad_len;
-      s2_qtot_r     <= qtot;
-      s2_qtot_len_r <= qtot_len;
+      s2_qhit_r     <= qhit;
+      s2_qhit_len_r <= qhit_len;
       s2_ctl_r      <= s1_ctl_r;
       s2_ctl_len_r  <= s1_ctl_len_r;
     end
   end
 
   // ===========================================================================
-  // Stage 3: tree string and ToT string of the core
+  // Stage 3: tree string and hit string of the core
   // ===========================================================================
-  logic              s3_valid_r;
-  logic              s3_ready;
-  logic              s3_end_r;
-  logic [TREE_W-1:0] s3_tree_r;
-  logic [       7:0] s3_tree_len_r;
-  logic [CTOT_W-1:0] s3_ctot_r;
-  logic [       8:0] s3_ctot_len_r;
-  logic [ CTL_W-1:0] s3_ctl_r;
-  logic [       5:0] s3_ctl_len_r;
+  logic                  s3_valid_r;
+  logic                  s3_ready;
+  logic                  s3_end_r;
+  logic [    TREE_W-1:0] s3_tree_r;
+  logic [           7:0] s3_tree_len_r;
+  logic [    CHIT_W-1:0] s3_chit_r;
+  logic [CHIT_LEN_W-1:0] s3_chit_len_r;
+  logic [     CTL_W-1:0] s3_ctl_r;
+  logic [           5:0] s3_ctl_len_r;
 
-  logic [TREE_W-1:0] tree;
-  logic [       7:0] tree_len;
-  logic [CTOT_W-1:0] ctot;
-  logic [       8:0] ctot_len;
+  logic [    TREE_W-1:0] tree;
+  logic [           7:0] tree_len;
+  logic [    CHIT_W-1:0] chit;
+  logic [CHIT_LEN_W-1:0] chit_len;
 
   assign s2_ready = !s3_valid_r || s3_ready;
 
   always_comb begin
     tree     = '0;
     tree_len = '0;
-    ctot     = '0;
-    ctot_len = '0;
+    chit     = '0;
+    chit_len = '0;
     for (int q = 3; q >= 0; q--) begin
       tree     = tree | (TREE_W'(s2_quad_r[q]) << tree_len);
       tree_len = tree_len + 8'(s2_quad_len_r[q]);
-      ctot     = ctot | (CTOT_W'(s2_qtot_r[q]) << ctot_len);
-      ctot_len = ctot_len + 9'(s2_qtot_len_r[q]);
+      chit     = chit | (CHIT_W'(s2_qhit_r[q]) << chit_len);
+      chit_len = chit_len + CHIT_LEN_W'(s2_qhit_len_r[q]);
     end
     tree     = tree | (TREE_W'(s2_top_r) << tree_len);
     tree_len = tree_len + 8'(s2_top_len_r);
@@ -443,8 +513,8 @@ module erc_enc
       s3_end_r      <= s2_end_r;
       s3_tree_r     <= tree;
       s3_tree_len_r <= tree_len;
-      s3_ctot_r     <= ctot;
-      s3_ctot_len_r <= ctot_len;
+      s3_chit_r     <= chit;
+      s3_chit_len_r <= chit_len;
       s3_ctl_r      <= s2_ctl_r;
       s3_ctl_len_r  <= s2_ctl_len_r;
     end
@@ -463,9 +533,9 @@ module erc_enc
   logic [REC_LEN_W-1:0] tail_len;
 
   assign s3_ready = !s4_valid_r || s4_done;
-  assign tail_len = REC_LEN_W'(s3_ctot_len_r) + REC_LEN_W'(s3_ctl_len_r);
+  assign tail_len = REC_LEN_W'(s3_chit_len_r) + REC_LEN_W'(s3_ctl_len_r);
   assign rec      = (REC_W'(s3_tree_r) << tail_len)
-                  | (REC_W'(s3_ctot_r) << s3_ctl_len_r)
+                  | (REC_W'(s3_chit_r) << s3_ctl_len_r)
                   | REC_W'(s3_ctl_r);
   assign rec_len = tail_len + REC_LEN_W'(s3_tree_len_r);
 
@@ -488,7 +558,9 @@ module erc_enc
   // ===========================================================================
   // Chunk packer
   // ===========================================================================
-  erc_enc_pack u_pack (
+  erc_enc_pack #(
+      .REC_W(REC_W)
+  ) u_pack (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_rec      (s4_rec_r),
@@ -513,12 +585,46 @@ module erc_enc
   a_hitmap_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_fire && is_hit |-> i_item.hitmap != '0);
+
+  // Bins above FT_BITS bits are zero by the width of the build
+  if (FT_BITS < FT_MAX) begin : g_ft_width
+    for (genvar p = 0; p < PIX_PER_REGION; p++) begin : g_pixel
+      a_ft_width :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       in_fire && is_hit |-> i_item.ft[FT_MAX*p+FT_BITS+:FT_MAX-FT_BITS] == '0);
+    end
+  end
   a_start_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_fire && (i_item.kind == ITEM_START) |-> !bank_valid_r && !frame_open_r);
   a_record_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    s3_valid_r |-> rec_len <= REC_LEN_W'(REC_W) && s3_tree_len_r <= 8'(TREE_W));
+
+  // The length sums are checked without wrap, so that no field of the
+  // longest core record overflows into the next
+  a_record_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s3_valid_r |-> int'(s3_tree_len_r) + int'(s3_chit_len_r) + int'(s3_ctl_len_r)
+                                  <= REC_W);
+  a_hit_string_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s2_valid_r |-> int'(s2_qhit_len_r[0]) + int'(s2_qhit_len_r[1])
+                                  + int'(s2_qhit_len_r[2]) + int'(s2_qhit_len_r[3]) <= CHIT_W);
+  a_ctl_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tok_valid_r |-> ctl_len <= 6'(CTL_W) && addr_len <= 6'(CORE_ADDR_MAX));
+  a_core_ctl_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tok_valid_r && tok_r.core |-> ctl_len <= 6'(CORE_CTL_MAX));
+  a_tree_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s3_valid_r |-> s3_tree_len_r <= 8'(CORE_ADDR_MAX + TREE_MAX_LEN));
+
+  if (FT_BITS == 0) begin : g_no_ft_checks
+    a_no_options :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tok_valid_r |-> !tok_r.ft_en);
+  end
   a_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && !o_ready |=> i_valid && $stable(

@@ -5,7 +5,9 @@
 module erc_enc_pack
   import erc_pkg::*;
   import erc_enc_pkg::*;
-(
+#(
+    parameter int unsigned REC_W = 512
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic       [      REC_W-1:0] i_rec,

@@ -13,20 +13,27 @@ package erc_enc_pkg;
   localparam int unsigned ADDR_W = 32;
   localparam int unsigned QUAD_W = 32;
   localparam int unsigned RTOT_W = PIX_PER_REGION * TOT_W;
-  localparam int unsigned QTOT_W = 4 * RTOT_W;
   localparam int unsigned TREE_W = 160;
-  localparam int unsigned CTOT_W = 16 * RTOT_W;
   localparam int unsigned CTL_W = 48;
-  localparam int unsigned REC_W = 512;
   localparam int unsigned HDR_LEN = 38;
+  localparam int unsigned OPT_W = 4;
+  localparam int unsigned OPT_LEN = 2 + OPT_W;
   localparam int unsigned TRL_LEN = 1 + $bits(evt_flags_t) + 2 * EV_CNT_W;
+
 
   // STREAM frames
   localparam int unsigned FRAME_FLAGS_W = 4;
   localparam int unsigned FULL_HDR_LEN = 1 + 1 + 1 + BX_W + BCID_W + FRAME_FLAGS_W;
+  localparam int unsigned OPT_ZEROS = 8;
   localparam int unsigned STR_ADDR_LEN = 1 + CCOL_W + CROW_W;
   localparam int unsigned INC_CNT_W = $clog2(FRAME_FULL_PERIOD);
   localparam int unsigned DELTA_W = $clog2(FRAME_DELTA_MAX + 1);
+
+  // Longest core address (TRIG: two Exp-Golomb codes of 63), tree code and
+  // control code that a record can carry with a core
+  localparam int unsigned ADDR_MAX_LEN = 27;
+  localparam int unsigned TREE_MAX_LEN = 126;
+  localparam int unsigned CORE_CTL_MAX_LEN = TRL_LEN + 3;
 
   // ---------------------------------------------------------------------------
   // Collected core or control item
@@ -39,6 +46,7 @@ package erc_enc_pkg;
     logic [15:0][PIX_PER_REGION-1:0] map;
     logic [15:0][RTOT_W-1:0]         tot;
     logic                            tot_drop;
+    logic                            ft_en;
     logic                            ctl;
     item_kind_e                      kind;
     logic                            frame_open;

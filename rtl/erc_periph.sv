@@ -5,8 +5,9 @@
 module erc_periph
   import erc_pkg::*;
 #(
-  parameter int unsigned N_DC   = 8,
-  parameter bit          STREAM = 1'b0
+  parameter int unsigned N_DC    = 8,
+  parameter bit          STREAM  = 1'b0,
+  parameter int unsigned FT_BITS = FT_MAX
 ) (
   // Chip pins
   input  logic                         i_clk_per,
@@ -200,7 +201,9 @@ module erc_periph
   assign o_cmd_slip = cmd_slip.valid;
   assign o_cmd_held = cmd_slip.held;
 
-  erc_cfg u_cfg (
+  erc_cfg #(
+    .FT_BITS (FT_BITS)
+  ) u_cfg (
     .i_clk        (i_clk_per),
     .i_rst_n      (rst_cfg_n),
     .i_bx_stb     (o_bx_stb),
@@ -257,7 +260,8 @@ module erc_periph
   logic       chunk_ready;
 
   erc_enc #(
-    .STREAM (STREAM)
+    .STREAM  (STREAM),
+    .FT_BITS (FT_BITS)
   ) u_enc (
     .i_clk      (i_clk_per),
     .i_rst_n    (rst_enc_n),
@@ -265,6 +269,7 @@ module erc_periph
     .i_valid    (i_valid),
     .o_ready    (o_ready),
     .i_tot_drop (o_cfg.tot_drop),
+    .i_ft_en    (o_cfg.ft_en),
     .o_chunk    (chunk),
     .o_valid    (chunk_valid),
     .i_ready    (chunk_ready)

@@ -83,8 +83,9 @@
  * Values and limits
  * ----------------------------------------------------------------------------- */
 #define ERC_CHIP_ID_VALUE        0xE7C00001u
-#define ERC_VERSION_VALUE        0x00000101u
+#define ERC_VERSION_VALUE        0x00000102u
 #define ERC_CTRL_TOT_DROP        0x00000001u
+#define ERC_CTRL_FT_EN           0x00000002u
 #define ERC_LATENCY_MIN          24u
 #define ERC_LATENCY_MAX          511u
 #define ERC_WINDOW_MAX           8u

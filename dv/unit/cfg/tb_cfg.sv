@@ -2,8 +2,11 @@
 // tb_cfg.sv : configuration unit testbench
 // =============================================================================
 
-module tb_cfg;
+module tb_cfg
   import erc_pkg::*;
+#(
+    parameter int unsigned FT_BITS = FT_MAX
+);
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -34,7 +37,7 @@ module tb_cfg;
       0
   };
   localparam longint FIELD_MAX[16] = '{
-      1,
+      3,
       511,
       8,
       'hFF,
@@ -89,7 +92,9 @@ module tb_cfg;
     sort_stat_in.bcid_derr = sort_derr;
   end
 
-  erc_cfg dut (
+  erc_cfg #(
+      .FT_BITS(FT_BITS)
+  ) dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_bx_stb    (bx_stb),
@@ -155,7 +160,7 @@ module tb_cfg;
 
   function automatic longint cfg_field(input cfg_t value, input int addr);
     case (addr)
-      0: return value.tot_drop;
+      0: return {value.ft_en, value.tot_drop};
       1: return value.latency;
       2: return value.window;
       3: return value.spacing;
@@ -176,7 +181,7 @@ module tb_cfg;
 
   function automatic longint written_value(input int addr, input logic [31:0] data);
     longint value = longint'(data);
-    if (addr == 0) return data[0];
+    if (addr == 0) return (FT_BITS > 0) ? data[1:0] : data[0];
     if (addr == 1) return (value < LATENCY_MIN) ? LATENCY_MIN : (value > 511) ? 511 : value;
     if (addr == 2) return (value == 0) ? 1 : (value > 8) ? 8 : value;
     if (addr == 13) return (value == 0) ? 1 : (value > 15) ? 15 : value;
@@ -189,7 +194,7 @@ module tb_cfg;
       REG_PIXCFG:         return 32'(m_pixcfg_word);
       REG_PIXCFG_RDATA:   return m_rdata;
       REG_CNT_CLEAR:      return 0;
-      REG_VERSION:        return 32'h0000_0101;
+      REG_VERSION:        return 32'h0000_0102;
       REG_CHIP_ID:        return 32'hE7C0_0001;
       REG_CMD_STATUS:     return 32'(cmd_stat.locked);
       REG_CMD_INVALID:    return 32'(cmd_stat.invalid_sym);
@@ -258,6 +263,7 @@ module tb_cfg;
   int       n_reads;
   int       n_writes;
   int       n_drops;
+  int       n_ft_writes;
   int       n_upsets;
   int       n_walk_corr;
   int       n_derr;
@@ -352,6 +358,7 @@ module tb_cfg;
         foreach (m_out[a]) m_out[a] = m_reg[a];
         if (stage2.valid && stage2.write && stage2.addr <= 16'h000F) begin
           m_reg[stage2.addr] = written_value(int'(stage2.addr), stage2.data);
+          if (stage2.addr == REG_CTRL && stage2.data[1]) n_ft_writes++;
         end
       end
 
@@ -722,11 +729,13 @@ module tb_cfg;
              n_writes, n_reads, n_drops, n_upsets, n_walk_corr, n_derr);
     $display("pixel configuration: %0d requests, %0d responses, %0d crossings valid", n_pcfg,
              n_rsp, pcfg_crossings);
-    if (n_drops == 0 || n_upsets == 0 || n_walk_corr == 0 || n_derr <= 4 || n_pcfg == 0 || n_rsp == 0)
+    if (n_drops == 0 || n_upsets == 0 || n_walk_corr == 0 || n_derr <= 4 || n_pcfg == 0 || n_rsp == 0
+        || n_ft_writes == 0)
       fail("a case was not exercised");
     if (pcfg_crossings != n_pcfg) fail("a pixel request was not valid for exactly one crossing");
     if (checks == 0) fail("no checks");
-    $display("PASS tb_cfg seed %0d: %0d checks", seed, checks);
+    $display("PASS tb_cfg seed %0d, FT_BITS %0d: %0d checks, %0d CTRL writes with ft_en", seed,
+             FT_BITS, checks, n_ft_writes);
     $finish;
   end
 
