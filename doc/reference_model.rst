@@ -561,7 +561,18 @@ is under 25 us. Events lost to the event queue (evq_ovf) and an end-of-column
 overflow (col_ovf) are the outcomes of a link that does not keep up. The
 model does not give the region and pool overflow (hits_lost) that a higher
 hit rate causes in the matrix, and prints only the share of hit groups that
-find their region full as a lower bound. RATE_RESULT
+find their region full as a lower bound.
+
+With fine time, over 20,000 crossings of seed 1 in steps of 1, the model's
+link keeps up to scale 10 (300 pixel hits per crossing, 13.0 bits per pixel
+hit, 79.9 % of the payload, a wait of 324 crossings at the 99.9th
+percentile). At scale 11 latency and wait reach 26.7 us. The share of hit
+groups that find their region full is 0.16 % at scale 1, 6.1 % at scale 2 and
+28 % at scale 3, so the region and pool overflow of the matrix limits the hit
+rate long before the link does. ``make slice-short FT_EN=1 SLICE_RATE=<s>``
+and ``make targets FT_EN=1 SLICE_RATE=<s>`` run the RTL slice at scale s,
+where the link fits when no event is lost to the event queue (TRIG_EVQ_OVF 0,
+no evq_ovf) and none carries col_ovf.
 
 Self-checks
 ===========
