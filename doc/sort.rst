@@ -465,8 +465,29 @@ the hold repair of layout.
 These figures were taken before the frame drop of Frame flags. The drop
 adds a 16-bit age compare to the load of the output buffer, beside the
 handshake of ``i_ready``, and counts late frames and drops a cycle after
-the event, so no counter adder follows the compare. Synthesis has not been
-run again.
+the event, so no counter adder follows the compare.
+
+make synth-sort was then run on the tree before the sorter carried fine time
+and on the tree with it, at FT_BITS of 3. The fine time adds 12 bits to the
+arrival stage and to every entry of the sorter group, the output buffer and
+the late buffer, 588 flops in all, and widens the payload within its four
+macros. The results are listed below.
+
+=======================================  ==================  ==================
+Quantity                                 Without fine time   FT_BITS = 3
+=======================================  ==================  ==================
+Cells                                    61,254              69,031
+Area, RAM macros included                10,224.9 um2        11,124.8 um2
+Flops                                    8,839               9,427
+Register file macros                     7                   7
+Worst setup slack, registers (WC)        990.4 ps            993.5 ps
+Worst setup slack, outputs (WC)          612.4 ps            663.4 ps
+Worst hold slack (BC)                    -1.7 ps             -1.7 ps
+Run time and peak memory                 7 minutes, 0.65 GB  7 minutes, 0.65 GB
+=======================================  ==================  ==================
+
+The worst hold path of both runs ends at an address input of the free list
+macro and is left to the hold repair of layout.
 
 They were also taken before the code of the BCID table (Upsets of the
 table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
