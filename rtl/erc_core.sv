@@ -5,30 +5,32 @@
 module erc_core
   import erc_pkg::*;
 #(
-    parameter bit STREAM = 1'b0
+    parameter bit STREAM = 1'b0,
+    parameter int unsigned FT_BITS = FT_MAX
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic      [          CCOL_W-1:0]               i_ccol,
-    input  logic      [          CROW_W-1:0]               i_crow,
-    input  logic      [        CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
-    output logic      [        CORE_PIX-1:0][CORE_PIX-1:0] o_inj,
-    input  logic      [            TS_W-1:0]               i_ts,
-    input  bcast_t                                         i_bcast,
-    input  pcfg_req_t                                      i_pcfg,
-    output pcfg_rsp_t [     DC_PER_CORE-1:0]               o_pcfg_rsp,
-    output logic      [REGIONS_PER_CORE-1:0]               o_req,
-    input  logic      [REGIONS_PER_CORE-1:0]               i_gnt,
-    output logic      [REGIONS_PER_CORE-1:0][CORE_WORD_W-1:0] o_word,
-    output core_st_t  [     DC_PER_CORE-1:0]               o_st,
-    output logic      [REGIONS_PER_CORE-1:0]               o_hot,
-    output logic      [REGIONS_PER_CORE-1:0]               o_stuck
+    input  logic                                                          i_clk,
+    input  logic                                                          i_rst_n,
+    input  logic      [          CCOL_W-1:0]                              i_ccol,
+    input  logic      [          CROW_W-1:0]                              i_crow,
+    input  logic      [        CORE_PIX-1:0][   CORE_PIX-1:0]             i_disc,
+    input  logic      [        CORE_PIX-1:0][   CORE_PIX-1:0][FT_MAX-1:0] i_ft,
+    output logic      [        CORE_PIX-1:0][   CORE_PIX-1:0]             o_inj,
+    input  logic      [            TS_W-1:0]                              i_ts,
+    input  bcast_t                                                        i_bcast,
+    input  pcfg_req_t                                                     i_pcfg,
+    output pcfg_rsp_t [     DC_PER_CORE-1:0]                              o_pcfg_rsp,
+    output logic      [REGIONS_PER_CORE-1:0]                              o_req,
+    input  logic      [REGIONS_PER_CORE-1:0]                              i_gnt,
+    output logic      [REGIONS_PER_CORE-1:0][CORE_WORD_W-1:0]             o_word,
+    output core_st_t  [     DC_PER_CORE-1:0]                              o_st,
+    output logic      [REGIONS_PER_CORE-1:0]                              o_hot,
+    output logic      [REGIONS_PER_CORE-1:0]                              o_stuck
 );
 
   localparam int unsigned NREG = REGIONS_PER_CORE;
   localparam int unsigned NPIX = PIX_PER_REGION;
   localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES);
-  localparam int unsigned WORD_W = NPIX + NPIX * TOT_W;
+  localparam int unsigned WORD_W = NPIX + NPIX * TOT_W + FT_FIELD_W;
 
   logic [DC_W-1:0] dc_base;
   logic [ROW_W-1:0] row_base;
@@ -79,6 +81,7 @@ module erc_core
   pix_cfg_t [NREG-1:0] cfg;
   logic [NREG-1:0][NPIX-1:0] automask;
   logic [NREG-1:0][NPIX-1:0] lead;
+  logic [NREG-1:0][NPIX-1:0][FT_MAX-1:0] lead_ft;
   logic [NREG-1:0] full;
   logic [NREG-1:0] pool_ok;
   logic [NREG-1:0][PIDX_W-1:0] pool_idx;
@@ -103,20 +106,24 @@ module erc_core
     localparam int unsigned RROW = r % ROWS_PER_CORE;
 
     logic [NPIX-1:0] disc;
+    logic [NPIX-1:0][FT_MAX-1:0] ft;
     logic [NPIX-1:0] inj;
 
     // Bit p is column 2*SLICE + p%2, row 2*RROW + p/2 of the core.
     for (genvar p = 0; p < NPIX; p++) begin : g_pix
       assign disc[p] = i_disc[2*RROW+p/2][2*SLICE+p%2];
+      assign ft[p] = i_ft[2*RROW+p/2][2*SLICE+p%2];
       assign o_inj[2*RROW+p/2][2*SLICE+p%2] = inj[p];
     end
 
     erc_region #(
-        .STREAM(STREAM)
+        .STREAM (STREAM),
+        .FT_BITS(FT_BITS)
     ) u_region (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_disc        (disc),
+        .i_ft          (ft),
         .o_inj         (inj),
         .i_ts          (i_ts),
         .i_bcast       (i_bcast),
@@ -129,6 +136,7 @@ module erc_core
         .o_hot         (o_hot[r]),
         .o_stuck       (o_stuck[r]),
         .o_lead        (lead[r]),
+        .o_lead_ft     (lead_ft[r]),
         .o_full        (full[r]),
         .i_pool_ok     (pool_ok[r]),
         .i_pool_idx    (pool_idx[r]),
@@ -162,7 +170,7 @@ module erc_core
     logic unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused = ^{lead, full, pool_tot_wr, pool_tot_idx, pool_tot, region_alias};
+    assign unused = ^{lead, lead_ft, full, pool_tot_wr, pool_tot_idx, pool_tot, region_alias};
 
     assign pool_ok        = '0;
     assign pool_idx       = '0;
@@ -174,12 +182,15 @@ module erc_core
     assign pool_cnt_purge = '0;
     assign pool_cnt_flush = '0;
   end else begin : g_pool
-    erc_pool u_pool (
+    erc_pool #(
+        .FT_BITS(FT_BITS)
+    ) u_pool (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_ts          (i_ts),
         .i_bcast       (i_bcast),
         .i_lead        (lead),
+        .i_lead_ft     (lead_ft),
         .i_full        (full),
         .o_ok          (pool_ok),
         .o_idx         (pool_idx),

@@ -5,8 +5,9 @@
 module erc_core_bus
   import erc_pkg::*;
 #(
-  parameter  bit          STREAM = 1'b0,
-  localparam int unsigned WORD_W = CORE_WORD_W
+  parameter  bit          STREAM  = 1'b0,
+  parameter  int unsigned FT_BITS = FT_MAX,
+  localparam int unsigned WORD_W  = CORE_WORD_W
 ) (
   input  logic                                      i_clk,
   input  logic                                      i_rst_n,
@@ -101,13 +102,18 @@ module erc_core_bus
   // ---------------------------------------------------------------------------
   // Data towards the foot
   // ---------------------------------------------------------------------------
+  // Code bits above FT_BITS are cleared, so that no stage of the chain keeps
+  // logic for them.
+  localparam logic [FT_MAX-1:0] FT_KEEP = FT_MAX'((1 << FT_BITS) - 1);
+
   always_comb begin
     o_bus = i_bus;
     if (take) begin
       o_bus.valid = 1'b1;
       o_bus.row = {i_crow, pick};
-      {o_bus.ts, o_bus.hitmap, o_bus.tot} = i_word[pick];
+      {o_bus.ts, o_bus.hitmap, o_bus.tot, o_bus.ft} = i_word[pick];
     end
+    o_bus.ft &= {PIX_PER_REGION{FT_KEEP}};
   end
 
   // ---------------------------------------------------------------------------

@@ -5,24 +5,26 @@
 module erc_matrix
   import erc_pkg::*;
 #(
-  parameter  int unsigned N_CCOL = 1,
-  parameter  int unsigned N_CROW = 1,
-  parameter  bit          STREAM = 1'b0,
-  localparam int unsigned N_DC   = DC_PER_CORE * N_CCOL,
-  localparam int unsigned N_PROW = CORE_PIX * N_CROW,
-  localparam int unsigned N_PCOL = CORE_PIX * N_CCOL
+  parameter  int unsigned N_CCOL  = 1,
+  parameter  int unsigned N_CROW  = 1,
+  parameter  bit          STREAM  = 1'b0,
+  parameter  int unsigned FT_BITS = FT_MAX,
+  localparam int unsigned N_DC    = DC_PER_CORE * N_CCOL,
+  localparam int unsigned N_PROW  = CORE_PIX * N_CROW,
+  localparam int unsigned N_PCOL  = CORE_PIX * N_CCOL
 ) (
-  input  logic                                   i_clk,
-  input  logic      [N_CCOL-1:0]                 i_rst_n,
-  input  logic                                   i_rst_root_n,
-  input  logic      [N_PROW-1:0][    N_PCOL-1:0] i_disc,
-  output logic      [N_PROW-1:0][    N_PCOL-1:0] o_inj,
-  input  logic      [N_CCOL-1:0][      TS_W-1:0] i_ts_seed,
-  input  bcast_t    [N_CCOL-1:0]                 i_bcast,
-  input  pcfg_req_t [N_CCOL-1:0]                 i_pcfg,
-  input  logic      [  N_DC-1:0][EOC_FREE_W-1:0] i_eoc_free,
-  output dc_foot_t  [  N_DC-1:0]                 o_foot,
-  output pcfg_rsp_t                              o_pcfg_rsp
+  input  logic                                               i_clk,
+  input  logic      [N_CCOL-1:0]                             i_rst_n,
+  input  logic                                               i_rst_root_n,
+  input  logic      [N_PROW-1:0][    N_PCOL-1:0]             i_disc,
+  input  logic      [N_PROW-1:0][    N_PCOL-1:0][FT_MAX-1:0] i_ft,
+  output logic      [N_PROW-1:0][    N_PCOL-1:0]             o_inj,
+  input  logic      [N_CCOL-1:0][      TS_W-1:0]             i_ts_seed,
+  input  bcast_t    [N_CCOL-1:0]                             i_bcast,
+  input  pcfg_req_t [N_CCOL-1:0]                             i_pcfg,
+  input  logic      [  N_DC-1:0][EOC_FREE_W-1:0]             i_eoc_free,
+  output dc_foot_t  [  N_DC-1:0]                             o_foot,
+  output pcfg_rsp_t                                          o_pcfg_rsp
 );
 
   localparam int unsigned SEGMENTS = 3;
@@ -144,23 +146,27 @@ module erc_matrix
   for (genvar ccol = 0; ccol < N_CCOL; ccol++) begin : g_ccol
     for (genvar crow = 0; crow < N_CROW; crow++) begin : g_crow
       logic [CORE_PIX-1:0][CORE_PIX-1:0] disc;
+      logic [CORE_PIX-1:0][CORE_PIX-1:0][FT_MAX-1:0] ft;
       logic [CORE_PIX-1:0][CORE_PIX-1:0] inj;
 
       for (genvar prow = 0; prow < CORE_PIX; prow++) begin : g_prow
         for (genvar pcol = 0; pcol < CORE_PIX; pcol++) begin : g_pcol
           assign disc[prow][pcol] = i_disc[CORE_PIX*crow+prow][CORE_PIX*ccol+pcol];
+          assign ft[prow][pcol] = i_ft[CORE_PIX*crow+prow][CORE_PIX*ccol+pcol];
           assign o_inj[CORE_PIX*crow+prow][CORE_PIX*ccol+pcol] = inj[prow][pcol];
         end
       end
 
       erc_core #(
-        .STREAM(STREAM)
+        .STREAM (STREAM),
+        .FT_BITS(FT_BITS)
       ) u_core (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n[ccol]),
         .i_ccol    (CCOL_W'(ccol)),
         .i_crow    (CROW_W'(crow)),
         .i_disc    (disc),
+        .i_ft      (ft),
         .o_inj     (inj),
         .i_ts      (ts_r[ccol]),
         .i_bcast   (bcast_r[ccol]),
@@ -178,7 +184,8 @@ module erc_matrix
         localparam int unsigned DC = DC_PER_CORE * ccol + dcs;
 
         erc_core_bus #(
-          .STREAM(STREAM)
+          .STREAM (STREAM),
+          .FT_BITS(FT_BITS)
         ) u_bus (
           .i_clk        (i_clk),
           .i_rst_n      (i_rst_n[ccol]),
@@ -431,6 +438,14 @@ module erc_matrix
 
     a_done_after_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n[CCOL]) done |-> !bus_chain[dc][0].valid);
+
+    // A code shows only for a pixel of a valid word's hit map.
+    for (genvar p = 0; p < PIX_PER_REGION; p++) begin : g_sva_ft
+      a_foot_ft_in_map :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n[CCOL])
+        !(bus_chain[dc][0].valid && bus_chain[dc][0].hitmap[p])
+        |-> bus_chain[dc][0].ft[p*FT_MAX+:FT_MAX] == '0);
+    end
 `endif
   end
 

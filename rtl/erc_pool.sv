@@ -5,19 +5,21 @@
 module erc_pool
   import erc_pkg::*;
 #(
+    parameter int unsigned FT_BITS = FT_MAX,
     localparam int unsigned REGIONS = REGIONS_PER_CORE,
     localparam int unsigned NPIX = PIX_PER_REGION,
     localparam int unsigned NENT = POOL_ENTRIES,
     localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES),
     localparam int unsigned SLICES = DC_PER_CORE,
     localparam int unsigned RROW_W = $clog2(ROWS_PER_CORE),
-    localparam int unsigned WORD_W = NPIX + NPIX * TOT_W
+    localparam int unsigned WORD_W = NPIX + NPIX * TOT_W + FT_FIELD_W
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic   [   TS_W-1:0]                         i_ts,
     input  bcast_t                                       i_bcast,
     input  logic   [REGIONS-1:0][  NPIX-1:0]             i_lead,
+    input  logic   [REGIONS-1:0][  NPIX-1:0][FT_MAX-1:0] i_lead_ft,
     input  logic   [REGIONS-1:0]                         i_full,
     output logic   [REGIONS-1:0]                         o_ok,
     output logic   [REGIONS-1:0][PIDX_W-1:0]             o_idx,
@@ -53,6 +55,7 @@ module erc_pool
   logic [NENT-1:0][RIDX_W-1:0] ridx_q;
   logic [NENT-1:0][NPIX-1:0] map_q;
   logic [NENT-1:0][NPIX-1:0][TOT_W-1:0] tot_q;
+  logic [NENT-1:0][NPIX-1:0][FT_MAX-1:0] ft_q;
 
   logic [NENT-1:0] is_free;
 
@@ -81,6 +84,7 @@ module erc_pool
   logic [NENT-1:0] alloc;
   logic [NENT-1:0][RIDX_W-1:0] alloc_ridx;
   logic [NENT-1:0][NPIX-1:0] alloc_map;
+  logic [NENT-1:0][NPIX-1:0][FT_MAX-1:0] alloc_ft;
 
   always_comb begin
     logic [RANK_W-1:0] count;
@@ -112,9 +116,11 @@ module erc_pool
       alloc[e]      = |pair[e];
       alloc_ridx[e] = '0;
       alloc_map[e]  = '0;
+      alloc_ft[e]   = '0;
       for (int r = 0; r < REGIONS; r++) begin
         alloc_ridx[e] |= RIDX_W'(r) & {RIDX_W{pair[e][r]}};
         alloc_map[e]  |= i_lead[r] & {NPIX{pair[e][r]}};
+        alloc_ft[e]   |= i_lead_ft[r] & {(NPIX * FT_MAX){pair[e][r]}};
         o_ok[r]       |= pair[e][r];
         o_idx[r]      |= PIDX_W'(e) & {PIDX_W{pair[e][r]}};
       end
@@ -169,24 +175,56 @@ module erc_pool
     end
   end
 
+  // The codes of the lead pixels share the info bank with the owner and the
+  // hit map, and are zero outside the map.
+  localparam int unsigned INFO_W = RIDX_W + NPIX * (1 + FT_BITS);
+
+  logic [NENT-1:0][INFO_W-1:0] info_d;
+  logic [NENT-1:0][INFO_W-1:0] info_q;
+
+  if (FT_BITS > 0) begin : g_info_ft
+    logic [NENT-1:0][NPIX-1:0][FT_BITS-1:0] alloc_code;
+    logic [NENT-1:0][NPIX-1:0][FT_BITS-1:0] code_q;
+
+    always_comb begin
+      for (int e = 0; e < NENT; e++) begin
+        {code_q[e], ridx_q[e], map_q[e]} = info_q[e];
+        for (int p = 0; p < NPIX; p++) begin
+          alloc_code[e][p] = alloc_ft[e][p][FT_BITS-1:0];
+          ft_q[e][p]       = FT_MAX'(code_q[e][p]);
+        end
+        info_d[e] = {alloc_code[e], alloc_ridx[e], alloc_map[e]};
+      end
+    end
+  end else begin : g_info_map
+    always_comb begin
+      for (int e = 0; e < NENT; e++) begin
+        info_d[e]             = {alloc_ridx[e], alloc_map[e]};
+        {ridx_q[e], map_q[e]} = info_q[e];
+      end
+    end
+
+    assign ft_q = '0;
+  end
+
   for (genvar e = 0; e < NENT; e++) begin : g_entry
     erc_entry #(
         .STREAM(1'b0),
-        .INFO_W(RIDX_W + NPIX)
+        .INFO_W(INFO_W)
     ) u_entry (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_trig      (trig),
         .i_alloc     (alloc[e]),
         .i_ts        (i_ts),
-        .i_info      ({alloc_ridx[e], alloc_map[e]}),
+        .i_info      (info_d[e]),
         .i_aged_ts   ('0),
         .i_tot_busy  (1'b0),
         .i_alias     (alias_any[e]),
         .i_gnt       (gnt[e]),
         .o_state     (state_r[e]),
         .o_key       (key_q[e]),
-        .o_info      ({ridx_q[e], map_q[e]}),
+        .o_info      (info_q[e]),
         .o_free      (is_free[e]),
         .o_trig_alias(trig_alias[e]),
         .o_decided   (decided[e]),
@@ -217,10 +255,10 @@ module erc_pool
 
   always_comb begin
     for (int e = 0; e < NENT; e++) begin
-      word[e] = {map_q[e], tot_q[e]};
+      word[e] = {map_q[e], tot_q[e], ft_q[e]};
       for (int p = 0; p < NPIX; p++) begin
         if (!map_q[e][p]) begin
-          word[e][p*TOT_W+:TOT_W] = '0;
+          word[e][FT_FIELD_W+p*TOT_W+:TOT_W] = '0;
         end
       end
     end
@@ -331,6 +369,24 @@ module erc_pool
 
   a_alloc_one_each :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) one_per_region(alloc, alloc_ridx));
+
+  for (genvar r = 0; r < REGIONS; r++) begin : g_ft_input
+    for (genvar p = 0; p < NPIX; p++) begin : g_pixel
+      a_ft_lead :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lead_ft[r][p] != '0 |-> i_lead[r][p]);
+    end
+  end
+
+  for (genvar e = 0; e < NENT; e++) begin : g_ft_check
+    a_ft_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc[e] |=> ft_q[e] == $past(alloc_ft[e]));
+
+    for (genvar p = 0; p < NPIX; p++) begin : g_pixel
+      a_ft_in_map :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[e] != ST_FREE && !map_q[e][p] |-> ft_q[e][p] == '0);
+    end
+  end
 `endif
 
 endmodule

@@ -6,15 +6,17 @@ module erc_region
   import erc_pkg::*;
 #(
     parameter bit STREAM = 1'b0,
+    parameter int unsigned FT_BITS = FT_MAX,
     localparam int unsigned NPIX = PIX_PER_REGION,
     localparam int unsigned NENT = STREAM ? STR_ENTRIES : REGION_ENTRIES,
     localparam int unsigned ENT_W = $clog2(NENT),
     localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES),
-    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W
+    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W + FT_FIELD_W
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic     [  NPIX-1:0]             i_disc,
+    input  logic     [  NPIX-1:0][FT_MAX-1:0] i_ft,
     output logic     [  NPIX-1:0]             o_inj,
     input  logic     [  TS_W-1:0]             i_ts,
     input  bcast_t                            i_bcast,
@@ -27,6 +29,7 @@ module erc_region
     output logic                              o_hot,
     output logic                              o_stuck,
     output logic     [  NPIX-1:0]             o_lead,
+    output logic     [  NPIX-1:0][FT_MAX-1:0] o_lead_ft,
     output logic                              o_full,
     // Spill pool, TRIG only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,7 +44,7 @@ module erc_region
     input  logic                              i_pool_alias,
     input  logic     [  NPIX-1:0]             i_pool_dec_map,
     /* verilator lint_on UNUSEDSIGNAL */
-    // DC bus, word {ts, hitmap, tot} with ts 0 in TRIG
+    // DC bus, word {ts, hitmap, tot, ft} with ts 0 in TRIG
     output logic                              o_req,
     input  logic                              i_gnt,
     output logic     [WORD_W-1:0]             o_word,
@@ -190,6 +193,50 @@ module erc_region
   assign o_lead = lead;
   assign o_full = full;
 
+  // ---------------------------------------------------------------------------
+  // Fine time
+  // ---------------------------------------------------------------------------
+  // A code is taken only in the sample in which the input rises, so a pixel
+  // unmasked while high carries 0. disc_r is cleared by the reset and cannot
+  // tell a rise from a held input in the first sample after it, so live_r
+  // holds that sample's code at 0 as well.
+  logic [NPIX-1:0][FT_MAX-1:0] lead_ft;
+
+  if (FT_BITS > 0) begin : g_ft
+    logic live_r;
+    logic [NPIX-1:0][FT_BITS-1:0] ft_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        live_r <= 1'b0;
+      end else begin
+        live_r <= 1'b1;
+      end
+    end
+
+    // No reset of its own: live_r is low in reset, so the samples clear.
+    always_ff @(posedge i_clk) begin
+      for (int p = 0; p < NPIX; p++) begin
+        ft_r[p] <= (i_disc[p] && !disc_r[p] && live_r) ? i_ft[p][FT_BITS-1:0] : '0;
+      end
+    end
+
+    always_comb begin
+      for (int p = 0; p < NPIX; p++) begin
+        lead_ft[p] = lead[p] ? FT_MAX'(ft_r[p]) : '0;
+      end
+    end
+  end else begin : g_no_ft
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused  = ^i_ft;
+    assign lead_ft = '0;
+  end
+
+  assign o_lead_ft = lead_ft;
+
   // ToT writes owed to pool entries
   always_comb begin
     for (int p = 0; p < NPIX; p++) begin
@@ -206,6 +253,7 @@ module erc_region
   logic [NENT-1:0][TS_W-1:0] key_q;
   logic [NENT-1:0][NPIX-1:0] map_q;
   logic [NENT-1:0][NPIX-1:0][TOT_W-1:0] tot_q;
+  logic [NENT-1:0][NPIX-1:0][FT_MAX-1:0] ft_q;
 
   logic [NENT-1:0] is_free;
   logic [NENT-1:0] alloc;
@@ -261,27 +309,55 @@ module erc_region
   assign o_alias   = !STREAM && (|trig_alias);
   assign alias_any = o_alias | (!STREAM && i_pool_alias);
 
+  // The hit map and the codes of its pixels share the info bank of the
+  // entry, written at allocation. Codes are zero outside the map.
+  localparam int unsigned INFO_W = NPIX * (1 + FT_BITS);
+
+  logic [INFO_W-1:0] info_d;
+  logic [NENT-1:0][INFO_W-1:0] info_q;
+
+  if (FT_BITS > 0) begin : g_info_ft
+    logic [NPIX-1:0][FT_BITS-1:0] lead_code;
+
+    always_comb begin
+      for (int p = 0; p < NPIX; p++) begin
+        lead_code[p] = lead_ft[p][FT_BITS-1:0];
+      end
+      info_d = {lead_code, lead};
+      for (int i = 0; i < NENT; i++) begin
+        map_q[i] = info_q[i][NPIX-1:0];
+        for (int p = 0; p < NPIX; p++) begin
+          ft_q[i][p] = FT_MAX'(info_q[i][NPIX+p*FT_BITS+:FT_BITS]);
+        end
+      end
+    end
+  end else begin : g_info_map
+    assign info_d = lead;
+    assign map_q  = info_q;
+    assign ft_q   = '0;
+  end
+
   // A ToT bank is written only by its own pixel. A late write into an entry
   // that was freed and allocated again lands in a field outside the new hit
   // map, and the bus word masks such fields.
   for (genvar i = 0; i < NENT; i++) begin : g_entry
     erc_entry #(
         .STREAM(STREAM),
-        .INFO_W(NPIX)
+        .INFO_W(INFO_W)
     ) u_entry (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_trig      (trig),
         .i_alloc     (alloc[i]),
         .i_ts        (i_ts),
-        .i_info      (lead),
+        .i_info      (info_d),
         .i_aged_ts   (aged_ts),
         .i_tot_busy  (tot_busy[i]),
         .i_alias     (alias_any),
         .i_gnt       (entry_gnt[i]),
         .o_state     (state_r[i]),
         .o_key       (key_q[i]),
-        .o_info      (map_q[i]),
+        .o_info      (info_q[i]),
         .o_free      (is_free[i]),
         .o_trig_alias(trig_alias[i]),
         .o_decided   (decided[i]),
@@ -312,6 +388,7 @@ module erc_region
   logic [TS_W-1:0] word_ts;
   logic [NPIX-1:0] word_map;
   logic [NPIX-1:0][TOT_W-1:0] word_tot;
+  logic [NPIX-1:0][FT_MAX-1:0] word_ft;
 
   // In TRIG at most one entry matches the sweep. In STREAM every ready entry
   // requests and the oldest one is shown and granted.
@@ -368,11 +445,13 @@ module erc_region
     word_ts  = '0;
     word_map = '0;
     word_tot = '0;
+    word_ft  = '0;
     for (int i = 0; i < NENT; i++) begin
       if (word_sel[i]) begin
         word_ts  |= STREAM ? key_q[i] : '0;
         word_map |= map_q[i];
         word_tot |= tot_q[i];
+        word_ft  |= ft_q[i];
       end
     end
     for (int p = 0; p < NPIX; p++) begin
@@ -382,7 +461,7 @@ module erc_region
     end
   end
 
-  assign o_word = {word_ts, word_map, word_tot};
+  assign o_word = {word_ts, word_map, word_tot, word_ft};
   assign o_req  = |req;
 
   // ---------------------------------------------------------------------------
@@ -515,6 +594,22 @@ module erc_region
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> o_req);
+
+  // Fine time: an entry keeps the codes of its allocation, a word shows no
+  // code outside its hit map, and no code uses bits above FT_BITS.
+  for (genvar i = 0; i < NENT; i++) begin : g_ft_entry
+    a_ft_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc[i] |=> ft_q[i] == $past(lead_ft));
+  end
+
+  for (genvar p = 0; p < NPIX; p++) begin : g_ft_pixel
+    a_ft_in_map :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !word_map[p] |-> word_ft[p] == '0);
+
+    a_ft_width :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(word_ft[p]) >> FT_BITS) == 0 && (32'(lead_ft[p]) >> FT_BITS) == 0);
+  end
 
   if (!STREAM) begin : g_trig_check
     a_one_request :

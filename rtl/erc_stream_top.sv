@@ -8,14 +8,17 @@ module erc_stream_top
   parameter int unsigned N_CCOL    = 2,
   parameter int unsigned N_CROW    = 2,
   parameter int unsigned EOC_GROUP = 8,
+  parameter int unsigned FT_BITS   = FT_MAX,
   localparam int unsigned N_ROWS    = 8 * N_CROW,
-  localparam int unsigned N_COLS    = 8 * N_CCOL
+  localparam int unsigned N_COLS    = 8 * N_CCOL,
+  localparam int unsigned FT_PORT_W = FT_BITS > 0 ? N_ROWS * N_COLS * FT_BITS : 1
 ) (
   input  logic                             i_clk_per,
   input  logic                             i_clk_bx,
   input  logic                             i_rst_per_n,
   input  logic                             i_rst_bx_n,
   input  logic [N_ROWS-1:0][N_COLS-1:0]    i_disc,
+  input  logic [FT_PORT_W-1:0]             i_ft,
   output logic [N_ROWS-1:0][N_COLS-1:0]    o_inj,
   output logic                             o_cal,
   input  logic [3:0]                       i_cmd,
@@ -62,8 +65,9 @@ module erc_stream_top
   logic                   sort_ready;
 
   erc_periph #(
-    .N_DC   (N_DC),
-    .STREAM (1'b1)
+    .N_DC    (N_DC),
+    .STREAM  (1'b1),
+    .FT_BITS (FT_BITS)
   ) u_periph (
     .i_clk_per     (i_clk_per),
     .i_clk_bx      (i_clk_bx),
@@ -169,15 +173,38 @@ module erc_stream_top
     .o_ts_seed (ts_seed_ccol)
   );
 
+  // ---------------------------------------------------------------------------
+  // Fine-time inputs
+  // ---------------------------------------------------------------------------
+  // Each pixel's code is widened to FT_MAX bits with the upper bits clear.
+  logic [N_ROWS-1:0][N_COLS-1:0][FT_MAX-1:0] ft;
+
+  if (FT_BITS > 0) begin : g_ft
+    for (genvar row = 0; row < N_ROWS; row++) begin : g_row
+      for (genvar col = 0; col < N_COLS; col++) begin : g_col
+        assign ft[row][col] = FT_MAX'(i_ft[(row*N_COLS+col)*FT_BITS+:FT_BITS]);
+      end
+    end
+  end else begin : g_no_ft
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused = i_ft[0];
+    assign ft     = '0;
+  end
+
   erc_matrix #(
-    .N_CCOL (N_CCOL),
-    .N_CROW (N_CROW),
-    .STREAM (1'b1)
+    .N_CCOL  (N_CCOL),
+    .N_CROW  (N_CROW),
+    .STREAM  (1'b1),
+    .FT_BITS (FT_BITS)
   ) u_matrix (
     .i_clk        (i_clk_bx),
     .i_rst_n      (rst_ccol_n),
     .i_rst_root_n (rst_bx_tap_n),
     .i_disc       (i_disc),
+    .i_ft         (ft),
     .o_inj        (o_inj),
     .i_ts_seed    (ts_seed_ccol),
     .i_bcast      (bcast_ccol),
@@ -205,7 +232,8 @@ module erc_stream_top
     assign dc_status[dc] = foot[dc].status;
 
     erc_eoc #(
-      .STREAM (1'b1)
+      .STREAM  (1'b1),
+      .FT_BITS (FT_BITS)
     ) u_eoc (
       .i_clk       (i_clk_per),
       .i_rst_n     (rst_eoc_n[dc]),
@@ -264,7 +292,8 @@ module erc_stream_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   erc_sort #(
-    .N_DC (N_DC)
+    .N_DC    (N_DC),
+    .FT_BITS (FT_BITS)
   ) u_sort (
     .i_clk       (i_clk_per),
     .i_rst_n     (rst_sort_n),

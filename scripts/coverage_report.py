@@ -18,15 +18,15 @@ GOAL = 90.0
 # place.
 FAILS_RUN = "assertion checker, taken only when {} fails, which stops the run"
 EXCLUSIONS = (
-    ("rtl/erc_core.sv", 300, "if (g_pool.u_pool.state_r[e] == TRIG_CODE",
+    ("rtl/erc_core.sv", 311, "if (g_pool.u_pool.state_r[e] == TRIG_CODE",
      FAILS_RUN.format("a_trig_key_unique") + ", and formal-region_keys proves it never does"),
-    ("rtl/erc_pool.sv", 287, "if (states[e] != ST_FREE && 32'(ridx[e]) >= REGIONS)",
+    ("rtl/erc_pool.sv", 325, "if (states[e] != ST_FREE && 32'(ridx[e]) >= REGIONS)",
      FAILS_RUN.format("a_ridx_in_range")),
-    ("rtl/erc_pool.sv", 299, "if (states[a] == ST_TRIG && states[b] == ST_TRIG",
+    ("rtl/erc_pool.sv", 337, "if (states[a] == ST_TRIG && states[b] == ST_TRIG",
      FAILS_RUN.format("a_trig_key_unique") + ", and formal-region_keys proves it never does"),
-    ("rtl/erc_pool.sv", 312, "if (hits[a] && hits[b] && ridx[a] == ridx[b])",
+    ("rtl/erc_pool.sv", 350, "if (hits[a] && hits[b] && ridx[a] == ridx[b])",
      FAILS_RUN.format("a_one_request, a_one_decided or a_alloc_one_each")),
-    ("rtl/erc_stream_top.sv", 241, "if (eoc_ovf_any_r && eoc_ovf_cnt_r != '1)",
+    ("rtl/erc_stream_top.sv", 269, "if (eoc_ovf_any_r && eoc_ovf_cnt_r != '1)",
      "end-of-column FIFO overflow count, taken only when a FIFO loses a word, and "
      "formal-eoc_fifo_credit proves that the foot credit never lets one"),
 )

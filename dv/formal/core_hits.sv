@@ -11,6 +11,7 @@ module core_hits
     input logic                                      i_clk,
     input logic                                      i_rst_n,
     input logic      [   CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
+    input logic      [   CORE_PIX-1:0][CORE_PIX-1:0][FT_MAX-1:0] i_ft,
     input bcast_t                                    i_bcast,
     input pcfg_req_t                                 i_pcfg,
     input logic      [DC_PER_CORE-1:0]               i_en,
@@ -73,6 +74,7 @@ module core_hits
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_disc       (disc),
+      .i_ft         (i_ft),
       .i_bcast      (i_bcast),
       .i_pcfg       (i_pcfg),
       .i_en         (i_en),
@@ -244,7 +246,7 @@ module core_hits
 
   logic [SLICE_W-1:0] count_2_slice;
 
-  assign word_map = word[region_r][NPIX*TOT_W+:NPIX];
+  assign word_map = word[region_r][FT_FIELD_W+NPIX*TOT_W+:NPIX];
   assign count_2_slice = count_region_2_r[RIDX_W-1:SLICE_W];
 
   always_comb begin

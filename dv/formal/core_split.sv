@@ -9,6 +9,7 @@ module core_split
     input logic                                      i_clk,
     input logic                                      i_rst_n,
     input logic      [   CORE_PIX-1:0][CORE_PIX-1:0] i_disc,
+    input logic      [   CORE_PIX-1:0][CORE_PIX-1:0][FT_MAX-1:0] i_ft,
     input bcast_t                                    i_bcast,
     input pcfg_req_t                                 i_pcfg,
     input logic      [DC_PER_CORE-1:0]               i_en,
@@ -58,6 +59,7 @@ module core_split
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_disc       (i_disc),
+      .i_ft         (i_ft),
       .i_bcast      (i_bcast),
       .i_pcfg       (i_pcfg),
       .i_en         (i_en),
@@ -91,7 +93,9 @@ module core_split
   // It takes the inputs that erc_core gives region sel_r, and its outputs
   // are tied to the cut nets of that region below.
   logic [NPIX-1:0] own_disc;
+  logic [NPIX-1:0][FT_MAX-1:0] own_ft;
   logic [NPIX-1:0] own_lead;
+  logic [NPIX-1:0][FT_MAX-1:0] own_lead_ft;
   logic own_full;
   logic [NPIX-1:0] own_tot_wr;
   logic [NPIX-1:0][POOL_W-1:0] own_tot_idx;
@@ -108,6 +112,7 @@ module core_split
   always_comb begin
     for (int p = 0; p < NPIX; p++) begin
       own_disc[p] = i_disc[2*sel_r[1:0]+p/2][2*sel_r[3:2]+p%2];
+      own_ft[p]   = i_ft[2*sel_r[1:0]+p/2][2*sel_r[3:2]+p%2];
     end
   end
 
@@ -117,6 +122,7 @@ module core_split
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_disc        (own_disc),
+      .i_ft          (own_ft),
       .o_inj         (),
       .i_ts          (ts_r),
       .i_bcast       (i_bcast),
@@ -129,6 +135,7 @@ module core_split
       .o_hot         (),
       .o_stuck       (),
       .o_lead        (own_lead),
+      .o_lead_ft     (own_lead_ft),
       .o_full        (own_full),
       .i_pool_ok     (u_dut.u_core.pool_ok[sel_r]),
       .i_pool_idx    (u_dut.u_core.pool_idx[sel_r]),
@@ -155,7 +162,8 @@ module core_split
   logic [NREG-1:0] rules_ok;
 
   always_comb begin
-    tie_ok = u_dut.u_core.lead[sel_r] == own_lead && u_dut.u_core.full[sel_r] == own_full
+    tie_ok = u_dut.u_core.lead[sel_r] == own_lead && u_dut.u_core.lead_ft[sel_r] == own_lead_ft
+             && u_dut.u_core.full[sel_r] == own_full
              && u_dut.u_core.pool_tot_wr[sel_r] == own_tot_wr && u_dut.u_core.pool_tot_idx[sel_r] == own_tot_idx
              && u_dut.u_core.pool_tot[sel_r] == own_tot && u_dut.u_core.region_alias[sel_r] == own_alias
              && u_dut.u_core.region_req[sel_r] == own_req && u_dut.u_core.region_word[sel_r] == own_word
@@ -173,6 +181,7 @@ module core_split
     region_rules u_rules (
         .i_trig        (i_bcast.trig),
         .i_lead        (u_dut.u_core.lead[r]),
+        .i_lead_ft     (u_dut.u_core.lead_ft[r]),
         .i_full        (u_dut.u_core.full[r]),
         .i_pool_ok     (u_dut.u_core.pool_ok[r]),
         .i_req         (u_dut.u_core.region_req[r]),
@@ -314,7 +323,7 @@ module core_split
   logic gone_ok;
   logic owed_ok;
 
-  assign word_map = word[sel_r][NPIX*TOT_W+:NPIX];
+  assign word_map = word[sel_r][FT_FIELD_W+NPIX*TOT_W+:NPIX];
 
   always_comb begin
     case (count_2.kind)

@@ -158,7 +158,7 @@ module dcol_bus
       for (int row = 0; row < ROWS; row++) begin
         if (gnt[row]) begin
           assert (bus_chain[0].row == ROW_W'(row));
-          assert ({bus_chain[0].ts, bus_chain[0].hitmap, bus_chain[0].tot} == i_word[row]);
+          assert ({bus_chain[0].ts, bus_chain[0].hitmap, bus_chain[0].tot, bus_chain[0].ft} == i_word[row]);
         end
       end
     end

@@ -8,6 +8,7 @@ module region_contract
     input logic                          i_clk,
     input logic                          i_rst_n,
     input logic     [PIX_PER_REGION-1:0] i_disc,
+    input logic     [PIX_PER_REGION-1:0][FT_MAX-1:0] i_ft,
     input bcast_t                        i_bcast,
     input logic                          i_cfg_wr,
     input logic                          i_cfg_clr_auto,
@@ -31,6 +32,7 @@ module region_contract
   // ---------------------------------------------------------------------------
   logic [TS_W-1:0] ts_r;
   logic [NPIX-1:0] lead;
+  logic [NPIX-1:0][FT_MAX-1:0] lead_ft;
   logic full;
   logic req;
   logic [CORE_WORD_W-1:0] word;
@@ -53,6 +55,7 @@ module region_contract
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_disc        (i_disc),
+      .i_ft          (i_ft),
       .o_inj         (),
       .i_ts          (ts_r),
       .i_bcast       (i_bcast),
@@ -65,6 +68,7 @@ module region_contract
       .o_hot         (),
       .o_stuck       (),
       .o_lead        (lead),
+      .o_lead_ft     (lead_ft),
       .o_full        (full),
       .i_pool_ok     (i_pool_ok),
       .i_pool_idx    (i_pool_idx),
@@ -91,6 +95,7 @@ module region_contract
   region_rules u_rules (
       .i_trig        (i_bcast.trig),
       .i_lead        (lead),
+      .i_lead_ft     (lead_ft),
       .i_full        (full),
       .i_pool_ok     (i_pool_ok),
       .i_req         (req),
@@ -139,13 +144,21 @@ module region_contract
   // ---------------------------------------------------------------------------
   // Live entries hold a hit map and a legal state, waiting ones are 1 to L
   // crossings old, and no two waiting or two triggered entries share a key.
+  // Every live entry holds codes only inside its hit map.
   logic states_ok;
   logic keys_ok;
+  logic codes_ok;
 
   always_comb begin
     states_ok = 1'b1;
     keys_ok   = 1'b1;
+    codes_ok  = 1'b1;
     for (int a = 0; a < NENT; a++) begin
+      for (int p = 0; p < NPIX; p++) begin
+        if (u_region.state_r[a] != ST_FREE && !u_region.map_q[a][p] && u_region.ft_q[a][p] != '0) begin
+          codes_ok = 1'b0;
+        end
+      end
       if (u_region.state_r[a] == 2'd3) begin
         states_ok = 1'b0;
       end
@@ -182,6 +195,7 @@ module region_contract
       assert (one_req);
       assert (states_ok);
       assert (keys_ok);
+      assert (codes_ok);
     end
   end
 `endif

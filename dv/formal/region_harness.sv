@@ -8,6 +8,7 @@ module region_harness
     input logic                        i_clk,
     input logic                        i_rst_n,
     input logic   [PIX_PER_REGION-1:0] i_disc,
+    input logic   [PIX_PER_REGION-1:0][FT_MAX-1:0] i_ft,
     input bcast_t                      i_bcast,
     input logic                        i_gnt,
     input logic                        i_pick,
@@ -18,7 +19,7 @@ module region_harness
   localparam int unsigned NPIX = PIX_PER_REGION;
   localparam int unsigned NREG = REGIONS_PER_CORE;
   localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES);
-  localparam int unsigned WORD_W = NPIX + NPIX * TOT_W;
+  localparam int unsigned WORD_W = NPIX + NPIX * TOT_W + FT_FIELD_W;
   localparam logic [1:0] ST_FREE = 2'd0;
   localparam logic [1:0] ST_TRIG = 2'd2;
 
@@ -27,6 +28,7 @@ module region_harness
   // ---------------------------------------------------------------------------
   logic [TS_W-1:0] ts_r;
   logic [NPIX-1:0] lead;
+  logic [NPIX-1:0][FT_MAX-1:0] lead_ft;
   logic full;
   logic alias_region;
   logic region_req;
@@ -78,6 +80,7 @@ module region_harness
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_disc        (i_disc),
+      .i_ft          (i_ft),
       .o_inj         (),
       .i_ts          (ts_r),
       .i_bcast       (i_bcast),
@@ -90,6 +93,7 @@ module region_harness
       .o_hot         (),
       .o_stuck       (),
       .o_lead        (lead),
+      .o_lead_ft     (lead_ft),
       .o_full        (full),
       .i_pool_ok     (pool_ok[0]),
       .i_pool_idx    (pool_idx[0]),
@@ -116,6 +120,7 @@ module region_harness
       .i_ts          (ts_r),
       .i_bcast       (i_bcast),
       .i_lead        ({{(NREG - 1) * NPIX{1'b0}}, lead}),
+      .i_lead_ft     ({{(NREG - 1) * NPIX * FT_MAX{1'b0}}, lead_ft}),
       .i_full        ({{(NREG - 1) {1'b0}}, full}),
       .o_ok          (pool_ok),
       .o_idx         (pool_idx),
@@ -270,6 +275,7 @@ module region_harness
 
   phase_e phase_r;
   logic [1:0] pix_r;
+  logic [FT_MAX-1:0] code_r;
   logic in_pool_r;
   logic [2:0] idx_r;
   logic kept_r;
@@ -285,6 +291,7 @@ module region_harness
 
   logic [1:0] ent_state;
   logic [NPIX-1:0] ent_map;
+  logic [FT_MAX-1:0] ent_code;
   logic ent_req;
   logic ent_purged;
   logic ent_flushed;
@@ -301,6 +308,7 @@ module region_harness
     if (in_pool_r) begin
       ent_state   = u_pool.state_r[idx_r[1:0]];
       ent_map     = u_pool.map_q[idx_r[1:0]];
+      ent_code    = u_pool.ft_q[idx_r[1:0]][pix_r];
       ent_req     = u_pool.req[idx_r[1:0]];
       ent_purged  = u_pool.purged[idx_r[1:0]];
       ent_flushed = u_pool.flushed[idx_r[1:0]];
@@ -310,6 +318,7 @@ module region_harness
     end else begin
       ent_state   = u_region.state_r[idx_r];
       ent_map     = u_region.map_q[idx_r];
+      ent_code    = u_region.ft_q[idx_r][pix_r];
       ent_req     = u_region.req[idx_r];
       ent_purged  = u_region.purged[idx_r];
       ent_flushed = u_region.flushed[idx_r];
@@ -332,6 +341,7 @@ module region_harness
     if (!i_rst_n) begin
       phase_r      <= PH_IDLE;
       pix_r        <= '0;
+      code_r       <= '0;
       in_pool_r    <= 1'b0;
       idx_r        <= '0;
       kept_r       <= 1'b0;
@@ -352,6 +362,7 @@ module region_harness
         PH_IDLE: begin
           if (i_pick && lead[i_pix]) begin
             pix_r        <= i_pix;
+            code_r       <= lead_ft[i_pix];
             kept_r       <= 1'b0;
             owed_r       <= '0;
             served_r     <= 1'b0;
@@ -421,9 +432,10 @@ module region_harness
       end
 
       if (phase_r == PH_HELD) begin
-        // The entry still holds the pixel
+        // The entry still holds the pixel and the code of its leading edge
         assert (ent_state != ST_FREE);
         assert (ent_map[pix_r]);
+        assert (ent_code == code_r);
         // Reads only after a keep, never more than owed, once per sweep
         assert (!ent_read || (kept_r && owed_r != '0));
         assert (!ent_grant || !served_r || i_bcast.trig.sw_start);
@@ -432,6 +444,10 @@ module region_harness
         if (sweep_match) begin
           assert (req);
           assert (region_word[WORD_W-NPIX+pix_r] | pool_word[0][WORD_W-NPIX+pix_r]);
+          if ($countones(in_pool_r ? u_pool.req : u_region.req) == 1) begin
+            assert ((in_pool_r ? pool_word[0][pix_r*FT_MAX+:FT_MAX]
+                               : region_word[pix_r*FT_MAX+:FT_MAX]) == code_r);
+          end
         end
         // A kept entry stays triggered until its last read
         if (kept_r) begin

@@ -9,6 +9,7 @@ module region_rules
 ) (
     input  bc_trig_t                   i_trig,
     input  logic     [       NPIX-1:0] i_lead,
+    input  logic     [       NPIX-1:0][FT_MAX-1:0] i_lead_ft,
     input  logic                       i_full,
     input  logic                       i_pool_ok,
     input  logic                       i_req,
@@ -29,15 +30,17 @@ module region_rules
   logic [TS_W-1:0] word_ts;
   logic [NPIX-1:0] word_map;
   logic [NPIX-1:0][TOT_W-1:0] word_tot;
+  logic [NPIX-1:0][FT_MAX-1:0] word_ft;
   logic flush;
 
-  assign {word_ts, word_map, word_tot} = i_word;
+  assign {word_ts, word_map, word_tot, word_ft} = i_word;
   assign flush = i_trig.flush_wait | i_trig.flush_all;
 
   // Requests only in an open sweep
   assign o_req_ok = !i_req || (i_trig.sw_en && !i_trig.sw_abort && !i_trig.flush_all);
 
-  // One entry's word while requesting, else nothing
+  // One entry's word while requesting, else nothing. Codes appear only for
+  // pixels of the word's map, and towards the pool only for lead pixels.
   always_comb begin
     o_word_ok = word_ts == '0;
     if (i_req) begin
@@ -47,7 +50,10 @@ module region_rules
     end
     for (int p = 0; p < NPIX; p++) begin
       if (!word_map[p]) begin
-        o_word_ok &= word_tot[p] == '0;
+        o_word_ok &= word_tot[p] == '0 && word_ft[p] == '0;
+      end
+      if (!i_lead[p]) begin
+        o_word_ok &= i_lead_ft[p] == '0;
       end
     end
   end

@@ -7,9 +7,9 @@ module M53_equiv
 #(
     localparam int unsigned NPIX = PIX_PER_REGION,
     localparam int unsigned PIDX_W = $clog2(POOL_ENTRIES),
-    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W,
+    localparam int unsigned WORD_W = TS_W + NPIX + NPIX * TOT_W + FT_FIELD_W,
     localparam int unsigned POOL_REGIONS = REGIONS_PER_CORE,
-    localparam int unsigned POOL_WORD_W = NPIX + NPIX * TOT_W
+    localparam int unsigned POOL_WORD_W = NPIX + NPIX * TOT_W + FT_FIELD_W
 ) (
     input logic                                               i_clk,
     input logic                                               i_rst_bc_n,
@@ -19,6 +19,7 @@ module M53_equiv
     input xflags_t                                            i_xflags,
     input bc_guard_t                                          i_guard,
     input logic      [        NPIX-1:0]                       i_disc,
+    input logic      [        NPIX-1:0][FT_MAX-1:0]           i_ft,
     input logic      [        TS_W-1:0]                       i_ts,
     input logic                                               i_cfg_wr,
     input logic                                               i_cfg_clr_auto,
@@ -30,6 +31,7 @@ module M53_equiv
     input logic      [        NPIX-1:0]                       i_pool_dec_map,
     input logic                                               i_gnt,
     input logic      [POOL_REGIONS-1:0][NPIX-1:0]             i_lead,
+    input logic      [POOL_REGIONS-1:0][NPIX-1:0][FT_MAX-1:0] i_lead_ft,
     input logic      [POOL_REGIONS-1:0]                       i_full,
     input logic      [POOL_REGIONS-1:0][NPIX-1:0]             i_tot_wr,
     input logic      [POOL_REGIONS-1:0][NPIX-1:0][PIDX_W-1:0] i_tot_idx,
@@ -99,6 +101,7 @@ module M53_equiv
     logic                        hot;
     logic                        stuck;
     logic [NPIX-1:0]             lead;
+    logic [NPIX-1:0][FT_MAX-1:0] lead_ft;
     logic                        full;
     logic [NPIX-1:0]             pool_tot_wr;
     logic [NPIX-1:0][PIDX_W-1:0] pool_tot_idx;
@@ -125,6 +128,7 @@ module M53_equiv
     .i_clk         (i_clk), \
     .i_rst_n       (i_rst_n), \
     .i_disc        (i_disc), \
+    .i_ft          (i_ft), \
     .o_inj         (out.inj), \
     .i_ts          (i_ts), \
     .i_bcast       (bcast), \
@@ -137,6 +141,7 @@ module M53_equiv
     .o_hot         (out.hot), \
     .o_stuck       (out.stuck), \
     .o_lead        (out.lead), \
+    .o_lead_ft     (out.lead_ft), \
     .o_full        (out.full), \
     .i_pool_ok     (i_pool_ok), \
     .i_pool_idx    (i_pool_idx), \
@@ -186,6 +191,7 @@ module M53_equiv
     .i_ts          (i_ts), \
     .i_bcast       (bcast), \
     .i_lead        (i_lead), \
+    .i_lead_ft     (i_lead_ft), \
     .i_full        (i_full), \
     .o_ok          (out.ok), \
     .o_idx         (out.idx), \
@@ -279,7 +285,8 @@ module M53_equiv
   (`REGION_SAME(b, cfg_r) && `REGION_SAME(b, automask_r) && `REGION_SAME(b, hot_r) && \
    `REGION_SAME(b, stuck_r) && `REGION_SAME(b, disc_r) && `REGION_SAME(b, level_r) && \
    `REGION_SAME(b, arm_r) && `REGION_SAME(b, count_r) && `REGION_SAME(b, ptr_pool_r) && \
-   `REGION_SAME(b, ptr_idx_r) && `REGION_SAME(b, rate_r))
+   `REGION_SAME(b, ptr_idx_r) && `REGION_SAME(b, rate_r) && `REGION_SAME(b, g_ft.live_r) && \
+   `REGION_SAME(b, g_ft.ft_r))
 
   assign trig_same = `PIXEL_SAME(trig) && (&trig_entry_same);
   assign pool_same = (&pool_entry_same) && (orig_pool_out.cnt_alias == mut_pool_out.cnt_alias) &&

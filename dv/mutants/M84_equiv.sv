@@ -12,6 +12,7 @@ module M84_equiv
     input logic      [  CCOL_W-1:0]                 i_ccol,
     input logic      [  CROW_W-1:0]                 i_crow,
     input logic      [CORE_PIX-1:0][CORE_PIX-1:0]   i_disc,
+    input logic      [CORE_PIX-1:0][CORE_PIX-1:0][FT_MAX-1:0] i_ft,
     input logic      [    TS_W-1:0]                 i_ts,
     input bcast_t                                   i_bcast,
     input pcfg_req_t                                i_pcfg,
@@ -64,6 +65,7 @@ module M84_equiv
     .i_ccol    (i_ccol), \
     .i_crow    (i_crow), \
     .i_disc    (i_disc), \
+    .i_ft      (i_ft), \
     .o_inj     (out.inj), \
     .i_ts      (i_ts), \
     .i_bcast   (i_bcast), \
@@ -108,7 +110,8 @@ module M84_equiv
         `REGION_SAME(r, cfg_r) && `REGION_SAME(r, automask_r) && `REGION_SAME(r, hot_r) &&
         `REGION_SAME(r, stuck_r) && `REGION_SAME(r, disc_r) && `REGION_SAME(r, level_r) &&
         `REGION_SAME(r, arm_r) && `REGION_SAME(r, count_r) && `REGION_SAME(r, ptr_pool_r) &&
-        `REGION_SAME(r, ptr_idx_r) && `REGION_SAME(r, rate_r);
+        `REGION_SAME(r, ptr_idx_r) && `REGION_SAME(r, rate_r) && `REGION_SAME(r, g_ft.live_r) &&
+        `REGION_SAME(r, g_ft.ft_r);
 
     // A STREAM region holds STR_ENTRIES entries and its age order, a TRIG
     // region REGION_ENTRIES entries

@@ -5,13 +5,19 @@
 module erc_core
   import erc_pkg::*;
 #(
-    parameter bit STREAM = 1'b0
+    parameter bit STREAM = 1'b0,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned FT_BITS = FT_MAX
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic      [          CCOL_W-1:0]                  i_ccol,
     input  logic      [          CROW_W-1:0]                  i_crow,
     input  logic      [        CORE_PIX-1:0][ CORE_PIX-1:0]   i_disc,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [        CORE_PIX-1:0][ CORE_PIX-1:0][FT_MAX-1:0] i_ft,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [        CORE_PIX-1:0][ CORE_PIX-1:0]   o_inj,
     input  logic      [            TS_W-1:0]                  i_ts,
     input  bcast_t                                            i_bcast,
@@ -25,6 +31,8 @@ module erc_core
     output logic      [REGIONS_PER_CORE-1:0]                  o_stuck
 );
 
+  // The fine-time codes are not passed on. The library's core keeps its own
+  // i_ft at 0, so the slice runs with every code 0.
   localparam int unsigned CCOL_BITS  = $bits(i_ccol);
   localparam int unsigned CROW_BITS  = $bits(i_crow);
   localparam int unsigned DISC_BITS  = $bits(i_disc);

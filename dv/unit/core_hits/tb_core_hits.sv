@@ -16,6 +16,7 @@ module tb_core_hits;
   logic                                      clk = 1'b0;
   logic                                      rst_n;
   logic      [   CORE_PIX-1:0][CORE_PIX-1:0] disc;
+  logic      [   CORE_PIX-1:0][CORE_PIX-1:0][FT_MAX-1:0] ft;
   bcast_t                                    bc;
   pcfg_req_t                                 pcfg;
   logic      [DC_PER_CORE-1:0]               en;
@@ -29,6 +30,7 @@ module tb_core_hits;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_disc     (disc),
+      .i_ft       (ft),
       .i_bcast    (bc),
       .i_pcfg     (pcfg),
       .i_en       (en),
@@ -76,6 +78,7 @@ module tb_core_hits;
 
   task automatic reset_inputs();
     disc      = '0;
+    ft        = '0;
     bc        = '0;
     bc.trig   = BC_TRIG_RESET;
     pcfg      = '0;
@@ -90,10 +93,12 @@ module tb_core_hits;
     sweep_key.delete();
   endtask
 
-  // Pixel levels: a hit starts at hit_pct per mille and lasts 1 to 20 crossings
+  // Pixel levels: a hit starts at hit_pct per mille and lasts 1 to 20
+  // crossings. The fine-time codes are random in every crossing.
   task automatic drive_pixels();
     for (int row = 0; row < CORE_PIX; row++) begin
       for (int col = 0; col < CORE_PIX; col++) begin
+        ft[row][col] = FT_MAX'($urandom);
         if (disc[row][col]) begin
           disc[row][col] = $urandom_range(99) >= 15;
         end else begin

@@ -15,11 +15,17 @@ package region_model_pkg;
   localparam int WAIT = 1;
   localparam int TRIG = 2;
 
+  // Region word without its timestamp: {map, tot, ft}
+  localparam int WORD_W = NPIX + NPIX * TOT_W + FT_FIELD_W;
+
+  typedef logic [WORD_W-1:0] word_t;
+
   typedef struct {
     int       state;
     int       key;
     bit [3:0] map;
     int       tot[NPIX];
+    int       ft[NPIX];
     int       nm1;
     bit       served;
     int       region;
@@ -47,6 +53,11 @@ package region_model_pkg;
     int masked_read;
     int expire_hit;
     int storm_skip;
+    int ft_codes;
+    int ft_multi;
+    int ft_pool;
+    int ft_held;
+    int ft_reset;
   } cover_t;
 
   // ---------------------------------------------------------------------------
@@ -54,6 +65,10 @@ package region_model_pkg;
   // ---------------------------------------------------------------------------
   class pixel_model;
     bit disc_s [NREG][NPIX];
+    bit disc_p [NREG][NPIX];
+    int ft_s   [NREG][NPIX];
+    bit ft_dead[NREG][NPIX];
+    bit live   [NREG];
     bit level_r[NREG][NPIX];
     bit arm    [NREG][NPIX];
     int count  [NREG][NPIX];
@@ -66,11 +81,19 @@ package region_model_pkg;
     int hot_sets;
     int stuck_sets;
     int storm_skips;
+    int ft_codes;
+    int ft_multi;
+    int ft_held;
+    int ft_reset;
 
     function void reset_pixels();
       for (int r = 0; r < NREG; r++) begin
+        live[r] = 0;
         for (int p = 0; p < NPIX; p++) begin
           disc_s[r][p]  = 0;
+          disc_p[r][p]  = 0;
+          ft_s[r][p]    = 0;
+          ft_dead[r][p] = 0;
           level_r[r][p] = 0;
           arm[r][p]     = 0;
           count[r][p]   = 0;
@@ -90,6 +113,56 @@ package region_model_pkg;
 
     function bit level(int r, int p);
       return disc_s[r][p] & ~mask[r][p] & ~amask[r][p];
+    endfunction
+
+    // Fine time: the code of a pixel is taken in the sample in which its
+    // input rises, and is 0 for an input already high at the sample before
+    // and for the first sample after a reset. Call before guard_step.
+    function void sample_ft(int r, input logic [7:0][7:0] disc,
+                            input logic [7:0][7:0][FT_MAX-1:0] ft);
+      for (int p = 0; p < NPIX; p++) begin
+        bit now;
+        now = disc[2*(r%4)+p/2][2*(r/4)+p%2];
+        ft_dead[r][p] = now && !disc_s[r][p] && !live[r];
+        ft_s[r][p]    = (now && !disc_s[r][p] && live[r]) ? int'(ft[2*(r%4)+p/2][2*(r/4)+p%2]) : 0;
+        disc_p[r][p]  = disc_s[r][p];
+      end
+      live[r] = 1;
+    endfunction
+
+    // One edge with every input low, out of reset
+    function void idle_edge();
+      for (int r = 0; r < NREG; r++) begin
+        live[r] = 1;
+      end
+    endfunction
+
+    // Codes of a new entry, with the coverage of the fine-time cases
+    function void lead_codes(input int r, input bit [3:0] lead, output int codes[NPIX]);
+      int first;
+      bit differ;
+      first  = -1;
+      differ = 0;
+      for (int p = 0; p < NPIX; p++) begin
+        codes[p] = lead[p] ? ft_s[r][p] : 0;
+        if (!lead[p]) continue;
+        if (codes[p] != 0) ft_codes++;
+        if (disc_p[r][p]) ft_held++;
+        if (ft_dead[r][p]) ft_reset++;
+        if (first < 0) first = codes[p];
+        else if (codes[p] != first) differ = 1;
+      end
+      if (differ) ft_multi++;
+    endfunction
+
+    // Word as seen from a region built with FT_BITS = bits
+    static function word_t narrow(word_t w, int bits);
+      for (int p = 0; p < NPIX; p++) begin
+        for (int b = bits; b < FT_MAX; b++) begin
+          w[p*FT_MAX+b] = 1'b0;
+        end
+      end
+      return w;
     endfunction
 
     // Rate, hot, stuck, auto-mask and configuration of region r at one edge
@@ -206,11 +279,12 @@ package region_model_pkg;
              && (!en.served || bc.trig.sw_start) && bc.trig.purge && !bc.trig.flush_all;
     endfunction
 
-    static function logic [19:0] word_of(const ref entry_t en);
-      logic [19:0] w;
-      w[19:16] = en.map;
+    static function word_t word_of(const ref entry_t en);
+      word_t w;
+      w[WORD_W-1-:NPIX] = en.map;
       for (int p = 0; p < NPIX; p++) begin
-        w[4*p+:4] = en.map[p] ? 4'(en.tot[p]) : 4'd0;
+        w[FT_FIELD_W+TOT_W*p+:TOT_W] = en.map[p] ? TOT_W'(en.tot[p]) : '0;
+        w[FT_MAX*p+:FT_MAX]          = en.map[p] ? FT_MAX'(en.ft[p]) : '0;
       end
       return w;
     endfunction
@@ -219,7 +293,7 @@ package region_model_pkg;
     // Bus outputs of the current cycle
     // -------------------------------------------------------------------------
     function void bus(input bcast_t bc, output logic [NREG-1:0] req,
-                      output logic [NREG-1:0][19:0] word);
+                      output word_t [NREG-1:0] word);
       req  = '0;
       word = '0;
       for (int r = 0; r < NREG; r++) begin
@@ -251,8 +325,9 @@ package region_model_pkg;
     // -------------------------------------------------------------------------
     // One clk_bx edge
     // -------------------------------------------------------------------------
-    function void step(input logic [7:0][7:0] disc, input logic [TS_W-1:0] ts, input bcast_t bc,
-                       input pcfg_req_t pc, input logic [NREG-1:0] gnt);
+    function void step(input logic [7:0][7:0] disc, input logic [7:0][7:0][FT_MAX-1:0] ft,
+                       input logic [TS_W-1:0] ts, input bcast_t bc, input pcfg_req_t pc,
+                       input logic [NREG-1:0] gnt);
       bit        [3:0] lead     [       NREG];
       bit              full     [       NREG];
       bit              want     [       NREG];
@@ -369,6 +444,8 @@ package region_model_pkg;
 
       // New hits
       for (int r = 0; r < NREG; r++) begin
+        int codes[NPIX];
+        if (lead[r] != 0) lead_codes(r, lead[r], codes);
         if (lead[r] != 0) begin
           if (!full[r]) begin
             for (int i = 0; i < NENT; i++) begin
@@ -376,7 +453,7 @@ package region_model_pkg;
                 int tot_keep[NPIX];
                 // Region entries keep their ToT fields, the word masks them
                 tot_keep = ent_n[r][i].tot;
-                ent_n[r][i] = new_entry(ts, lead[r], r);
+                ent_n[r][i] = new_entry(ts, lead[r], r, codes);
                 ent_n[r][i].tot = tot_keep;
                 for (int p = 0; p < NPIX; p++) begin
                   if (lead[r][p]) begin
@@ -390,7 +467,13 @@ package region_model_pkg;
             cov.alloc_region++;
             cnt_acc[r/4] += popc(lead[r]);
           end else if (ok[r]) begin
-            pool_n[pidx[r]] = new_entry(ts, lead[r], r);
+            pool_n[pidx[r]] = new_entry(ts, lead[r], r, codes);
+            foreach (codes[p]) begin
+              if (codes[p] != 0) begin
+                cov.ft_pool++;
+                break;
+              end
+            end
             for (int p = 0; p < NPIX; p++) begin
               if (lead[r][p]) begin
                 ptr_pool[r][p] = 1;
@@ -441,12 +524,17 @@ package region_model_pkg;
               && (pc.row_all || int'(pc.row) == 4 * crow + r % 4);
         clr_flag = g.flag_clr && int'(g.flag_clr_dc) == 4 * ccol + r / 4
                    && int'(g.flag_clr_row) == 4 * crow + r % 4;
+        sample_ft(r, disc, ft);
         guard_step(r, lvl[r], dec_map[r], t.dec_storm, g, sel && pc.op == PCFG_WRITE,
                    sel && pc.op == PCFG_CLR_AUTO, pc.data, clr_flag, disc);
       end
       cov.hot_set    = hot_sets;
       cov.stuck_set  = stuck_sets;
       cov.storm_skip = storm_skips;
+      cov.ft_codes   = ft_codes;
+      cov.ft_multi   = ft_multi;
+      cov.ft_held    = ft_held;
+      cov.ft_reset   = ft_reset;
 
       ent = ent_n;
       pool = pool_n;
@@ -463,12 +551,13 @@ package region_model_pkg;
       end
     endfunction
 
-    static function entry_t new_entry(logic [TS_W-1:0] ts, bit [3:0] map, int r);
+    static function entry_t new_entry(logic [TS_W-1:0] ts, bit [3:0] map, int r, int codes[NPIX]);
       entry_t en;
       en.state  = WAIT;
       en.key    = int'(ts);
       en.map    = map;
       en.tot    = '{default: 0};
+      en.ft     = codes;
       en.nm1    = 0;
       en.served = 0;
       en.region = r;
@@ -563,6 +652,7 @@ package region_model_pkg;
     int       ts;
     bit [3:0] map;
     int       tot[NPIX];
+    int       ft[NPIX];
     longint   order;
   } sentry_t;
 
@@ -580,6 +670,10 @@ package region_model_pkg;
     int hot_set;
     int stuck_set;
     int storm_skip;
+    int ft_codes;
+    int ft_multi;
+    int ft_held;
+    int ft_reset;
   } scover_t;
 
   class stream_model extends pixel_model;
@@ -615,6 +709,7 @@ package region_model_pkg;
           ent[r][i].ts    = 0;
           ent[r][i].map   = 0;
           ent[r][i].tot   = '{default: 0};
+          ent[r][i].ft    = '{default: 0};
           ent[r][i].order = 0;
         end
       end
@@ -654,7 +749,7 @@ package region_model_pkg;
     endfunction
 
     function void bus(input int now, input bc_trig_t t, output logic [NREG-1:0] req,
-                      output logic [NREG-1:0][TS_W+19:0] word);
+                      output logic [NREG-1:0][TS_W+WORD_W-1:0] word);
       req  = '0;
       word = '0;
       for (int r = 0; r < NREG; r++) begin
@@ -662,10 +757,11 @@ package region_model_pkg;
         i = shown(r, now, t);
         if (i >= 0) begin
           req[r] = 1'b1;
-          word[r][TS_W+19:20] = TS_W'(ent[r][i].ts);
-          word[r][19:16] = ent[r][i].map;
+          word[r][TS_W+WORD_W-1:WORD_W] = TS_W'(ent[r][i].ts);
+          word[r][WORD_W-1-:NPIX] = ent[r][i].map;
           for (int p = 0; p < NPIX; p++) begin
-            word[r][4*p+:4] = ent[r][i].map[p] ? 4'(ent[r][i].tot[p]) : 4'd0;
+            word[r][FT_FIELD_W+TOT_W*p+:TOT_W] = ent[r][i].map[p] ? TOT_W'(ent[r][i].tot[p]) : '0;
+            word[r][FT_MAX*p+:FT_MAX] = ent[r][i].map[p] ? FT_MAX'(ent[r][i].ft[p]) : '0;
           end
         end
       end
@@ -675,6 +771,10 @@ package region_model_pkg;
       cov.hot_set    = hot_sets;
       cov.stuck_set  = stuck_sets;
       cov.storm_skip = storm_skips;
+      cov.ft_codes   = ft_codes;
+      cov.ft_multi   = ft_multi;
+      cov.ft_held    = ft_held;
+      cov.ft_reset   = ft_reset;
       for (int r = 0; r < NREG; r++) begin
         for (int i = 0; i < SENT; i++) begin
           if (ent[r][i].state != FREE) return 0;
@@ -685,7 +785,8 @@ package region_model_pkg;
 
     // One clk_bx edge. Configuration acts per region: write, auto-mask clear
     // and flag clear.
-    function void step(input logic [7:0][7:0] disc, input int now, input bcast_t bc,
+    function void step(input logic [7:0][7:0] disc, input logic [7:0][7:0][FT_MAX-1:0] ft,
+                       input int now, input bcast_t bc,
                        input logic [NREG-1:0] cfg_wr, input logic [NREG-1:0] clr_auto,
                        input pix_cfg_t cfg_data, input logic [NREG-1:0] flag_clr,
                        input logic [NREG-1:0] gnt);
@@ -765,10 +866,13 @@ package region_model_pkg;
 
         // New group
         if (lead != 0) begin
+          int codes[NPIX];
+          lead_codes(r, lead, codes);
           if (!full) begin
             nxt[free_at].state = WAIT;
             nxt[free_at].ts    = now;
             nxt[free_at].map   = lead;
+            nxt[free_at].ft    = codes;
             nxt[free_at].order = seq++;
             cnt_acc[r] += popc(lead);
           end else begin
@@ -788,6 +892,7 @@ package region_model_pkg;
         end
         ent[r] = nxt;
 
+        sample_ft(r, disc, ft);
         guard_step(r, lvl, dec_map, t.dec_storm, g, cfg_wr[r], clr_auto[r], cfg_data, flag_clr[r], disc);
       end
     endfunction

@@ -18,6 +18,7 @@ module tb_region;
   logic                              clk;
   logic                              rst_n;
   logic      [            7:0][ 7:0] disc;
+  logic      [            7:0][ 7:0][FT_MAX-1:0] ft;
   logic      [            7:0][ 7:0] inj;
   logic      [       TS_W-1:0]       ts;
   bcast_t                            bc;
@@ -38,6 +39,7 @@ module tb_region;
       .i_ccol    (CCOL_W'(CCOL)),
       .i_crow    (CROW_W'(CROW)),
       .i_disc    (disc),
+      .i_ft      (ft),
       .o_inj     (inj),
       .i_ts      (ts),
       .i_bcast   (bc),
@@ -50,6 +52,41 @@ module tb_region;
       .o_hot     (hot),
       .o_stuck   (stuck)
   );
+
+  // The same core without fine time and with one bit of it. Only their
+  // requests and words are checked.
+  localparam int NARROW = 2;
+  localparam int NARROW_BITS[NARROW] = '{0, 1};
+
+  logic [NARROW-1:0][NREG-1:0] narrow_req;
+  logic [NARROW-1:0][NREG-1:0][CORE_WORD_W-1:0] narrow_word;
+
+  for (genvar n = 0; n < NARROW; n++) begin : g_narrow
+    /* verilator lint_off PINCONNECTEMPTY */
+    erc_core #(
+        .STREAM (1'b0),
+        .FT_BITS(NARROW_BITS[n])
+    ) u_core (
+        .i_clk     (clk),
+        .i_rst_n   (rst_n),
+        .i_ccol    (CCOL_W'(CCOL)),
+        .i_crow    (CROW_W'(CROW)),
+        .i_disc    (disc),
+        .i_ft      (ft),
+        .o_inj     (),
+        .i_ts      (ts),
+        .i_bcast   (bc),
+        .i_pcfg    (pcfg),
+        .o_pcfg_rsp(),
+        .o_req     (narrow_req[n]),
+        .i_gnt     (gnt),
+        .o_word    (narrow_word[n]),
+        .o_st      (),
+        .o_hot     (),
+        .o_stuck   ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
 
   logic [NREG-1:0][NPIX-1:0] dut_amask;
   logic [NREG-1:0][NPIX-1:0] dut_mask;
@@ -64,9 +101,15 @@ module tb_region;
   // ---------------------------------------------------------------------------
   // STREAM regions of one core, driven directly
   // ---------------------------------------------------------------------------
-  localparam int SWORD_W = TS_W + 20;
+  localparam int SWORD_W = TS_W + WORD_W;
+
+  // Region row rr is built with FT_BITS = 3 - rr, so every width is tested.
+  function automatic int stream_ft_bits(int r);
+    return FT_MAX - r % 4;
+  endfunction
 
   logic      [       7:0][ 7:0]        s_disc;
+  logic      [       7:0][ 7:0][FT_MAX-1:0] s_ft;
   bcast_t                              s_bc;
   logic      [  NREG-1:0]              s_cfg_wr;
   logic      [  NREG-1:0]              s_clr_auto;
@@ -93,18 +136,22 @@ module tb_region;
     localparam int RROW = r % 4;
 
     logic [NPIX-1:0] disc_r;
+    logic [NPIX-1:0][FT_MAX-1:0] ft_r;
 
     for (genvar p = 0; p < NPIX; p++) begin : g_pix
       assign disc_r[p] = s_disc[2*RROW+p/2][2*SLICE+p%2];
+      assign ft_r[p]   = s_ft[2*RROW+p/2][2*SLICE+p%2];
     end
 
     /* verilator lint_off PINCONNECTEMPTY */
     erc_region #(
-        .STREAM(1'b1)
+        .STREAM (1'b1),
+        .FT_BITS(stream_ft_bits(r))
     ) u_region (
         .i_clk         (clk),
         .i_rst_n       (rst_n),
         .i_disc        (disc_r),
+        .i_ft          (ft_r),
         .o_inj         (s_inj[r]),
         .i_ts          (ts),
         .i_bcast       (s_bc),
@@ -117,6 +164,7 @@ module tb_region;
         .o_hot         (s_hot[r]),
         .o_stuck       (s_stuck[r]),
         .o_lead        (),
+        .o_lead_ft     (),
         .o_full        (),
         .i_pool_ok     (1'b0),
         .i_pool_idx    ('0),
@@ -205,7 +253,7 @@ module tb_region;
     $fatal(1);
   endtask
 
-  task automatic check_bus(input logic [NREG-1:0] mreq, input logic [NREG-1:0][19:0] mword);
+  task automatic check_bus(input logic [NREG-1:0] mreq, input word_t [NREG-1:0] mword);
     for (int r = 0; r < NREG; r++) begin
       checks++;
       if (req[r] !== mreq[r]) begin
@@ -220,7 +268,16 @@ module tb_region;
       end
       if (mreq[r] && word[r] !== CORE_WORD_W'(mword[r])) begin
         fail($sformatf(
-             "o_word[%0d] key=%0d expected %05h seen %05h", r, bc.trig.sw_key, mword[r], word[r]));
+             "o_word[%0d] key=%0d expected %08h seen %08h", r, bc.trig.sw_key, mword[r], word[r]));
+      end
+      for (int n = 0; n < NARROW; n++) begin
+        checks++;
+        if (narrow_req[n][r] !== mreq[r]
+            || (mreq[r] && narrow_word[n][r] !== CORE_WORD_W'(core_model::narrow(mword[r], NARROW_BITS[n])))) begin
+          fail($sformatf("core with FT_BITS=%0d o_req[%0d] %0b o_word %h expected %0b %h", NARROW_BITS[n],
+                         r, narrow_req[n][r], narrow_word[n][r], mreq[r],
+                         core_model::narrow(mword[r], NARROW_BITS[n])));
+        end
       end
     end
   endtask
@@ -433,7 +490,10 @@ module tb_region;
         storm_at[int'(cycle)+1] = 1'b1;
       end
     end
+    // A fresh random code at every edge, so that a code taken at any other
+    // sample than the rising one is seen
     for (int pix = 0; pix < NPIXEL; pix++) begin
+      ft[pix/CORE_PIX][pix%CORE_PIX] = FT_MAX'($urandom);
       if (high_left[pix] > 0) begin
         disc[pix/CORE_PIX][pix%CORE_PIX] = 1'b1;
         high_left[pix]--;
@@ -475,7 +535,7 @@ module tb_region;
   // ---------------------------------------------------------------------------
   task automatic crossing(input bit quiet);
     logic [NREG-1:0] mreq;
-    logic [NREG-1:0][19:0] mword;
+    word_t [NREG-1:0] mword;
 
     @(negedge clk);
     cycle++;
@@ -546,7 +606,7 @@ module tb_region;
       model.reset();
       resets_done++;
     end else begin
-      model.step(disc, ts, bc, pcfg, gnt);
+      model.step(disc, ft, ts, bc, pcfg, gnt);
     end
   endtask
 
@@ -577,8 +637,10 @@ module tb_region;
       if (s_req[r] !== mreq[r]) begin
         fail($sformatf("STREAM o_req[%0d] ts=%0d expected %0b seen %0b", r, ts, mreq[r], s_req[r]));
       end
-      if (mreq[r] && s_word[r] !== mword[r]) begin
-        fail($sformatf("STREAM o_word[%0d] expected %07h seen %07h", r, mword[r], s_word[r]));
+      if (mreq[r] && s_word[r] !== {mword[r][SWORD_W-1:WORD_W],
+                                    pixel_model::narrow(mword[r][WORD_W-1:0], stream_ft_bits(r))}) begin
+        fail($sformatf("STREAM o_word[%0d] (FT_BITS=%0d) expected %0h seen %0h", r, stream_ft_bits(r),
+                       mword[r], s_word[r]));
       end
     end
   endtask
@@ -628,7 +690,9 @@ module tb_region;
 
     drive_pixels(quiet);
     s_disc = disc;
+    s_ft   = ft;
     disc   = '0;
+    ft     = '0;
     drive_stream_decision(quiet);
     drive_guard();
     s_bc.guard = bc.guard;
@@ -680,7 +744,7 @@ module tb_region;
       smodel.reset();
       resets_done++;
     end else begin
-      smodel.step(s_disc, int'(ts), s_bc, s_cfg_wr, s_clr_auto, s_cfg_data, s_flag_clr, s_gnt);
+      smodel.step(s_disc, s_ft, int'(ts), s_bc, s_cfg_wr, s_clr_auto, s_cfg_data, s_flag_clr, s_gnt);
     end
   endtask
 
@@ -898,8 +962,11 @@ module tb_region;
 
     require("ready entries", smodel.cov.ready);
     require("grants", smodel.cov.grants);
+    require("fine-time codes", smodel.cov.ft_codes);
     case (test)
       "stream_basic": begin
+        require("leading pixels of one crossing with different codes", smodel.cov.ft_multi);
+        require("pixel unmasked while high", smodel.cov.ft_held);
         require("two requesting entries in a region", smodel.cov.choice);
         require("decision before the end of ToT", smodel.cov.ready_before_tot);
         require("saturated ToT", smodel.cov.tot_sat);
@@ -915,6 +982,7 @@ module tb_region;
       end
       "stream_flush": begin
         require("flushed entries", smodel.cov.flushed);
+        require("hit in the first sample after reset", smodel.cov.ft_reset);
         require("matrix resets", resets_done);
         require("access after reset", reset_access);
         require("full drops", smodel.cov.full_drops);
@@ -928,6 +996,8 @@ module tb_region;
       default: ;
     endcase
 
+    $display("tb_region fine time: codes %0d multi %0d held %0d reset %0d", smodel.cov.ft_codes,
+             smodel.cov.ft_multi, smodel.cov.ft_held, smodel.cov.ft_reset);
     $display(
         "PASS tb_region test=%s seed=%0d lag=%0d checks=%0d cycles=%0d ready=%0d grants=%0d storm=%0d age=%0d/%0d full=%0d flushes=%0d",
         test, seed, lag, checks, cycle, smodel.cov.ready, smodel.cov.grants, smodel.cov.storm_drops,
@@ -953,6 +1023,8 @@ module tb_region;
     burst_left  = 0;
     max_key_age = 0;
     disc        = '0;
+    ft          = '0;
+    s_ft        = '0;
     bc          = '0;
     s_bc        = '0;
     s_disc      = '0;
@@ -974,6 +1046,11 @@ module tb_region;
     // Reset from random state
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // The regions take one sample of the idle inputs before the first
+    // crossing, so their fine time is live at its edge.
+    model.idle_edge();
+    smodel.idle_edge();
 
     if (stream) begin
       run_stream();
@@ -1024,15 +1101,18 @@ module tb_region;
     end
     require("kept crossings", model.cov.keeps);
     require("grants", model.cov.grants);
+    require("fine-time codes", model.cov.ft_codes);
     require("expiry of a hit", model.cov.expire_hit);
     case (test)
       "basic": begin
+        require("leading pixels of one crossing with different codes", model.cov.ft_multi);
         require("n = 1", model.cov.keep_n[0]);
         require("n = 8", model.cov.keep_n[7]);
         require("saturated ToT", model.cov.tot_sat);
       end
       "full": begin
         require("pool allocation", model.cov.alloc_pool);
+        require("pool entry with a code", model.cov.ft_pool);
         require("two regions into the pool", model.cov.multi_pool);
         require("pool grants", model.cov.grants_pool);
         require("full drops", model.cov.drop_groups);
@@ -1055,14 +1135,18 @@ module tb_region;
       "cfg": begin
         require("readback", rsp_seen);
         require("read of a masked pixel", model.cov.masked_read);
+        require("pixel unmasked while high", model.cov.ft_held);
       end
       "reset": begin
         require("matrix resets", resets_done);
         require("access after reset", reset_access);
+        require("hit in the first sample after reset", model.cov.ft_reset);
       end
       default: ;
     endcase
 
+    $display("tb_region fine time: codes %0d multi %0d pool %0d held %0d reset %0d", model.cov.ft_codes,
+             model.cov.ft_multi, model.cov.ft_pool, model.cov.ft_held, model.cov.ft_reset);
     $display(
         "PASS tb_region test=%s seed=%0d checks=%0d cycles=%0d keeps=%0d grants=%0d pool=%0d drops=%0d purges=%0d flushes=%0d",
         test, seed, checks, cycle, model.cov.keeps, model.cov.grants, model.cov.alloc_pool,
