@@ -350,6 +350,8 @@ synth-sort:
 # erc_region alone on ASAP7, cells by function in both builds
 # -----------------------------------------------------------------------------
 REGION_SYNTH := $(CURDIR)/$(BUILD)/synth_region
+# Fine-time bits of the synthesized region, 0 to 3
+REGION_FT_BITS ?= 3
 REGION_ORFS  := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/unit.mk ERC_ROOT=$(CURDIR) ERC_UNIT=erc_core
 
@@ -369,7 +371,7 @@ synth-region:
 	  out=$(REGION_SYNTH)/stream$$stream; mkdir -p $$out; \
 	  ERC_ROOT=$(CURDIR) ERC_LIBS="$$libs" ERC_DFF_LIB=$$(echo $$libs | tr ' ' '\n' | grep SEQ) \
 	    DONT_USE_CELLS="$$dont_use" ERC_ABC_CONSTR=$(REGION_SYNTH)/abc.constr ERC_PERIOD=25000 \
-	    ERC_STREAM=$$stream ERC_OUT=$$out $(YOSYS) -q -l $$out/yosys.log -c syn/erc_region.tcl \
+	    ERC_STREAM=$$stream ERC_FT_BITS=$(REGION_FT_BITS) ERC_OUT=$$out $(YOSYS) -q -l $$out/yosys.log -c syn/erc_region.tcl \
 	    > /dev/null 2>&1 || { tail -20 $$out/yosys.log; echo "FAIL synth-region: STREAM $$stream"; exit 1; }; \
 	  $(PYTHON) syn/region_cells.py --build $$stream $$out || { echo "FAIL synth-region: report"; exit 1; }; \
 	done

@@ -92,7 +92,7 @@ dict for {file anchors} $groups {
 proc read_region {root stream} {
   read_liberty -overwrite -setattr liberty_cell -lib {*}$::env(ERC_LIBS)
   read_slang -D SYNTHESIS -D ERC_ASAP7_CG --keep-hierarchy --compat=vcs --ignore-assertions \
-    --top erc_region -G STREAM=$stream \
+    --top erc_region -G STREAM=$stream -G FT_BITS=$::env(ERC_FT_BITS) \
     $root/rtl/erc_pkg.sv $root/rtl/erc_cg_reg.sv $root/rtl/erc_entry.sv $root/rtl/erc_region.sv
   setattr -unset init
   hierarchy -check -top erc_region
