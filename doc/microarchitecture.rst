@@ -314,9 +314,9 @@ that join them to the periphery.
 Core
 ----
 
-erc_core has the parameter STREAM and takes its position on the ports
-``i_ccol`` and ``i_crow``, from which it decodes its own addresses, so every
-core of a matrix is one module. A STREAM core has no spill pool. Region r of
+erc_core has the parameters STREAM and FT_BITS and takes its position on
+the ports ``i_ccol`` and ``i_crow``, from which it decodes its own
+addresses, so every core of a matrix is one module. A STREAM core has no spill pool. Region r of
 a core is DC slice ``r / 4`` and region row ``r % 4`` in the core. Pixel
 inputs are indexed ``[row][col]`` within the core.
 
@@ -330,6 +330,7 @@ i_rst_n     in   logic                          matrix reset
 i_ccol      in   logic [CCOL_W-1:0]             core column
 i_crow      in   logic [CROW_W-1:0]             core row
 i_disc      in   logic [7:0][7:0]               discriminators
+i_ft        in   logic [7:0][7:0][2:0]          fine-time Gray codes
 o_inj       out  logic [7:0][7:0]               injection enables
 i_ts        in   logic [TS_W-1:0]               matrix timestamp
 i_bcast     in   bcast_t                        broadcast
@@ -337,7 +338,7 @@ i_pcfg      in   pcfg_req_t                     pixel configuration request
 o_pcfg_rsp  out  pcfg_rsp_t [3:0]               readback per DC slice
 o_req       out  logic [15:0]                   region requests the bus
 i_gnt       in   logic [15:0]                   grant, at most one per DC slice
-o_word      out  logic [15:0][CORE_WORD_W-1:0]  {ts, hitmap, tot}, ts 0 in TRIG
+o_word      out  logic [15:0][CORE_WORD_W-1:0]  {ts, hitmap, tot, ft}, ts 0 in TRIG
 o_st        out  core_st_t [3:0]                counts per DC slice
 o_hot       out  logic [15:0]                   hot flag per region
 o_stuck     out  logic [15:0]                   stuck flag per region
@@ -351,7 +352,33 @@ cycle before edge E takes effect at edge E. A pixel configuration read is
 answered on ``o_pcfg_rsp`` one cycle after the request is sampled.
 
 Hit map bit p of a region is pixel (column ``2*dcs + (p % 2)``, row
-``2*rr + p / 2``) of the core. ToT field p is ``tot[4*p+3:4*p]``.
+``2*rr + p / 2``) of the core. ToT field p is ``tot[4*p+3:4*p]`` and
+fine-time field p is ``ft[3*p+2:3*p]``.
+
+Fine time in the matrix
+-----------------------
+
+The tops take the flat port ``i_ft`` of :doc:`interface` and widen each
+pixel's code to FT_MAX (3) bits with the upper bits at 0, so erc_matrix,
+erc_core and erc_region have the same ports at every FT_BITS. Each region
+keeps FT_BITS bits per pixel in a sample register and in every entry, and
+the pool keeps them in each of its entries (:doc:`region`). The codes stay
+raw Gray codes through the matrix. They travel in the low 12 bits of the
+region word and in ``bus_word_t.ft`` to the foot, where erc_eoc decodes
+them. erc_core_bus clears the bits from FT_BITS upwards, so that no stage
+of a DC chain keeps logic for them.
+
+The storage per region is listed below for FT_BITS = 3. At FT_BITS = 0 the
+matrix holds no fine-time flop.
+
+===========  ===============  ================  =====================
+Build        Sample register  Entries           Total per region
+===========  ===============  ================  =====================
+TRIG         12 + 1 live      8 x 12 = 96       109, and 48 per pool
+STREAM       12 + 1 live      4 x 12 = 48       61
+===========  ===============  ================  =====================
+
+The foot register of each DC holds the 12 code bits of its word as well.
 
 DC bus, status chain and feet
 -----------------------------
@@ -485,8 +512,8 @@ age drops. A leading edge that finds every entry busy is dropped and
 counted as full.
 
 The bus word carries the entry's timestamp in ``bus_word_t.ts`` in STREAM
-and 0 in TRIG, and the region and core word ports are ``{ts, hitmap, tot}``
-in both builds. In STREAM the core bus runs in continuous mode and every
+and 0 in TRIG, and the region and core word ports are
+``{ts, hitmap, tot, ft}`` in both builds. In STREAM the core bus runs in continuous mode and every
 requesting region is granted within the bound that :doc:`readout` states.
 
 In STREAM the decision fields of ``bc_trig_t`` carry the storm decision of

@@ -30,6 +30,7 @@ i_clk         in   logic                                   clk_bx
 i_rst_n       in   logic [N_CCOL-1:0]                      matrix reset, one leaf per core column
 i_rst_root_n  in   logic                                   matrix reset tap, for the readback root
 i_disc        in   logic [8*N_CROW-1:0][8*N_CCOL-1:0]      discriminators
+i_ft          in   logic [8*N_CROW-1:0][8*N_CCOL-1:0][2:0] fine-time Gray codes, bits from FT_BITS up unused
 o_inj         out  logic [8*N_CROW-1:0][8*N_CCOL-1:0]      injection enables
 i_ts_seed     in   logic [N_CCOL-1:0][TS_W-1:0]            timestamp seed, the next crossing's count
 i_bcast       in   bcast_t [N_CCOL-1:0]                    broadcast
@@ -144,7 +145,7 @@ i_ahead_below  in   logic                         a lower slice above the last s
 o_ahead_below  out  logic                         the same line to the core row above
 i_ahead_any    in   logic                         top of that line (STREAM)
 i_req          in   logic [3:0]                   requests of the slice's regions
-i_word         in   logic [3:0][CORE_WORD_W-1:0]  {ts, hitmap, tot} of each region
+i_word         in   logic [3:0][CORE_WORD_W-1:0]  {ts, hitmap, tot, ft} of each region
 o_gnt          out  logic [3:0]                   grant, at most one
 i_bus          in   bus_word_t                    word from the core row above
 o_bus          out  bus_word_t                    word towards the foot

@@ -20,7 +20,13 @@ logic is in clk_bx and uses the synchronous matrix reset.
 
 Region r of a core is DC slice ``r / 4`` and region row ``r % 4``. Hit map
 bit p is pixel (column ``2 * (r / 4) + p % 2``, row ``2 * (r % 4) + p / 2``)
-of the core, and ToT field p is ``tot[4*p+3:4*p]``.
+of the core, ToT field p is ``tot[4*p+3:4*p]`` and fine-time field p is
+``ft[3*p+2:3*p]``.
+
+Every module of the matrix takes the parameter FT_BITS (0 to 3, product 3),
+the number of fine-time bits kept per pixel. Fine-time fields are always
+FT_MAX (3) bits wide per pixel, and the bits from FT_BITS upwards are 0. At
+FT_BITS = 0 the region, the pool and the core hold no fine-time flop.
 
 Pixels
 ======
@@ -42,6 +48,28 @@ flushed and allocated again therefore lands in a field that is never read.
 Because the latency is at least ``LATENCY_MIN`` (24) crossings, every ToT is
 complete before its crossing is decided.
 
+Fine time
+---------
+
+The Gray code on ``i_ft`` is registered with the discriminator into a
+sample register of FT_BITS bits per pixel. The register takes the code only
+when the discriminator is sampled high after a low sample, and 0 at every
+other edge. A live flop per region, cleared by the matrix reset and set at
+every edge after it, also holds the register at 0 in the first sample after
+a reset, because the discriminator register was cleared by the reset and
+cannot tell a rising input from one that stayed high. The code kept with a
+hit is therefore the one sampled at the edge at which the input rose, and it
+is 0 for a pixel that was unmasked (configured mask or auto-mask) while its
+input was high and for a hit in the first sample after a matrix reset.
+
+When a group is allocated, the entry stores the sampled code of every pixel
+of the hit map beside the map, and 0 for the other pixels. Pixels that join
+one entry in the same crossing keep their own codes. A group that is
+dropped stores nothing. The region passes the codes of its leading pixels to
+the pool (``o_lead_ft``), which stores them with a pooled group. Codes are
+written only at allocation, so they stay fixed for the life of the entry,
+and they are raw Gray codes, decoded at the DC foot.
+
 Latency buffer
 ==============
 
@@ -53,21 +81,24 @@ Entries
 -------
 
 All pixels of a region with a leading edge in the same crossing share one
-entry, which stores the crossing's timestamp T(E) and the hit map. The
-lowest free entry is allocated. The fields of an entry are listed below.
-Timestamp, hit map and ToT sit in ``erc_cg_reg`` banks. State, read count
-and served bit are reset flops.
+entry, which stores the crossing's timestamp T(E), the hit map and the
+fine-time codes. The lowest free entry is allocated. The fields of an entry
+are listed below. Timestamp, hit map, fine time and ToT sit in
+``erc_cg_reg`` banks, and the hit map and the codes share one bank, which is
+written only at allocation. State, read count and served bit are reset
+flops.
 
-===========  =====  ==============================================================
-Field        Bits   Meaning
-===========  =====  ==============================================================
-key          9      timestamp while waiting, sweep key once triggered
-map          4      hit map
-tot          16     four ToT codes
-state        2      FREE, WAIT or TRIG
-nm1          3      reads still owed, minus one
-served       1      granted in the current sweep
-===========  =====  ==============================================================
+===========  ==========  =========================================================
+Field        Bits        Meaning
+===========  ==========  =========================================================
+key          9           timestamp while waiting, sweep key once triggered
+map          4           hit map
+ft           4 FT_BITS   fine-time code of each pixel of the map, 0 outside it
+tot          16          four ToT codes
+state        2           FREE, WAIT or TRIG
+nm1          3           reads still owed, minus one
+served       1           granted in the current sweep
+===========  ==========  =========================================================
 
 A pool entry holds the same fields and the 4-bit index of its region.
 
@@ -135,7 +166,8 @@ the grant, the alias check and the rate counter of its own region. A region
 requests when one of its own entries or one of its pool entries matches the
 sweep. At most one entry of a region and its pool entries matches a key,
 because a region has one entry per crossing. The ToT of a pooled hit comes
-from the pixel of its region.
+from the pixel of its region, and its fine-time codes come with the group
+from ``o_lead_ft`` of the region.
 
 STREAM output buffer
 ====================
@@ -153,14 +185,15 @@ All pixels with a leading edge in the same crossing share one entry, and the
 lowest free entry is allocated. A group that finds every entry busy is
 dropped and counted as full. The fields of an entry are listed below.
 
-===========  =====  ==============================================================
-Field        Bits   Meaning
-===========  =====  ==============================================================
-ts           9      timestamp of the crossing
-map          4      hit map
-tot          16     four ToT codes
-state        2      FREE, WAIT or READY
-===========  =====  ==============================================================
+===========  ==========  =========================================================
+Field        Bits        Meaning
+===========  ==========  =========================================================
+ts           9           timestamp of the crossing
+map          4           hit map
+ft           4 FT_BITS   fine-time code of each pixel of the map, 0 outside it
+tot          16          four ToT codes
+state        2           FREE, WAIT or READY
+===========  ==========  =========================================================
 
 The age of an entry is ``(i_ts - ts) mod 512``. It is 1 in the cycle after
 the allocation, because ``i_ts`` advances by one every crossing.
@@ -224,12 +257,16 @@ builds.
 ========  =====  ==============================================================
 Bits      Field  Value
 ========  =====  ==============================================================
-28:20     ts     entry timestamp in STREAM, 0 in TRIG
-19:16     map    hit map
-15:0      tot    ToT field p in ``tot[4*p+3:4*p]``, 0 outside the hit map
+40:32     ts     entry timestamp in STREAM, 0 in TRIG
+31:28     map    hit map
+27:12     tot    ToT field p in ``tot[4*p+3:4*p]``, 0 outside the hit map
+11:0      ft     raw fine-time code p in ``ft[3*p+2:3*p]``, 0 outside the hit
+                 map and in the bits from FT_BITS upwards
 ========  =====  ==============================================================
 
-The pool word has no timestamp field and holds bits 19:0.
+The pool word has no timestamp field and holds bits 31:0, so the core joins
+the region and pool words with an OR. The DC bus carries the fields to
+``bus_word_t`` at the foot unchanged.
 
 Rate counter and flags
 ======================
@@ -361,6 +398,34 @@ foot), fewer entries with a larger shared pool, or an alias check made once
 per core against the outstanding keys of erc_trig. A copy of the region
 without the alias check maps to 1,990 cells, so that check costs about 100.
 
+Fine time
+---------
+
+``make synth-region`` takes the fine-time width from ``REGION_FT_BITS``
+(default 3). Fine time adds the sample register (4 FT_BITS flops), the live
+flop and 4 FT_BITS bits per entry in the bank it shares with the hit map,
+so it adds no ICG cell. The table gives the region mapped as one module.
+
+=================================  ======  =====  ====  ========
+Region                             Cells   Flops  ICG   Area um2
+=================================  ======  =====  ====  ========
+TRIG, FT_BITS = 3                  2,317   455    48    368.3
+TRIG, FT_BITS = 0                  2,274   346    48    329.6
+TRIG without fine time (1.0)       2,091   346    48    317.5
+STREAM, FT_BITS = 3                1,370   253    24    213.8
+STREAM, FT_BITS = 0                1,228   192    24    184.3
+STREAM without fine time (1.0)     1,215   192    24    183.6
+=================================  ======  =====  ====  ========
+
+At FT_BITS = 3 fine time costs 109 flops in a TRIG region (12 in the sample
+register, 1 live flop and 96 in the entries) and 61 in a STREAM region,
+which takes the TRIG region to about 1.4 times the flop budget and 2.6 times
+the cell budget of the specification. At FT_BITS = 0 the flops and ICG cells
+are those of the region without fine time. Its mapped cell count is about
+9 % above the figure without fine time in TRIG, although no fine-time logic
+is left, because ABC maps the same logic differently when the names and the
+order of the netlist change.
+
 Verification
 ============
 
@@ -409,6 +474,25 @@ stream_flush  random flush_all, 20 crossings of periphery reset, matrix
 stream_guard  hot regions, stuck pixels, storm crossings, flag clear
 ============  ===============================================================
 
+Fine time is checked in every run. The testbench drives a new random code
+on every pixel at every edge, so a code taken at any sample other than the
+rising one shows in a word. Both models keep the sample register by the
+rules of Fine time, and the ft field of every word is compared. Two more
+TRIG cores, built with FT_BITS = 0 and 1, take the same inputs, and their
+requests and words are compared with the model's words cut to their width.
+The STREAM regions of region row rr are built with FT_BITS = 3 - rr. The
+runs must reach the cases below, and a run that does not fails.
+
+==============================================  ==========================
+Case                                            Runs
+==============================================  ==========================
+stored codes other than 0                       every run
+leading pixels of one crossing, different codes basic, stream_basic
+pool entry with a code other than 0             full
+pixel unmasked while its input is high          cfg, stream_basic
+hit in the first sample after a matrix reset    reset, stream_flush
+==============================================  ==========================
+
 Two SymbiYosys proofs run one region with the pool, with the other regions
 of the pool idle, and a third runs one region with its pool ports and grant
 free. All three are complete proofs, not bounded ones.
@@ -417,11 +501,14 @@ free. All three are complete proofs, not bounded ones.
 Proof            Engine       Property
 ===============  ===========  ====================================================
 region_reads     abc pdr      A chosen pixel hit is either counted as dropped, or
-                              stays in its entry, is read at most once per sweep,
+                              stays in its entry with the fine-time code of its
+                              leading edge, is read at most once per sweep,
                               requests in every sweep of its key until granted,
                               and leaves only after its last read or through a
-                              counted flush or alias. The broadcast is free apart
-                              from grants, which go only to a requesting region.
+                              counted flush or alias. The word of a single
+                              requesting entry shows the code. The broadcast is
+                              free apart from grants, which go only to a
+                              requesting region.
 region_keys      1-induction  No two TRIG entries of the region and its pool
                               entries share a key. Decisions follow the latency in
                               force, which changes only at a flush. The lemmas
@@ -431,13 +518,17 @@ region_keys      1-induction  No two TRIG entries of the region and its pool
 region_contract  1-induction  The request, word and count outputs follow the port
                               rules that the core hit proof assumes of every
                               region, whatever the pool and the grant do, and at
-                              most one entry requests.
+                              most one entry requests. The word holds codes only
+                              inside its hit map, and codes go to the pool only
+                              for leading pixels.
 ===============  ===========  ====================================================
 
 The same rules run as assertions in the testbench: keys unique per region
 and pool, at most one requesting and one decided entry per region, grants
 only to requesting regions, one read per sweep for each entry and reads owed
-equal to the stored count. The STREAM region asserts that live entries, and
+equal to the stored count. Region and pool assert that an allocated entry
+holds the codes of its allocation, that no code shows outside a hit map and
+that no code uses the bits from FT_BITS upwards. The STREAM region asserts that live entries, and
 so ready ones, have unique timestamps, that every live entry is 1 to
 STR_AGE_MAX crossings old and every requesting one less than STR_AGE_MAX,
 that a requesting entry has no ToT running, that occupancy rises by one entry
