@@ -55,6 +55,7 @@ module tb_dcol_stream;
     .i_rst_n      (rst_bx_n),
     .i_rst_root_n (rst_bx_n),
     .i_disc       (disc),
+    .i_ft         ('0),
     .o_inj        (inj),
     .i_ts_seed    (ts_seed),
     .i_bcast      (bcast),
