@@ -34,6 +34,11 @@ ENTRY_COUNTER = "SORT_DROP_AGE"
 RESET_VALUE = {"STORM_THR": 2048, "STORM_HOLDOFF": 16, "RATE_THR": 128, "GUARD_WINDOW": 4096,
                "AUTOMASK_BUDGET": 32, "STATUS_PERIOD": 0, "CTRL": 0}
 PCFG_CLR_AUTO = 2
+CTRL_TOT_DROP = 1
+CTRL_FT_EN = 2
+# Second word of the seed of the fine-time bins, which have a generator of
+# their own so that every other draw of a case stays as it was
+FT_SEED_KEY = 0x4654
 
 # -----------------------------------------------------------------------------
 # Rates
@@ -75,6 +80,11 @@ class StreamBuilder(gen.Builder):
         self.tot_drop = []
         self.after_model = []
         self.clears = []
+        self.ft_bits = case.get("geometry", {}).get("ft_bits", 3)
+        self.ft_rng = np.random.default_rng([case.get("seed", 1), FT_SEED_KEY])
+        self.fixed_bins = {}
+        self.ft_changes = []
+        self.spans = []
 
     # -------------------------------------------------------------------------
     # Commands
@@ -88,21 +98,31 @@ class StreamBuilder(gen.Builder):
         return last + gen.REG_SETTLE
 
     def write(self, edge, name, value):
-        value = stored_value(name, value)
-        first, last = self.frame(edge, command.write_frame(ADDRESS[name], value), ("write", name, value))
+        # A build without fine time stores 0 in ft_en
+        if name == "CTRL":
+            written = value
+            value &= CTRL_TOT_DROP | (CTRL_FT_EN if self.ft_bits else 0)
+        else:
+            value = written = stored_value(name, value)
+        first, last = self.frame(edge, command.write_frame(ADDRESS[name], written), ("write", name, written))
         act = last + gen.REG_SETTLE
         self.reg_log.append((last, act, name, value))
         self.regs[name] = value
         if name == "CNT_CLEAR":
             self.clears.append(act)
+        if name == "CTRL":
+            self.ft_changes.append((last, act, bool(value & CTRL_FT_EN)))
         return act
+
+    def ft_en(self):
+        return bool((self.reg("CTRL") or 0) & CTRL_FT_EN)
 
     def set_tot_drop(self, edge, value):
         """Write CTRL.tot_drop. The change applies from the next full header,
         so the first hits after it must come more than FRAME_DELTA_MAX
         crossings after the last frame before it. Returns the first edge
         for hits."""
-        act = self.write(edge, "CTRL", int(value))
+        act = self.write(edge, "CTRL", int(value) | (CTRL_FT_EN if self.ft_en() else 0))
         first = act + fr.FRAME_DELTA_MAX + 8
         self.tot_drop.append((first, bool(value)))
         return first
@@ -167,6 +187,53 @@ class StreamBuilder(gen.Builder):
         scale = hits_per_crossing / (self.geometry.pixels * params.HITS_PER_PIXEL)
         self.random_hits(first, last, scale)
 
+    def pulse_bin(self, n, col, row, length, ft):
+        """Pulse with a given fine-time bin."""
+        self.pulse(n, col, row, length)
+        self.fixed_bins[(n, col, row)] = ft
+
+    def pulse_bins(self):
+        """Bin of the pulses that start at each (edge, col, row). A bin is drawn
+        for every pulse, and pulses of one pixel that start at one edge share
+        the first one's."""
+        if not self.ft_bits:
+            return {}
+        draws = self.ft_rng.integers(0, 1 << self.ft_bits, len(self.pulses)).tolist()
+        bins = {}
+        for (n, col, row, *_), value in zip(self.pulses, draws):
+            bins.setdefault((n, col, row), value)
+        bins.update(self.fixed_bins)
+        return bins
+
+    def hit_bins(self, hits, waveforms):
+        """Bin of every hit. A hit carries the bin of the pulse that raised its
+        input, or of the injection when no pulse starts there, and bin 0 when
+        the input was high at the edge before or the hit is the first sample
+        after a matrix reset."""
+        rises = {}
+        for key, intervals in waveforms.items():
+            found = set()
+            end = None
+            for lo, hi in sorted(intervals):
+                if end is None or lo > end + 1:
+                    found.add(lo)
+                end = hi if end is None else max(end, hi)
+            rises[key] = found
+        after_reset = {hi + 1 for _, hi in self.ignored}
+        injected = {(n, col, row): (3 * row + col) % (1 << self.ft_bits)
+                    for n, col, row, _ in self.injection_pulses()}
+        for hit in hits:
+            key = (hit.crossing, hit.col, hit.row)
+            if hit.crossing in after_reset or hit.crossing not in rises[(hit.col, hit.row)]:
+                hit.ft = 0
+            else:
+                hit.ft = self.bins.get(key, injected.get(key, 0))
+
+    def span(self, first, last, col, row):
+        """The hit of a pixel recorded by the model in first..last may be sent
+        in the frame of any crossing of that range."""
+        self.spans.append((first, last, col, row))
+
     def fate(self, lo, hi, fate, pixels=None):
         self.fate_windows.append((lo, hi, fate, None if pixels is None else set(pixels)))
 
@@ -186,6 +253,7 @@ class StreamBuilder(gen.Builder):
         end = n + gen.held_length(n, length)
         self.resets.append((n, "per", length))
         self.per_spans.append(ResetSpan(n, end))
+        self.ft_changes.append((n, end, False))
         self.lock_edge = self.relock_after(end)
         for name in list(self.regs):
             self.regs[name] = None
@@ -196,7 +264,7 @@ class StreamBuilder(gen.Builder):
     # -------------------------------------------------------------------------
     def run_stream(self):
         waveforms = defaultdict(list)
-        for n, col, row, length in self.pulses + self.injection_pulses():
+        for n, col, row, length, *_ in self.pulses + self.injection_pulses():
             waveforms[(col, row)].append((n, n + length - 1))
         masked = defaultdict(list)
         for key, intervals in self.masked.items():
@@ -208,12 +276,14 @@ class StreamBuilder(gen.Builder):
 
         hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
                 for h in pixel_hits(waveforms, masked, self.ignored)]
+        self.bins = self.pulse_bins()
+        self.hit_bins(hits, waveforms)
         tot_drop = [(0, bool(self.case.get("registers", {}).get("CTRL", 0) & 1))] + self.tot_drop
         for first, _ in self.tot_drop:
             if any(first - TOT_DROP_QUIET <= h.crossing < first for h in hits):
                 raise CaseError(f"hits within {TOT_DROP_QUIET} crossings before the tot_drop change at {first}")
         model = StreamModel(self.geometry, hits, self.bcr_edges, self.epochs(), self.bx_spans,
-                            self.per_spans, tot_drop)
+                            self.per_spans, tot_drop, self.ft_bits, self.ft_changes)
         self.model = model
 
         # Case rules first, then what resets can wipe
@@ -370,15 +440,26 @@ class StreamBuilder(gen.Builder):
         with open(os.path.join(out, "hits.txt"), "w") as f:
             f.write(f"# case {self.case['name']}\n")
             f.write(f"MODE {'exact' if self.exact else 'conservation'}\n")
+            f.write(f"FT_BITS {self.ft_bits}\n")
             for first, offset in model.epochs:
                 f.write(f"EPOCH {first} {offset}\n")
-            for crossing in sorted(model.by_crossing):
-                may, must = flags[crossing]
+            spanned = set()
+            for first, last, _, _ in self.spans:
+                spanned.update(range(first, last + 1))
+            for crossing in sorted(set(model.by_crossing) | spanned):
+                may, must = flags.get(crossing, (0, 0))
                 bcid = model.bcid(crossing)
-                f.write(f"X {crossing} {'*' if bcid is None else bcid} {may:x} {must:x}\n")
-                for hit in model.by_crossing[crossing]:
+                modes = model.modes.get(crossing) or model.ft_modes(crossing, crossing)
+                mode = "*" if len(modes) > 1 else modes[0]
+                f.write(f"X {crossing} {'*' if bcid is None else bcid} {may:x} {must:x} {mode}\n")
+                for hit in model.by_crossing.get(crossing, ()):
                     tot = "-" if model.tot_drop_at(crossing) else hit.tot
-                    f.write(f"HIT {crossing} {hit.col} {hit.row} {tot} {hit.fate}\n")
+                    f.write(f"HIT {crossing} {hit.col} {hit.row} {tot} {hit.fate} {hit.ft}\n")
+            for first, last, col, row in self.spans:
+                found = [h for h in model.hits if (h.col, h.row) == (col, row) and first <= h.crossing <= last]
+                if len(found) != 1:
+                    raise CaseError(f"the span {first}..{last} of pixel {col},{row} holds {len(found)} hits")
+                f.write(f"SPAN {found[0].crossing} {col} {row} {first} {last}\n")
             minimum = sum(model.min_late_entries(group) for group in self.late_groups)
             if minimum:
                 f.write(f"LATE_MIN {minimum}\n")
@@ -442,10 +523,11 @@ class StreamBuilder(gen.Builder):
             hits = [h for h in self.model.by_crossing[crossing] if h.fate not in (LOST, PURGE)]
             if not hits:
                 continue
+            modes = self.model.modes[crossing]
             frames.append(fr.Frame(self.model.count(crossing), self.model.bcid(crossing), flags[crossing][1],
                                    self.model.tot_drop_at(crossing),
-                                   fr.split_groups(fr.entries_of_hits([(h.col, h.row, h.tot) for h in hits])),
-                                   crossing))
+                                   fr.split_groups(fr.entries_of_hits([(h.col, h.row, h.tot, h.ft) for h in hits])),
+                                   crossing, ft_bits=modes[-1], ft_either=len(modes) > 1))
         return frames
 
     def encode_all(self, frames):
@@ -468,11 +550,12 @@ class StreamBuilder(gen.Builder):
         records = []
         for n, domain, length in self.resets:
             records.append((n, 0, f"R {n} {domain} {length}"))
-        for n, col, row, length in sorted(self.pulses):
-            records.append((n, 1, f"H {n} {col} {row} {length}"))
+        for n, col, row, length, *_ in sorted(self.pulses):
+            ft = f" {self.bins[(n, col, row)]}" if self.ft_bits else ""
+            records.append((n, 1, f"H {n} {col} {row} {length}{ft}"))
         records += self.command_records()
         last = max(r[0] for r in records)
-        last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
+        last = max(last, max(n + length for n, _, _, length, *_ in self.pulses) if self.pulses else 0)
         records.append((last, 3, f"E {last}"))
         records.sort(key=lambda r: (r[0], r[1]))
         with open(os.path.join(out, "stim.txt"), "w") as f:
@@ -510,7 +593,8 @@ FAULTS = ("bcid", "split", "order", "missing")
 
 
 def plant_fault(fault, frames):
-    frames = [fr.Frame(f.crossing, f.bcid, f.flags, f.tot_drop, [list(g) for g in f.groups], f.edge)
+    frames = [fr.Frame(f.crossing, f.bcid, f.flags, f.tot_drop, [list(g) for g in f.groups], f.edge,
+                       f.ft_bits, f.ft_either)
               for f in frames]
     middle = len(frames) // 2
     if fault == "bcid":

@@ -49,6 +49,7 @@ class StreamHit:
     tot: int
     length: int
     fate: str = SENT
+    ft: int = 0
 
 
 @dataclass
@@ -66,8 +67,11 @@ class StreamModel:
     reset epoch on.
     """
 
-    def __init__(self, geometry, hits, bcr_edges, epochs, bx_resets=(), per_resets=(), tot_drop=()):
+    def __init__(self, geometry, hits, bcr_edges, epochs, bx_resets=(), per_resets=(), tot_drop=(),
+                 ft_bits=0, ft_changes=()):
         self.geometry = geometry
+        self.ft_bits = ft_bits
+        self.ft_changes = sorted(ft_changes)
         self.epochs = sorted(epochs)
         self.hits = sorted(hits, key=lambda h: (h.crossing, h.col, h.row))
         self.bcr_edges = sorted(bcr_edges)
@@ -110,6 +114,28 @@ class StreamModel:
             if first <= crossing:
                 value = new
         return value
+
+    def ft_modes(self, crossing, latest):
+        """Fine-time widths that a frame of this crossing may carry.
+
+        erc_enc takes ft_en as it starts a frame, no earlier than the release
+        at crossing + SORT_RELEASE and no later than RELEASE_SLACK after the
+        release or after the latest arrival of an entry of the crossing.
+        ft_changes lists (first, act, value): the change acts at some edge
+        from first to act, a CTRL write from its last nibble to its effect
+        and a periphery reset from its start to its end.
+        """
+        lo = crossing + SORT_RELEASE
+        hi = max(lo, latest) + RELEASE_SLACK
+        value = 0
+        possible = set()
+        for first, act, new in self.ft_changes:
+            if act <= lo:
+                value = new
+            elif first <= hi:
+                possible.add(new)
+        possible.add(value)
+        return sorted({self.ft_bits if v and self.ft_bits else 0 for v in possible})
 
     def hist_lost_range(self, crossing):
         """(may, must) for the hist_lost flag of a frame of this crossing.
@@ -215,10 +241,16 @@ class StreamModel:
                     if hit.fate == SENT:
                         hit.fate = DROP
 
+        latest_of = defaultdict(int)
+        for key, (_, latest) in bounds.items():
+            latest_of[key[0]] = max(latest_of[key[0]], latest)
+        self.modes = {}
         flags = {}
         frames = []
         for crossing in sorted(self.by_crossing):
             hits = self.by_crossing[crossing]
+            modes = self.ft_modes(crossing, latest_of[crossing])
+            self.modes[crossing] = modes
             may = must = 0
             hist_may, hist_must = self.hist_lost_range(crossing)
             if hist_may:
@@ -240,7 +272,8 @@ class StreamModel:
                 frames.append(fr.Frame(self.count(crossing), self.bcid(crossing), must,
                                        self.tot_drop_at(crossing),
                                        fr.split_groups(fr.entries_of_hits(
-                                           [(h.col, h.row, h.tot) for h in hits])), crossing))
+                                           [(h.col, h.row, h.tot, h.ft) for h in hits])), crossing,
+                                       ft_bits=modes[-1], ft_either=len(modes) > 1))
         return frames, flags
 
     def min_late_entries(self, keys):

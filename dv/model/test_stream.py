@@ -132,6 +132,169 @@ class FrameFormat(unittest.TestCase):
 
 
 # =============================================================================
+# Fine time in frames
+# =============================================================================
+def timed(crossing, bcid, pixels, ft_bits=3, tot_drop=False):
+    item = single(crossing, bcid, pixels, tot_drop=tot_drop)
+    item.ft_bits = ft_bits
+    return item
+
+
+class FineTime(unittest.TestCase):
+    def test_full_header_with_options_by_hand(self):
+        # Pixel (0, 0) of core (0, 0) with ToT 5 and bin 6
+        bits = fr.FrameEncoder().encode(timed(100, 7, [(0, 0, 5, 6)]))
+        expected = ("0" + "1" + "00000000" + "0011" + "0" + format(100, "016b") + format(7, "012b")
+                    + "0000" + "1" + "000000" + "000000" + "000000" + "0101" + "110" + "0")
+        self.assertEqual(bits, expected)
+        self.assertEqual(fr.decode_stream(bits), [["FRAME 100 7 0 3", "HIT 0 0 5 6"]])
+
+    def test_tot_drop_leaves_the_bin_alone(self):
+        bits = fr.FrameEncoder().encode(timed(100, 7, [(0, 0, 5, 2)], ft_bits=2, tot_drop=True))
+        self.assertEqual(bits[1:14], "1" + "00000000" + "0010")
+        self.assertEqual(bits[14], "1")
+        self.assertEqual(bits[-3:], "100")
+        self.assertEqual(fr.decode_stream(bits), [["FRAME 100 7 0 2", "HIT 0 0 - 2"]])
+
+    def test_increment_inherits_the_options(self):
+        encoder = fr.FrameEncoder()
+        stream = encoder.encode(timed(100, 7, [(0, 0, 5, 6)]))
+        bits = encoder.encode(timed(101, 8, [(9, 9, 3, 1)]))
+        self.assertEqual(bits[:3], "011")
+        self.assertEqual(bits[-8:], "0011" + "001" + "0")
+        decoded = fr.decode_stream(stream + bits)
+        self.assertEqual(decoded[1], ["FRAME 101 8 0 3", "HIT 9 9 3 1"])
+
+    def test_ft_change_forces_a_full_header(self):
+        for before, after in ((0, 3), (3, 0), (2, 3)):
+            encoder = fr.FrameEncoder()
+            stream = encoder.encode(timed(100, 7, [(0, 0, 5, 1)], ft_bits=before))
+            bits = encoder.encode(timed(101, 8, [(0, 0, 5, 1)], ft_bits=after))
+            self.assertEqual(bits[1:10] if after else bits[1], "100000000" if after else "0")
+            self.assertEqual(fr.decode_stream(stream + bits)[1][0], "FRAME 101 8 0" + (f" {after}" if after else ""))
+
+    def test_options_never_look_like_an_increment(self):
+        # EG0(delta - 1) for every delta an increment header may carry
+        for delta in range(1, fr.FRAME_DELTA_MAX + 1):
+            self.assertNotEqual(ev.exp_golomb(delta - 1, 0)[:8], "00000000")
+
+    def test_bad_options_are_rejected(self):
+        for options in ("0000", "0100", "1011", "1000"):
+            bits = ("0" + "1" + "00000000" + options + "0" + format(100, "016b") + format(7, "012b")
+                    + "0000" + "0")
+            with self.assertRaises(ValueError, msg=options):
+                fr.decode_stream(bits)
+
+    def test_round_trip_with_fine_time(self):
+        rng = random.Random(5)
+        geometry = params.Geometry(2, 3)
+        encoder = fr.FrameEncoder()
+        stream = ""
+        expected = []
+        crossing = 1000
+        for _ in range(300):
+            step = rng.choice([1, 1, 3, 300])
+            crossing = (crossing + step) % fr.BX_MOD
+            ft_bits = rng.choice([0, 3, 3, 3, 1, 2])
+            pixels = {}
+            for _ in range(rng.choice([1, 4, 30])):
+                pixels[(rng.randrange(geometry.cols), rng.randrange(geometry.rows))] = (
+                    rng.randrange(1, 16), rng.randrange(1 << max(ft_bits, 1)) if ft_bits else 0)
+            hits = [(c, r, t, f) for (c, r), (t, f) in pixels.items()]
+            item = fr.Frame(crossing, crossing % params.BCID_MOD, 0, rng.random() < 0.2,
+                            fr.split_groups(fr.entries_of_hits(hits)), ft_bits=ft_bits)
+            stream += encoder.encode(item)
+            if rng.random() < 0.2:
+                stream += "1" * (64 - len(stream) % 64)
+            shown = [(c, r, None if item.tot_drop else t, f) for c, r, t, f in hits]
+            expected.append(fr.text_lines(crossing, item.bcid, 0, shown, ft_bits))
+        self.assertEqual(fr.decode_stream(stream, geometry.n_ccol, geometry.n_crow), expected)
+        self.assertLess(encoder.full_headers, 250)
+
+    def test_either_mode_text(self):
+        item = timed(100, 7, [(1, 0, 5, 6)])
+        item.ft_either = True
+        self.assertEqual(fr.frame_text(item), ["FRAME 100 7 0 *", "HIT 1 0 5 *"])
+
+
+class FineTimeModel(unittest.TestCase):
+    def builder(self, **extra):
+        case = {"name": "ft", "seed": 4, "geometry": {"n_ccol": 1, "n_crow": 1, "tag_bits": 6}}
+        case["geometry"].update(extra)
+        return gen_stream.StreamBuilder(case)
+
+    def bins_of(self, b, pulses, masked=None):
+        waveforms = {}
+        for n, col, row, length in pulses:
+            b.pulse(n, col, row, length)
+            waveforms.setdefault((col, row), []).append((n, n + length - 1))
+        hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
+                for h in gen_stream.pixel_hits(waveforms, masked or {}, b.ignored)]
+        b.bins = b.pulse_bins()
+        b.hit_bins(hits, waveforms)
+        return {(h.crossing, h.col, h.row): h.ft for h in hits}, b.bins
+
+    def test_leading_edge_carries_its_bin(self):
+        b = self.builder()
+        found, bins = self.bins_of(b, [(200, 1, 1, 3), (210, 1, 1, 2), (200, 2, 2, 5)])
+        self.assertEqual(found[(200, 1, 1)], bins[(200, 1, 1)])
+        self.assertEqual(found[(210, 1, 1)], bins[(210, 1, 1)])
+        self.assertEqual(found[(200, 2, 2)], bins[(200, 2, 2)])
+        self.assertTrue(all(0 <= v < 8 for v in bins.values()))
+
+    def test_input_high_before_gives_bin_0(self):
+        # Unmasked while high: masked to edge 204, high from 200 to 220
+        b = self.builder()
+        b.fixed_bins[(200, 3, 3)] = 5
+        found, _ = self.bins_of(b, [(200, 3, 3, 21)], {(3, 3): [(100, 204)]})
+        self.assertEqual(found, {(205, 3, 3): 0})
+
+    def test_first_sample_after_matrix_reset_gives_bin_0(self):
+        b = self.builder()
+        end = b.reset_matrix(300, 4)
+        b.fixed_bins[(end + 4, 1, 1)] = 6
+        b.fixed_bins[(end + 5, 2, 1)] = 7
+        found, _ = self.bins_of(b, [(290, 0, 0, 40), (end + 4, 1, 1, 3), (end + 5, 2, 1, 3)])
+        first = end - 1 + params.BX_RESET_EDGES + 1
+        self.assertEqual(first, end + 4)
+        self.assertEqual(found[(first, 0, 0)], 0)
+        self.assertEqual(found[(first, 1, 1)], 0)
+        self.assertEqual(found[(end + 5, 2, 1)], 7)
+
+    def test_adjacent_pulses_make_one_hit(self):
+        b = self.builder()
+        found, bins = self.bins_of(b, [(400, 4, 4, 3), (403, 4, 4, 3)])
+        self.assertEqual(found, {(400, 4, 4): bins[(400, 4, 4)]})
+
+    def test_bins_have_their_own_generator(self):
+        b = self.builder()
+        first = b.rng.random()
+        b = self.builder()
+        b.pulse(10, 0, 0, 1)
+        b.pulse_bins()
+        self.assertEqual(b.rng.random(), first)
+
+    def test_no_fine_time_build(self):
+        b = self.builder(ft_bits=0)
+        found, bins = self.bins_of(b, [(200, 1, 1, 3)])
+        self.assertEqual((found, bins), ({(200, 1, 1): 0}, {}))
+        b.write(b.lock_edge, "CTRL", 3)
+        self.assertEqual(b.regs["CTRL"], 1)
+        self.assertEqual(b.ft_changes[-1][2], False)
+
+    def test_modes_near_a_write(self):
+        model = StreamModel(params.Geometry(1, 1), [], [], [(0, 0)], ft_bits=3,
+                            ft_changes=[(1000, 1008, True), (3000, 3008, False)])
+        self.assertEqual(model.ft_modes(900, 900), [0])
+        self.assertEqual(model.ft_modes(1000 - SORT_RELEASE - 8, 0), [0, 3])
+        self.assertEqual(model.ft_modes(1008 - SORT_RELEASE, 0), [3])
+        self.assertEqual(model.ft_modes(2000, 2000), [3])
+        # A late entry holds the frame start back
+        self.assertEqual(model.ft_modes(2800, 3000), [0, 3])
+        self.assertEqual(model.ft_modes(3100, 0), [0])
+
+
+# =============================================================================
 # Behaviour
 # =============================================================================
 class Behaviour(unittest.TestCase):
