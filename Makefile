@@ -192,22 +192,26 @@ start-states: top-nominal stream-late64
 # -----------------------------------------------------------------------------
 # STREAM top-level tests: gen_stream.py writes the files of each case in
 # dv/tests/cases/stream, and tb_stream_top plays and checks them. One
-# simulator is built per case geometry, named sim_<N_CCOL>x<N_CROW>, and
-# sim_<N_CCOL>x<N_CROW>_gN for a case with "build: {eoc_group: N}".
+# simulator is built per case geometry, named sim_<N_CCOL>x<N_CROW>, with
+# _gN for a case with "build: {eoc_group: N}" and _fB for a geometry with
+# "ft_bits: B".
 # -----------------------------------------------------------------------------
 STREAM_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/stream/*.yaml))))
 STREAM_LANES := dv/tb/tb_link_pkg.sv dv/tb/tb_event_pkg.sv dv/tb/tb_check_pkg.sv \
                 dv/tb/tb_frame_pkg.sv dv/tb/tb_stream_lanes.sv
-STREAM_FAULT := cluster_regions reset_bx
+STREAM_FAULT := cluster_regions reset_bx ft_rate ft_storm
 stream_geometry = $(shell sed -n 's/^geometry: *{n_ccol: *\([0-9]*\), *n_crow: *\([0-9]*\).*/\1x\2/p' \
                     dv/tests/cases/stream/$(1).yaml)
-stream_sim      = sim_$(call stream_geometry,$(1))$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/stream/$(1).yaml))
+stream_ft       = $(shell sed -n 's/^geometry:.*ft_bits: *\([0-9]*\).*/\1/p' dv/tests/cases/stream/$(1).yaml)
+stream_sim      = sim_$(call stream_geometry,$(1))$(addprefix _g,$(shell $(CASE_GROUP) dv/tests/cases/stream/$(1).yaml))$(addprefix _f,$(call stream_ft,$(1)))
 STREAM_PAIRS    = $(call case_pairs,$(STREAM_CASES),stream_sim)
 
-# $(1) is <N_CCOL>x<N_CROW>, with _gN for a group size other than 8
-stream_params = $(foreach size,$(word 1,$(subst _g, ,$(1))), \
-                  -GN_CCOL=$(word 1,$(subst x, ,$(size))) -GN_CROW=$(word 2,$(subst x, ,$(size)))) \
-                $(addprefix -GEOC_GROUP=,$(word 2,$(subst _g, ,$(1))))
+# $(1) is <N_CCOL>x<N_CROW>, with _gN for a group size other than 8 and _fB
+# for a fine-time width other than 3
+stream_param  = $(if $(filter g%,$(1)),-GEOC_GROUP=$(patsubst g%,%,$(1)), \
+                  $(if $(filter f%,$(1)),-GFT_BITS=$(patsubst f%,%,$(1)), \
+                    -GN_CCOL=$(word 1,$(subst x, ,$(1))) -GN_CROW=$(word 2,$(subst x, ,$(1)))))
+stream_params = $(foreach part,$(subst _, ,$(1)),$(call stream_param,$(part)))
 
 # $(1) folder, $(2) <N_CCOL>x<N_CROW> as above, $(3) further flags
 stream_build = $(call verilate,$(1)/obj_$(2),../sim_$(2),$(1)/build_$(2).log,tb_stream_top,-f dv/tb/tb_stream.f, \
@@ -240,13 +244,16 @@ stream-lanes: $(addprefix $(BUILD)/stream_lanes/sim_,$(call pair_sims,$(STREAM_L
 	  dir=$(BUILD)/stream_lanes/$$c; mkdir -p $$dir; \
 	  sim=$(BUILD)/stream_lanes/sim_$${pair#*:}; \
 	  faults=; case " $(STREAM_FAULT) " in *" $$c "*) faults=--faults ;; esac; \
+	  rm -f $$dir/lanes_*.txt; \
 	  $(PYTHON) dv/model/gen_stream.py --lanes $$faults --case dv/tests/cases/stream/$$c.yaml --out $$dir > $$dir/gen.log 2>&1 \
 	    || { cat $$dir/gen.log; echo "FAIL stream-lanes $$c: model"; exit 1; }; \
 	  args="+exp_frames=$$dir/frames.txt +exp_hits=$$dir/hits.txt +exp_ctrl=$$dir/ctrl.txt"; \
 	  $$sim $(RUNFLAGS) +lanes=$$dir/lanes.txt $$args > $$dir/run.log 2>&1 && grep "^PASS" $$dir/run.log \
 	    || { tail -5 $$dir/run.log; echo "FAIL stream-lanes $$c"; exit 1; }; \
 	  if [ -n "$$faults" ]; then \
-	    for f in bcid split order missing; do \
+	    planted=$$(cd $$dir && ls lanes_*.txt 2>/dev/null | sed 's/^lanes_//; s/\.txt$$//'); \
+	    [ -n "$$planted" ] || { echo "FAIL stream-lanes $$c: no lane file with a planted fault"; exit 1; }; \
+	    for f in $$planted; do \
 	      if $$sim $(RUNFLAGS) +lanes=$$dir/lanes_$$f.txt $$args > $$dir/fault_$$f.log 2>&1; then \
 	        echo "FAIL stream-lanes $$c: planted fault $$f not found"; exit 1; fi; \
 	      grep -q "^FAIL stream-lanes" $$dir/fault_$$f.log \
@@ -506,6 +513,13 @@ STREAM_SLICE_OUT       ?= $(BUILD)/stream_slice/full
 STREAM_SLICE_SIM       ?= $(BUILD)/stream_slice/sim
 # Cases that fail, each with its entry in dv/tests/stream_failures.md
 STREAM_SLICE_KNOWN     :=
+# STREAM_SLICE_FT_EN=1 sets CTRL.ft_en, and STREAM_SLICE_RATE=<MHz/cm2> gives
+# the full chip's hit rate that the rated case carries in place of 80. The
+# double case runs at twice that rate.
+STREAM_SLICE_FT_EN     ?=
+STREAM_SLICE_RATE      ?=
+stream_slice_gen = $(if $(STREAM_SLICE_FT_EN),--ft-en) \
+  $(if $(STREAM_SLICE_RATE),--rate $$(if [ $(1) = double ]; then echo "2 * $(STREAM_SLICE_RATE)" | bc; else echo $(STREAM_SLICE_RATE); fi))
 
 .PHONY: stream-slice stream-slice-short
 
@@ -531,8 +545,8 @@ define stream_slice_run
 	@set -e; for c in $(STREAM_SLICE_CASES); do \
 	  dir=$(1)/$$c; mkdir -p $$dir; \
 	  $(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --crossings $(2) --out $$dir \
-	    > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c: model"; exit 1; }; \
-	  sed -n 's/^\(hits per crossing\|hit rate\|model link load\)/[stream-slice] '"$$c"' &/p' \
+	    $(call stream_slice_gen,$$c) > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c: model"; exit 1; }; \
+	  sed -n 's/^\(hits per crossing\|hit rate\|model link load\|fine time\)/[stream-slice] '"$$c"' &/p' \
 	    $$dir/summary.txt; \
 	  start=$$(date +%s); rc=0; \
 	  $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt +exp_frames=$$dir/frames.txt \
@@ -558,7 +572,7 @@ stream-seed-%: FORCE
 	@c=$(word 1,$(subst -, ,$*)); s=$(word 2,$(subst -, ,$*)); dir=$(STREAM_SLICE_OUT)/$$c/seed$$s; \
 	mkdir -p $$dir; rm -f $$dir/run.log $$dir/results.txt $$dir/time.txt; \
 	$(PYTHON) dv/model/gen_stream.py --case dv/tests/cases/stream_slice/$$c.yaml --seed $$s \
-	  --crossings $(STREAM_SLICE_CROSSINGS) --warmup $(STREAM_SLICE_WARMUP) --out $$dir \
+	  --crossings $(STREAM_SLICE_CROSSINGS) --warmup $(STREAM_SLICE_WARMUP) --out $$dir $(call stream_slice_gen,$$c) \
 	  > $$dir/gen.log 2>&1 || { cat $$dir/gen.log; echo "FAIL stream-slice $$c seed $$s: model"; exit 1; }; \
 	start=$$(date +%s); rc=0; \
 	/usr/bin/time -v -o $$dir/time.txt $(STREAM_SLICE_SIM) $(RUNFLAGS) +stim=$$dir/stim.txt \

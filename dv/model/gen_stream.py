@@ -18,7 +18,7 @@ import link
 import params
 import stimulus
 from gen import CaseError, preamble, stored_value
-from registers import ADDRESS, CHIP_ID_VALUE
+from registers import ADDRESS, CHIP_ID_VALUE, VERSION_VALUE
 from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, STR_AGE_MAX, STR_ENTRIES, WIPE, ResetSpan,
                     StreamHit, StreamModel)
 from trig import TrigModel, Unpredictable, pixel_hits
@@ -493,8 +493,11 @@ class StreamBuilder(gen.Builder):
         if lanes:
             self._write_lanes(os.path.join(out, "lanes.txt"), encoded, readbacks)
         if faults:
+            chosen = frames if self.exact else self.all_frames(flags)
             for fault in FAULTS:
-                faulty = self.encode_all(plant_fault(fault, frames if self.exact else self.all_frames(flags)))
+                if fault == "bin" and not any(item.ft_bits and not item.ft_either for item in chosen):
+                    continue
+                faulty = self.encode_all(plant_fault(fault, chosen))
                 self._write_lanes(os.path.join(out, f"lanes_{fault}.txt"), faulty, readbacks)
 
         hits = model.hits
@@ -589,7 +592,7 @@ class StreamBuilder(gen.Builder):
 # -----------------------------------------------------------------------------
 # Faults planted in copies of the lane file, which the lane self-test must find
 # -----------------------------------------------------------------------------
-FAULTS = ("bcid", "split", "order", "missing")
+FAULTS = ("bcid", "split", "order", "missing", "bin")
 
 
 def plant_fault(fault, frames):
@@ -609,6 +612,13 @@ def plant_fault(fault, frames):
         frames[middle].edge, frames[middle + 1].edge = frames[middle + 1].edge, frames[middle].edge
     elif fault == "missing":
         del frames[middle]
+    elif fault == "bin":
+        k = next(k for k in range(middle, len(frames)) if frames[k].ft_bits and not frames[k].ft_either)
+        entry = frames[k].groups[0][0]
+        p = next(p for p in range(4) if entry.hitmap >> p & 1)
+        bins = list(entry.ft)
+        bins[p] ^= 1
+        frames[k].groups[0][0] = fr.Entry(entry.dc, entry.row, entry.hitmap, entry.tot, tuple(bins))
     return frames
 
 
@@ -747,6 +757,8 @@ def case_slice(b):
     b.flow_hits(first, last_hit, flow)
     b.results.append(("hits per crossing", f"{flow:.2f}"))
     b.results.append(("hit rate", f"{slice_rate(b.geometry, flow):.0f} MHz/cm2"))
+    b.results.append(("full-chip rate", f"{RATED_MHZ * b.case.get('chip_factor', 1.0):.1f} MHz/cm2"))
+    b.results.append(("fine time", f"{b.ft_bits} bits per hit" if b.ft_en() else "off"))
     b.results.append(("warm-up crossings", warmup))
     b.results.append(("measured crossings", span))
     b.results.append(("measured from edge", first + warmup))
@@ -1143,6 +1155,114 @@ def case_tot_drop(b):
         edge = b.read(edge, name, value)
     b.random_hits(edge, edge + 600, rate)
     b.final_reads(edge + 600, edge + 600)
+
+
+# -----------------------------------------------------------------------------
+# Fine time
+# -----------------------------------------------------------------------------
+FT_DENSE = 100   # crossings either side of an ft_en write with denser traffic
+
+
+def case_ft_switch(b):
+    """CTRL.ft_en set and cleared again in running traffic, denser around
+    each write so that several frames fall in the band where either mode is
+    allowed. Every frame must be wholly in one mode, and the decoder must
+    see both changes."""
+    edge = start(b)
+    rate = b.case.get("rate_scale", 0.1)
+    dense = b.case.get("dense_scale", 0.6)
+    span = b.case.get("traffic", 2000)
+    writes = []
+    n = edge + span
+    for value in (CTRL_FT_EN, 0):
+        b.write(n, "CTRL", value)
+        writes.append(b.reg_log[-1][0])
+        n += span
+    b.random_hits(edge, n, rate)
+    for last in writes:
+        b.random_hits(last - FT_DENSE, last + FT_DENSE, dense)
+    b.checks.append("FT_SWITCH_MIN 2")
+    edge = b.read(n + 100, "CTRL", 0)
+    b.final_reads(edge, edge)
+
+
+def case_ft_high(b):
+    """Hits whose input was already high at the edge before: pixels held
+    high through a matrix reset, whose first sample out of it is b + 5,
+    and a pixel unmasked while its input is high. Both carry bin 0 whatever
+    code the front end drives. Pulses that rise at b + 5 and b + 6 carry
+    bin 0 and their own bin."""
+    edge = start(b)
+    rate = b.case.get("rate_scale", 0.05)
+
+    # Matrix reset with inputs held high through it
+    n = edge + 600
+    length = b.case.get("reset_edges", 8)
+    end = b.reset_matrix(n, length)
+    first = end - 1 + params.BX_RESET_EDGES + 1
+    held = [(1, 1), (2, 5), (6, 2), (9, 9)]
+    for k, (col, row) in enumerate(held):
+        b.pulse_bin(n - 20 + k, col, row, 20 + length + 12 + 3 * k, 5 + k % 3)
+    b.pulse_bin(n + 2, 3, 12, length + 10, 6)
+    b.pulse_bin(first, 12, 3, 4, 7)
+    b.pulse_bin(first, 13, 3, 2, 3)
+    b.pulse_bin(first + 1, 14, 4, 3, 5)
+    b.pulse_bin(first + 1, 4, 14, 6, 1)
+    reset_pixels = held + [(3, 12), (12, 3), (13, 3), (14, 4), (4, 14)]
+    for key in reset_pixels:
+        b.reserved.append((key, n - 300, first + 300))
+
+    # Pixel masked, raised with bin 6, unmasked while high
+    col, row = b.case.get("unmask_pixel", (10, 6))
+    dc, region_row, pixel = col // 2, row // 2, col % 2 + 2 * (row % 2)
+    at = first + 400
+    at = b.pixcfg(at, gen.PCFG_WRITE, dc=dc, row=region_row, mask=1 << pixel)
+    rise = at + 40
+    b.pulse_bin(rise, col, row, 200, 6)
+    neighbour = (col ^ 1, row)
+    b.pulse_bin(rise, *neighbour, 3, 4)
+    unmask = rise + 60
+    after = b.pixcfg(unmask, gen.PCFG_WRITE, dc=dc, row=region_row, mask=0)
+    last, settle, _ = b.pcfg_requests[-1]
+    b.span(last, settle + 2, col, row)
+    if rise + 200 - 1 < settle + 2 + params.TOT_SAT:
+        raise CaseError("the unmasked pulse does not saturate after the mask lands")
+    for key in ((col, row), neighbour):
+        b.reserved.append((key, at - 300, after + 400))
+
+    b.random_hits(edge, after + 1500, rate)
+    edge = b.read(after + 1500, "CTRL", b.reg("CTRL"))
+    b.final_reads(edge, edge)
+
+    def check_bins(b, flags):
+        hits = {(h.crossing, h.col, h.row): h for h in b.model.hits}
+        for key in held + [(3, 12), (12, 3), (13, 3)]:
+            hit = hits.get((first, *key))
+            if hit is None or hit.ft != 0 or hit.fate != SENT:
+                raise CaseError(f"pixel {key} has no certain bin-0 hit at the first sample {first}")
+        for key, value in (((14, 4), 5), ((4, 14), 1)):
+            if hits[(first + 1, *key)].ft != value:
+                raise CaseError(f"pixel {key} does not keep its bin after the reset")
+        if flags[first] != (0, 0):
+            raise CaseError(f"the frame of the first sample {first} may carry flags {flags[first]}")
+        unmasked = [h for h in b.model.hits if (h.col, h.row) == (col, row)]
+        if len(unmasked) != 1 or unmasked[0].ft != 0 or unmasked[0].tot != params.TOT_SAT:
+            raise CaseError(f"the unmasked pixel gives {unmasked}")
+
+    b.after_model.append(check_bins)
+
+
+def case_ft_off(b):
+    """A build without fine time in traffic: CTRL.ft_en written 1 reads back
+    0, and every frame keeps the release 1.0 format."""
+    first = start(b)
+    rate = b.case.get("rate_scale", 0.1)
+    span = b.case.get("traffic", 2000)
+    edge = b.write(first + span, "CTRL", CTRL_FT_EN)
+    edge = b.read(edge, "CTRL", 0)
+    edge = b.read(edge, "VERSION", VERSION_VALUE)
+    b.random_hits(first, edge + span, rate)
+    b.final_reads(edge + span, edge + span)
 
 
 # -----------------------------------------------------------------------------
@@ -1571,36 +1691,62 @@ CASES = {
     "cmd_slip":        case_cmd_slip,
     "cmd_slip_back":   case_cmd_slip_back,
     "cnt_clear_drops": case_cnt_clear_drops,
+    "ft_switch":       case_ft_switch,
+    "ft_high":         case_ft_high,
+    "ft_off":          case_ft_off,
 }
 
 
 # =============================================================================
 # Full-chip link load
 # =============================================================================
-def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48):
-    """Payload load of the link at 80 MHz/cm2 on the reference model, with
-    frames only for crossings with hits and markers every 1,024 blocks."""
+LOAD_BUDGET = 0.85
+RATED_MHZ = 80.0
+
+
+def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48, ft_bits=0, rate=RATED_MHZ):
+    """Payload load of the link at a hit rate in MHz/cm2 on the reference
+    model, with frames only for crossings with hits and markers every 1,024
+    blocks. With ft_bits set every frame carries fine time."""
     geometry = params.Geometry(n_ccol, n_crow)
     rng = np.random.default_rng(seed)
-    pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1, RATED_SCALE)
+    ft_rng = np.random.default_rng([seed, FT_SEED_KEY])
+    pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1, RATED_SCALE * rate / RATED_MHZ)
     waveforms = defaultdict(list)
     for n, col, row, length in pulses:
         waveforms[(col, row)].append((n, n + length - 1))
     by_crossing = defaultdict(list)
-    for hit in pixel_hits(waveforms, {}, []):
-        by_crossing[hit.crossing].append((hit.col, hit.row, hit.tot))
+    found = pixel_hits(waveforms, {}, [])
+    bins = ft_rng.integers(0, 1 << ft_bits, len(found)).tolist() if ft_bits else [0] * len(found)
+    for hit, ft in zip(found, bins):
+        by_crossing[hit.crossing].append((hit.col, hit.row, hit.tot, ft))
     encoder = fr.FrameEncoder()
     bits = 0
     hits = 0
     for crossing in sorted(by_crossing):
         item = fr.Frame(crossing, crossing % params.BCID_MOD, 0, False,
-                        fr.split_groups(fr.entries_of_hits(by_crossing[crossing])))
+                        fr.split_groups(fr.entries_of_hits(by_crossing[crossing])), ft_bits=ft_bits)
         bits += len(encoder.encode(item))
         hits += len(by_crossing[crossing])
     marker_share = 1.0 / 1024
     load = bits / (crossings * LINK_PAYLOAD * (1 - marker_share))
-    return {"crossings": crossings, "pixel hits": hits, "frames": len(by_crossing),
-            "payload bits": bits, "bits per hit": bits / max(1, hits), "load": load}
+    return {"rate MHz/cm2": rate, "fine-time bits": ft_bits, "crossings": crossings, "pixel hits": hits,
+            "frames": len(by_crossing), "payload bits": bits, "bits per hit": bits / max(1, hits), "load": load}
+
+
+def highest_rate(ft_bits, limit, crossings=4000, seed=1, step=0.5):
+    """Highest rate in MHz/cm2, on a grid of step, whose full-chip load stays
+    within limit, found by bisection on the same seed."""
+    low, high = 0.0, 2 * RATED_MHZ
+    while high - low > step:
+        middle = round((low + high) / 2 / step) * step
+        if middle in (low, high):
+            break
+        if chip_load(crossings, seed, ft_bits=ft_bits, rate=middle)["load"] <= limit:
+            low = middle
+        else:
+            high = middle
+    return low
 
 
 # =============================================================================
@@ -1625,16 +1771,29 @@ def main(argv=None):
     parser.add_argument("--lanes", action="store_true", help="also write lanes.txt")
     parser.add_argument("--faults", action="store_true", help="also write lane files with planted faults")
     parser.add_argument("--chip-load", action="store_true", help="full-chip link load at 80 MHz/cm2")
+    parser.add_argument("--ft-bits", type=int, default=0,
+                        help="fine-time bits of every hit for --chip-load and --ft-rates (default 0)")
+    parser.add_argument("--rate", type=float,
+                        help="hit rate in MHz/cm2: of --chip-load, or the full chip's flow of a slice case")
+    parser.add_argument("--ft-rates", action="store_true",
+                        help="highest full-chip rates within the load budget and within the link")
+    parser.add_argument("--ft-en", action="store_true", help="set CTRL.ft_en with the case's registers")
     parser.add_argument("--reset-edges", type=int, default=gen.RESET_EDGES,
                         help=f"edges of the initial reset of both domains (default {gen.RESET_EDGES})")
     args = parser.parse_args(argv)
+    if args.ft_rates:
+        for limit in (LOAD_BUDGET, 1.0):
+            rate = highest_rate(args.ft_bits, limit)
+            load = chip_load(ft_bits=args.ft_bits, rate=rate)
+            print(f"FT_BITS {args.ft_bits}: {rate:.1f} MHz/cm2 within {100 * limit:.0f} % of the link "
+                  f"({100 * load['load']:.1f} %, {load['bits per hit']:.2f} bits per pixel hit)")
+        return 0
     if args.chip_load:
-        result = chip_load()
+        result = chip_load(ft_bits=args.ft_bits, rate=args.rate or RATED_MHZ)
         for name, value in result.items():
             print(f"{name:<16}{value:.4f}" if isinstance(value, float) else f"{name:<16}{value}")
-        limit = 0.85
-        if result["load"] > limit:
-            print(f"FAIL chip load {100 * result['load']:.1f} % over {100 * limit:.0f} %")
+        if result["load"] > LOAD_BUDGET:
+            print(f"FAIL chip load {100 * result['load']:.1f} % over {100 * LOAD_BUDGET:.0f} %")
             return 1
         print(f"PASS chip load {100 * result['load']:.1f} %")
         return 0
@@ -1648,6 +1807,11 @@ def main(argv=None):
         case["crossings"] = args.crossings
     if args.warmup is not None:
         case["warmup"] = args.warmup
+    if args.rate is not None:
+        case["chip_factor"] = args.rate / RATED_MHZ
+    if args.ft_en:
+        registers = case.setdefault("registers", {})
+        registers["CTRL"] = int(registers.get("CTRL", 0)) | CTRL_FT_EN
     try:
         builder, frames, last = generate(case, args.out, args.lanes, args.faults, args.reset_edges)
     except (CaseError, Unpredictable) as error:

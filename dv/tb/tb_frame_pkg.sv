@@ -17,6 +17,9 @@ package tb_frame_pkg;
   localparam int unsigned FRAME_FLAG_W = 4;
   localparam int unsigned FLAG_LATE = 4;
   localparam int unsigned FLAG_HITS_LOST = 1;
+  localparam int unsigned OPTION_ZEROS = 8;
+  localparam int unsigned OPTION_W = 4;
+  localparam int unsigned FT_MAX = 3;
   // Region entries in one late frame, the sorter's group size
   localparam int unsigned LATE_REGIONS = 16;
 
@@ -29,7 +32,9 @@ package tb_frame_pkg;
     int     bcid;
     int     flags;
     bit     tot_drop;
+    int     ft_bits;
     bit     increment;
+    int     hit_bin      [$];
     longint frame_bits;
     int     frames;
     int     full_headers;
@@ -42,6 +47,7 @@ package tb_frame_pkg;
     int     previous_crossing;
     int     previous_bcid;
     bit     previous_tot_drop;
+    int     previous_ft_bits;
 
     function new(int core_cols, int core_rows);
       super.new(core_cols, core_rows);
@@ -65,11 +71,15 @@ package tb_frame_pkg;
       longint   start;
       int       core_col;
       int       core_row;
+      int       zeros;
+      int       first;
+      bit [OPTION_W-1:0] options;
 
       short = 1'b0;
       hit_x.delete();
       hit_y.delete();
       hit_tot.delete();
+      hit_bin.delete();
 
       // Fill up to the next block
       forever begin
@@ -82,8 +92,25 @@ package tb_frame_pkg;
       if (short) return 1'b0;
       start = position;
 
-      // Header
+      // Header. Eight zeros after a 1 start the full header with options,
+      // because EG0(delta - 1) has at most seven leading zeros.
       increment = read(link, 1) != 0;
+      ft_bits   = 0;
+      if (increment) begin
+        zeros = 0;
+        while (!short && zeros < OPTION_ZEROS && read(link, 1) == 0) zeros++;
+        if (short) return 1'b0;
+        if (zeros == OPTION_ZEROS) begin
+          increment = 1'b0;
+          options   = OPTION_W'(read(link, OPTION_W));
+          if (short) return 1'b0;
+          if (options[3:2] != '0 || options[1:0] == '0) begin
+            error = $sformatf("full header at bit %0d with option field %b", start, options);
+            return 1'b0;
+          end
+          ft_bits = int'(options[1:0]);
+        end
+      end
       if (increment) begin
         int delta;
         if (!have_previous) begin
@@ -94,14 +121,11 @@ package tb_frame_pkg;
           error = $sformatf("increment header at bit %0d after %0d increments", start, since_full);
           return 1'b0;
         end
-        delta = exp_golomb(link, 0) + 1;
-        if (!short && delta > FRAME_DELTA_MAX) begin
-          error = $sformatf("increment header at bit %0d with delta %0d", start, delta);
-          return 1'b0;
-        end
+        delta    = (1 << zeros) | int'(read(link, zeros));
         crossing = (previous_crossing + delta) % BX_MOD;
         bcid     = (previous_bcid + ((crossing - previous_crossing + BX_MOD) % BX_MOD)) % BCID_MOD;
         tot_drop = previous_tot_drop;
+        ft_bits  = previous_ft_bits;
         flags    = 0;
       end else begin
         tot_drop = read(link, 1) != 0;
@@ -122,7 +146,13 @@ package tb_frame_pkg;
                             core_col, core_row, crossing);
           return 1'b0;
         end
-        void'(read_core(link, core_col, core_row, tot_drop));
+        // Tree first, then ToT and fine time of each pixel in tree order
+        first = hit_x.size();
+        void'(read_core(link, core_col, core_row, 1'b1));
+        for (int k = first; k < hit_x.size(); k++) begin
+          if (!tot_drop) hit_tot[k] = int'(read(link, 4));
+          hit_bin.push_back(ft_bits > 0 ? int'(read(link, ft_bits)) : -1);
+        end
         if (short) return 1'b0;
       end
       if (short) return 1'b0;
@@ -139,6 +169,7 @@ package tb_frame_pkg;
       previous_crossing = crossing;
       previous_bcid     = bcid;
       previous_tot_drop = tot_drop;
+      previous_ft_bits  = ft_bits;
       frame_bits        = cursor - start;
       payload_bits += frame_bits;
       last_bit = cursor - 1;
@@ -151,8 +182,10 @@ package tb_frame_pkg;
     function void text(output string out[$]);
       int order[$];
       int key  [$];
+      string ft;
       out.delete();
-      out.push_back($sformatf("FRAME %0d %0d %0h", crossing, bcid, flags));
+      ft = ft_bits > 0 ? $sformatf(" %0d", ft_bits) : "";
+      out.push_back($sformatf("FRAME %0d %0d %0h%s", crossing, bcid, flags, ft));
       foreach (hit_x[i]) begin
         order.push_back(i);
         key.push_back(hit_x[i] * 65536 + hit_y[i]);
@@ -160,8 +193,9 @@ package tb_frame_pkg;
       order.sort() with (key[item]);
       foreach (order[k]) begin
         int i = order[k];
-        if (hit_tot[i] < 0) out.push_back($sformatf("HIT %0d %0d -", hit_x[i], hit_y[i]));
-        else out.push_back($sformatf("HIT %0d %0d %0d", hit_x[i], hit_y[i], hit_tot[i]));
+        ft = hit_bin[i] >= 0 ? $sformatf(" %0d", hit_bin[i]) : "";
+        if (hit_tot[i] < 0) out.push_back($sformatf("HIT %0d %0d -%s", hit_x[i], hit_y[i], ft));
+        else out.push_back($sformatf("HIT %0d %0d %0d%s", hit_x[i], hit_y[i], hit_tot[i], ft));
       end
     endfunction
   endclass
@@ -180,6 +214,13 @@ package tb_frame_pkg;
     int          hit_tot         [$];
     string       hit_fate        [$];
     bit          hit_seen        [$];
+    int          hit_bin         [$];
+    int          span_pixel      [string];
+    int          span_first      [$];
+    int          span_last       [$];
+    int          span_hit        [$];
+    int          ft_bits;
+    string       x_mode          [int];
     string       x_bcid          [int];
     int          x_may           [int];
     int          x_must          [int];
@@ -200,6 +241,11 @@ package tb_frame_pkg;
     bit          have_normal;
     int          max_lag;
     int          hits_seen;
+    int          bins_checked;
+    int          frames_with_ft;
+    int          ft_switches;
+    int          ft_switch_min;
+    int          previous_ft;
     /* verilator lint_off UNUSEDSIGNAL */
     int          max_lag_edge;
     string       error;
@@ -220,6 +266,12 @@ package tb_frame_pkg;
       have_normal  = 1'b0;
       max_lag      = 0;
       hits_seen    = 0;
+      bins_checked = 0;
+      frames_with_ft = 0;
+      ft_switches  = 0;
+      ft_switch_min = 0;
+      previous_ft  = -1;
+      ft_bits      = -1;
       line_number  = 0;
       file         = $fopen(path, "r");
       if (file == 0) begin
@@ -239,6 +291,8 @@ package tb_frame_pkg;
         end
         case (tokens[0])
           "MODE": exact = tokens[1] == "exact";
+          "FT_BITS": ft_bits = tokens[1].atoi();
+          "FT_SWITCH_MIN": ft_switch_min = tokens[1].atoi();
           "EPOCH": begin
             epoch_first.push_back(tokens[1].atoi());
             epoch_offset.push_back(tokens[2].atoi());
@@ -247,6 +301,7 @@ package tb_frame_pkg;
             x_bcid[tokens[1].atoi()] = tokens[2];
             x_may[tokens[1].atoi()]  = tokens[3].atohex();
             x_must[tokens[1].atoi()] = tokens[4].atohex();
+            x_mode[tokens[1].atoi()] = tokens[5];
           end
           "HIT": begin
             hit_index[$sformatf("%s %s %s", tokens[1], tokens[2], tokens[3])] = hit_edge.size();
@@ -254,6 +309,20 @@ package tb_frame_pkg;
             hit_tot.push_back(tokens[4] == "-" ? -1 : tokens[4].atoi());
             hit_fate.push_back(tokens[5]);
             hit_seen.push_back(1'b0);
+            hit_bin.push_back(tokens[6].atoi());
+          end
+          // The hit of SPAN <edge> <col> <row> may come in the frame of any
+          // crossing from <first> to <last>
+          "SPAN": begin
+            string key = $sformatf("%s %s %s", tokens[1], tokens[2], tokens[3]);
+            if (!hit_index.exists(key)) begin
+              error = $sformatf("%s line %0d: span of no hit '%s'", path, line_number, line);
+              break;
+            end
+            span_pixel[$sformatf("%s %s", tokens[2], tokens[3])] = span_hit.size();
+            span_hit.push_back(hit_index[key]);
+            span_first.push_back(tokens[4].atoi());
+            span_last.push_back(tokens[5].atoi());
           end
           "LATE_MIN": late_min = tokens[1].atoi();
           "BALANCE_AT": balance_at = tokens[1].atoi();
@@ -263,15 +332,19 @@ package tb_frame_pkg;
       $fclose(file);
       if (error.len() == 0 && epoch_first.size() == 0) error = $sformatf("%s has no EPOCH", path);
       if (error.len() == 0 && hit_edge.size() == 0) error = $sformatf("%s has no hit", path);
+      if (error.len() == 0 && (ft_bits < 0 || ft_bits > FT_MAX))
+        error = $sformatf("%s gives no fine-time width", path);
     endfunction
 
     // Field count of every record
     static function bit well_formed(string tokens[$]);
       case (tokens[0])
-        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT": return tokens.size() == 2;
+        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT", "FT_BITS", "FT_SWITCH_MIN":
+        return tokens.size() == 2;
         "EPOCH": return tokens.size() == 3;
-        "X": return tokens.size() == 5;
-        "HIT": return tokens.size() == 6;
+        "X": return tokens.size() == 6;
+        "HIT": return tokens.size() == 7;
+        "SPAN": return tokens.size() == 6;
         "ACCOUNT": return tokens.size() >= 2 && tokens[tokens.size()-2] == "ENTRIES";
         "ACCEPT": return tokens.size() == 5;
         default: return 1'b0;
@@ -357,6 +430,18 @@ package tb_frame_pkg;
         return 1'b0;
       end
 
+      // Fine time as ft_en gives it at the frame's start, either way near a
+      // CTRL write
+      if (frame.ft_bits > 0) frames_with_ft++;
+      if (previous_ft >= 0 && frame.ft_bits != previous_ft) ft_switches++;
+      previous_ft = frame.ft_bits;
+      if (x_mode[edge_index] == "*" ? frame.ft_bits != 0 && frame.ft_bits != ft_bits
+                                    : frame.ft_bits != x_mode[edge_index].atoi()) begin
+        error = $sformatf("frame of crossing %0d (edge %0d) carries fine time of %0d bits, expected %s",
+                          frame.crossing, edge_index, frame.ft_bits, x_mode[edge_index]);
+        return 1'b0;
+      end
+
       // Order, and the region entries of a late frame
       if ((frame.flags & FLAG_LATE) != 0) begin
         bit regions[int];
@@ -385,15 +470,17 @@ package tb_frame_pkg;
         max_lag_edge = edge_index;
       end
 
-      // Every hit once, with its own ToT
+      // Every hit once, with its own ToT and bin
       foreach (frame.hit_x[i]) begin
         key = $sformatf("%0d %0d %0d", edge_index, frame.hit_x[i], frame.hit_y[i]);
-        if (!hit_index.exists(key)) begin
+        index = -1;
+        if (hit_index.exists(key)) index = hit_index[key];
+        else index = spanned(frame.hit_x[i], frame.hit_y[i], edge_index);
+        if (index < 0) begin
           error = $sformatf("frame of crossing %0d (edge %0d) holds pixel %0d %0d, which has no hit then",
                             frame.crossing, edge_index, frame.hit_x[i], frame.hit_y[i]);
           return 1'b0;
         end
-        index = hit_index[key];
         if (hit_seen[index]) begin
           error = $sformatf("pixel %0d %0d of edge %0d sent twice", frame.hit_x[i], frame.hit_y[i],
                             edge_index);
@@ -414,10 +501,29 @@ package tb_frame_pkg;
                             frame.hit_y[i], edge_index, frame.hit_tot[i], hit_tot[index]);
           return 1'b0;
         end
+        if (frame.ft_bits > 0) begin
+          if (frame.hit_bin[i] != hit_bin[index]) begin
+            error = $sformatf("pixel %0d %0d of edge %0d has fine-time bin %0d, expected %0d",
+                              frame.hit_x[i], frame.hit_y[i], edge_index, frame.hit_bin[i],
+                              hit_bin[index]);
+            return 1'b0;
+          end
+          bins_checked++;
+        end
         hit_seen[index] = 1'b1;
         hits_seen++;
       end
       return 1'b1;
+    endfunction
+
+    // Hit of a pixel whose crossing the model gives as a range, or -1
+    function int spanned(int x, int y, int edge_index);
+      string pixel = $sformatf("%0d %0d", x, y);
+      int    k;
+      if (!span_pixel.exists(pixel)) return -1;
+      k = span_pixel[pixel];
+      if (edge_index < span_first[k] || edge_index > span_last[k]) return -1;
+      return span_hit[k];
     endfunction
 
     // =========================================================================
@@ -482,6 +588,11 @@ package tb_frame_pkg;
                             flagged[k]);
           return 1'b0;
         end
+      end
+      if (ft_switches < ft_switch_min) begin
+        error = $sformatf("fine time switched %0d times from frame to frame, at least %0d expected",
+                          ft_switches, ft_switch_min);
+        return 1'b0;
       end
       if (!with_balance) return 1'b1;
       if (late_entries < late_min) begin

@@ -28,30 +28,65 @@ module tb_stream_lanes #(
     "1", "000001", "000001", "00", "00", "1010", "0011", "0"
   };
 
+  // The same frames with fine time: a full header with options (3 bits),
+  // bin 6 after ToT 5, then an increment header that keeps the options,
+  // bin 1 after ToT 3
+  localparam string FINE_TIME_BITS = {
+    "0", "1", "00000000", "0011", "0", "0000000001100100", "000000000111", "0000",
+    "1", "000000", "000000", "00", "00", "00", "0101", "110", "0",
+    "0", "1", "1",
+    "1", "000001", "000001", "00", "00", "1010", "0011", "001", "0"
+  };
+
+  // Full header with a reserved option bit set
+  localparam string BAD_OPTION_BITS = {
+    "0", "1", "00000000", "0111", "0", "0000000001100100", "000000000111", "0000", "0"
+  };
+
   task automatic fail(input string message);
     $display("FAIL stream-lanes %s", message);
     $fatal(1, "STREAM lane loopback failed");
   endtask
 
-  task automatic worked_example();
-    link_rx      source;
-    frame_parser example;
-    string       lines [$];
-    string       seen;
-    source  = new();
-    example = new(2, 2);
-    for (int i = 0; i < EXAMPLE_BITS.len(); i++) source.data.push_back(EXAMPLE_BITS[i] == "1");
-    for (int i = EXAMPLE_BITS.len(); i % 64 != 0; i++) source.data.push_back(1'b1);
+  // Text of the first frames of a bit string, joined with ';'
+  function automatic string example_text(frame_parser example, link_rx source, string bits, int count);
+    string lines[$];
+    string seen;
+    for (int i = 0; i < bits.len(); i++) source.data.push_back(bits[i] == "1");
     seen = "";
-    for (int f = 0; f < 2; f++) begin
-      if (!example.decode_frame(source)) fail($sformatf("worked example frame %0d not decoded", f));
+    for (int f = 0; f < count; f++) begin
+      if (!example.decode_frame(source)) return $sformatf("frame %0d not decoded", f);
       example.text(lines);
       foreach (lines[i]) seen = {seen, lines[i], ";"};
     end
+    return seen;
+  endfunction
+
+  task automatic worked_example();
+    link_rx      source;
+    frame_parser example;
+    string       seen;
+    source  = new();
+    example = new(2, 2);
+    seen    = example_text(example, source, EXAMPLE_BITS, 0);
+    for (int i = EXAMPLE_BITS.len(); i % 64 != 0; i++) source.data.push_back(1'b1);
+    seen = example_text(example, source, "", 2);
     if (seen != "FRAME 100 7 0;HIT 0 0 5;FRAME 101 8 0;HIT 9 9 3;")
       fail($sformatf("worked example decodes as '%s'", seen));
     if (example.decode_frame(source) || example.fill_skips != 1)
       fail("fill after the worked example is not skipped");
+
+    // Fine time, and an option field that must be refused
+    source  = new();
+    example = new(2, 2);
+    seen    = example_text(example, source, FINE_TIME_BITS, 2);
+    if (seen != "FRAME 100 7 0 3;HIT 0 0 5 6;FRAME 101 8 0 3;HIT 9 9 3 1;")
+      fail($sformatf("fine-time example decodes as '%s'", seen));
+    source  = new();
+    example = new(2, 2);
+    void'(example_text(example, source, BAD_OPTION_BITS, 0));
+    if (example.decode_frame(source) || example.error.len() == 0)
+      fail("a reserved option bit is not reported");
 
     // A 32nd increment header in a row breaks the full-header period
     source  = new();
@@ -186,8 +221,9 @@ module tb_stream_lanes #(
     if (hit_check.exact && !frame_check.complete()) fail(frame_check.missing());
     if (!ctrl_check.complete()) fail(ctrl_check.missing());
     if (parser.frames == 0) fail("no frame decoded");
-    $display("PASS stream-lanes %s (%0d frames, %0d full headers, %0d increments, %0d hits)",
-             lanes_path, parser.frames, parser.full_headers, parser.increments, hit_check.hits_seen);
+    $display("PASS stream-lanes %s (%0d frames, %0d full headers, %0d increments, %0d hits, %0d bins)",
+             lanes_path, parser.frames, parser.full_headers, parser.increments, hit_check.hits_seen,
+             hit_check.bins_checked);
     $finish;
   end
 
