@@ -77,7 +77,8 @@ package tb_check_pkg;
 
     // Conservation directives of the event file are read by event_checker
     static function bit is_directive(string line);
-      return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN");
+      return line.len() >= 5 && (line.substr(0, 4) == "LOSS " || line.substr(0, 4) == "DRAIN" ||
+                                 line.substr(0, 4) == "EITHE" || line.substr(0, 4) == "MAYHI");
     endfunction
 
     // A hexadecimal expected field lo..hi matches a seen hexadecimal field
@@ -294,6 +295,16 @@ package tb_check_pkg;
   // those flags, and the flags themselves are not compared. A DRAIN event has
   // no hits, and its dropped count may fall short of the model's hits by the
   // hits lost. Lost hits are tallied for the counter relations.
+  //
+  // An event preceded by "EITHER <mode>" may come with or without fine time,
+  // because a write of ft_en may land on either side of its start. Its
+  // expected lines carry fine time, which is struck from them when the seen
+  // event has none. Mode is the one taken after the write, and once an
+  // event of such a run shows it, no later event of the run may go back.
+  //
+  // "MAYHIT <group> <col> <row> <tot> <ft>" before an event allows one more
+  // hit of that pixel in it, which is taken out before the comparison. The
+  // hit of a group must be seen in exactly one event of the run.
   class event_checker;
     string name;
     string lines      [$];
@@ -304,6 +315,11 @@ package tb_check_pkg;
     int    event_cross[$];
     int    event_drain[$];
     bit    event_optional[$];
+    int    event_either[$];
+    string event_may[$];
+    int    event_may_group[$];
+    int    may_found[int];
+    bit    either_taken;
     int    got_count;
     int    position;
     int    carry;
@@ -332,6 +348,9 @@ package tb_check_pkg;
       int    drain;
       int    bit_index;
       bit    optional;
+      int    either;
+      string may;
+      int    may_group;
       name           = title;
       got_count      = 0;
       position       = 0;
@@ -346,6 +365,10 @@ package tb_check_pkg;
       must           = 0;
       first_crossing = 0;
       drain          = -1;
+      either         = -1;
+      either_taken   = 1'b0;
+      may            = "";
+      may_group      = -1;
       for (int b = 0; b < FLAG_W; b++) begin
         missing_sum[flag_name(b)]    = 0;
         missing_unique[flag_name(b)] = 0;
@@ -381,6 +404,19 @@ package tb_check_pkg;
             optional = 1'b1;
             continue;
           end
+          "MAYHIT": begin
+            if (fields.size() != 6 || may.len() > 0) message = $sformatf("bad directive '%s'", text[i]);
+            may_group = fields[1].atoi();
+            may       = $sformatf("HIT %s %s %s %s", fields[2], fields[3], fields[4], fields[5]);
+            if (!may_found.exists(may_group)) may_found[may_group] = 0;
+            continue;
+          end
+          "EITHER": begin
+            if (fields.size() != 2 || !(fields[1] inside {"0", "1"}))
+              message = $sformatf("bad directive '%s'", text[i]);
+            else either = fields[1].atoi();
+            continue;
+          end
           "EVENT": begin
             event_optional.push_back(optional);
             optional = 1'b0;
@@ -390,9 +426,14 @@ package tb_check_pkg;
             event_must.push_back(must);
             event_cross.push_back(first_crossing);
             event_drain.push_back(drain);
-            loss  = 0;
-            must  = 0;
-            drain = -1;
+            event_either.push_back(either);
+            event_may.push_back(may);
+            event_may_group.push_back(may_group);
+            may    = "";
+            loss   = 0;
+            must   = 0;
+            drain  = -1;
+            either = -1;
           end
           default: ;
         endcase
@@ -456,6 +497,74 @@ package tb_check_pkg;
       return 1'b0;
     endfunction
 
+    static function bit has_fine_time(string header);
+      string fields[$];
+      split_fields(header, fields);
+      return fields.size() == 5;
+    endfunction
+
+    // Expected lines of one event without their fine-time fields
+    function void strike_fine_time(int index);
+      string fields[$];
+      string line;
+      for (int i = event_first[index]; i < event_first[index] + event_size[index]; i++) begin
+        split_fields(lines[i], fields);
+        if (!(fields[0] inside {"EVENT", "HIT"}) || fields.size() != 5) continue;
+        line = fields[0];
+        for (int k = 1; k < 4; k++) line = {line, " ", fields[k]};
+        lines[i] = line;
+      end
+    endfunction
+
+    // Returns 0 when the seen event's fine-time mode is not allowed
+    function bit take_mode(int index, string header);
+      bit seen_ft;
+      if (event_either[index] < 0) begin
+        either_taken = 1'b0;
+        return 1'b1;
+      end
+      seen_ft = has_fine_time(header);
+      if (seen_ft == bit'(event_either[index])) begin
+        either_taken = 1'b1;
+      end else if (either_taken) begin
+        return mismatch(index, $sformatf("fine time %s, as the event before", seen_ft ? "off" : "on"),
+                        header);
+      end
+      if (!seen_ft) strike_fine_time(index);
+      return 1'b1;
+    endfunction
+
+    // Takes the allowed extra hit out of the seen lines
+    function void take_may_hit(int index, ref string seen[$]);
+      string fields[$];
+      string wanted;
+      if (event_may[index].len() == 0) return;
+      split_fields(event_may[index], fields);
+      wanted = $sformatf("HIT %s %s %s", fields[1], fields[2], fields[3]);
+      if (has_fine_time(seen[0])) wanted = {wanted, " ", fields[4]};
+      for (int i = 1; i < seen.size() - 1; i++) begin
+        if (seen[i] != wanted) continue;
+        seen.delete(i);
+        split_fields(seen[seen.size()-1], fields);
+        seen[seen.size()-1] = $sformatf("END %0d %s %s %s", fields[1].atoi() - 1, fields[2], fields[3],
+                                        fields[4]);
+        may_found[event_may_group[index]]++;
+        return;
+      end
+    endfunction
+
+    // Every group of allowed extra hits seen exactly once
+    function bit may_hits_complete();
+      foreach (may_found[group]) begin
+        if (may_found[group] != 1) begin
+          message = $sformatf("%s: the hit of MAYHIT group %0d was seen in %0d events, not 1", name,
+                              group, may_found[group]);
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // Returns 0 and fills message on the first difference
     function bit add(string seen[$]);
       int    index;
@@ -473,6 +582,8 @@ package tb_check_pkg;
         message = $sformatf("%s: event %0d seen and none expected: '%s'", name, index, seen[0]);
         return 1'b0;
       end
+      if (!take_mode(index, seen[0])) return 1'b0;
+      take_may_hit(index, seen);
       first = event_first[index];
       size  = event_size[index];
       if (event_loss[index] == 0) begin
