@@ -234,7 +234,7 @@ $(addprefix stream-,$(STREAM_CASES)): stream-%: $(BUILD)/stream/$$(call stream_s
 	  > $(BUILD)/stream/$*/gen.log 2>&1 || { cat $(BUILD)/stream/$*/gen.log; echo "FAIL stream-$*: model"; exit 1; }
 	@if $< $(RUNFLAGS) $(call stream_args,$(BUILD)/stream/$*,$*) > $(BUILD)/stream/$*/run.log 2>&1 \
 	  && grep "^PASS stream" $(BUILD)/stream/$*/run.log; then \
-	  grep -E "^(LOAD|LAG)" $(BUILD)/stream/$*/run.log; $(call known_pass,stream-$*); \
+	  grep -E "^(LOAD|LAG|FT)" $(BUILD)/stream/$*/run.log; $(call known_pass,stream-$*); \
 	else tail -20 $(BUILD)/stream/$*/run.log | sed 's/^/  /'; $(call known_fail,stream-$*); fi
 
 # Frame decoder self-test: the model's own lanes for every case, then copies
@@ -560,7 +560,7 @@ define stream_slice_run
 	    +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
 	  echo "[stream-slice] $$c simulation wall time $$(( $$(date +%s) - start )) s"; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS stream" $$dir/run.log; then \
-	    grep -E "^(PASS|LOAD|LAG|WORDS)" $$dir/run.log; \
+	    grep -E "^(PASS|LOAD|LAG|WORDS|FT)" $$dir/run.log; \
 	  elif case " $(STREAM_SLICE_KNOWN) " in *" $$c "*) true ;; *) false ;; esac; then \
 	    tail -5 $$dir/run.log; echo "KNOWN FAIL stream-slice $$c, listed in dv/tests/stream_failures.md"; \
 	  else \
@@ -586,7 +586,7 @@ stream-seed-%: FORCE
 	  +exp_errors=$$dir/errors.txt +out=$$dir +case=slice_$$c > $$dir/run.log 2>&1 || rc=$$?; \
 	echo "[stream-slice] $$c seed $$s simulation wall time $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -eq 0 ] && grep -q "^PASS stream" $$dir/run.log; then \
-	  grep -E "^(PASS|LOAD|LAG|WORDS)" $$dir/run.log; \
+	  grep -E "^(PASS|LOAD|LAG|WORDS|FT)" $$dir/run.log; \
 	else \
 	  tail -20 $$dir/run.log; echo "FAIL stream-slice $$c seed $$s"; exit 1; \
 	fi

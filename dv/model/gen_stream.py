@@ -36,9 +36,6 @@ RESET_VALUE = {"STORM_THR": 2048, "STORM_HOLDOFF": 16, "RATE_THR": 128, "GUARD_W
 PCFG_CLR_AUTO = 2
 CTRL_TOT_DROP = 1
 CTRL_FT_EN = 2
-# Second word of the seed of the fine-time bins, which have a generator of
-# their own so that every other draw of a case stays as it was
-FT_SEED_KEY = 0x4654
 
 # -----------------------------------------------------------------------------
 # Rates
@@ -80,9 +77,6 @@ class StreamBuilder(gen.Builder):
         self.tot_drop = []
         self.after_model = []
         self.clears = []
-        self.ft_bits = case.get("geometry", {}).get("ft_bits", 3)
-        self.ft_rng = np.random.default_rng([case.get("seed", 1), FT_SEED_KEY])
-        self.fixed_bins = {}
         self.ft_changes = []
         self.spans = []
 
@@ -187,48 +181,6 @@ class StreamBuilder(gen.Builder):
         scale = hits_per_crossing / (self.geometry.pixels * params.HITS_PER_PIXEL)
         self.random_hits(first, last, scale)
 
-    def pulse_bin(self, n, col, row, length, ft):
-        """Pulse with a given fine-time bin."""
-        self.pulse(n, col, row, length)
-        self.fixed_bins[(n, col, row)] = ft
-
-    def pulse_bins(self):
-        """Bin of the pulses that start at each (edge, col, row). A bin is drawn
-        for every pulse, and pulses of one pixel that start at one edge share
-        the first one's."""
-        if not self.ft_bits:
-            return {}
-        draws = self.ft_rng.integers(0, 1 << self.ft_bits, len(self.pulses)).tolist()
-        bins = {}
-        for (n, col, row, *_), value in zip(self.pulses, draws):
-            bins.setdefault((n, col, row), value)
-        bins.update(self.fixed_bins)
-        return bins
-
-    def hit_bins(self, hits, waveforms):
-        """Bin of every hit. A hit carries the bin of the pulse that raised its
-        input, or of the injection when no pulse starts there, and bin 0 when
-        the input was high at the edge before or the hit is the first sample
-        after a matrix reset."""
-        rises = {}
-        for key, intervals in waveforms.items():
-            found = set()
-            end = None
-            for lo, hi in sorted(intervals):
-                if end is None or lo > end + 1:
-                    found.add(lo)
-                end = hi if end is None else max(end, hi)
-            rises[key] = found
-        after_reset = {hi + 1 for _, hi in self.ignored}
-        injected = {(n, col, row): (3 * row + col) % (1 << self.ft_bits)
-                    for n, col, row, _ in self.injection_pulses()}
-        for hit in hits:
-            key = (hit.crossing, hit.col, hit.row)
-            if hit.crossing in after_reset or hit.crossing not in rises[(hit.col, hit.row)]:
-                hit.ft = 0
-            else:
-                hit.ft = self.bins.get(key, injected.get(key, 0))
-
     def span(self, first, last, col, row):
         """The hit of a pixel recorded by the model in first..last may be sent
         in the frame of any crossing of that range."""
@@ -264,7 +216,8 @@ class StreamBuilder(gen.Builder):
     # -------------------------------------------------------------------------
     def run_stream(self):
         waveforms = defaultdict(list)
-        for n, col, row, length, *_ in self.pulses + self.injection_pulses():
+        injections = self.injection_pulses()
+        for n, col, row, length in self.pulses + injections:
             waveforms[(col, row)].append((n, n + length - 1))
         masked = defaultdict(list)
         for key, intervals in self.masked.items():
@@ -274,10 +227,8 @@ class StreamBuilder(gen.Builder):
         for key, lo in self.gone:
             masked[key].append((lo, 1 << 40))
 
-        hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
-                for h in pixel_hits(waveforms, masked, self.ignored)]
-        self.bins = self.pulse_bins()
-        self.hit_bins(hits, waveforms)
+        hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot, ft=h.ft)
+                for h in pixel_hits(waveforms, masked, self.ignored, self.leading_bins(injections))]
         tot_drop = [(0, bool(self.case.get("registers", {}).get("CTRL", 0) & 1))] + self.tot_drop
         for first, _ in self.tot_drop:
             if any(first - TOT_DROP_QUIET <= h.crossing < first for h in hits):
@@ -464,6 +415,8 @@ class StreamBuilder(gen.Builder):
             if minimum:
                 f.write(f"LATE_MIN {minimum}\n")
             low, high = self.accept_range()
+            if self.ft_bits and self.ft_changes and all(value for _, _, value in self.ft_changes):
+                f.write("BINS_ALL\n")
             for line in self.checks:
                 f.write(line.format(lo=low, hi=high) + "\n")
 
@@ -553,18 +506,19 @@ class StreamBuilder(gen.Builder):
         records = []
         for n, domain, length in self.resets:
             records.append((n, 0, f"R {n} {domain} {length}"))
-        for n, col, row, length, *_ in sorted(self.pulses):
-            ft = f" {self.bins[(n, col, row)]}" if self.ft_bits else ""
-            records.append((n, 1, f"H {n} {col} {row} {length}{ft}"))
+        for (n, col, row, length), ft in self.pulse_bins():
+            field = f" {ft}" if self.ft_bits else ""
+            records.append((n, 1, f"H {n} {col} {row} {length}{field}"))
         records += self.command_records()
         last = max(r[0] for r in records)
-        last = max(last, max(n + length for n, _, _, length, *_ in self.pulses) if self.pulses else 0)
+        last = max(last, max(n + length for n, _, _, length in self.pulses) if self.pulses else 0)
         records.append((last, 3, f"E {last}"))
         records.sort(key=lambda r: (r[0], r[1]))
         with open(os.path.join(out, "stim.txt"), "w") as f:
             g = self.geometry
             f.write(f"# case {self.case['name']}, seed {self.case.get('seed', 1)}\n")
-            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}\n")
+            width = f" {g.ft_bits}" if g.ft_bits != params.FT_MAX else ""
+            f.write(f"P {g.n_ccol} {g.n_crow} {g.tag_bits}{width}\n")
             for record in records:
                 f.write(record[2] + "\n")
         return last
@@ -1202,12 +1156,12 @@ def case_ft_high(b):
     first = end - 1 + params.BX_RESET_EDGES + 1
     held = [(1, 1), (2, 5), (6, 2), (9, 9)]
     for k, (col, row) in enumerate(held):
-        b.pulse_bin(n - 20 + k, col, row, 20 + length + 12 + 3 * k, 5 + k % 3)
-    b.pulse_bin(n + 2, 3, 12, length + 10, 6)
-    b.pulse_bin(first, 12, 3, 4, 7)
-    b.pulse_bin(first, 13, 3, 2, 3)
-    b.pulse_bin(first + 1, 14, 4, 3, 5)
-    b.pulse_bin(first + 1, 4, 14, 6, 1)
+        b.pulse(n - 20 + k, col, row, 20 + length + 12 + 3 * k, 5 + k % 3)
+    b.pulse(n + 2, 3, 12, length + 10, 6)
+    b.pulse(first, 12, 3, 4, 7)
+    b.pulse(first, 13, 3, 2, 3)
+    b.pulse(first + 1, 14, 4, 3, 5)
+    b.pulse(first + 1, 4, 14, 6, 1)
     reset_pixels = held + [(3, 12), (12, 3), (13, 3), (14, 4), (4, 14)]
     for key in reset_pixels:
         b.reserved.append((key, n - 300, first + 300))
@@ -1218,9 +1172,9 @@ def case_ft_high(b):
     at = first + 400
     at = b.pixcfg(at, gen.PCFG_WRITE, dc=dc, row=region_row, mask=1 << pixel)
     rise = at + 40
-    b.pulse_bin(rise, col, row, 200, 6)
+    b.pulse(rise, col, row, 200, 6)
     neighbour = (col ^ 1, row)
-    b.pulse_bin(rise, *neighbour, 3, 4)
+    b.pulse(rise, *neighbour, 3, 4)
     unmask = rise + 60
     after = b.pixcfg(unmask, gen.PCFG_WRITE, dc=dc, row=region_row, mask=0)
     last, settle, _ = b.pcfg_requests[-1]
@@ -1710,14 +1664,14 @@ def chip_load(crossings=4000, seed=1, n_ccol=50, n_crow=48, ft_bits=0, rate=RATE
     blocks. With ft_bits set every frame carries fine time."""
     geometry = params.Geometry(n_ccol, n_crow)
     rng = np.random.default_rng(seed)
-    ft_rng = np.random.default_rng([seed, FT_SEED_KEY])
+    ft_rng = stimulus.ft_rng(seed)
     pulses = stimulus.draw_clusters(rng, geometry, 0, crossings - 1, RATED_SCALE * rate / RATED_MHZ)
     waveforms = defaultdict(list)
     for n, col, row, length in pulses:
         waveforms[(col, row)].append((n, n + length - 1))
     by_crossing = defaultdict(list)
     found = pixel_hits(waveforms, {}, [])
-    bins = ft_rng.integers(0, 1 << ft_bits, len(found)).tolist() if ft_bits else [0] * len(found)
+    bins = stimulus.draw_bins(ft_rng, len(found), ft_bits)
     for hit, ft in zip(found, bins):
         by_crossing[hit.crossing].append((hit.col, hit.row, hit.tot, ft))
     encoder = fr.FrameEncoder()

@@ -224,15 +224,14 @@ class FineTimeModel(unittest.TestCase):
         return gen_stream.StreamBuilder(case)
 
     def bins_of(self, b, pulses, masked=None):
+        """Hit bins as run_stream finds them, and the bin of each pulse start."""
         waveforms = {}
-        for n, col, row, length in pulses:
-            b.pulse(n, col, row, length)
+        for n, col, row, length, *chosen in pulses:
+            b.pulse(n, col, row, length, *chosen)
             waveforms.setdefault((col, row), []).append((n, n + length - 1))
-        hits = [StreamHit(h.crossing, h.col, h.row, h.tot, h.tot)
-                for h in gen_stream.pixel_hits(waveforms, masked or {}, b.ignored)]
-        b.bins = b.pulse_bins()
-        b.hit_bins(hits, waveforms)
-        return {(h.crossing, h.col, h.row): h.ft for h in hits}, b.bins
+        hits = gen_stream.pixel_hits(waveforms, masked or {}, b.ignored, b.leading_bins([]))
+        bins = {(n, col, row): ft for (n, col, row, _), ft in b.pulse_bins()}
+        return {(h.crossing, h.col, h.row): h.ft for h in hits}, bins
 
     def test_leading_edge_carries_its_bin(self):
         b = self.builder()
@@ -245,39 +244,27 @@ class FineTimeModel(unittest.TestCase):
     def test_input_high_before_gives_bin_0(self):
         # Unmasked while high: masked to edge 204, high from 200 to 220
         b = self.builder()
-        b.fixed_bins[(200, 3, 3)] = 5
-        found, _ = self.bins_of(b, [(200, 3, 3, 21)], {(3, 3): [(100, 204)]})
+        found, _ = self.bins_of(b, [(200, 3, 3, 21, 5)], {(3, 3): [(100, 204)]})
         self.assertEqual(found, {(205, 3, 3): 0})
 
     def test_first_sample_after_matrix_reset_gives_bin_0(self):
         b = self.builder()
         end = b.reset_matrix(300, 4)
-        b.fixed_bins[(end + 4, 1, 1)] = 6
-        b.fixed_bins[(end + 5, 2, 1)] = 7
-        found, _ = self.bins_of(b, [(290, 0, 0, 40), (end + 4, 1, 1, 3), (end + 5, 2, 1, 3)])
         first = end - 1 + params.BX_RESET_EDGES + 1
-        self.assertEqual(first, end + 4)
+        found, _ = self.bins_of(b, [(290, 0, 0, 40, 3), (first, 1, 1, 3, 6), (first + 1, 2, 1, 3, 7)])
         self.assertEqual(found[(first, 0, 0)], 0)
         self.assertEqual(found[(first, 1, 1)], 0)
-        self.assertEqual(found[(end + 5, 2, 1)], 7)
+        self.assertEqual(found[(first + 1, 2, 1)], 7)
 
     def test_adjacent_pulses_make_one_hit(self):
         b = self.builder()
         found, bins = self.bins_of(b, [(400, 4, 4, 3), (403, 4, 4, 3)])
         self.assertEqual(found, {(400, 4, 4): bins[(400, 4, 4)]})
 
-    def test_bins_have_their_own_generator(self):
-        b = self.builder()
-        first = b.rng.random()
-        b = self.builder()
-        b.pulse(10, 0, 0, 1)
-        b.pulse_bins()
-        self.assertEqual(b.rng.random(), first)
-
     def test_no_fine_time_build(self):
         b = self.builder(ft_bits=0)
         found, bins = self.bins_of(b, [(200, 1, 1, 3)])
-        self.assertEqual((found, bins), ({(200, 1, 1): 0}, {}))
+        self.assertEqual((found, bins), ({(200, 1, 1): 0}, {(200, 1, 1): 0}))
         b.write(b.lock_edge, "CTRL", 3)
         self.assertEqual(b.regs["CTRL"], 1)
         self.assertEqual(b.ft_changes[-1][2], False)

@@ -245,6 +245,7 @@ package tb_frame_pkg;
     int          frames_with_ft;
     int          ft_switches;
     int          ft_switch_min;
+    bit          bins_all;
     int          previous_ft;
     /* verilator lint_off UNUSEDSIGNAL */
     int          max_lag_edge;
@@ -270,6 +271,7 @@ package tb_frame_pkg;
       frames_with_ft = 0;
       ft_switches  = 0;
       ft_switch_min = 0;
+      bins_all     = 1'b0;
       previous_ft  = -1;
       ft_bits      = -1;
       line_number  = 0;
@@ -293,6 +295,7 @@ package tb_frame_pkg;
           "MODE": exact = tokens[1] == "exact";
           "FT_BITS": ft_bits = tokens[1].atoi();
           "FT_SWITCH_MIN": ft_switch_min = tokens[1].atoi();
+          "BINS_ALL": bins_all = 1'b1;
           "EPOCH": begin
             epoch_first.push_back(tokens[1].atoi());
             epoch_offset.push_back(tokens[2].atoi());
@@ -341,6 +344,7 @@ package tb_frame_pkg;
       case (tokens[0])
         "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT", "FT_BITS", "FT_SWITCH_MIN":
         return tokens.size() == 2;
+        "BINS_ALL": return tokens.size() == 1;
         "EPOCH": return tokens.size() == 3;
         "X": return tokens.size() == 6;
         "HIT": return tokens.size() == 7;
@@ -588,6 +592,11 @@ package tb_frame_pkg;
                             flagged[k]);
           return 1'b0;
         end
+      end
+      if (bins_all && bins_checked != hits_seen) begin
+        error = $sformatf("%0d of %0d hits sent came with a fine-time bin, all expected", bins_checked,
+                          hits_seen);
+        return 1'b0;
       end
       if (ft_switches < ft_switch_min) begin
         error = $sformatf("fine time switched %0d times from frame to frame, at least %0d expected",

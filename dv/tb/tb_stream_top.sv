@@ -5,7 +5,8 @@
 module tb_stream_top #(
     parameter int unsigned N_CCOL    = 2,
     parameter int unsigned N_CROW    = 2,
-    parameter int unsigned EOC_GROUP = 8
+    parameter int unsigned EOC_GROUP = 8,
+    parameter int unsigned FT_BITS   = 3
 );
 
   import tb_link_pkg::*;
@@ -15,6 +16,7 @@ module tb_stream_top #(
 
   localparam int unsigned ROWS = 8 * N_CROW;
   localparam int unsigned COLS = 8 * N_CCOL;
+  localparam int unsigned FT_PORT_W = FT_BITS > 0 ? ROWS * COLS * FT_BITS : 1;
   localparam int unsigned SAMPLE_PS = 12500;
   localparam int unsigned MARGIN = 1000;
   localparam int unsigned WATCHDOG = 4000;
@@ -29,6 +31,9 @@ module tb_stream_top #(
   logic                      clk_bx;
   logic [ROWS-1:0][COLS-1:0] stim_disc;
   logic [ROWS-1:0][COLS-1:0] disc;
+  logic [ROWS-1:0][COLS-1:0][2:0] stim_ft;
+  logic [ROWS-1:0][COLS-1:0][2:0] ft;
+  logic [ FT_PORT_W-1:0]          ft_port;
   logic [ROWS-1:0][COLS-1:0] inj;
   logic                      cal;
   logic [     3:0]           stim_cmd;
@@ -50,10 +55,12 @@ module tb_stream_top #(
   tb_stim_player #(
       .N_CCOL  (N_CCOL),
       .N_CROW  (N_CROW),
-      .TAG_BITS(6)
+      .TAG_BITS(6),
+      .FT_BITS (FT_BITS)
   ) u_player (
       .i_clk_bx   (clk_bx),
       .o_disc     (stim_disc),
+      .o_ft       (stim_ft),
       .o_cmd      (stim_cmd),
       .o_rst_per_n(rst_per_n),
       .o_rst_bx_n (rst_bx_n),
@@ -62,16 +69,32 @@ module tb_stream_top #(
   );
 
   tb_front_end #(
-      .N_CCOL(N_CCOL),
-      .N_CROW(N_CROW)
+      .N_CCOL (N_CCOL),
+      .N_CROW (N_CROW),
+      .FT_BITS(FT_BITS)
   ) u_front_end (
       .i_clk_bx   (clk_bx),
       .i_stim_disc(stim_disc),
+      .i_stim_ft  (stim_ft),
       .i_inj      (inj),
       .i_cal      (cal),
       .o_disc     (disc),
+      .o_ft       (ft),
       .o_cal_count(cal_count)
   );
+
+  // Flat fine-time port in the pixel order of i_disc
+  if (FT_BITS > 0) begin : g_ft
+    always_comb begin
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          ft_port[(r*COLS+c)*FT_BITS+:FT_BITS] = ft[r][c][FT_BITS-1:0];
+        end
+      end
+    end
+  end else begin : g_no_ft
+    assign ft_port = '0;
+  end
 
   tb_cmd_cdr u_cdr (
       .i_clk_bx(clk_bx),
@@ -84,13 +107,15 @@ module tb_stream_top #(
   erc_stream_top #(
       .N_CCOL   (N_CCOL),
       .N_CROW   (N_CROW),
-      .EOC_GROUP(EOC_GROUP)
+      .EOC_GROUP(EOC_GROUP),
+      .FT_BITS  (FT_BITS)
   ) u_dut (
       .i_clk_per  (clk_per),
       .i_clk_bx   (clk_bx),
       .i_rst_per_n(rst_per_n),
       .i_rst_bx_n (rst_bx_n),
       .i_disc     (disc),
+      .i_ft       (ft_port),
       .o_inj      (inj),
       .o_cal      (cal),
       .i_cmd      (cmd),
@@ -258,6 +283,8 @@ module tb_stream_top #(
              hit_check.max_lag, hit_check.max_lag_edge);
     $display("WORDS %0d pixel hits in %0d data words, %.3f hits per link word, %0d late frames",
              hit_check.hits_seen, data_words, per_word, hit_check.late_frames);
+    $display("FT %0d frames with fine time, %0d hit bins compared, %0d mode changes", hit_check.frames_with_ft,
+             hit_check.bins_checked, hit_check.ft_switches);
     results = $fopen({out_dir, "/results.txt"}, "w");
     if (results != 0) begin
       $fdisplay(results, "case                  %s", case_name);
@@ -273,6 +300,8 @@ module tb_stream_top #(
       $fdisplay(results, "link load             %.2f %%", 100.0 * load);
       $fdisplay(results, "data words            %0d", data_words);
       $fdisplay(results, "hits per link word    %.3f", per_word);
+      $fdisplay(results, "frames with fine time %0d", hit_check.frames_with_ft);
+      $fdisplay(results, "hit bins compared     %0d", hit_check.bins_checked);
       $fdisplay(results, "largest lag           %0d crossings", hit_check.max_lag);
       $fdisplay(results, "status blocks checked %0d", status_checked);
       $fclose(results);
@@ -383,8 +412,8 @@ module tb_stream_top #(
     ctrl_check.close();
     $fclose(got_frames_file);
     if (lane_file != 0) $fclose(lane_file);
-    $display("PASS stream %s (%0d frames, %0d hits, %0d readbacks, %0d error blocks compared)",
-             case_name, parser.frames, hit_check.hits_seen, ctrl_check.got_count,
+    $display("PASS stream %s (%0d frames, %0d hits, %0d bins, %0d readbacks, %0d error blocks compared)",
+             case_name, parser.frames, hit_check.hits_seen, hit_check.bins_checked, ctrl_check.got_count,
              errors_expected.size());
     $finish;
   end
