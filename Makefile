@@ -223,7 +223,7 @@ stream_params = $(foreach part,$(subst _, ,$(1)),$(call stream_param,$(part)))
 stream_build = $(call verilate,$(1)/obj_$(2),../sim_$(2),$(1)/build_$(2).log,tb_stream_top,-f dv/tb/tb_stream.f, \
   $(3) -j $(JOBS) --build-jobs $(JOBS) $(call stream_params,$(2)))
 
-.PHONY: stream stream-lanes stream-load $(addprefix stream-,$(STREAM_CASES))
+.PHONY: stream stream-lanes stream-load stream-ft-rates $(addprefix stream-,$(STREAM_CASES))
 
 $(BUILD)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*.sv)
 	$(call stream_build,$(@D),$*)
@@ -273,6 +273,11 @@ stream-lanes: $(addprefix $(BUILD)/stream_lanes/sim_,$(call pair_sims,$(STREAM_L
 # Link load of the full chip at 80 MHz/cm2 on the reference model
 stream-load:
 	@$(PYTHON) dv/model/gen_stream.py --chip-load
+
+# Full-chip link load with fine time on every hit, and the highest rates whose
+# load stays within the 85 % budget and within the link
+stream-ft-rates:
+	@$(PYTHON) dv/model/gen_stream.py --ft-rates --ft-bits 3
 
 stream: stream-load stream-lanes $(addprefix stream-,$(STREAM_CASES))
 

@@ -1736,6 +1736,9 @@ def main(argv=None):
                         help=f"edges of the initial reset of both domains (default {gen.RESET_EDGES})")
     args = parser.parse_args(argv)
     if args.ft_rates:
+        load = chip_load(ft_bits=args.ft_bits)
+        print(f"FT_BITS {args.ft_bits}: {100 * load['load']:.1f} % of the link at {RATED_MHZ:.0f} MHz/cm2 "
+              f"({load['bits per hit']:.2f} bits per pixel hit)")
         for limit in (LOAD_BUDGET, 1.0):
             rate = highest_rate(args.ft_bits, limit)
             load = chip_load(ft_bits=args.ft_bits, rate=rate)
