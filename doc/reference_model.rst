@@ -712,6 +712,41 @@ A case is exact when every hit is certain to be sent on time. The model
 then writes every expected frame, and refuses the case with the reason when
 any hit is uncertain. Other cases are checked by conservation.
 
+Fine time in frames
+-------------------
+
+The STREAM model takes the bins of the TRIG model (Fine time above). Every
+pulse has a bin from the generator of its own, and a hit carries the bin
+of the pulse that raised its input. A hit whose input was high at the edge
+before, or which is the first sample after a matrix reset, carries bin 0. A
+frame with fine time carries the build's FT_BITS in its options, set from
+the geometry key ``ft_bits`` (3 when it is absent), and every hit field is
+the ToT, unless tot_drop is set, followed by the bin.
+
+erc_enc takes ft_en as it starts a frame, a cycle that the model cannot
+know. A frame of crossing n starts no earlier than the release of its slot
+at n + SORT_RELEASE. While the link keeps up it starts no later than
+RELEASE_SLACK crossings after the later of that release and the latest
+arrival of an entry of the crossing at erc_sort (Fates and bounds), which
+also covers a late frame. A write of CTRL takes effect at some edge from
+the last nibble of its command frame to REG_SETTLE (8) crossings later, and
+a periphery reset returns ft_en to 0 at some edge from its start to its
+end. A crossing whose start interval meets the effect interval of a change
+may give frames of either mode, and every other crossing gives the mode in
+effect over its whole interval. The expected lines of a frame of either mode
+carry ``*`` in place of ``<ft_bits>`` and of every ``<ft>``, which the line
+checker matches whether the field is sent or not. The checker still
+compares every bin that such a frame carries. Because the option field is
+sent in every full header and inherited by every increment header, a frame
+cannot be split between the modes.
+
+A pixel unmasked while its input is high gives its hit at the edge at which
+the unmask lands, which is known only to lie in the settle interval of the
+PIXCFG write. Such a hit is written once at the model's edge with a
+``SPAN`` line that lets it arrive in the frame of any crossing of that
+interval, and its pulse stays high long enough that its ToT is 15 wherever
+the unmask lands.
+
 Cases
 -----
 
@@ -771,7 +806,35 @@ noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel wit
 tot_drop          1 x 2     exact          CTRL.tot_drop written three times, each
                                            400 crossings after the last hit so that
                                            the next frame has a full header
+ft_rate           2 x 4     exact          rate for 12,000 crossings with seed 3 and
+                                           ft_en set by the preamble, every hit with
+                                           its bin
+ft_switch         2 x 2     exact          background at scale 0.1 with ft_en written
+                                           1 and then 0, 2,000 crossings apart, and
+                                           traffic at scale 0.6 for 100 crossings
+                                           either side of each write, so that several
+                                           frames may take either mode
+ft_tot_drop       1 x 2     exact          tot_drop with ft_en set, so each hit field
+                                           is the bin alone while tot_drop is set
+ft_high           2 x 2     conservation   five pixels high through an 8-edge matrix
+                                           reset and two rising at b + 5, whose hits
+                                           at b + 5 carry bin 0, two pulses rising at
+                                           b + 6 with their bins, and a pixel masked,
+                                           raised with bin 6 and unmasked while high,
+                                           whose hit carries ToT 15 and bin 0
+ft_storm          2 x 4     conservation   storm with ft_en set and seed 2, so the
+                                           traffic after the storm carries its bins
+ft_off            2 x 2     exact          erc_stream_top built with FT_BITS = 0
+                                           (geometry key ``ft_bits: 0``), CTRL written
+                                           2 in traffic, CTRL read as 0 and VERSION as
+                                           0x0102, frames in the release 1.0 format
 ================  ========  =============  ==============================================
+
+STREAM has no spill pool, so no STREAM case fills one. The cases ft_rate,
+ft_tot_drop, ft_high and ft_storm keep ft_en set from the preamble on, so
+their hits file holds ``BINS_ALL`` and every hit sent must come with its bin.
+ft_switch holds ``FT_SWITCH_MIN 2``, and the decoded frames must change mode
+at least twice.
 
 ``python3 dv/model/gen_stream.py --case <yaml> --out <dir>`` writes the
 files of a case, ``--lanes`` adds the model's own lane words and
@@ -793,10 +856,29 @@ Figure                     Result
 =========================  ==========
 Pixel hits                 30,609
 Frames                     3,402
-Payload bits               409,088
+Payload bits               409,195
 Bits per pixel hit         13.37
 Link load                  82.5 %
 =========================  ==========
+
+``make stream-ft-rates`` encodes the same hits with a 3-bit bin on every hit
+(a generator of its own gives the bins) and finds, by bisection on a grid of
+0.5 MHz/cm2 with the same seed, the highest hit rate whose load stays within
+the 85 % budget and the highest one that the link carries at all. Its
+results are given below.
+
+=========================================  ===================================
+Figure                                     Result
+=========================================  ===================================
+Bits per pixel hit with fine time          16.41
+Link load at 80 MHz/cm2 with fine time     101.3 %
+Highest rate within the 85 % budget        66.0 MHz/cm2 (84.5 % of the link)
+Highest rate within the link               79.0 MHz/cm2 (99.6 % of the link)
+=========================================  ===================================
+
+With fine time the full chip therefore cannot send its rated flow of
+80 MHz/cm2. The rate at which the RTL keeps every hit in its own crossing's
+frame is measured on the STREAM slice (:doc:`test_plan`, STREAM slice).
 
 STREAM self-checks
 ------------------
@@ -806,6 +888,22 @@ STREAM self-checks
 =========================================  =====================================
 Check                                      Property
 =========================================  =====================================
+FineTime                                   a full header with options written
+                                           by hand, the bin after the ToT and
+                                           alone under tot_drop, an increment
+                                           header that keeps the options, a
+                                           change of fine time that forces a
+                                           full header, no increment header
+                                           that reads as options, refused
+                                           option fields, 300 random frames
+                                           with and without fine time through
+                                           encoder and decoder
+FineTimeModel                              the bin of a leading edge, bin 0
+                                           after an unmask while high and at
+                                           the first sample after a matrix
+                                           reset, joined pulses, a build
+                                           without fine time, the modes near a
+                                           CTRL write and behind a late entry
 FrameFormat                                a full header written by hand from
                                            the format, increment headers, every
                                            rule that forces a full header, one

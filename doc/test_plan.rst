@@ -429,7 +429,27 @@ cmd_slip_back     a nibble lost and one repeated 12 slots later in one sync   pa
                   interval, a trigger symbol read misaligned and a BCR
                   before the loss, the held CMD_SLIP block at the closing
                   sync, no lock loss and the command counters read back
+ft_rate           80 MHz/cm2 in bursts with ft_en set, every hit sent with    not run
+                  its bin in its own crossing's frame
+ft_switch         ft_en written 1 and then 0 in running traffic, frames near  not run
+                  each write in either mode, every other frame in the mode
+                  in effect, at least two changes of mode decoded
+ft_tot_drop       tot_drop set, cleared and set again with ft_en set, the     not run
+                  bin alone as the hit field while tot_drop is set
+ft_high           pixels high through a matrix reset and rising at b + 5      not run
+                  (bin 0 at b + 5), pulses rising at b + 6 with their bins,
+                  a pixel unmasked while high (ToT 15, bin 0, in the frame
+                  of any crossing of the unmask's settle interval)
+ft_storm          storm with ft_en set, then traffic whose hits carry their   not run
+                  bins
+ft_off            FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    not run
+                  0x0102, every frame in the release 1.0 format
 ================  ==========================================================  ===========
+
+STREAM has no spill pool, so the spill-pool case of fine time exists in TRIG
+alone (ft_spill). Every fine-time case but ft_switch and ft_off requires a
+bin with every hit sent (``BINS_ALL``), and every frame must carry fine time
+exactly as the model's mode for its crossing gives it.
 
 Every STREAM case has been run against the design and passes. On the RTL
 before the matrix reset tree, reset_bx, reset_bx_1 to reset_bx_7 and
@@ -439,9 +459,10 @@ reset_per, reset_per_groups, reset_per_short, reset_per_short_groups and
 cnt_clear were last run on the tree with the periphery reset stretch, and
 the others before it. The model, the decoder and the checker have also been
 run on the model's own lane words for every case
-(``stream-lanes``). For cluster_regions and reset_bx four planted faults (a
-wrong BCID, a hit moved to the next crossing, two frames swapped and a frame
-left out) must each fail that run. Both lane self-tests also decode the flag
+(``stream-lanes``). For cluster_regions, reset_bx, ft_rate and ft_storm
+four planted faults (a wrong BCID, a hit moved to the next crossing, two
+frames swapped and a frame left out) must each fail that run, and for
+ft_rate and ft_storm so must a fifth, one bin changed. Both lane self-tests also decode the flag
 vectors of the model, in which bcid_err is set, and a copy of each with one
 bcid_err bit cleared must fail. No top-level case sets bcid_err, so the flag
 is exercised end to end only in the decoders. The flag is set by the double
@@ -502,7 +523,19 @@ Seeds                    ``STREAM_SLICE_SEEDS``, and for
 The rated case is exact. Every hit must be sent in the frame of its own
 crossing with its BCID and no flag, frames must leave in crossing-count
 order and match the model's frames line by line, and every drop counter,
-SORT_LATE and SORT_STALLS must read 0. The double case runs in conservation
+SORT_LATE and SORT_STALLS must read 0.
+
+``STREAM_SLICE_FT_EN=1`` sets ft_en with the registers of both cases, and
+``STREAM_SLICE_RATE=<MHz/cm2>`` sets the full chip's hit rate that the rated
+case carries (the double case carries twice that rate). The rated case at
+a given rate is the measure of whether the link carries it with fine time.
+The link fits when that case passes, that is when every hit is sent with
+its bin in its own crossing's frame, no frame is late, and every drop
+counter, SORT_LATE, SORT_STALLS and EOC_OVF read 0. On the reference model
+(``make stream-ft-rates``) the full chip with fine time uses 101.3 % of the
+link at 80 MHz/cm2, stays within the 85 % budget up to 66.0 MHz/cm2 and
+within the link up to 79.0 MHz/cm2, so the slice is to be run at and around
+those rates. It has not been run with fine time. The double case runs in conservation
 mode. Every hit must be sent once or counted once by the balance of the drop
 counters, frames not flagged late must keep crossing order, SORT_LATE and
 SORT_FRAMES must equal the late and all frames decoded, and the run must

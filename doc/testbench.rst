@@ -320,7 +320,9 @@ the same lane receiver. Its frame decoder (``tb_frame_pkg``) is written from
 the frame format and extends the event decoder's bit reader, Exp-Golomb and
 quad-tree code. The sources are listed in ``dv/tb/tb_stream.f`` after the
 STREAM file list, and one simulator is built for each geometry that a case
-asks for.
+asks for. The player and the front ends drive ``i_ft`` as in the TRIG
+testbench, and a case whose geometry holds ``ft_bits: B`` runs on a
+simulator built with FT_BITS = B (named ``sim_<N_CCOL>x<N_CROW>_fB``).
 
 Files
 -----
@@ -333,11 +335,16 @@ File            Lines
 ==============  ==============================================================
 frames.txt      expected FRAME and HIT lines of the frame format, in order,
                 written only when the case is exact
-hits.txt        ``MODE exact|conservation``, ``EPOCH <edge> <offset>`` (the
-                crossing count is edge + offset from that edge on), ``X
-                <edge> <bcid|*> <may> <must>`` for every crossing with hits
-                (flag words in hexadecimal), ``HIT <edge> <col> <row>
-                <tot|-> <fate>`` for every stimulus hit, and the balance
+hits.txt        ``MODE exact|conservation``, ``FT_BITS <bits>`` of the build,
+                ``EPOCH <edge> <offset>`` (the crossing count is edge +
+                offset from that edge on), ``X <edge> <bcid|*> <may>
+                <must> <mode>`` for every crossing with hits (flag words in
+                hexadecimal, mode the fine-time width of its frames, 0 for
+                none or ``*`` for either), ``HIT <edge> <col> <row> <tot|->
+                <fate> <bin>`` for every stimulus hit, ``SPAN <edge> <col>
+                <row> <first> <last>`` for a hit that may come in the frame
+                of any crossing from first to last, the fine-time lines
+                ``BINS_ALL`` and ``FT_SWITCH_MIN <n>``, and the balance
                 lines ``LATE_MIN``, ``ACCOUNT``, ``LATE_COUNT``,
                 ``FRAME_COUNT`` and ``ACCEPT``
 ctrl.txt        ``RDBK <addr> <data|*>`` per readback, in order
@@ -362,13 +369,18 @@ Checks
 ------
 
 The decoder rejects an increment header before the first full header of a
-periphery-reset epoch, after 31 increment headers in a row, or with a delta
-over 255. Every decoded frame is checked when its last bit arrives. Its crossing is
+periphery-reset epoch or after 31 increment headers in a row, and an
+option field with a reserved bit set or a width of 0. A 1 followed by eight
+0 bits starts a full header with options, and an increment header keeps the
+fine-time width of the frame before it. Every decoded frame is checked when its last bit arrives. Its crossing is
 turned into an edge with the EPOCH offsets, the nearest edge at or before
 the arrival. The frame must belong to a crossing with stimulus hits, carry
 the expected BCID and no flag outside the allowed word, and carry every
-required flag. Each of its hits must be a stimulus hit of that crossing with
-the same ToT, not seen before and not of fate lost or purge. A frame without
+required flag. It must carry fine time of the width of its crossing's
+mode, and for mode ``*`` either none or the build's FT_BITS. Each of its
+hits must be a stimulus hit of that crossing, or of a SPAN that holds the
+crossing, with the same ToT, not seen before and not of fate lost or purge,
+and when the frame carries fine time, with the same bin. A frame without
 the late flag must follow the previous such frame in crossing order, and a
 late frame must hold the pixels of at most 16 regions. In exact cases the frame
 lines are also compared one by one with frames.txt, with HIT lines sorted by
@@ -384,9 +396,11 @@ auto-mask budget used.
 
 Once the stimulus has ended, every hit of fate sent has been seen and every
 readback has arrived, the run continues for the margin. It then checks that
-every frame flagged hits_lost has an unsent hit in its crossing, that the
-late frames held at least LATE_MIN region entries, and the balance lines
-with the values read back:
+every frame flagged hits_lost has an unsent hit in its crossing, that every
+hit sent came with its bin when the hits file holds ``BINS_ALL``, that the
+fine-time width changed from frame to frame at least FT_SWITCH_MIN times,
+that the late frames held at least LATE_MIN region entries, and the balance
+lines with the values read back:
 
 * ``ACCOUNT``: DROP_FULL, DROP_ALIAS, DROP_PURGE and DROP_FLUSH, plus one
   to four pixel hits for each region entry in SORT_DROP_AGE, cover every
@@ -406,8 +420,9 @@ bits of all frames over the crossings from the first frame's crossing to the
 last frame's arrival, against 124.1 payload bits per crossing) and the
 largest lag from a frame's crossing to its last bit. It also prints the
 pixel hits sent per 32-bit link word, over the two words of every data
-block, and the number of late frames. All of these also go to
-``results.txt`` in the case folder.
+block, and the number of late frames. A line starting with ``FT`` gives the
+frames with fine time, the bins compared and the changes of mode. All of
+these also go to ``results.txt`` in the case folder.
 
 Options
 -------
@@ -432,15 +447,19 @@ Frame decoder self-test
 -----------------------
 
 ``tb_stream_lanes`` first decodes two frames written by hand from the frame
-format (a full header, then an increment header, then fill), and checks that
-a 32nd increment header in a row is reported. It then decodes
+format (a full header, then an increment header, then fill), the same two
+frames with fine time (a full header with options, then an increment header
+that keeps them), and checks that an option field with a reserved bit set
+and a 32nd increment header in a row are reported. It then decodes
 lane words written by the model's own frame
 encoder and link (``gen_stream.py --lanes``), in which every hit that is not
 lost or purged is sent on time, and runs the same frame checks and
 comparisons without the balance lines. ``make stream-lanes`` runs it for
-every case, and for cluster_regions and reset_bx also on four copies with a
-planted fault (wrong BCID, a hit moved to the next crossing, two frames
-swapped, a frame left out), each of which must fail.
+every case, and for cluster_regions, reset_bx, ft_rate and ft_storm also on
+copies with a planted fault (wrong BCID, a hit moved to the next crossing,
+two frames swapped, a frame left out, and for the last two one bin changed),
+each of which must fail. The bin fault is found by the line comparison in
+ft_rate and by the bin check of the hits file in ft_storm.
 
 After the worked example, ``tb_stream_lanes`` decodes the STREAM flag vector
 of ``dv/tests/cases/flags``. Its frames carry bcid_err alone and with the other
