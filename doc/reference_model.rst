@@ -833,8 +833,8 @@ ft_off            2 x 2     exact          erc_stream_top built with FT_BITS = 0
 STREAM has no spill pool, so no STREAM case fills one. The cases ft_rate,
 ft_tot_drop, ft_high and ft_storm keep ft_en set from the preamble on, so
 their hits file holds ``BINS_ALL`` and every hit sent must come with its bin.
-ft_switch holds ``FT_SWITCH_MIN 2``, and the decoded frames must change mode
-at least twice.
+ft_switch holds ``FT_SWITCHES 2``, and the decoded frames must change mode
+exactly twice, once at each write.
 
 ``python3 dv/model/gen_stream.py --case <yaml> --out <dir>`` writes the
 files of a case, ``--lanes`` adds the model's own lane words and

@@ -433,7 +433,7 @@ ft_rate           80 MHz/cm2 in bursts with ft_en set, every hit sent with    no
                   its bin in its own crossing's frame
 ft_switch         ft_en written 1 and then 0 in running traffic, frames near  not run
                   each write in either mode, every other frame in the mode
-                  in effect, at least two changes of mode decoded
+                  in effect, exactly two changes of mode decoded
 ft_tot_drop       tot_drop set, cleared and set again with ft_en set, the     not run
                   bin alone as the hit field while tot_drop is set
 ft_high           pixels high through a matrix reset and rising at b + 5      not run

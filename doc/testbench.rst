@@ -344,7 +344,7 @@ hits.txt        ``MODE exact|conservation``, ``FT_BITS <bits>`` of the build,
                 <fate> <bin>`` for every stimulus hit, ``SPAN <edge> <col>
                 <row> <first> <last>`` for a hit that may come in the frame
                 of any crossing from first to last, the fine-time lines
-                ``BINS_ALL`` and ``FT_SWITCH_MIN <n>``, and the balance
+                ``BINS_ALL`` and ``FT_SWITCHES <n>``, and the balance
                 lines ``LATE_MIN``, ``ACCOUNT``, ``LATE_COUNT``,
                 ``FRAME_COUNT`` and ``ACCEPT``
 ctrl.txt        ``RDBK <addr> <data|*>`` per readback, in order
@@ -398,7 +398,9 @@ Once the stimulus has ended, every hit of fate sent has been seen and every
 readback has arrived, the run continues for the margin. It then checks that
 every frame flagged hits_lost has an unsent hit in its crossing, that every
 hit sent came with its bin when the hits file holds ``BINS_ALL``, that the
-fine-time width changed from frame to frame at least FT_SWITCH_MIN times,
+fine-time width changed from frame to frame exactly FT_SWITCHES times
+(erc_enc starts frames in stream order, so each write of ft_en gives one
+change),
 that the late frames held at least LATE_MIN region entries, and the balance
 lines with the values read back:
 

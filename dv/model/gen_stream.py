@@ -1135,7 +1135,7 @@ def case_ft_switch(b):
     b.random_hits(edge, n, rate)
     for last in writes:
         b.random_hits(last - FT_DENSE, last + FT_DENSE, dense)
-    b.checks.append("FT_SWITCH_MIN 2")
+    b.checks.append(f"FT_SWITCHES {len(writes)}")
     edge = b.read(n + 100, "CTRL", 0)
     b.final_reads(edge, edge)
 

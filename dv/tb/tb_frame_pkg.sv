@@ -244,7 +244,7 @@ package tb_frame_pkg;
     int          bins_checked;
     int          frames_with_ft;
     int          ft_switches;
-    int          ft_switch_min;
+    int          ft_switch_count;
     bit          bins_all;
     int          previous_ft;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -270,7 +270,7 @@ package tb_frame_pkg;
       bins_checked = 0;
       frames_with_ft = 0;
       ft_switches  = 0;
-      ft_switch_min = 0;
+      ft_switch_count = -1;
       bins_all     = 1'b0;
       previous_ft  = -1;
       ft_bits      = -1;
@@ -294,7 +294,7 @@ package tb_frame_pkg;
         case (tokens[0])
           "MODE": exact = tokens[1] == "exact";
           "FT_BITS": ft_bits = tokens[1].atoi();
-          "FT_SWITCH_MIN": ft_switch_min = tokens[1].atoi();
+          "FT_SWITCHES": ft_switch_count = tokens[1].atoi();
           "BINS_ALL": bins_all = 1'b1;
           "EPOCH": begin
             epoch_first.push_back(tokens[1].atoi());
@@ -342,7 +342,7 @@ package tb_frame_pkg;
     // Field count of every record
     static function bit well_formed(string tokens[$]);
       case (tokens[0])
-        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT", "FT_BITS", "FT_SWITCH_MIN":
+        "MODE", "LATE_MIN", "LATE_COUNT", "FRAME_COUNT", "BALANCE_AT", "FT_BITS", "FT_SWITCHES":
         return tokens.size() == 2;
         "BINS_ALL": return tokens.size() == 1;
         "EPOCH": return tokens.size() == 3;
@@ -598,9 +598,10 @@ package tb_frame_pkg;
                           hits_seen);
         return 1'b0;
       end
-      if (ft_switches < ft_switch_min) begin
-        error = $sformatf("fine time switched %0d times from frame to frame, at least %0d expected",
-                          ft_switches, ft_switch_min);
+      // Frames start in stream order, so each write of ft_en gives one change
+      if (ft_switch_count >= 0 && ft_switches != ft_switch_count) begin
+        error = $sformatf("fine time switched %0d times from frame to frame, %0d expected",
+                          ft_switches, ft_switch_count);
         return 1'b0;
       end
       if (!with_balance) return 1'b1;
