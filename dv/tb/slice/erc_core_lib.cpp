@@ -93,7 +93,7 @@ void erc_core_lib_port(void* handle, int port, int bits) {
   const Verc_core& model = static_cast<Core*>(handle)->model;
   const std::size_t sizes[] = {
       sizeof(model.i_clk),  sizeof(model.i_rst_n), sizeof(model.i_ccol),
-      sizeof(model.i_crow), sizeof(model.i_disc),  sizeof(model.i_ts),
+      sizeof(model.i_crow), sizeof(model.i_disc),  sizeof(model.i_ft),   sizeof(model.i_ts),
       sizeof(model.i_bcast), sizeof(model.i_pcfg), sizeof(model.i_gnt),
       sizeof(model.o_inj),  sizeof(model.o_pcfg_rsp), sizeof(model.o_req),
       sizeof(model.o_word), sizeof(model.o_st),    sizeof(model.o_hot),
@@ -109,7 +109,7 @@ void erc_core_lib_port(void* handle, int port, int bits) {
 
 long long erc_core_lib_inputs(void* handle, svBit rst_n, const svBitVecVal* ccol,
                               const svBitVecVal* crow, const svBitVecVal* disc,
-                              const svBitVecVal* ts, const svBitVecVal* bcast,
+                              const svBitVecVal* ft, const svBitVecVal* ts, const svBitVecVal* bcast,
                               const svBitVecVal* pcfg) {
   Core* core = static_cast<Core*>(handle);
   Verc_core& model = core->model;
@@ -118,6 +118,7 @@ long long erc_core_lib_inputs(void* handle, svBit rst_n, const svBitVecVal* ccol
   changed |= load(model.i_ccol, ccol);
   changed |= load(model.i_crow, crow);
   changed |= load(model.i_disc, disc);
+  changed |= load(model.i_ft, ft);
   changed |= load(model.i_ts, ts);
   changed |= load(model.i_bcast, bcast);
   changed |= load(model.i_pcfg, pcfg);
