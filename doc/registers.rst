@@ -104,8 +104,9 @@ Write values
 
 A write to a global register (0x0000 to 0x000F) stores a legal value, so
 the units never see an illegal setting. CTRL takes data bits 1:0 and
-ignores the rest. A build with FT_BITS = 0 stores 0 in ft_en. The other registers take the 32-bit data word as an unsigned
-number and limit it as listed below.
+ignores the rest, and a build with FT_BITS = 0 stores 0 in ft_en. The other
+registers take the 32-bit data word as an unsigned number and limit it as
+listed below.
 
 ===============  ===========================  ==========================================
 Register         Legal range                  Value written outside the range

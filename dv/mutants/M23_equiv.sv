@@ -12,6 +12,7 @@ module M23_equiv
     input evb_item_t i_item,
     input logic      i_valid,
     input logic      i_tot_drop,
+    input logic      i_ft_en,
     input logic      i_ready
 );
 
@@ -32,6 +33,7 @@ module M23_equiv
       .i_valid   (i_valid),
       .o_ready   (orig_in_ready),
       .i_tot_drop(i_tot_drop),
+      .i_ft_en   (i_ft_en),
       .o_chunk   (orig_chunk),
       .o_valid   (orig_valid),
       .i_ready   (i_ready)
@@ -44,6 +46,7 @@ module M23_equiv
       .i_valid   (i_valid),
       .o_ready   (mut_in_ready),
       .i_tot_drop(i_tot_drop),
+      .i_ft_en   (i_ft_en),
       .o_chunk   (mut_chunk),
       .o_valid   (mut_valid),
       .i_ready   (i_ready)
@@ -86,6 +89,7 @@ module M23_equiv
   // verilog_format: off
   assign same_state = `SAME(bank_ccol_r) && `SAME(bank_crow_r) && `SAME(bank_map_r)
                    && `SAME(bank_tot_r) && `SAME(bank_valid_r) && `SAME(frame_open_r)
+                   && `SAME(ft_en_r) && `SAME(g_ft.bank_ft_r) && `SAME(g_ft.tok_ft_r)
                    && `SAME(prev_ccol_r) && `SAME(prev_crow_p1_r)
                    && `SAME(have_prev_r) && `SAME(prev_bx_r) && `SAME(prev_bcid_r)
                    && `SAME(inc_cnt_r)
@@ -93,14 +97,14 @@ module M23_equiv
                    && `SAME(s1_valid_r) && `SAME(s1_end_r) && `SAME(s1_addr_r)
                    && `SAME(s1_addr_len_r) && `SAME(s1_top_r) && `SAME(s1_top_len_r)
                    && `SAME(s1_quad_r) && `SAME(s1_quad_len_r) && `SAME(s1_pix_r)
-                   && `SAME(s1_pix_len_r) && `SAME(s1_tot_r) && `SAME(s1_tot_len_r)
+                   && `SAME(s1_pix_len_r) && `SAME(s1_hit_r) && `SAME(s1_hit_len_r)
                    && `SAME(s1_ctl_r) && `SAME(s1_ctl_len_r)
                    && `SAME(s2_valid_r) && `SAME(s2_end_r) && `SAME(s2_addr_r)
                    && `SAME(s2_addr_len_r) && `SAME(s2_top_r) && `SAME(s2_top_len_r)
-                   && `SAME(s2_quad_r) && `SAME(s2_quad_len_r) && `SAME(s2_qtot_r)
-                   && `SAME(s2_qtot_len_r) && `SAME(s2_ctl_r) && `SAME(s2_ctl_len_r)
+                   && `SAME(s2_quad_r) && `SAME(s2_quad_len_r) && `SAME(s2_qhit_r)
+                   && `SAME(s2_qhit_len_r) && `SAME(s2_ctl_r) && `SAME(s2_ctl_len_r)
                    && `SAME(s3_valid_r) && `SAME(s3_end_r) && `SAME(s3_tree_r)
-                   && `SAME(s3_tree_len_r) && `SAME(s3_ctot_r) && `SAME(s3_ctot_len_r)
+                   && `SAME(s3_tree_len_r) && `SAME(s3_chit_r) && `SAME(s3_chit_len_r)
                    && `SAME(s3_ctl_r) && `SAME(s3_ctl_len_r)
                    && `SAME(s4_valid_r) && `SAME(s4_end_r) && `SAME(s4_rec_r)
                    && `SAME(s4_len_r)
