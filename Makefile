@@ -47,7 +47,8 @@ ci: lint test elab formal mutants coverage
 # -----------------------------------------------------------------------------
 # slang reads both tops again with end-of-column groups of 3, because a
 # group count that leaves a partial group out of the reset tree indexes past
-# the end of a vector, which Verilator accepts and slang rejects.
+# the end of a vector, which Verilator accepts and slang rejects. Both tools
+# read the builds without fine time as well.
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(TRIG_F) --top-module erc_top
 	$(SLANG) -q --top erc_top -f $(TRIG_F)
@@ -55,6 +56,10 @@ lint:
 	$(SLANG) -q --top erc_stream_top -f $(STREAM_F)
 	$(SLANG) -q --top erc_top -G EOC_GROUP=3 -f $(TRIG_F)
 	$(SLANG) -q --top erc_stream_top -G EOC_GROUP=3 -f $(STREAM_F)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -GFT_BITS=0 -f $(TRIG_F) --top-module erc_top
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -GFT_BITS=0 -f $(STREAM_F) --top-module erc_stream_top
+	$(SLANG) -q --top erc_top -G FT_BITS=0 -f $(TRIG_F)
+	$(SLANG) -q --top erc_stream_top -G FT_BITS=0 -f $(STREAM_F)
 	@echo "PASS lint"
 
 # Each Verilator build leaves two precompiled headers of about 80 MB, which
