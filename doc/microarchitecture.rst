@@ -368,17 +368,17 @@ region word and in ``bus_word_t.ft`` to the foot, where erc_eoc decodes
 them. erc_core_bus clears the bits from FT_BITS upwards, so that no stage
 of a DC chain keeps logic for them.
 
-The storage per region is listed below for FT_BITS = 3. At FT_BITS = 0 the
-matrix holds no fine-time flop.
+The fine-time flops of a region are listed below for FT_BITS = 3. The pool
+of a TRIG core holds 48 more (4 entries of 12 bits), and the foot register
+of each DC the 12 code bits of its word. At FT_BITS = 0 the matrix holds no
+fine-time flop.
 
-===========  ===============  ================  =====================
+===========  ===============  ================  ================
 Build        Sample register  Entries           Total per region
-===========  ===============  ================  =====================
-TRIG         12 + 1 live      8 x 12 = 96       109, and 48 per pool
+===========  ===============  ================  ================
+TRIG         12 + 1 live      8 x 12 = 96       109
 STREAM       12 + 1 live      4 x 12 = 48       61
-===========  ===============  ================  =====================
-
-The foot register of each DC holds the 12 code bits of its word as well.
+===========  ===============  ================  ================
 
 DC bus, status chain and feet
 -----------------------------

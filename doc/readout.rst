@@ -23,22 +23,22 @@ a clk_bx path of one crossing within one core column, and every crossing
 between the clocks runs from one flop to one flop. The ports of erc_matrix
 are listed below.
 
-============  ===  ======================================  ===============================================
-Port          Dir  Type                                    Meaning
-============  ===  ======================================  ===============================================
-i_clk         in   logic                                   clk_bx
-i_rst_n       in   logic [N_CCOL-1:0]                      matrix reset, one leaf per core column
-i_rst_root_n  in   logic                                   matrix reset tap, for the readback root
-i_disc        in   logic [8*N_CROW-1:0][8*N_CCOL-1:0]      discriminators
-i_ft          in   logic [8*N_CROW-1:0][8*N_CCOL-1:0][2:0] fine-time Gray codes, bits from FT_BITS up unused
-o_inj         out  logic [8*N_CROW-1:0][8*N_CCOL-1:0]      injection enables
-i_ts_seed     in   logic [N_CCOL-1:0][TS_W-1:0]            timestamp seed, the next crossing's count
-i_bcast       in   bcast_t [N_CCOL-1:0]                    broadcast
-i_pcfg        in   pcfg_req_t [N_CCOL-1:0]                 pixel configuration request
-i_eoc_free    in   logic [N_DC-1:0][EOC_FREE_W-1:0]        free count of each end-of-column buffer
-o_foot        out  dc_foot_t [N_DC-1:0]                    foot register of each DC
-o_pcfg_rsp    out  pcfg_rsp_t                              readback root register
-============  ===  ======================================  ===============================================
+============  ===  ===========================================  ===============================================
+Port          Dir  Type                                         Meaning
+============  ===  ===========================================  ===============================================
+i_clk         in   logic                                        clk_bx
+i_rst_n       in   logic [N_CCOL-1:0]                           matrix reset, one leaf per core column
+i_rst_root_n  in   logic                                        matrix reset tap, for the readback root
+i_disc        in   logic [8*N_CROW-1:0][8*N_CCOL-1:0]           discriminators
+i_ft          in   logic [8*N_CROW-1:0][8*N_CCOL-1:0][2:0]      fine-time Gray codes, bits from FT_BITS up unused
+o_inj         out  logic [8*N_CROW-1:0][8*N_CCOL-1:0]           injection enables
+i_ts_seed     in   logic [N_CCOL-1:0][TS_W-1:0]                 timestamp seed, the next crossing's count
+i_bcast       in   bcast_t [N_CCOL-1:0]                         broadcast
+i_pcfg        in   pcfg_req_t [N_CCOL-1:0]                      pixel configuration request
+i_eoc_free    in   logic [N_DC-1:0][EOC_FREE_W-1:0]             free count of each end-of-column buffer
+o_foot        out  dc_foot_t [N_DC-1:0]                         foot register of each DC
+o_pcfg_rsp    out  pcfg_rsp_t                                   readback root register
+============  ===  ===========================================  ===============================================
 
 The registers at the matrix edge are listed below. Each core column holds
 its own copy of the first four, and each copy is kept apart in synthesis

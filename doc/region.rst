@@ -483,15 +483,15 @@ requests and words are compared with the model's words cut to their width.
 The STREAM regions of region row rr are built with FT_BITS = 3 - rr. The
 runs must reach the cases below, and a run that does not fails.
 
-==============================================  ==========================
-Case                                            Runs
-==============================================  ==========================
-stored codes other than 0                       every run
-leading pixels of one crossing, different codes basic, stream_basic
-pool entry with a code other than 0             full
-pixel unmasked while its input is high          cfg, stream_basic
-hit in the first sample after a matrix reset    reset, stream_flush
-==============================================  ==========================
+================================================  ====================
+Case                                              Runs
+================================================  ====================
+stored codes other than 0                         every run
+leading pixels of one crossing, different codes   basic, stream_basic
+pool entry with a code other than 0               full
+pixel unmasked while its input is high            cfg, stream_basic
+hit in the first sample after a matrix reset      reset, stream_flush
+================================================  ====================
 
 Two SymbiYosys proofs run one region with the pool, with the other regions
 of the pool idle, and a third runs one region with its pool ports and grant
