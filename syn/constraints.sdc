@@ -13,8 +13,8 @@ create_generated_clock -name clk_bx -source [get_ports i_clk_per] -divide_by 10 
 # Reset inputs assert asynchronously into synchronizers
 set_false_path -from [get_ports {i_rst_per_n i_rst_bx_n}]
 
-# Matrix and command inputs, sampled at clk_bx
-set bx_inputs [get_ports {i_disc* i_cmd*}]
+# Matrix, fine-time and command inputs, sampled at clk_bx
+set bx_inputs [get_ports {i_disc* i_ft* i_cmd*}]
 set_input_delay -clock clk_bx -max [expr {0.40 * $bx_period}] $bx_inputs
 set_input_delay -clock clk_bx -min [expr {0.05 * $bx_period}] $bx_inputs
 
