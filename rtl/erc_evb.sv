@@ -6,7 +6,8 @@ module erc_evb
   import erc_pkg::*;
   import erc_evb_pkg::*;
 #(
-    parameter int unsigned N_DC = 8
+    parameter int unsigned N_DC    = 8,
+    parameter int unsigned FT_BITS = FT_MAX
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -50,6 +51,13 @@ module erc_evb
     evb_item_t item;
   } out_t;
 
+  function automatic out_t out_keep();
+    out_t keep;
+    keep         = out_t'({$bits(out_t){1'b1}});
+    keep.item.ft = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
+    return keep;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Leaf items
   // ---------------------------------------------------------------------------
@@ -77,7 +85,8 @@ module erc_evb
   logic      root_pop;
 
   erc_evb_tree #(
-      .N_IN(N_DC)
+      .N_IN   (N_DC),
+      .FT_BITS(FT_BITS)
   ) u_tree (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -311,7 +320,8 @@ module erc_evb
   // Output buffer
   // ---------------------------------------------------------------------------
   erc_evb_skid #(
-      .T(out_t)
+      .T   (out_t),
+      .KEEP(out_keep())
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -23,6 +23,15 @@ package erc_evb_pkg;
     logic                            col_ovf;
   } mrg_item_t;
 
+  // Bits of a merge tree item that are stored when FT_BITS bits of fine time
+  // are kept per pixel
+  function automatic mrg_item_t mrg_keep(input int unsigned ft_bits);
+    mrg_item_t keep;
+    keep    = mrg_item_t'({$bits(mrg_item_t){1'b1}});
+    keep.ft = {PIX_PER_REGION{FT_MAX'((1 << ft_bits) - 1)}};
+    return keep;
+  endfunction
+
   // Core column, core row, then DC in core
   function automatic logic [MRG_KEY_W-1:0] mrg_key(input logic [DC_W-1:0] dc,
                                                    input logic [ROW_W-1:2] crow);

@@ -3,7 +3,9 @@
 // =============================================================================
 
 module erc_evb_skid #(
-    parameter type T = logic
+    parameter type T = logic,
+    // Bits of T that are stored, the others are given as 0
+    parameter logic [$bits(T)-1:0] KEEP = '1
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -18,6 +20,7 @@ module erc_evb_skid #(
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+  T           data;
   T           head_r;
   T           tail_r;
   logic [1:0] count_r;
@@ -31,6 +34,7 @@ module erc_evb_skid #(
   assign o_valid = (count_r != 2'd0);
   assign o_data  = head_r;
   assign push    = i_valid && o_ready;
+  assign data    = T'(i_data & KEEP);
   assign pop     = o_valid && i_ready;
 
   always_comb begin
@@ -55,12 +59,12 @@ module erc_evb_skid #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (pop) begin
-      head_r <= (count_r == 2'd2) ? tail_r : i_data;
+      head_r <= (count_r == 2'd2) ? tail_r : data;
     end else if (push && (count_r == 2'd0)) begin
-      head_r <= i_data;
+      head_r <= data;
     end
     if (push && !pop && (count_r == 2'd1)) begin
-      tail_r <= i_data;
+      tail_r <= data;
     end
   end
 

@@ -6,7 +6,8 @@ module erc_evb_tree
   import erc_pkg::*;
   import erc_evb_pkg::*;
 #(
-    parameter int unsigned N_IN = 2
+    parameter int unsigned N_IN    = 2,
+    parameter int unsigned FT_BITS = FT_MAX
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -24,7 +25,8 @@ module erc_evb_tree
   if (N_IN == 1) begin : g_leaf
 
     erc_evb_skid #(
-        .T(mrg_item_t)
+        .T   (mrg_item_t),
+        .KEEP(mrg_keep(FT_BITS))
     ) u_buf (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -49,7 +51,8 @@ module erc_evb_tree
     logic      hi_ready;
 
     erc_evb_tree #(
-        .N_IN(N_LO)
+        .N_IN   (N_LO),
+        .FT_BITS(FT_BITS)
     ) u_lo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -62,7 +65,8 @@ module erc_evb_tree
     );
 
     erc_evb_tree #(
-        .N_IN(N_HI)
+        .N_IN   (N_HI),
+        .FT_BITS(FT_BITS)
     ) u_hi (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -77,7 +81,9 @@ module erc_evb_tree
     // -------------------------------------------------------------------------
     // Node
     // -------------------------------------------------------------------------
-    erc_merge_node u_node (
+    erc_merge_node #(
+        .FT_BITS(FT_BITS)
+    ) u_node (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
         .i_a      (lo_item),

@@ -5,7 +5,9 @@
 module erc_merge_node
   import erc_pkg::*;
   import erc_evb_pkg::*;
-(
+#(
+    parameter int unsigned FT_BITS = FT_MAX
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  mrg_item_t i_a,
@@ -62,7 +64,8 @@ module erc_merge_node
   // Output register
   // ---------------------------------------------------------------------------
   erc_evb_skid #(
-      .T(mrg_item_t)
+      .T   (mrg_item_t),
+      .KEEP(mrg_keep(FT_BITS))
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

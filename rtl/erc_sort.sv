@@ -229,7 +229,8 @@ module erc_sort
   );
 
   erc_sort_group #(
-    .GROUP(GROUP)
+    .GROUP  (GROUP),
+    .FT_BITS(FT_BITS)
   ) u_group (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -249,9 +250,10 @@ module erc_sort
   );
 
   erc_sort_frame #(
-    .GROUP(GROUP),
-    .TABLE(TABLE),
-    .BACK (HIST_BACK)
+    .GROUP  (GROUP),
+    .TABLE  (TABLE),
+    .BACK   (HIST_BACK),
+    .FT_BITS(FT_BITS)
   ) u_frame (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),

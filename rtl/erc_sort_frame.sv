@@ -6,10 +6,11 @@ module erc_sort_frame
   import erc_pkg::*;
   import erc_sort_pkg::*;
 #(
-  parameter int unsigned GROUP = SORT_GROUP,
-  parameter int unsigned TABLE = BCID_TABLE,
-  parameter int unsigned BACK  = STR_AGE_MAX,
-  localparam int unsigned CW   = $clog2(GROUP + 1)
+  parameter int unsigned GROUP   = SORT_GROUP,
+  parameter int unsigned TABLE   = BCID_TABLE,
+  parameter int unsigned BACK    = STR_AGE_MAX,
+  parameter int unsigned FT_BITS = FT_MAX,
+  localparam int unsigned CW     = $clog2(GROUP + 1)
 ) (
   input  logic                    i_clk,
   input  logic                    i_rst_n,
@@ -38,6 +39,23 @@ module erc_sort_frame
   output logic        [     CW:0] o_held,
   output logic        [     CW:0] o_dropped
 );
+
+  localparam logic [FT_FIELD_W-1:0] FT_KEEP = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
+
+  // ---------------------------------------------------------------------------
+  // Fine time kept
+  // ---------------------------------------------------------------------------
+  sort_entry_t             late_in;
+  sort_entry_t [GROUP-1:0] grp_in;
+
+  always_comb begin
+    late_in    = i_late_entry;
+    late_in.ft = i_late_entry.ft & FT_KEEP;
+    grp_in     = i_grp_entry;
+    for (int i = 0; i < GROUP; i++) begin
+      grp_in[i].ft = i_grp_entry[i].ft & FT_KEEP;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Late buffer
@@ -69,7 +87,7 @@ module erc_sort_frame
 
   always_ff @(posedge i_clk) begin
     if (late_join) begin
-      late_entry_r[late_cnt_r] <= i_late_entry;
+      late_entry_r[late_cnt_r] <= late_in;
       late_xing_r              <= i_late_xing;
     end
   end
@@ -200,7 +218,7 @@ module erc_sort_frame
       buf_hits_lost_r <= hits_lost;
       buf_hist_lost_r <= hist_lost;
     end else if (grp_load) begin
-      buf_entry_r     <= i_grp_entry;
+      buf_entry_r     <= grp_in;
       buf_xing_r      <= i_grp_xing;
       buf_late_r      <= 1'b0;
       buf_hits_lost_r <= hits_lost;

@@ -6,7 +6,8 @@ module erc_sort_group
   import erc_pkg::*;
   import erc_sort_pkg::*;
 #(
-  parameter int unsigned GROUP = SORT_GROUP,
+  parameter int unsigned GROUP   = SORT_GROUP,
+  parameter int unsigned FT_BITS = FT_MAX,
   localparam int unsigned CW   = $clog2(GROUP + 1)
 ) (
   input  logic                    i_clk,
@@ -27,6 +28,8 @@ module erc_sort_group
   output logic                    o_grp_last,
   input  logic                    i_grp_take
 );
+
+  localparam logic [FT_FIELD_W-1:0] FT_KEEP = {PIX_PER_REGION{FT_MAX'((1 << FT_BITS) - 1)}};
 
   // ---------------------------------------------------------------------------
   // Group state
@@ -52,7 +55,13 @@ module erc_sort_group
   // their arrival order.
   logic [SORT_KEY_W-1:0]   new_key;
   logic [     GROUP-1:0]   above;
+  sort_entry_t             entry_in;
   sort_entry_t [GROUP-1:0] entry_nxt;
+
+  always_comb begin
+    entry_in    = i_entry;
+    entry_in.ft = i_entry.ft & FT_KEEP;
+  end
 
   assign new_key = sort_key(i_entry);
 
@@ -64,7 +73,7 @@ module erc_sort_group
       if (!above[i]) begin
         entry_nxt[i] = entry_r[i];
       end else if ((i == 0) || !above[(i == 0) ? 0 : i - 1]) begin
-        entry_nxt[i] = i_entry;
+        entry_nxt[i] = entry_in;
       end else begin
         entry_nxt[i] = entry_r[(i == 0) ? 0 : i - 1];
       end

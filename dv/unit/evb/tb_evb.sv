@@ -36,9 +36,11 @@ module tb_evb;
       .o_checks(checks_small)
   );
 
+  // The larger builder keeps one fine-time bit per pixel of the three sent.
   tb_evb_env #(
-      .N_DC(24),
-      .ENV (1)
+      .N_DC   (24),
+      .ENV    (1),
+      .FT_BITS(1)
   ) u_large (
       .clk   (clk),
       .o_done(done_large),

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module tb_evb_env #(
-    parameter int unsigned N_DC = 8,
-    parameter int unsigned ENV  = 0
+    parameter int unsigned N_DC    = 8,
+    parameter int unsigned ENV     = 0,
+    parameter int unsigned FT_BITS = 3
 ) (
     input  logic clk,
     output logic o_done,
@@ -68,7 +69,8 @@ module tb_evb_env #(
   evb_stat_t                 stat;
 
   erc_evb #(
-      .N_DC(N_DC)
+      .N_DC   (N_DC),
+      .FT_BITS(FT_BITS)
   ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
@@ -253,7 +255,9 @@ module tb_evb_env #(
             it.row_in_core = merged[i].item.row[1:0];
             it.hitmap      = merged[i].item.hitmap;
             it.tot         = merged[i].item.tot;
-            it.ft          = merged[i].item.ft;
+            for (int p = 0; p < PIX_PER_REGION; p++) begin
+              it.ft[p*FT_MAX+:FT_MAX] = merged[i].item.ft[p*FT_MAX+:FT_MAX] & FT_MAX'((1 << FT_BITS) - 1);
+            end
             if (it.ft != '0) n_ft++;
             exp_q.push_back(it);
             hits += pc;
@@ -523,8 +527,8 @@ module tb_evb_env #(
     end
     checks++;
     $display(
-        "env %0d N_DC %0d: %0d events, %0d sweeps, %0d aborts, %0d truncated, %0d hits with fine time, burst %0d entries in %0d cycles",
-        ENV, N_DC, n_events, n_sweeps, n_aborts, stat.truncated, n_ft, burst_hits,
+        "env %0d N_DC %0d: %0d events, %0d sweeps, %0d aborts, %0d truncated, %0d hits with fine time of %0d bits, burst %0d entries in %0d cycles",
+        ENV, N_DC, n_events, n_sweeps, n_aborts, stat.truncated, n_ft, FT_BITS, burst_hits,
         burst_last - burst_first + 1);
     o_checks = checks;
     o_done   = 1'b1;
