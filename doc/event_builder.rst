@@ -17,7 +17,10 @@ double columns. DC d is core column ``d / 4`` and DC ``d % 4`` in the core,
 and the row of an end-of-column item is the region row in the DC, so its core
 row is ``row / 4`` and its row in the core is ``row % 4``. The ``ft`` field of
 an item holds the binary fine-time bin of each pixel, FT_MAX (3) bits per
-pixel in the order of ``tot``, as decoded by erc_eoc.
+pixel in the order of ``tot``, as decoded by erc_eoc. The parameter FT_BITS
+(FT_MAX) is the number of those bits kept per pixel. Every buffer of the
+tree and the output buffer store only these bits and give the others as 0,
+so FT_BITS = 0 adds no flop.
 
 =============  ===  ============================  ===============================================
 Port           Dir  Type                          Meaning

@@ -247,7 +247,8 @@ those over 4,096 bits become macros in synthesis.
 
 An entry carries the binary fine-time bin of each pixel from erc_eoc in the
 ``ft`` field of ``sort_entry_t``, FT_MAX (3) bits per pixel. The arrival
-stage keeps the low FT_BITS bits of each and sets the others to 0. The
+stage keeps the low FT_BITS bits of each and sets the others to 0, and the
+sorter group, the output buffer and the late buffer store only those bits. The
 payload RAM keeps FT_BITS bits per pixel, packed to 4 x FT_BITS bits on
 write and widened again on read, so its word is 36 + 4 x FT_BITS bits, 48 at
 the default. Every width from 36 to 48 bits fits one 64-bit tile of the
