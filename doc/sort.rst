@@ -477,14 +477,14 @@ macros. The results are listed below.
 =======================================  ==================  ==================
 Quantity                                 Without fine time   FT_BITS = 3
 =======================================  ==================  ==================
-Cells                                    61,254              69,031
-Area, RAM macros included                10,224.9 um2        11,124.8 um2
+Cells                                    61,254              67,156
+Area, RAM macros included                10,224.9 um2        10,987.1 um2
 Flops                                    8,839               9,427
 Register file macros                     7                   7
-Worst setup slack, registers (WC)        990.4 ps            993.5 ps
-Worst setup slack, outputs (WC)          612.4 ps            663.4 ps
+Worst setup slack, registers (WC)        990.4 ps            961.3 ps
+Worst setup slack, outputs (WC)          612.4 ps            560.3 ps
 Worst hold slack (BC)                    -1.7 ps             -1.7 ps
-Run time and peak memory                 7 minutes, 0.65 GB  7 minutes, 0.65 GB
+Run time and peak memory                 7 minutes, 0.65 GB  12 minutes, 0.65 GB
 =======================================  ==================  ==================
 
 The worst hold path of both runs ends at an address input of the free list
