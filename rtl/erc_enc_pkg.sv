@@ -20,7 +20,6 @@ package erc_enc_pkg;
   localparam int unsigned OPT_LEN = 2 + OPT_W;
   localparam int unsigned TRL_LEN = 1 + $bits(evt_flags_t) + 2 * EV_CNT_W;
 
-
   // STREAM frames
   localparam int unsigned FRAME_FLAGS_W = 4;
   localparam int unsigned FULL_HDR_LEN = 1 + 1 + 1 + BX_W + BCID_W + FRAME_FLAGS_W;
