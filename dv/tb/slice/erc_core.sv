@@ -5,19 +5,15 @@
 module erc_core
   import erc_pkg::*;
 #(
-    parameter bit STREAM = 1'b0,
-    /* verilator lint_off UNUSEDPARAM */
+    parameter bit          STREAM  = 1'b0,
     parameter int unsigned FT_BITS = FT_MAX
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic      [          CCOL_W-1:0]                  i_ccol,
     input  logic      [          CROW_W-1:0]                  i_crow,
     input  logic      [        CORE_PIX-1:0][ CORE_PIX-1:0]   i_disc,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [        CORE_PIX-1:0][ CORE_PIX-1:0][FT_MAX-1:0] i_ft,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      [        CORE_PIX-1:0][ CORE_PIX-1:0]   o_inj,
     input  logic      [            TS_W-1:0]                  i_ts,
     input  bcast_t                                            i_bcast,
@@ -31,11 +27,10 @@ module erc_core
     output logic      [REGIONS_PER_CORE-1:0]                  o_stuck
 );
 
-  // The fine-time codes are not passed on. The library's core keeps its own
-  // i_ft at 0, so the slice runs with every code 0.
   localparam int unsigned CCOL_BITS  = $bits(i_ccol);
   localparam int unsigned CROW_BITS  = $bits(i_crow);
   localparam int unsigned DISC_BITS  = $bits(i_disc);
+  localparam int unsigned FT_W_BITS  = $bits(i_ft);
   localparam int unsigned TS_BITS    = $bits(i_ts);
   localparam int unsigned BCAST_BITS = $bits(i_bcast);
   localparam int unsigned PCFG_BITS  = $bits(i_pcfg);
@@ -43,11 +38,11 @@ module erc_core
   localparam int unsigned REG_BITS   = $bits(o_req);
   localparam int unsigned WORD_BITS  = $bits(o_word);
   localparam int unsigned ST_BITS    = $bits(o_st);
-  localparam int unsigned PORTS      = 16;
+  localparam int unsigned PORTS      = 17;
 
   // Port widths in the order of the library's own table
   localparam int unsigned PORT_BITS[PORTS] = '{
-      1, 1, CCOL_BITS, CROW_BITS, DISC_BITS, TS_BITS, BCAST_BITS, PCFG_BITS, REG_BITS,
+      1, 1, CCOL_BITS, CROW_BITS, DISC_BITS, FT_W_BITS, TS_BITS, BCAST_BITS, PCFG_BITS, REG_BITS,
       DISC_BITS, RSP_BITS, REG_BITS, WORD_BITS, ST_BITS, REG_BITS, REG_BITS
   };
 
@@ -64,7 +59,11 @@ module erc_core
   // ---------------------------------------------------------------------------
   // Library calls
   // ---------------------------------------------------------------------------
-  import "DPI-C" function chandle erc_core_lib_create(input string scope, input bit stream);
+  import "DPI-C" function chandle erc_core_lib_create(
+    input string scope,
+    input bit stream,
+    input int ft_bits
+  );
 
   import "DPI-C" function void erc_core_lib_port(input chandle core, input int port, input int bits);
 
@@ -74,6 +73,7 @@ module erc_core
     input bit [CCOL_BITS-1:0] ccol,
     input bit [CROW_BITS-1:0] crow,
     input bit [DISC_BITS-1:0] disc,
+    input bit [FT_W_BITS-1:0] ft,
     input bit [TS_BITS-1:0] ts,
     input bit [BCAST_BITS-1:0] bcast,
     input bit [PCFG_BITS-1:0] pcfg
@@ -106,7 +106,7 @@ module erc_core
   // The clock's result is older than any until the first edge
   initial begin
     clock_seq = 0;
-    core      = erc_core_lib_create($sformatf("%m"), STREAM);
+    core      = erc_core_lib_create($sformatf("%m"), STREAM, FT_BITS);
     for (int port = 0; port < PORTS; port++) begin
       erc_core_lib_port(core, port, PORT_BITS[port]);
     end
@@ -117,7 +117,8 @@ module erc_core
   // a loop through every core of a DC, which the simulator settles by
   // iteration.
   always_comb begin
-    comb_seq = erc_core_lib_inputs(core, i_rst_n, i_ccol, i_crow, i_disc, i_ts, i_bcast, i_pcfg);
+    comb_seq = erc_core_lib_inputs(core, i_rst_n, i_ccol, i_crow, i_disc, i_ft, i_ts, i_bcast,
+                                   i_pcfg);
     erc_core_lib_outputs(core, comb_out.inj, comb_out.rsp, comb_out.req, comb_out.word, comb_out.st,
                          comb_out.hot, comb_out.stuck);
   end

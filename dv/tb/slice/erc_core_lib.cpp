@@ -14,6 +14,11 @@
 #error "ERC_CORE_STREAM must give the STREAM parameter the library was built with"
 #endif
 
+// The library is built with the core's default FT_BITS unless told otherwise
+#ifndef ERC_CORE_FT_BITS
+#define ERC_CORE_FT_BITS 3
+#endif
+
 namespace {
 
 struct Core {
@@ -79,10 +84,15 @@ std::size_t storage(int bits) {
 
 extern "C" {
 
-void* erc_core_lib_create(const char* scope, svBit stream) {
+void* erc_core_lib_create(const char* scope, svBit stream, int ft_bits) {
   if (stream != ERC_CORE_STREAM) {
     std::fprintf(stderr, "%%Error: %s: core library built with STREAM=%d, instance has STREAM=%d\n",
                  scope, ERC_CORE_STREAM, static_cast<int>(stream));
+    std::exit(EXIT_FAILURE);
+  }
+  if (ft_bits != ERC_CORE_FT_BITS) {
+    std::fprintf(stderr, "%%Error: %s: core library built with FT_BITS=%d, instance has FT_BITS=%d\n",
+                 scope, ERC_CORE_FT_BITS, ft_bits);
     std::exit(EXIT_FAILURE);
   }
   return new Core(scope);
@@ -93,7 +103,8 @@ void erc_core_lib_port(void* handle, int port, int bits) {
   const Verc_core& model = static_cast<Core*>(handle)->model;
   const std::size_t sizes[] = {
       sizeof(model.i_clk),  sizeof(model.i_rst_n), sizeof(model.i_ccol),
-      sizeof(model.i_crow), sizeof(model.i_disc),  sizeof(model.i_ts),
+      sizeof(model.i_crow), sizeof(model.i_disc),  sizeof(model.i_ft),
+      sizeof(model.i_ts),
       sizeof(model.i_bcast), sizeof(model.i_pcfg), sizeof(model.i_gnt),
       sizeof(model.o_inj),  sizeof(model.o_pcfg_rsp), sizeof(model.o_req),
       sizeof(model.o_word), sizeof(model.o_st),    sizeof(model.o_hot),
@@ -109,7 +120,7 @@ void erc_core_lib_port(void* handle, int port, int bits) {
 
 long long erc_core_lib_inputs(void* handle, svBit rst_n, const svBitVecVal* ccol,
                               const svBitVecVal* crow, const svBitVecVal* disc,
-                              const svBitVecVal* ts, const svBitVecVal* bcast,
+                              const svBitVecVal* ft, const svBitVecVal* ts, const svBitVecVal* bcast,
                               const svBitVecVal* pcfg) {
   Core* core = static_cast<Core*>(handle);
   Verc_core& model = core->model;
@@ -118,6 +129,7 @@ long long erc_core_lib_inputs(void* handle, svBit rst_n, const svBitVecVal* ccol
   changed |= load(model.i_ccol, ccol);
   changed |= load(model.i_crow, crow);
   changed |= load(model.i_disc, disc);
+  changed |= load(model.i_ft, ft);
   changed |= load(model.i_ts, ts);
   changed |= load(model.i_bcast, bcast);
   changed |= load(model.i_pcfg, pcfg);
