@@ -118,17 +118,17 @@ cmd_slip            a lost nibble makes the misaligned window after a trigger   
 cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
                     trigger symbol between them read one nibble late, held
                     CMD_SLIP block and cmd_slip flag
-ft_nominal          nominal traffic with ft_en set, the bin of every hit        STATE_ft_nominal
-ft_switch           ft_en written on and then off in traffic, each event        STATE_ft_switch
+ft_nominal          nominal traffic with ft_en set, the bin of every hit        passes
+ft_switch           ft_en written on and then off in traffic, each event        passes
                     wholly in one mode, either mode only near a write
-ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        STATE_ft_tot_drop
-ft_unmask           a pixel unmasked while its input is high sends bin 0        STATE_ft_unmask
-ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      STATE_ft_reset_high
+ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        passes
+ft_unmask           a pixel unmasked while its input is high sends bin 0        passes
+ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      passes
                     that rise on the first edges after it
-ft_storm            storm followed by normal triggers with ft_en set            STATE_ft_storm
-ft_spill            a full region whose last four crossings wait in the         STATE_ft_spill
+ft_storm            storm followed by normal triggers with ft_en set            passes
+ft_spill            a full region whose last four crossings wait in the         passes
                     spill pool, none lost, their bins sent
-ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   STATE_ft_none
+ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   passes
                     CTRL reads 0 and events keep the release 1.0 format
 ==================  ==========================================================  ===========
 
