@@ -714,7 +714,21 @@ moves with it, so a later change of the core that makes an output follow
 the grant cannot pass unseen. The check was tried on a copy of erc_core
 whose o_req was masked by i_gnt, and the run stopped at the first grant.
 The stand-in also stops at time 0 if the library was built for the other
-STREAM value or if a port's storage differs from the library's.
+STREAM value or FT_BITS, or if a port's storage differs from the library's.
+It passes each core's fine-time codes (i_ft) to the library with the other
+inputs.
+
+``make targets FT_EN=1`` writes ft_en with the settings, so every event
+carries fine time and every hit's bin is compared, and ``SLICE_RATE=<s>``
+scales the hit rate of 3 GHz/cm2 by s. Either gives the runs a folder of
+their own (``build/slice/targets_ft``, ``targets_ft_rate<s>``), and both
+also apply to ``make slice-short``. The bits-per-hit verdict keeps the
+target of 14, which the release 1.0 format was measured against. At a
+raised rate the link fits when no event is lost to the event queue
+(TRIG_EVQ_OVF 0, no evq_ovf flag) and no event carries col_ovf. Region and
+pool overflow (hits_lost, DROP_FULL) is the matrix's own limit and is
+counted against the inefficiency target. ``make slice-rate-model`` gives
+the model's estimate of that rate (:doc:`reference_model`).
 
 The build was laid out this way after the Verilator front end was measured
 at several sizes, as listed below. A flattened core costs about 6 s and
