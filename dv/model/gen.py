@@ -186,8 +186,10 @@ class Builder:
         return self.stream.edge(slots[0]), self.stream.edge(slots[-1], 3)
 
     def write(self, edge, name, value):
+        """Write of the value as given. The chip stores its legal value."""
+        sent = value & 0xFFFFFFFF
         value = stored_value(name, value, self.ft_bits)
-        first, last = self.frame(edge, command.write_frame(ADDRESS[name], value), ("write", name, value))
+        first, last = self.frame(edge, command.write_frame(ADDRESS[name], sent), ("write", name, value))
         act = last + REG_SETTLE
         self.reg_log.append((last, act, name, value))
         if name in ("LATENCY", "WINDOW"):
