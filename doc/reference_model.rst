@@ -285,7 +285,10 @@ ends, so the decoder keeps its lock and no case ends with a loss of its own
 making.
 
 Every case starts with the same preamble. It locks the decoder, sends a BCR
-and writes the registers listed in the case file. Hits and triggered
+and writes the registers listed in the case file. A write sends the value
+as the case gives it, and the model takes the value that the register
+stores from it (registers document), so the cases check the chip's limits
+and the width of CTRL. Hits and triggered
 crossings begin after the history-lost point of the last latency or window
 write. The nominal case repeats BCR every 3,564 crossings.
 
