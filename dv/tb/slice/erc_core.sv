@@ -30,7 +30,7 @@ module erc_core
   localparam int unsigned CCOL_BITS  = $bits(i_ccol);
   localparam int unsigned CROW_BITS  = $bits(i_crow);
   localparam int unsigned DISC_BITS  = $bits(i_disc);
-  localparam int unsigned FT_IN_BITS = $bits(i_ft);
+  localparam int unsigned FT_W_BITS  = $bits(i_ft);
   localparam int unsigned TS_BITS    = $bits(i_ts);
   localparam int unsigned BCAST_BITS = $bits(i_bcast);
   localparam int unsigned PCFG_BITS  = $bits(i_pcfg);
@@ -42,7 +42,7 @@ module erc_core
 
   // Port widths in the order of the library's own table
   localparam int unsigned PORT_BITS[PORTS] = '{
-      1, 1, CCOL_BITS, CROW_BITS, DISC_BITS, FT_IN_BITS, TS_BITS, BCAST_BITS, PCFG_BITS, REG_BITS,
+      1, 1, CCOL_BITS, CROW_BITS, DISC_BITS, FT_W_BITS, TS_BITS, BCAST_BITS, PCFG_BITS, REG_BITS,
       DISC_BITS, RSP_BITS, REG_BITS, WORD_BITS, ST_BITS, REG_BITS, REG_BITS
   };
 
@@ -59,7 +59,11 @@ module erc_core
   // ---------------------------------------------------------------------------
   // Library calls
   // ---------------------------------------------------------------------------
-  import "DPI-C" function chandle erc_core_lib_create(input string scope, input bit stream);
+  import "DPI-C" function chandle erc_core_lib_create(
+    input string scope,
+    input bit stream,
+    input int ft_bits
+  );
 
   import "DPI-C" function void erc_core_lib_port(input chandle core, input int port, input int bits);
 
@@ -69,7 +73,7 @@ module erc_core
     input bit [CCOL_BITS-1:0] ccol,
     input bit [CROW_BITS-1:0] crow,
     input bit [DISC_BITS-1:0] disc,
-    input bit [FT_IN_BITS-1:0] ft,
+    input bit [FT_W_BITS-1:0] ft,
     input bit [TS_BITS-1:0] ts,
     input bit [BCAST_BITS-1:0] bcast,
     input bit [PCFG_BITS-1:0] pcfg
@@ -99,12 +103,10 @@ module erc_core
   outputs_t clock_out;
   outputs_t clock_next;
 
-  // The clock's result is older than any until the first edge, and the
-  // library is built with the default FT_BITS
+  // The clock's result is older than any until the first edge
   initial begin
-    if (FT_BITS != FT_MAX) $fatal(1, "the core library is built with FT_BITS = %0d", FT_MAX);
     clock_seq = 0;
-    core      = erc_core_lib_create($sformatf("%m"), STREAM);
+    core      = erc_core_lib_create($sformatf("%m"), STREAM, FT_BITS);
     for (int port = 0; port < PORTS; port++) begin
       erc_core_lib_port(core, port, PORT_BITS[port]);
     end
@@ -115,7 +117,8 @@ module erc_core
   // a loop through every core of a DC, which the simulator settles by
   // iteration.
   always_comb begin
-    comb_seq = erc_core_lib_inputs(core, i_rst_n, i_ccol, i_crow, i_disc, i_ft, i_ts, i_bcast, i_pcfg);
+    comb_seq = erc_core_lib_inputs(core, i_rst_n, i_ccol, i_crow, i_disc, i_ft, i_ts, i_bcast,
+                                   i_pcfg);
     erc_core_lib_outputs(core, comb_out.inj, comb_out.rsp, comb_out.req, comb_out.word, comb_out.st,
                          comb_out.hot, comb_out.stuck);
   end
