@@ -1103,7 +1103,7 @@ def case_tot_drop(b):
         b.random_hits(edge, last_hit, rate)
         edge = b.set_tot_drop(last_hit + TOT_DROP_QUIET, value)
     b.random_hits(edge, edge + 1500, rate)
-    edge = b.read(edge + 1500, "CTRL", 1)
+    edge = b.read(edge + 1500, "CTRL", b.reg("CTRL"))
     for name, value in (("LATENCY", 100), ("WINDOW", 8)):
         edge = b.write(edge, name, value)
         edge = b.read(edge, name, value)
