@@ -429,25 +429,30 @@ cmd_slip_back     a nibble lost and one repeated 12 slots later in one sync   pa
                   interval, a trigger symbol read misaligned and a BCR
                   before the loss, the held CMD_SLIP block at the closing
                   sync, no lock loss and the command counters read back
-ft_rate           80 MHz/cm2 in bursts with ft_en set, every hit sent with    not run
+ft_rate           80 MHz/cm2 in bursts with ft_en set, every hit sent with    passes
                   its bin in its own crossing's frame
-ft_switch         ft_en written 1 and then 0 in running traffic, frames near  not run
+ft_switch         ft_en written 1 and then 0 in running traffic, frames near  passes
                   each write in either mode, every other frame in the mode
                   in effect, exactly two changes of mode decoded
-ft_tot_drop       tot_drop set, cleared and set again with ft_en set, the     not run
+ft_tot_drop       tot_drop set, cleared and set again with ft_en set, the     passes
                   bin alone as the hit field while tot_drop is set
-ft_high           pixels high through a matrix reset and rising at b + 5      not run
+ft_high           pixels high through a matrix reset and rising at b + 5      passes
                   (bin 0 at b + 5), pulses rising at b + 6 with their bins,
                   a pixel unmasked while high (ToT 15, bin 0, in the frame
                   of any crossing of the unmask's settle interval)
-ft_storm          storm with ft_en set, then traffic whose hits carry their   not run
+ft_storm          storm with ft_en set, then traffic whose hits carry their   passes
                   bins
-ft_off            FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    not run
+ft_off            FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    passes
                   0x0102, every frame in the release 1.0 format
 ================  ==========================================================  ===========
 
-STREAM has no spill pool, so the spill-pool case of fine time exists in TRIG
-alone (ft_spill). Every fine-time case but ft_switch and ft_off requires a
+The fine-time cases passed ``make stream`` on the merged tree of the fine-time
+branches, together with every other STREAM case, the lane self-test and the
+full-chip load, in 5 min 53 s at 0.58 GB at most. A copy of the stimulus of
+ft_rate and of ft_storm with every bin moved up by one failed at the first
+hit, in the line comparison and in the bin check of the hits file. STREAM
+has no spill pool, so the spill-pool case of fine time exists in TRIG alone
+(ft_spill). Every fine-time case but ft_switch and ft_off requires a
 bin with every hit sent (``BINS_ALL``), and every frame must carry fine time
 exactly as the model's mode for its crossing gives it.
 
@@ -455,14 +460,13 @@ Every STREAM case has been run against the design and passes. On the RTL
 before the matrix reset tree, reset_bx, reset_bx_1 to reset_bx_7 and
 reset_bx_leaf failed with the model of the later release, each at a frame
 of edge b + 3, which that RTL recorded.
-reset_per, reset_per_groups, reset_per_short, reset_per_short_groups and
-cnt_clear were last run on the tree with the periphery reset stretch, and
-the others before it. The model, the decoder and the checker have also been
-run on the model's own lane words for every case
-(``stream-lanes``). For cluster_regions, reset_bx, ft_rate and ft_storm
-four planted faults (a wrong BCID, a hit moved to the next crossing, two
-frames swapped and a frame left out) must each fail that run, and for
-ft_rate and ft_storm so must a fifth, one bin changed. Both lane self-tests also decode the flag
+Every STREAM case was last run with ``make stream`` on the merged tree of
+the fine-time branches. The model, the decoder and the checker have also
+been run on the model's own lane words for every case (``stream-lanes``).
+For cluster_regions, reset_bx, ft_rate and ft_storm four planted faults (a
+wrong BCID, a hit moved to the next crossing, two frames swapped and a
+frame left out) must each fail that run, and for ft_rate and ft_storm so
+must a fifth, one bin changed. Both lane self-tests also decode the flag
 vectors of the model, in which bcid_err is set, and a copy of each with one
 bcid_err bit cleared must fail. No top-level case sets bcid_err, so the flag
 is exercised end to end only in the decoders. The flag is set by the double
