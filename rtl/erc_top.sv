@@ -311,7 +311,8 @@ module erc_top
   );
 
   erc_evb #(
-    .N_DC (N_DC)
+    .N_DC    (N_DC),
+    .FT_BITS (FT_BITS)
   ) u_evb (
     .i_clk         (i_clk_per),
     .i_rst_n       (rst_evb_n),
