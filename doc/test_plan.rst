@@ -730,6 +730,13 @@ pool overflow (hits_lost, DROP_FULL) is the matrix's own limit and is
 counted against the inefficiency target. ``make slice-rate-model`` gives
 the model's estimate of that rate (:doc:`reference_model`).
 
+``make slice-short FT_EN=1`` (2,000 crossings, seed 1) sent every one of
+49 events with fine time and every event, readback and counter as the
+model, with 0 of 1,708 hits in measured windows lost, 15.38 bits per pixel
+hit, which fails the target of 14, and 0.800 us at the 99.9th percentile. The
+simulation took 2 min 8 s and 29 MB, and the whole target 20 min 37 s with
+the slice build, at a peak of 2.26 GB during that build.
+
 The build was laid out this way after the Verilator front end was measured
 at several sizes, as listed below. A flattened core costs about 6 s and
 100 MB of front end, so the 288 cores of the slice would need about 29 GB.
