@@ -118,17 +118,17 @@ cmd_slip            a lost nibble makes the misaligned window after a trigger   
 cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
                     trigger symbol between them read one nibble late, held
                     CMD_SLIP block and cmd_slip flag
-ft_nominal          nominal traffic with ft_en set, the bin of every hit        STATE_ft_nominal
-ft_switch           ft_en written on and then off in traffic, each event        STATE_ft_switch
+ft_nominal          nominal traffic with ft_en set, the bin of every hit        passes
+ft_switch           ft_en written on and then off in traffic, each event        passes
                     wholly in one mode, either mode only near a write
-ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        STATE_ft_tot_drop
-ft_unmask           a pixel unmasked while its input is high sends bin 0        STATE_ft_unmask
-ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      STATE_ft_reset_high
+ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        passes
+ft_unmask           a pixel unmasked while its input is high sends bin 0        passes
+ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      passes
                     that rise on the first edges after it
-ft_storm            storm followed by normal triggers with ft_en set            STATE_ft_storm
-ft_spill            a full region whose last four crossings wait in the         STATE_ft_spill
+ft_storm            storm followed by normal triggers with ft_en set            passes
+ft_spill            a full region whose last four crossings wait in the         passes
                     spill pool, none lost, their bins sent
-ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   STATE_ft_none
+ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   passes
                     CTRL reads 0 and events keep the release 1.0 format
 ==================  ==========================================================  ===========
 
@@ -758,7 +758,21 @@ moves with it, so a later change of the core that makes an output follow
 the grant cannot pass unseen. The check was tried on a copy of erc_core
 whose o_req was masked by i_gnt, and the run stopped at the first grant.
 The stand-in also stops at time 0 if the library was built for the other
-STREAM value or if a port's storage differs from the library's.
+STREAM value or FT_BITS, or if a port's storage differs from the library's.
+It passes each core's fine-time codes (i_ft) to the library with the other
+inputs.
+
+``make targets FT_EN=1`` writes ft_en with the settings, so every event
+carries fine time and every hit's bin is compared, and ``SLICE_RATE=<s>``
+scales the hit rate of 3 GHz/cm2 by s. Either gives the runs a folder of
+their own (``build/slice/targets_ft``, ``targets_ft_rate<s>``), and both
+also apply to ``make slice-short``. The bits-per-hit verdict keeps the
+target of 14, which the release 1.0 format was measured against. At a
+raised rate the link fits when no event is lost to the event queue
+(TRIG_EVQ_OVF 0, no evq_ovf flag) and no event carries col_ovf. Region and
+pool overflow (hits_lost, DROP_FULL) is the matrix's own limit and is
+counted against the inefficiency target. ``make slice-rate-model`` gives
+the model's estimate of that rate (:doc:`reference_model`).
 
 The build was laid out this way after the Verilator front end was measured
 at several sizes, as listed below. A flattened core costs about 6 s and
