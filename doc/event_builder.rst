@@ -59,7 +59,7 @@ i_item         in   evb_item_t    item from erc_evb
 i_valid        in   logic         item valid
 o_ready        out  logic         item taken when valid and ready
 i_tot_drop     in   logic         drop ToT, sampled with each start item
-i_ft_en        in   logic         write fine time, sampled with each start item
+i_ft_en        in   logic         send fine time, sampled with each start item
 o_chunk        out  enc_chunk_t   bits of the stream, left aligned
 o_valid        out  logic         chunk valid
 i_ready        in   logic         chunk taken when valid and ready
