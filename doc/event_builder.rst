@@ -48,7 +48,9 @@ i_ready        in   logic                         item taken when valid and read
 o_stat         out  evb_stat_t                    counters
 =============  ===  ============================  ===============================================
 
-The encoder has the ports below.
+The encoder has the ports below. Its parameter STREAM selects the frame
+format of the STREAM build, and FT_BITS (0 to 3, default 3) is the width of
+the fine time it sends.
 
 =============  ===  ============  ==============================================
 Port           Dir  Type          Meaning
@@ -166,16 +168,44 @@ The encoder collects the hit items of one core, which are consecutive, into
 a 16-region map. A core is closed by a hit item of another core or by any
 other item, and the closed core and the item that closed it travel together
 through four pipeline stages. The stages build the codes of the masks,
-address, ToT and control fields, then the quadrant strings, then the tree
-and ToT strings of the core, and last the record, a right-aligned bit string
-of up to 512 bits. The packer sends the record as 64-bit words, the partial
-top word first, and packs them into chunks. The end item of an event closes
-the last chunk. When the remainder of an event does not fit, one extra cycle
-is used for the short chunk.
+address, hit fields and control fields, then the quadrant strings, then the
+tree and hit strings of the core, and last the record, a right-aligned bit
+string. The packer sends the record as 64-bit words, the partial top word
+first, one word per cycle, and packs them into chunks. The end item of an
+event closes the last chunk. When the remainder of an event does not fit,
+one extra cycle is used for the short chunk.
 
-A record of one region is at most 61 bits, so a sweep of single-region cores
-passes at one item per cycle. A record never needs more output words than
-the items that built it.
+The start item samples i_tot_drop and i_ft_en, and both values hold until
+the next start item. A hit field is the ToT, then the fine time of
+FT_BITS bits from the low bits of the pixel's ``ft`` field. A build with
+FT_BITS = 0 keeps no fine-time register and never sends the option field.
+
+The record width is set by the longest record of the build: a core with
+all 64 pixels hit at the longest address, closed in TRIG by an extended
+trailer after the end of frame. The widths are listed below.
+
+=======  =======  ======================  ============  =============
+Build    FT_BITS  Longest record (bits)   Width (bits)  Packer cycles
+=======  =======  ======================  ============  =============
+TRIG     0        456                     512           8
+TRIG     3        648                     704           11
+STREAM   0        396                     448           7
+STREAM   3        588                     640           10
+=======  =======  ======================  ============  =============
+
+The merge tree gives at most one item per cycle, so the encoder keeps pace
+as long as a record needs no more words than the items that built it. A
+full core is built from 16 items, and with its closing item it takes at
+most 11 cycles at FT_BITS = 3. A core of two or more regions stays within
+one word per item. A record of one region is at most 61 bits without fine
+time, so a sweep of single-region cores passes at one item per cycle. Fine
+time adds FT_BITS bits per hit pixel, and at FT_BITS = 3 a one-region TRIG
+record of four hit pixels and an address longer than 22 bits can need two
+words, which costs one extra cycle. Within 48 core rows such an address is
+only written for a core in a core row of 30 or more whose column is at
+least 32 above that of the previous core of the frame (column 0 at the
+start of a frame). STREAM addresses are 13 bits, so every one-region STREAM
+record fits one word.
 
 Verification
 ============
@@ -197,7 +227,11 @@ tb_evb          N_DC of 8 and 24 side by side against a model of this
 tb_enc          Round trip through a decoder written from the event format.
                 Every mask code at every tree level, ToT dropped, rejected
                 and multi-frame events, back-to-back events, stalled output
-                and a 1-item-per-cycle check on single-region cores.
+                and a 1-item-per-cycle check on single-region cores. Both
+                builds at FT_BITS of 0, 1 and 3 with random fine time,
+                ft_en and tot_drop, ft_en changed inside events and frames,
+                full headers forced by a change of ft_en alone, and the
+                longest core record of each build.
 evb_node        Full proof (abc pdr) on one merge node. Keys never decrease
                 within a sweep, the entries of each input leave once and in
                 order, and a marker leaves after every entry of its sweep.
