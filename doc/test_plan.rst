@@ -448,7 +448,8 @@ ft_off            FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    pa
 
 The fine-time cases passed ``make stream`` on the merged tree of the fine-time
 branches, together with every other STREAM case, the lane self-test and the
-full-chip load, in 5 min 53 s at 0.58 GB at most. A copy of the stimulus of
+full-chip load, in 8 min 21 s with the simulators built again and 0.74 GB
+at most. A copy of the stimulus of
 ft_rate and of ft_storm with every bin moved up by one failed at the first
 hit, in the line comparison and in the bin check of the hits file. STREAM
 has no spill pool, so the spill-pool case of fine time exists in TRIG alone
