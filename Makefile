@@ -516,7 +516,7 @@ endef
 # verdict does not stop the slice runs, and the combined verdict still
 # judges the RTL figure against that target.
 targets: $(SLICE_SIM) unit-cmd
-	$(PYTHON) dv/model/targets.py model --ft-en $(FT_EN) --rate-scale $(SLICE_RATE) $(if $(filter 1,$(FT_EN)),|| true)
+	$(PYTHON) dv/model/targets.py model --ft-en $(FT_EN) --rate-scale $(SLICE_RATE)
 	-$(MAKE) --no-print-directory -k -j $(SLICE_PAR) $(addprefix slice-seed-,$(SLICE_SEEDS))
 	$(slice_figures)
 

@@ -36,8 +36,13 @@ TARGET_CROSSINGS   = 50000
 CROSSING_US        = 0.025
 
 SLICE              = {"n_ccol": 6, "n_crow": 48, "tag_bits": 6}
+CHIP_CCOL          = 50
 REGISTERS          = {"LATENCY": 500, "WINDOW": 1, "SPACING": 1}
 LINK_PAYLOAD       = params.LANES * params.LANE_W * 64 / 66
+# Bits of a clean event that do not grow with its hits: header, option field
+# with fine time, frame start and end per frame, stop bit and clean trailer
+EVENT_FIXED_BITS   = 38 + 3 * REGISTERS["WINDOW"] + 2
+OPTION_BITS        = 6
 # Warm-up of each seed of a combined run
 LATENCY_WARMUP     = REGISTERS["LATENCY"] + 1000
 
@@ -153,6 +158,9 @@ def model_main(args):
     for name, value in result.items():
         text = f"{value:.2f}" if isinstance(value, float) else str(value)
         print(f"{name:<20} {text:>12}")
+    if ft_bits or args.rate_scale != 1.0:
+        print(f"NOTE model bits per hit {result['bits per hit']:.2f}, no target at these settings")
+        return 0
     if result["bits per hit"] > BITS_PER_HIT_MAX:
         print(f"FAIL model bits per hit {result['bits per hit']:.2f} above {BITS_PER_HIT_MAX}")
         return 1
@@ -614,6 +622,8 @@ def run_figures(folder):
         "wall s":          wall,
         "peak kB":         memory,
         "errors":          check.errors,
+        "ft_en":           bool(check.info.get("ft_en", False)),
+        "rate_scale":      float(check.info.get("rate_scale", 1.0)),
     }
     with open(os.path.join(folder, "figures.json"), "w") as f:
         json.dump(figures, f, indent=1)
@@ -635,7 +645,22 @@ def total(runs):
         if any(value is None for value in run["counters"].values()):
             out["counters missing"] = True
     out["errors"] = sum(len(run["errors"]) for run in runs)
+    out["ft_en"] = any(run.get("ft_en", False) for run in runs)
+    out["rate_scale"] = max((run.get("rate_scale", 1.0) for run in runs), default=1.0)
+    out["mixed settings"] = len({(run.get("ft_en", False), run.get("rate_scale", 1.0)) for run in runs}) > 1
     return out
+
+
+def chip_load(t):
+    """Data load of the full chip's link, in percent of the payload, from the
+    slice's measured events. The hit-dependent bits of each event grow with the
+    columns, and its fixed bits do not."""
+    if not t["events"] or not t["crossings"]:
+        return None
+    fixed = t["events"] * (EVENT_FIXED_BITS + (OPTION_BITS if t["ft_en"] else 0))
+    scale = CHIP_CCOL / SLICE["n_ccol"]
+    bits = (t["event bits"] - fixed) * scale + fixed
+    return 100.0 * bits / (t["crossings"] * LINK_PAYLOAD)
 
 
 def table(t, relock, symbols):
@@ -667,6 +692,8 @@ def table(t, relock, symbols):
         ("Inefficiency, measured events", f"{ineff_events:.4f} %"),
         ("Inefficiency, whole-run counters", f"{ineff_matrix:.4f} %"),
         ("Encoded bits per pixel hit", f"{bits_per_hit:.2f}"),
+        ("Full-chip link load, 50 columns at this trigger rate",
+         f"{chip_load(t):.1f} % of the payload" if chip_load(t) is not None else "-"),
         ("Data blocks of all blocks", f"{100.0 * t['data blocks'] / t['all blocks']:.1f} %"
          if t["all blocks"] else "-"),
         ("Latency 99.9th percentile, max", f"{p999 * CROSSING_US:.3f} us, {worst * CROSSING_US:.3f} us"
@@ -676,8 +703,19 @@ def table(t, relock, symbols):
          else "no figure"),
         ("Event and counter mismatches", f"{t['errors']}"),
     ]
+    # The targets hold at the nominal settings. With fine time or another hit
+    # rate the same figures are given without a target.
+    nominal = not t["ft_en"] and t["rate_scale"] == 1.0
+    rows.insert(0, ("Settings", "nominal" if nominal else
+                    f"fine time {'on' if t['ft_en'] else 'off'}, hit rate x {t['rate_scale']:g}, "
+                    "figures without a target"))
     verdicts = [
         ("events and counters match the model", t["errors"] == 0 and not t.get("counters missing")),
+        ("every run at the same settings", not t.get("mixed settings")),
+    ]
+    if not nominal:
+        return rows, verdicts
+    verdicts += [
         (f"digital inefficiency below {INEFFICIENCY_MAX} %",
          ineff_events < INEFFICIENCY_MAX and ineff_matrix < INEFFICIENCY_MAX),
         (f"bits per pixel hit at most {BITS_PER_HIT_MAX:g}", bits_per_hit <= BITS_PER_HIT_MAX),
@@ -711,7 +749,7 @@ def check_main(args):
     # A part of a combined run is judged on its events only. The targets are
     # judged by combine over all parts.
     if args.part:
-        verdicts = verdicts[:1]
+        verdicts = verdicts[:2]
     return print_table(rows, verdicts, os.path.join(args.out, "results.txt"))
 
 
