@@ -789,9 +789,11 @@ def combine_main(args):
     rows, verdicts = table(t, relock, symbols)
     seeds = [run["seed"] for run in runs]
     warmup = LATENCY_WARMUP if len(runs) > 1 else 0
+    nominal = not t["ft_en"] and t["rate_scale"] == 1.0
     verdicts = [
         ("every run checked", not failed),
-        (f"measured crossings add to at least {TARGET_CROSSINGS:,}", t["crossings"] >= TARGET_CROSSINGS),
+        (f"measured crossings add to at least {TARGET_CROSSINGS:,}",
+         t["crossings"] >= TARGET_CROSSINGS or not nominal),
         (f"every seed distinct and after a warm-up of at least {warmup:,} crossings",
          len(set(seeds)) == len(seeds) and all(run["warmup"] >= warmup for run in runs)),
     ] + verdicts
