@@ -23,7 +23,7 @@ CELL_TYPE = re.compile(r"^\s+(\d+)\s+(\S+)\s{3}(\S+)$")
 AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([0-9.eE+]+)$")
 KNOWN = re.compile(r"^\s*$|^\s+[+|]|^\s+(\d+|-)\s+-\s+(wires|wire bits|public wires|public wire bits|ports"
                    r"|port bits|memories|memory bits|processes|submodules)$"
-                   r"|^\s+of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$"
+                   r"|^\s+of which used for sequential elements: [0-9.]+ \((?:[0-9.]+|-?nan)%\)$"
                    r"|^\s+Area for cell type \\?\S+ is unknown!$")
 
 
