@@ -1503,6 +1503,13 @@ Verification
 - M55 and M133 are waived. Each lets a loop read one bit past the end of a
   vector, which is X in the language, and no proof can call the mutant
   equivalent.
+- M77 is open. It lets the output loop of erc_pool read one entry past the
+  4 pool entries, which is X in the language as in M55 and M133. It was
+  killed before the fine-time fields were added. Since then Verilator's
+  two-state model adds nothing from that entry, in the 30 runs of
+  ``unit-region`` and in runs full and basic from start seeds 1 to 8, so
+  no run kills it. No proof can call it equivalent, and the waiver list is
+  full.
 - M154 is proved equal to the design only on the BCIDs that the
   specification defines. It changes the BCID of the crossing written last
   before a periphery reset, which a frame leaving after the reset can

@@ -221,6 +221,8 @@ gives each in full.
 - The netlists pass in Verilator only with nonblocking flip-flop models.
 - The dropped-hit count of the end-of-column marker wraps at a count that
   no sweep reaches.
+- Mutant M77 (an out-of-range read in erc_pool) survives `unit-region`
+  since the fine-time fields were added, and is listed as open.
 - After a nibble slip, events that leave before the lock moves carry no
   cmd_slip flag, and a slip whose windows are all codewords is not
   reported.
