@@ -9,7 +9,8 @@
 set -euo pipefail
 
 usage='usage: mutants_draw.sh COUNT SEED [LIST [FILE]] >> dv/mutants/table.tsv
-       mutants_draw.sh fill SEED'
+       mutants_draw.sh fill SEED
+With MUTANT_SINCE=<commit> only the lines added or changed since that commit are drawn.'
 count=${1:?$usage}
 seed=${2:?$usage}
 list=${3:-rtl/erc_trig.f}
@@ -33,14 +34,28 @@ sources() {
   grep -h -v -e '^//' -e '^[[:space:]]*$' "$@" | awk '!seen[$0]++'
 }
 
+# Line numbers added or changed in a file since MUTANT_SINCE, one per line
+changed_lines() {
+  git diff -U0 "$MUTANT_SINCE" -- "$1" | awk '
+    /^@@/ { split($3, part, ","); start = substr(part[1], 2) + 0; n = (2 in part) ? part[2] + 0 : 1
+            for (i = 0; i < n; i++) print start + i }'
+}
+
 candidates() {
-  local file
+  local file lines
   for file in $(sources $list); do
     [[ -n "$only" && "$file" != "$only" ]] && continue
-    awk -v file="$file" -v keyword="$keyword" -v operators="$operators" '
+    lines=""
+    if [[ -n "${MUTANT_SINCE:-}" ]]; then
+      lines=$(changed_lines "$file" | tr '\n' ' ')
+      [[ -z "$lines" ]] && continue
+    fi
+    awk -v file="$file" -v keyword="$keyword" -v operators="$operators" -v lines="$lines" '
+      BEGIN { n = split(lines, part, " "); for (i = 1; i <= n; i++) keep[part[i]] = 1 }
       /Assertions/ { stop = 1 }
       /^`ifdef/ || /^`ifndef/ { skip = 1 } /^`else/ { skip = 0 } /^`endif/ { skip = 0 }
       stop || skip { next }
+      lines != "" && !(FNR in keep) { next }
       /^[[:space:]]*\/\// { next }
       $0 ~ keyword { next }
       /for[[:space:]]*\([[:space:]]*genvar/ || /begin[[:space:]]*:[[:space:]]*g_/ { next }
