@@ -174,5 +174,11 @@ if [[ "$count" == fill ]]; then
   exit 0
 fi
 
+# The data draw must not take a line that the control draw just took
 half=$(( count / 2 ))
-{ pick control "$half"; pick data "$(( count - half ))"; } | number
+first=$(pick control "$half")
+held=$(mktemp)
+trap 'rm -f "$held"' EXIT
+{ cat "$table"; [[ -n "$first" ]] && printf '%s\n' "$first" | awk -F'\t' '{ print "M0\t" $0 }'; } > "$held"
+table=$held
+{ [[ -n "$first" ]] && printf '%s\n' "$first"; pick data "$(( count - half ))"; } | { table=dv/mutants/table.tsv; number; }
