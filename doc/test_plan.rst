@@ -1902,7 +1902,9 @@ A mutant whose change no reader in its build can see is shown by
 ``scripts/mutants_netlist.sh``, an equivalence check of the design and the
 mutant with the Yosys equiv passes. Both copies of every build that holds the
 file are read at the size of ``make elab`` and flattened, and RAMs are mapped
-to flops. Each register keeps the name of its RTL variable, and every other
+to flops. A row whose test is a top-level case with ``ft_bits`` in its
+geometry is read at that fine-time width, because its line may be built only
+there (``top-ft_none`` and ``stream-ft_off`` at ``FT_BITS`` = 0). Each register keeps the name of its RTL variable, and every other
 internal name is dropped. Every register bit is then cut into an input, its
 present value, and outputs for its next value, its clock and its
 asynchronous reset. ``equiv_make`` pairs the two netlists by port name, so

@@ -15,7 +15,20 @@ id=${2:?usage: mutants_netlist.sh BUILD_DIR ID}
 table=dv/mutants/table.tsv
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [[ -n "$row" ]] || { echo "FAIL $id: no row"; exit 1; }
-IFS=$'\t' read -r _ file line old new _ <<< "$row"
+IFS=$'\t' read -r _ file line old new test _ <<< "$row"
+
+# A row whose case builds the chip with another fine-time width is checked at
+# that width, because its line can be live only there
+case $test in
+  top-*)    case_file=dv/tests/cases/${test#top-}.yaml ;;
+  stream-*) case_file=dv/tests/cases/stream/${test#stream-}.yaml ;;
+  *)        case_file= ;;
+esac
+ft_bits=
+if [[ -n "$case_file" ]]; then
+  [[ -f "$case_file" ]] || { echo "FAIL $id: no case $case_file"; exit 1; }
+  ft_bits=$(sed -n 's/^geometry:.*ft_bits: *\([0-9]*\).*/\1/p' "$case_file")
+fi
 
 # Same line rule as the run script: its own line, else its text found once
 at=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1 || true)
@@ -51,34 +64,34 @@ register_names() {
 flops='t:$*ff t:$*ffe %u t:$*ffce %u t:$dffsr %u t:$dffsre %u t:$*latch %u t:$*latchsr %u'
 
 prepare() {
-  local side=$1 top=$2 params=$3 list=$4
-  [[ -s "$side/$top.il" ]] && return 0
-  (cd "$side" && yosys -q -l "$top.read.log" -p "read_slang --ignore-assertions --top $top $params -f $list; \
+  local side=$1 top=$2 params=$3 list=$4 name=${5:-$2}
+  [[ -s "$side/$name.il" ]] && return 0
+  (cd "$side" && yosys -q -l "$name.read.log" -p "read_slang --ignore-assertions --top $top $params -f $list; \
     hierarchy -check -top $top; proc; flatten; hierarchy -top $top; memory -nomap; memory_map; opt_clean; \
     select -assert-none t:\$mem* t:\$memrd* t:\$memwr* t:\$meminit*; \
-    select -write $top.flops.txt $flops %x:+[Q] w:* %i; \
-    write_rtlil $top.raw.il") > /dev/null || { tail -20 "$side/$top.read.log"; return 1; }
+    select -write $name.flops.txt $flops %x:+[Q] w:* %i; \
+    write_rtlil $name.raw.il") > /dev/null || { tail -20 "$side/$name.read.log"; return 1; }
 
-  register_names "$side/$top.flops.txt" > "$side/$top.names.tsv" || return 1
-  if [[ -n "$(cut -f2 "$side/$top.names.tsv" | sort | uniq -d)" ]]; then
+  register_names "$side/$name.flops.txt" > "$side/$name.names.tsv" || return 1
+  if [[ -n "$(cut -f2 "$side/$name.names.tsv" | sort | uniq -d)" ]]; then
     echo "two registers share a name in $side"; return 1
   fi
-  awk -F'\t' '$1 != $2 { printf "rename %s %s\n", $1, $2 }' "$side/$top.names.tsv" > "$side/$top.rename.ys"
-  cut -f2 "$side/$top.names.tsv" | LC_ALL=C sort > "$side/$top.registers"
+  awk -F'\t' '$1 != $2 { printf "rename %s %s\n", $1, $2 }' "$side/$name.names.tsv" > "$side/$name.rename.ys"
+  cut -f2 "$side/$name.names.tsv" | LC_ALL=C sort > "$side/$name.registers"
 
   # The registers are cut bit by bit, because expose takes only a wire that
   # flops drive whole. A constant async load (the reset synchronizers) is
   # first made an async reset, which expose takes. Bits that no flop drives
   # are register bits that opt_clean removed because nothing reads them, and
   # they are left X.
-  (cd "$side" && yosys -q -l "$top.prep.log" -p "read_rtlil $top.raw.il; \
+  (cd "$side" && yosys -q -l "$name.prep.log" -p "read_rtlil $name.raw.il; \
     select -set registers $flops %x:+[Q] w:* %i; rename -hide w:* x:* %d @registers %d; \
-    cd $top; script $top.rename.ys; cd; \
+    cd $top; script $name.rename.ys; cd; \
     opt_dff -nodffe -nosdff t:\$aldff; dffunmap; splitnets; \
     expose -evert-dff t:\$dff t:\$adff %u; setattr -unset keep t:\$dff t:\$adff %u; \
     rename -hide w:* x:* %d; setundef -undriven -undef; opt_clean; \
-    select -assert-none $flops; select -write $top.ports x:*; write_rtlil $top.il") > /dev/null \
-    || { tail -20 "$side/$top.prep.log"; return 1; }
+    select -assert-none $flops; select -write $name.ports x:*; write_rtlil $name.il") > /dev/null \
+    || { tail -20 "$side/$name.prep.log"; return 1; }
 }
 
 # -----------------------------------------------------------------------------
@@ -144,36 +157,40 @@ TCL
 
 # $1 build list; writes $dir/<top>.result and returns non-zero on a failure
 check_build() {
-  local list=$1 top params side
+  local list=$1 top params side name
   if [[ $list == rtl/erc_trig.f ]]; then
     top=erc_top params="-G N_CCOL=1 -G N_CROW=2 -G TAG_BITS=6"
   else
     top=erc_stream_top params="-G N_CCOL=1 -G N_CROW=2"
   fi
+  name=$top
+  if [[ -n "$ft_bits" ]]; then
+    params+=" -G FT_BITS=$ft_bits" name=${top}_ft$ft_bits
+  fi
   for side in "$gold" "$dir/gate"; do
-    prepare "$side" "$top" "$params" "$list" || { echo "FAIL $id: $top does not elaborate in $side"; return 1; }
+    prepare "$side" "$top" "$params" "$list" "$name" || { echo "FAIL $id: $top does not elaborate in $side"; return 1; }
   done
 
   # Unmatched registers and ports
-  if ! cmp -s "$gold/$top.registers" "$dir/gate/$top.registers"; then
-    diff "$gold/$top.registers" "$dir/gate/$top.registers" | head -20
+  if ! cmp -s "$gold/$name.registers" "$dir/gate/$name.registers"; then
+    diff "$gold/$name.registers" "$dir/gate/$name.registers" | head -20
     echo "FAIL $id: registers of $top differ"
     return 1
   fi
-  if ! cmp -s <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports"); then
-    diff <(sort "$gold/$top.ports") <(sort "$dir/gate/$top.ports") | head -20
+  if ! cmp -s <(sort "$gold/$name.ports") <(sort "$dir/gate/$name.ports"); then
+    diff <(sort "$gold/$name.ports") <(sort "$dir/gate/$name.ports") | head -20
     echo "FAIL $id: register bits of $top differ"
     return 1
   fi
 
-  if ! yosys -q -l "$dir/$top.equiv.log" -c "$dir/equiv.tcl" -- "$gold/$top.il" "$dir/gate/$top.il" "$top" \
-      > "$dir/$top.result" 2>&1; then
-    grep -h '^RESULT\|ERROR' "$dir/$top.result" | sed "s/^/$top: /"
+  if ! yosys -q -l "$dir/$name.equiv.log" -c "$dir/equiv.tcl" -- "$gold/$name.il" "$dir/gate/$name.il" "$top" \
+      > "$dir/$name.result" 2>&1; then
+    grep -h '^RESULT\|ERROR' "$dir/$name.result" | sed "s/^/$top: /"
     echo "FAIL $id: $top not proved equivalent"
     return 1
   fi
-  grep -q '^RESULT proved' "$dir/$top.result" || { echo "FAIL $id: $top gave no verdict"; return 1; }
-  sed -n "s/^RESULT /$top: /p" "$dir/$top.result"
+  grep -q '^RESULT proved' "$dir/$name.result" || { echo "FAIL $id: $top gave no verdict"; return 1; }
+  sed -n "s/^RESULT /$top: /p" "$dir/$name.result"
 }
 
 # -----------------------------------------------------------------------------
