@@ -657,6 +657,9 @@ $(COV_DIR)/top/sim: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 $(COV_DIR)/top/sim_g%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
 	$(call top_build,$(@D),sim_g$*,-GEOC_GROUP=$*,$(COV_FLAGS))
 
+$(COV_DIR)/top/sim_ft%: dv/tb/tb_top.f $(wildcard rtl/*.sv) $(wildcard dv/tb/*.sv)
+	$(call top_build,$(@D),sim_ft$*,-GFT_BITS=$*,$(COV_FLAGS))
+
 $(COV_DIR)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*.f) $(wildcard dv/tb/*.sv)
 	$(call stream_build,$(@D),$*,$(COV_FLAGS))
 
