@@ -30,12 +30,21 @@ EXCLUSIONS = (
      "end-of-column FIFO overflow count, taken only when a FIFO loses a word, and "
      "formal-eoc_fifo_credit proves that the foot credit never lets one"),
 )
+
+# File, first line of a block, text of that line and reason. The whole block
+# is left out of the figures and listed in the report, with the same check
+# that the line still holds its text.
+BLOCK_EXCLUSIONS = (
+    ("rtl/erc_evb.sv", 54, "function automatic out_t out_keep();",
+     "function called only to give the KEEP parameter of the output buffer, "
+     "so it is evaluated at elaboration and never in a run"),
+)
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 
 def stale_exclusions():
     stale = []
-    for path, line, text, _ in EXCLUSIONS:
+    for path, line, text, _ in EXCLUSIONS + BLOCK_EXCLUSIONS:
         try:
             with open(os.path.join(ROOT, path), encoding="latin-1") as f:
                 source = f.read().splitlines()
@@ -88,9 +97,12 @@ def span(text, first):
     return lines
 
 
-def excluded(path, line, arm):
+def excluded(path, line, kind, arm):
     for name, number, _, reason in EXCLUSIONS:
-        if path == name and line == number and arm == "if":
+        if path == name and line == number and kind == "branch" and arm == "if":
+            return reason
+    for name, number, _, reason in BLOCK_EXCLUSIONS:
+        if path == name and line == number and kind == "line" and arm == "block":
             return reason
     return None
 
@@ -106,7 +118,7 @@ def code_coverage(points):
         if not path.startswith("rtl/"):
             continue
         first = int(p["l"])
-        reason = excluded(path, first, p.get("o") if p.get("t") == "branch" else None)
+        reason = excluded(path, first, p.get("t"), p.get("o"))
         if reason:
             waived[(path, reason)].add(first)
             continue
