@@ -103,6 +103,9 @@ results with their run times and peak memory, and the known issues.
   flipped bit of a line and detects two. Corrections are counted, and a
   double error sets bcid_err on the event or frame that reads it and is
   counted in BCID_DERR.
+- Fine time: a per-pixel Gray-coded TDC phase (FT_BITS, 3 in the product,
+  0 builds none) stored with each hit, decoded at the end of column and sent
+  after the ToT when CTRL.ft_en is set, in both builds.
 - A periphery reset shorter than eight crossings is held to eight inside,
   behind a synchronizer on its pin.
 - Four 64b/66b lanes with the x^58 + x^39 + 1 scrambler and a 66-to-32
@@ -159,6 +162,10 @@ in full with its conditions, run time and peak memory.
 | `make formal` | 30 tasks, 28 proved and 2 bounded, none failed |
 | `make mutants` | 199 rows, 174 killed, 23 proved equivalent, 2 waived, none open |
 | `make coverage` | 98.8 % of lines, 98.1 % of branches, 37 of 37 cover point bins |
+| `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load (83.4 % at 1.15 x from the one seed that ran) |
+| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, 96.2 to 97.6 % of the link |
+| `make synth` (fine time) | core 47,631 cells, column of 48 cores 2,547,906 cells, 376,918 um2 (1.0: 42,621 and 2,268,396 cells, 324,665 um2), clk_per setup +1,184.9 ps |
+| `make synth-region` (fine time) | region 2,317 cells, 455 flops (TRIG), 1,370 cells, 253 flops (STREAM) |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
 | `make targets` | 0 of 38,865 hits lost, 12.19 bits per pixel hit, 0.950 us at the 99.9th percentile (1.0) |
 | `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.850 us at the 99.9th percentile (1.0) |
@@ -185,6 +192,11 @@ in full with its conditions, run time and peak memory.
 Each known issue is listed below in short. `doc/release.rst` (section 4)
 gives each in full.
 
+- Mutant M77 (an out-of-range pool read) is open: Verilator reads entry 0
+  again, so no test can see it. `make synth-full` at 50 x 48 was killed for
+  memory a third time (9.8 GB, after 44 minutes). The TRIG fine-time rate
+  run at 1.15 x stopped in the model on one seed. erc_enc loses about 71 ps
+  of setup margin with fine time before placement.
 - The targets run as four seeds rather than one long run, and the slice
   targets stay outside `make test`.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
