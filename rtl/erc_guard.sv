@@ -407,17 +407,24 @@ module erc_guard
   // Broadcast
   // ---------------------------------------------------------------------------
   logic      [     15:0] win_cnt_r;
+  logic                  win_on;
+  logic                  win_on_r;
   logic                  win_due;
   logic                  clr_pend_r;
   logic      [ DC_W-1:0] clr_dc_r;
   logic      [ROW_W-1:0] clr_row_r;
   bc_guard_t             bc_r;
 
-  assign win_due = (i_cfg.guard_window != '0) && (win_cnt_r + 16'd1 >= i_cfg.guard_window);
+  // GUARD_WINDOW 0 turns the rate guard off, so the regions get threshold 0
+  // and no window strobe. The first crossing after a write from 0 strobes,
+  // so no count from the time the guard was off reaches a window.
+  assign win_on  = (i_cfg.guard_window != '0);
+  assign win_due = win_on && (!win_on_r || (win_cnt_r + 16'd1 >= i_cfg.guard_window));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_cnt_r  <= '0;
+      win_on_r   <= 1'b1;
       clr_pend_r <= 1'b0;
       clr_dc_r   <= '0;
       clr_row_r  <= '0;
@@ -433,8 +440,9 @@ module erc_guard
 
       if (i_bx_stb) begin
         win_cnt_r         <= win_due ? '0 : win_cnt_r + 16'd1;
+        win_on_r          <= win_on;
         bc_r.win_stb      <= win_due;
-        bc_r.rate_thr     <= i_cfg.rate_thr;
+        bc_r.rate_thr     <= win_on ? i_cfg.rate_thr : '0;
         bc_r.automask_en  <= automask_en;
         bc_r.flag_clr     <= clr_pend_r;
         bc_r.flag_clr_dc  <= clr_pend_r ? clr_dc_r : '0;

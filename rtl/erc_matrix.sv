@@ -235,6 +235,7 @@ module erc_matrix
     dc_flag_t                 column_flag_r;
     pcfg_rsp_t                cfg_rsp;
     logic                     done;
+    logic                     done_rst;
     dc_foot_t                 foot_r;
 
     // Segment sums and lowest flag
@@ -295,13 +296,16 @@ module erc_matrix
       end
     end
 
-    // A flush frees every entry, so the DC is done as well. This also sets
-    // the feet to the reset broadcast's sw_seq while the periphery is in
-    // reset, so old sequence numbers do not survive it. The sequence number
-    // is taken from the broadcast the regions requested under, so a done is
-    // never credited to a later sweep.
+    // A flush frees every entry, so the DC is done as well. The sequence
+    // number is taken from the broadcast the regions requested under, so a
+    // done is never credited to a later sweep. In reset only a sweep that the
+    // broadcast carries is done, because between sweeps sw_seq already names
+    // the next one. The periphery reset broadcast carries flush_all and
+    // sw_seq 0, so old sequence numbers do not survive it.
     assign done = bcast_r[CCOL].trig.sw_abort || bcast_r[CCOL].trig.flush_all
                   || (bcast_r[CCOL].trig.sw_en && !req_chain[dc][N_CROW]);
+    assign done_rst = bcast_r[CCOL].trig.sw_abort || bcast_r[CCOL].trig.flush_all
+                      || bcast_r[CCOL].trig.sw_en;
 
     // Foot register. The status timestamp runs on through a matrix reset,
     // because the timestamp is loaded from the crossing count then, and a
@@ -309,7 +313,7 @@ module erc_matrix
     always_ff @(posedge i_clk) begin
       if (!i_rst_n[CCOL]) begin
         foot_r           <= '0;
-        foot_r.done_seq  <= bcast_r[CCOL].trig.sw_seq;
+        foot_r.done_seq  <= done_rst ? bcast_r[CCOL].trig.sw_seq : foot_r.done_seq;
         foot_r.status.ts <= ts_delay_r[CCOL][TS_DELAY-1];
       end else begin
         foot_r.word              <= bus_chain[dc][0];
