@@ -39,13 +39,13 @@ were met on the RTL slice, the netlists of both tops played a top-level
 case as their RTL did and left reset from X with every control output
 known, and no known fault of the design corrupted data or hung.
 
-This tree follows release 1.0 with the fixes of its review, and its VERSION
-register reads 0x0101. Every core column has its own edge registers and
-reset leaf, the periphery reset stretch synchronizes its pin, and the BCID
-tables detect two flipped bits of a line, which adds the bcid_err flag to
-the event trailer and the STREAM frame header. Both builds pass every
-top-level case on this tree. The slice targets and the gate-level runs
-were not taken again on it.
+This tree follows release 1.0 with the fixes of its review and fine time,
+and its VERSION register reads 0x0102. Every core column has its own edge
+registers and reset leaf, the periphery reset stretch synchronizes its pin,
+and the BCID tables detect two flipped bits of a line, which adds the
+bcid_err flag to the event trailer and the STREAM frame header. Both
+builds pass every top-level case on this tree. The slice targets and the
+gate-level runs were not taken again on it.
 
 Two release conditions of the requirements are unmet:
 
