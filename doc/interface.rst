@@ -98,8 +98,9 @@ i_disc was sampled low at edge n - 1. A hit whose input was already high at
 edge n - 1 has no valid code and carries bin 0, the bin of an edge that came
 before the crossing began. This holds for a pixel unmasked (configured mask
 or auto-mask) while its input is high, and for a hit at edge b + 5, the
-first sample after a matrix reset that ended at b (Resets). An injected
-pulse carries the code that its front end gives.
+first sample after a matrix reset that ended at b, which only STREAM sends
+(Crossing count). An injected pulse carries the code that its front end
+gives.
 
 The chip decodes the Gray code at the end of column and sends the bin in
 binary after the hit's ToT when the ft_en bit of CTRL was set at the start
@@ -129,6 +130,16 @@ trigger still produces an event, with its flag and no frames. Events leave
 in trigger order, one for each trigger that entered the 128-entry event
 queue. A trigger that finds the queue full is counted, and the number lost
 is reported in the next event.
+
+The readout of a frame takes 3 + N crossings, where N is the largest number
+of region entries (the hits of one 2 x 2 pixel region in one crossing) that
+one double column (DC) holds for the frame's crossing, and an event takes
+one crossing more after its last frame. The event builder
+takes one region entry per clk_per cycle, ten per crossing, so a frame of E
+entries takes at least E / 10 crossings. A window of W frames without hits
+therefore sustains a trigger every 3W + 1 crossings (4 at W = 1, 25 at
+W = 8). A higher trigger rate fills the tags, and triggers are then
+rejected for capacity.
 
 The BCID of crossing x is (x - b) mod 4096, where b is the edge that sampled
 the first nibble of the latest BCR symbol at or before x. The rule holds
@@ -174,7 +185,11 @@ M(n) is the 9-bit matrix timestamp of edge n. It also counts one per edge
 modulo 512, and only a matrix reset sets it. When the last edge at which
 ``i_rst_bx_n`` is sampled low is b, the matrix leaves reset after edge
 b + 4. M(b + 4) is C(b + 4) modulo 512 if C is defined at edge b + 3, and 0
-if it is not, and pixel inputs are sampled again from edge b + 5.
+if it is not, and pixel inputs are sampled again from edge b + 5. In TRIG
+the flush that follows the reset frees the hits of edge b + 5 and counts
+them in HITS_ACCEPTED and DROP_FLUSH, so events hold hits from edge b + 6.
+A low pulse of ``i_rst_bx_n`` that is sampled at no edge resets the matrix,
+with b the last edge before the pulse.
 
 The cases that follow from these rules are listed below.
 
@@ -239,8 +254,9 @@ i_rst_bx_n alone   Regions, masks and DC buses return to their reset state
                    and pixel inputs are ignored. Every sweep is reported done
                    with no data. The command input, the periphery and the
                    lanes keep running, and events already in the periphery
-                   leave unchanged. Every event whose window starts before the
-                   crossing at which the reset ended carries the
+                   leave unchanged. The hits that the reset wipes are
+                   counted in no counter. Every event whose window starts
+                   before edge b + 6 (Crossing count) carries the
                    history-lost flag, whether it was in flight or triggered
                    later. A pixel configuration request written during the
                    reset waits and is sent after it (:doc:`registers`).
@@ -267,7 +283,8 @@ The counters restart with the periphery reset, and they count part of the
 hits that the reset freed. A hit sampled at an edge from e - 3 to e + 4 is
 counted in HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in
 DROP_FLUSH alone, and a hit sampled earlier in neither. Hits from edge e + 5
-on are counted as in normal operation.
+on are counted as in normal operation. After a low pulse sampled at no edge,
+DROP_FLUSH also counts the earlier hits that the reset frees.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 command symbol that can act after a periphery reset is the first symbol
@@ -350,10 +367,11 @@ BCID
 The BCID of a frame is (C - C\ :sub:`b`) mod 4096, where C is the frame's
 crossing count and C\ :sub:`b` is the crossing count of the edge that
 sampled the first nibble of the latest BCR symbol whose C\ :sub:`b` is at or
-before C. Before the first BCR after a periphery reset, C\ :sub:`b` is 0, so
-the BCID is C mod 4096, as in TRIG. A matrix reset does not disturb BCIDs.
-A frame whose BCID was read from a table line with two upset bits carries
-that BCID as read and the bcid_err flag in a full header, as in TRIG.
+before C in time, across the wrap of the count. Before the first BCR after
+a periphery reset, C\ :sub:`b` is 0, so the BCID is C mod 4096, as in
+TRIG. A matrix reset does not disturb BCIDs. A frame whose BCID was read
+from a table line with two upset bits carries that BCID as read and the
+bcid_err flag in a full header, as in TRIG.
 
 Commands
 --------
@@ -436,9 +454,11 @@ i_rst_per_n alone  The matrix keeps its configuration and keeps recording,
 The counters restart with the periphery reset, and they count part of the
 hits that the reset freed. A hit sampled at an edge from e - 3 to e + 2 is
 counted in HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in
-DROP_FLUSH alone, and a hit sampled earlier in neither.
+DROP_FLUSH alone, and a hit sampled earlier in neither. After a low pulse
+sampled at no edge, DROP_FLUSH also counts the earlier hits that the reset
+frees.
 
-A periphery reset sampled low at fewer than eight edges is held inside to
+A periphery reset sampled low at one to seven edges is held inside to
 the seventh edge after its first low edge in both builds. Its first flush
 frees every entry of the regions at once, and the counts of that flush must
 reach the periphery while it is still in reset, or DROP_FLUSH would also
