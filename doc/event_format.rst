@@ -176,16 +176,47 @@ Trailer
 =======
 
 The trailer is one bit when the event is clean, which means that dropped,
-evq_lost and every flag, bcid_err included, are zero. Its layouts are given below.
+evq_lost and every flag are zero. Its layouts are given below.
 
 =========  =====  ========================================================
 Field      Bits   Contents
 =========  =====  ========================================================
 extended   1      0 for a clean event, and the trailer ends here
-flags      11     evt_flags_t, bcid_err first and timeout last
+flags      11     evt_flags_t, bit 10 first
 dropped    16     pixel hits counted and not sent (markers and truncation)
 evq_lost   16     triggers lost to a full event queue before this one
 =========  =====  ========================================================
+
+The flags are listed below, with the conditions that set them.
+
+====  ============  ===========================================================
+Bit   Flag          Set when
+====  ============  ===========================================================
+10    bcid_err      the BCID was read from a BCID table line with a detected
+                    double error
+9     cmd_slip      the trigger was accepted in a sync interval that a slip
+                    report of the command decoder named before the end of
+                    the event was built (:doc:`interface`)
+8     rej_spacing   the trigger was rejected for spacing
+7     rej_capacity  the trigger was rejected for capacity
+6     hist_lost     the tag was in flight at a flush or a matrix reset, or
+                    the window starts before the history-lost point
+                    (:doc:`trigger`)
+5     hits_lost     pixel hits of a window crossing were dropped in the
+                    matrix because a region and its pool were full
+                    (DROP_FULL)
+4     storm         a window crossing was a storm crossing (:doc:`guard`),
+                    and the pixel hits that the sweeps of the event read are
+                    counted in dropped and not sent
+3     evq_ovf       evq_lost is not zero
+2     col_ovf       a region entry would take the event's pixel hits in its
+                    double column above COL_LIMIT, and from that entry on
+                    the column's hits of the event are counted in dropped
+1     trunc         a region entry would take the event's forwarded pixel
+                    hits above HIT_LIMIT and was counted in dropped
+0     timeout       the event builder waited EVB_TIMEOUT crossings for an
+                    item of the event and aborted the sweep
+====  ============  ===========================================================
 
 The trailer does not carry the hit count. The number of pixel hits of an
 event is the number of hit pixels in its core records, and erc_evb forwards
@@ -210,8 +241,8 @@ Decoded text form
 
 A decoded event is written as lines of text, which the reference model and
 the testbenches compare. Numbers are decimal, except the flags, which are
-three hexadecimal digits of evt_flags_t (bit 10 is bcid_err, bit 9 is
-cmd_slip, bit 8 is rej_spacing and bit 0 is timeout) in lower case. The lines are given below.
+three hexadecimal digits of evt_flags_t (section Trailer) in lower case.
+The lines are given below.
 
 ==================================================  ==============================
 Line                                                Written
