@@ -396,6 +396,7 @@ Reset
 
 ``i_rst_n`` is the periphery reset. In reset every output is low, every
 counter is zero, the decoder is unlocked, every hunter is without an
-anchor and the kinds and the suspect mark of the slip report are clear. The first nibble after reset is nibble 0 of the decoder's count.
-Lock needs two syncs after reset, so no command acts in the first sync
-interval.
+anchor and the kinds and the suspect mark of the slip report are clear.
+After a periphery reset that ends at edge e (:doc:`interface`), nibble 0 of
+the decoder's count is the nibble sampled at edge e + 1. Lock needs two
+syncs after reset, so no command acts in the first sync interval.
