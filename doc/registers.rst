@@ -204,8 +204,10 @@ Bits 31:28 are ignored. Pixel p of a region is the pixel of hit map bit p.
 The request is placed on ``o_pcfg`` at the end of the first ``bx_stb``
 cycle after the write and stays there for exactly one crossing. A read
 request is sent with dc_all and row_all cleared, because only one DC foot
-may answer in a crossing. A second PIXCFG write within the same crossing replaces the
-first, which the command rate never allows.
+may answer in a crossing. A second PIXCFG write within the same crossing
+replaces the first, which the command rate never allows. Outside a matrix
+reset, a PIXCFG write takes effect on ``o_inj`` and on the pixel masks at the
+third clk_bx edge after the edge that sampled the last nibble of its frame.
 
 While the matrix is in reset (``i_mat_rst`` high in the strobe cycle, from
 erc_tbase), the request waits and ``o_pcfg`` stays invalid, because the
@@ -228,17 +230,21 @@ Bits     Field      Meaning
 =======  =========  ==============================================================
 31       valid      a response has arrived since the last read request
 30:14    reserved   0
-13       stuck      region flagged stuck
-12       hot        region flagged hot
+13       stuck      stuck flag that the guard has not yet reported
+12       hot        hot flag that the guard has not yet reported
 11:8     automask   auto-mask bit per pixel
 7:4      mask       configured mask bit per pixel
 3:0      inj        injection enable per pixel
 =======  =========  ==============================================================
 
+The stuck and hot flags of a region are cleared when the guard takes the
+region and queues its STUCK or HOT block (:doc:`guard`), so they read 0
+after that block until the region is flagged again.
+
 A PIXCFG write with op read clears valid, and the response sets it from
 the second clk_per cycle after the strobe at which it is sampled. Software
-reads PIXCFG_RDATA at least four crossings after the read request. A read of PIXCFG
-returns the last word written to it.
+reads PIXCFG_RDATA at least four crossings after the read request. A read of
+PIXCFG returns bits 27:0 of the last word written to it.
 
 Readback queue
 ==============
@@ -246,7 +252,9 @@ Readback queue
 Every read enters a 4-entry queue that holds ``rdbk_t`` (address and data)
 and gives it to the link on a valid and ready handshake. A read that finds
 four entries is dropped and counted in RDBK_DROP, even if an entry leaves
-the queue in the same cycle. Reads leave in the order they arrived.
+the queue in the same cycle. Reads leave in the order they arrived. erc_link
+holds one more readback, so while the lanes can send no control block, five
+reads wait and the sixth is dropped.
 
 Requests that meet
 ==================
