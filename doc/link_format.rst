@@ -91,10 +91,10 @@ stream. Each lane word holds the next 32 bits of that stream, the earliest
 in bit 31. A block may therefore start at any bit of a word, and 16 blocks
 fill exactly 33 words. No bit is ever inserted or dropped between blocks.
 
-During reset every lane word is zero. After reset a lane sends zero words
-until its first block is ready, which takes at most one crossing. The
-stream starts at bit 31 of the first non-zero word, because every sync
-header contains a 1. All four lanes start in the same crossing.
+During reset every lane word is zero. After a periphery reset that ends at
+edge e (:doc:`interface`), the first non-zero lane word is the one sampled
+at edge e + 4. The stream starts at bit 31 of that word, because every sync
+header contains a 1, and all four lanes start in the same crossing.
 
 Block assignment
 ================
@@ -104,7 +104,10 @@ together, lane 0 first. Index 0 is the first block after reset. The rules
 below are applied to each lane in this order.
 
 1. An alignment marker is sent on all four lanes at index 0 and then every
-   ALIGN_PERIOD indices. ALIGN_PERIOD = 0 turns markers off.
+   ALIGN_PERIOD indices. ALIGN_PERIOD = 0 turns markers off. After a write
+   of ALIGN_PERIOD the next marker comes ALIGN_PERIOD indices after the last
+   one, or within two indices of the write if that point has passed, and at
+   the next index after a write from 0.
 2. A readback, status or error block is sent if one is waiting and the
    lane's CTRL_CAP rule allows it.
 3. The next data block is sent if one is ready.
@@ -120,9 +123,11 @@ When a readback block and a status or error block wait at the same time,
 the two sources take turns.
 
 Data blocks are placed in stream order, in ascending lane order within one
-index, on the lanes that carry no other block. A receiver restores the data
-stream by reading the data blocks of each index in lane order 0 to 3 and
-then moving to the next index. Alignment markers give it the index.
+index, on the lanes that carry no other block. A data block that becomes
+ready while an index is chosen may take a lane above an idle block of the
+same index. A receiver restores the data stream by reading the data blocks
+of each index in lane order 0 to 3 and then moving to the next index.
+Alignment markers give it the index.
 
 Data stream and fill
 ====================
