@@ -417,14 +417,16 @@ module erc_guard
 
   // GUARD_WINDOW 0 turns the rate guard off, so the regions get threshold 0
   // and no window strobe. The first crossing after a write from 0 strobes,
-  // so no count from the time the guard was off reaches a window.
+  // and so does the first after a periphery reset, because the region
+  // counts live in the matrix and outlast both. No count from before then
+  // reaches a window.
   assign win_on  = (i_cfg.guard_window != '0);
   assign win_due = win_on && (!win_on_r || (win_cnt_r + 16'd1 >= i_cfg.guard_window));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       win_cnt_r  <= '0;
-      win_on_r   <= 1'b1;
+      win_on_r   <= 1'b0;
       clr_pend_r <= 1'b0;
       clr_dc_r   <= '0;
       clr_row_r  <= '0;

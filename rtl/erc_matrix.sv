@@ -79,7 +79,7 @@ module erc_matrix
   // crossings are flop to flop and no clk_bx net spans the matrix. Keep goes
   // on each process, because columns that share a repeater would be merged
   // otherwise. The broadcast register is loaded in reset as well, so the feet
-  // follow sw_seq while the matrix is in reset.
+  // see the sweeps and flushes that run while the matrix is in reset.
   bcast_t    [N_CCOL-1:0]                         bcast_r;
   pcfg_req_t [N_CCOL-1:0]                         pcfg_r;
   logic      [N_CCOL-1:0][    TS_W-1:0]           ts_r;

@@ -258,6 +258,8 @@ module tb_guard;
   flag_kind_e                 m_pick_kind;
   int unsigned                m_pick_id;
   int unsigned                m_win_cnt;
+  logic                       m_win_on;
+  int unsigned                n_win_on;
   int unsigned                m_status_cnt;
   logic                       m_have_bcr;
   logic                       m_phase_set;
@@ -295,6 +297,7 @@ module tb_guard;
     m_holdoff    = 0;
     m_pick       = 1'b0;
     m_win_cnt    = 0;
+    m_win_on     = 1'b0;
     m_status_cnt = 0;
     m_have_bcr   = 1'b0;
     m_phase_set  = 1'b0;
@@ -412,10 +415,19 @@ module tb_guard;
 
   // Broadcast of this strobe edge, before the model takes the new crossing
   task automatic check_bc();
-    logic win_due;
-    logic status_due;
+    logic              win_on;
+    logic              win_due;
+    logic [RATE_W-1:0] exp_thr;
+    logic              status_due;
 
-    win_due = (cfg.guard_window != 0) && (m_win_cnt + 1 >= int'(cfg.guard_window));
+    // Window off at 0, and a strobe at the first crossing it is on again
+    win_on  = (cfg.guard_window != 0);
+    win_due = win_on && (!m_win_on || (m_win_cnt + 1 >= int'(cfg.guard_window)));
+    exp_thr = win_on ? cfg.rate_thr : '0;
+    if (win_on && !m_win_on) begin
+      n_win_on++;
+    end
+    m_win_on  = win_on;
     m_win_cnt = win_due ? 0 : m_win_cnt + 1;
     status_due = (cfg.status_period != 0) && (m_status_cnt + 1 >= int'(cfg.status_period));
     m_status_cnt = status_due ? 0 : m_status_cnt + 1;
@@ -429,14 +441,14 @@ module tb_guard;
       status_fresh = 1'b1;
     end
 
-    if (bc.win_stb !== win_due || bc.rate_thr !== cfg.rate_thr || bc.automask_en !== m_en) begin
+    if (bc.win_stb !== win_due || bc.rate_thr !== exp_thr || bc.automask_en !== m_en) begin
       fail($sformatf(
            "broadcast win_stb %b rate_thr %0d automask_en %b, expected %b %0d %b",
            bc.win_stb,
            bc.rate_thr,
            bc.automask_en,
            win_due,
-           cfg.rate_thr,
+           exp_thr,
            m_en
            ));
     end
@@ -853,6 +865,7 @@ module tb_guard;
   initial begin
     int unsigned xings;
     int unsigned arg;
+    logic [15:0] window_run;
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -876,6 +889,9 @@ module tb_guard;
     if ($value$plusargs("thr=%d", arg)) begin
       cfg.storm_thr = 16'(arg);
     end
+    if ($value$plusargs("window=%d", arg)) begin
+      cfg.guard_window = 16'(arg);
+    end
     flag_pct  = rand_range(5, 60);
     evq_pct   = rand_range(0, 20);
     ready_pct = rand_range(50, 100);
@@ -887,6 +903,7 @@ module tb_guard;
 
     n_xflags = 0;
     n_bc = 0;
+    n_win_on = 0;
     n_blocks = 0;
     n_counter = 0;
     n_picks = 0;
@@ -945,10 +962,14 @@ module tb_guard;
     wait_xing(2);
     check_counters("after clear");
 
-    // Error queue overflow: the link stalls while errors pile up
+    // Error queue overflow: the link stalls while errors pile up, with the
+    // guard window off, and the window is on again after it
+    window_run = cfg.guard_window;
+    cfg.guard_window = '0;
     flag_pct  = 90;
     ready_pct = 0;
     run(60);
+    cfg.guard_window = (window_run != 0) ? window_run : 16'(rand_range(1, 300));
     ready_pct = rand_range(50, 100);
     flag_pct  = rand_range(5, 60);
     run(xings / 3);
@@ -968,13 +989,13 @@ module tb_guard;
     drain_blocks("after reset");
 
     $display(
-        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d held %0d budget %0d status %0d lost %0d",
+        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d held %0d budget %0d status %0d lost %0d window on %0d",
         xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_slip_held, n_budget,
-        n_status, n_lost);
+        n_status, n_lost, n_win_on);
     if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0 || n_slip == 0
         || n_slip_held == 0 || n_slip_held == n_slip
         || (cfg.automask_budget != 0 && n_budget == 0)
-        || (cfg.storm_thr != 0 && n_storm_starts == 0)) begin
+        || (cfg.storm_thr != 0 && n_storm_starts == 0) || n_win_on < 2) begin
       fail("too little checked");
     end
     $display("PASS tb_guard seed %0d: %0d checks", seed, n_xflags + n_bc + n_blocks + n_counter);
