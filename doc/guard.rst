@@ -119,12 +119,18 @@ Its fields are set as listed below.
 Field           Value for the next crossing
 ==============  ==============================================================
 win_stb         1 in one crossing of every GUARD_WINDOW, 0 if GUARD_WINDOW is 0
-rate_thr        RATE_THR
+rate_thr        RATE_THR, 0 if GUARD_WINDOW is 0
 automask_en     1 while budget_used is below AUTOMASK_BUDGET
 flag_clr        1 for the region taken in the crossing before
 flag_clr_dc     double column of that region, otherwise 0
 flag_clr_row    region row of that region, otherwise 0
 ==============  ==============================================================
+
+GUARD_WINDOW = 0 turns the rate guard off, so no region sets a hot or stuck
+flag (:doc:`region`). The first broadcast after GUARD_WINDOW is written from
+0 to another value carries ``win_stb``, and the windows are counted from
+that crossing, so no hits counted while the guard was off reach a window.
+After reset the GUARD_WINDOW-th broadcast is the first with ``win_stb``.
 
 Flagged regions
 ===============

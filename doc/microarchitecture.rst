@@ -302,8 +302,8 @@ crossing of ``sw_start``, ``sw_abort`` and ``purge``, so the served bits are
 cleared before the purge reads.
 
 Sweep sequence numbers count up from 1 after a periphery reset. The DC feet
-report ``done_seq`` 0 out of reset, so the first sweep cannot look finished
-before it has run.
+report ``done_seq`` 0 out of a periphery reset, so the first sweep cannot
+look finished before it has run.
 
 Matrix
 ======
@@ -411,15 +411,15 @@ number of regions of its DC that request in that crossing (at most
 4 * N_CROW). In STREAM the bus runs in continuous mode, and a requesting
 region is granted within 4 * N_CROW enabled crossings. A DC reports a sweep
 done with the ``sw_seq`` of the broadcast under which its regions requested.
-While the matrix is in reset, ``done_seq`` follows ``sw_seq``, so every sweep
-is reported done with no data. :doc:`readout` gives the details.
+While the matrix is in reset, every sweep that the broadcast carries is
+reported done with no data, and ``done_seq`` holds between sweeps.
+:doc:`readout` gives the details.
 
 The sweep sequencer of erc_trig does not read the matrix reset and goes on
 issuing sweeps through it. The feet of a column are reset by the leaf of
 that column, which releases at the same edge as the tap behind ``mat_rst``,
-so the feet report every sweep done with no data in the same crossings in
-which the periphery sees the matrix in reset, as they did when both followed
-the synchronizer.
+so the feet report sweeps done without reading the requests in the same
+crossings in which the periphery sees the matrix in reset.
 
 Periphery
 =========

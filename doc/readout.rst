@@ -189,8 +189,15 @@ crossing in which the last one is seen done.
 
 Because the last word was granted in an earlier crossing, ``done_seq``
 changes at least one crossing after the last word of the sweep appears at
-the foot. While the matrix is in reset, ``done_seq`` follows ``sw_seq`` at
-every edge, so every sweep is reported done with no data.
+the foot.
+
+While the matrix is in reset the foot reads no requests. It takes ``sw_seq``
+as ``done_seq`` in every crossing whose broadcast carries ``sw_en``,
+``sw_abort`` or ``flush_all``, and holds ``done_seq`` in the others, because
+between sweeps ``sw_seq`` already holds the number of the next sweep. A
+sweep that runs during the reset is therefore reported done with no data in
+its first crossing within the reset, and after the reset ``done_seq`` names
+the last sweep the DC finished.
 
 Credit
 ------
@@ -460,19 +467,20 @@ Resets
 ======
 
 A matrix reset clears the bus slices, the continuous-mode priority, the
-status pipeline, the foot and the foot's credit registers. Every core column
-takes it from its own leaf of the clk_bx reset tree, and the readback root
-register from the tap (:doc:`microarchitecture`). Every leaf releases at the
-same edge. While the reset lasts, the foot word is invalid, the status
-counts are zero and ``done_seq`` follows ``sw_seq``. The timestamp copy of
-each column is loaded from the seed during the reset in both builds, so the
-STREAM extension stays exact.
+status pipeline and the foot's credit registers. Every core column takes it
+from its own leaf of the clk_bx reset tree, and the readback root register
+from the tap (:doc:`microarchitecture`). Every leaf releases at the same
+edge. While the reset lasts, the foot word is invalid, the status counts
+are zero and ``done_seq`` changes only with a sweep or flush in the
+broadcast (Done). The timestamp copy of each column is loaded from the seed
+during the reset in both builds, so the STREAM extension stays exact.
 
 A periphery reset empties the buffer, clears the column count, the overflow
 flag and the sweep state, and holds ``o_free`` at 0, so the bus of the DC
 stops granting. ``o_done_seq`` is 0 after the reset. The broadcast carries
 ``flush_all`` and ``sw_seq`` = 0 during the reset, so the feet report
-sequence 0 as well, and the first sweep after the reset must be numbered 1.
+sequence 0 as well, whether the matrix is in reset or not, and the first
+sweep after the reset must be numbered 1.
 
 Verification
 ============

@@ -287,6 +287,11 @@ A pixel is stuck when its level is high at two consecutive ``win_stb``
 cycles and high at every edge between. The region sets its stuck flag and,
 if ``automask_en`` is set, the auto-mask bit of the pixel.
 
+While GUARD_WINDOW is 0 the region sees ``rate_thr`` 0 and no ``win_stb``
+(:doc:`guard`), so it sets neither flag while its counter goes on adding.
+The next ``win_stb`` restarts the counter, and its stuck check spans the
+whole time from the ``win_stb`` before.
+
 ``flag_clr`` with the region's DC (``4 * CCOL + r / 4``) and region row
 (``4 * CROW + r % 4``) clears both flags. A flag set in the same cycle stays
 set. Auto-mask bits are cleared only by ``PCFG_CLR_AUTO``, and a set in the
