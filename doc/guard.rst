@@ -127,10 +127,11 @@ flag_clr_row    region row of that region, otherwise 0
 ==============  ==============================================================
 
 GUARD_WINDOW = 0 turns the rate guard off, so no region sets a hot or stuck
-flag (:doc:`region`). The first broadcast after GUARD_WINDOW is written from
-0 to another value carries ``win_stb``, and the windows are counted from
-that crossing, so no hits counted while the guard was off reach a window.
-After reset the GUARD_WINDOW-th broadcast is the first with ``win_stb``.
+flag (:doc:`region`). The first broadcast after a periphery reset, and the
+first after GUARD_WINDOW is written from 0 to another value, carry
+``win_stb``, and the windows are counted from that crossing. The region
+counters live in the matrix and outlast both, so no hits counted before
+then reach a window.
 
 Flagged regions
 ===============
