@@ -1453,6 +1453,106 @@ def case_reset_bx_leaf(b):
 
     b.after_run.append(check_release)
 
+
+def case_reset_bx_idle(b):
+    """Matrix resets alone while no tag is in flight, exact at the release.
+    In every round but one the first sweep after the reset reads a crossing
+    with hits, and the next triggered crossing holds hits of other regions.
+    The other round triggers crossings from before the reset to the first
+    one whose hits survive it (b + 6)."""
+    start = preamble(b)
+    cfg = b.case
+    rate = cfg.get("rate_scale", 0.5)
+    trig_rate = cfg.get("trigger_rate", params.TRIGGER_RATE)
+    traffic = cfg.get("traffic", 800)
+    lengths = cfg.get("reset_edges", [10, 3, 10, 64])
+    lost_round = cfg.get("lost_round", 2)
+    rows = b.geometry.rows
+
+    # First swept crossings, as offsets from the last low edge b, with the
+    # pulses (col, row, length) of each
+    every_dc = [(2 * d + d % 2, 5 * d % rows, 1 + d % 4) for d in range(b.geometry.dcs)]
+    plans = iter([
+        {20: [(5, 6, 2)], 23: [(10, 9, 3)]},
+        {6: [(7, 7, 5), (8, 7, 6), (7, 8, 7), (8, 8, 8)], 9: [(0, 1, 4)]},
+        {12: every_dc, 13: [(b.geometry.cols - 1, rows - 1, 2)]},
+    ])
+
+    # Crossings of the other round, from 36 before the first low edge n to
+    # b + 7. Inputs are ignored up to b + 4, the flush at the release frees
+    # the hits of b + 5, and the hits of b + 6 on are kept.
+    def lost_plan(length):
+        before = -(length - 1)
+        return {before - 36: [(2, 12, 5), (3, 12, 6), (2, 13, 7), (3, 13, 8)],
+                before - 24: [(13, 3, 3)],
+                before + 1: [],
+                0: [],
+                2: [(1, 14, 1)],
+                3: [(5, 14, 1)],
+                4: [(9, 14, 1)],
+                5: [(9, 4, 5), (10, 4, 6)],
+                6: [(12, 10, 2), (13, 10, 3), (12, 11, 4)],
+                7: [(3, 2, 4)]}
+
+    rounds = []
+    poisson_triggers(b, start + 1, start + traffic, trig_rate)
+    begin = start
+    for index, length in enumerate(lengths):
+        lost = index == lost_round
+        plan = lost_plan(length) if lost else next(plans)
+        triggered = sorted(plan)
+
+        # Every event so far has left, and the planned crossings can be triggered
+        n = after_events(b)
+        while not all(b.trigger_slot_free(n + length - 1 + k) for k in triggered):
+            n += 1
+        b.reset_bx(n, length, exact=True)
+        last = n + length - 1
+        b.random_hits(begin, n - QUIET_MARGIN, rate)
+
+        for k, pulses in plan.items():
+            for col, row, width in pulses:
+                b.pulse(last + k, col, row, width)
+                if 0 < k <= params.BX_RESET_EDGES:
+                    b.access.append((last + k, col, row))
+        for k in triggered:
+            b.trigger(last + k)
+        rounds.append((n, last, lost, plan, triggered))
+
+        # Background traffic once the planned crossings have passed
+        begin = last + max(plan) + QUIET_MARGIN
+        poisson_triggers(b, begin, begin + traffic, trig_rate)
+    b.random_hits(begin, begin + traffic, rate)
+    counter_reads(b, after_events(b), ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "DROP_FULL", "CTRL"])
+
+    def check_rounds(b):
+        events = {trig.crossing: (trig, event) for trig, event in b.pairs}
+        for n, last, lost, plan, triggered in rounds:
+            busy = [t for t, e in b.pairs if t.arrival < n and e.accepted
+                    and t.crossing + t.window - 1 + b.reg_at("LATENCY", t.arrival) + b.drain >= n]
+            if busy:
+                raise CaseError(f"a tag may be in flight at the matrix reset at {n}")
+            after = [t for t, e in b.pairs if t.arrival >= n and e.accepted]
+            if not after or after[0].crossing != last + triggered[0]:
+                raise CaseError(f"the first sweep after the matrix reset at {n} is not a planned one")
+            for k in triggered:
+                trig, event = events[last + k]
+                if event.loss or event.queue != "kept" or not event.accepted or trig.window != 1:
+                    raise CaseError(f"event of crossing {trig.crossing} is not predicted exactly")
+                wanted = {(col, row, min(width, params.TOT_SAT)) for col, row, width in plan[k]}
+                if lost and k <= params.BX_RESET_EDGES + 1:
+                    ignored = 0 < k <= params.BX_RESET_EDGES
+                    stored = len(b.model.by_crossing.get(last + k, ())) >= len(wanted)
+                    if not event.flags["hist_lost"] or event.hits or not (ignored or stored):
+                        raise CaseError(f"event of crossing {trig.crossing} does not show the reset")
+                    continue
+                shown = {(h.col, h.row, h.tot) for h in event.frames[0]}
+                if any(event.flags.values()) or not wanted or shown != wanted:
+                    raise CaseError(f"event of crossing {trig.crossing} does not hold exactly its planned hits")
+
+    b.after_run.append(check_rounds)
+
+
 def case_pixcfg(b):
     start = preamble(b)
     cfg = b.case
@@ -2852,6 +2952,7 @@ CASES = {
     "flush_wrap":       case_flush_wrap,
     "reset_bx_wrap":    case_reset_bx_wrap,
     "reset_bx_leaf":    case_reset_bx_leaf,
+    "reset_bx_idle":    case_reset_bx_idle,
     "regs":             case_regs,
     "pixcfg":           case_pixcfg,
     "expiry_trigger":   case_expiry_trigger,

@@ -755,6 +755,37 @@ class Cases(unittest.TestCase):
         self.assertEqual([(addr, value) for _, addr, value in reads[:2]],
                          [(0x0010, 2 << 17 | 3 << 8 | 1 << 5), (0x0011, 1 << 31 | 1 << 5)])
 
+    def test_reset_bx_idle_first_sweeps(self):
+        """Matrix resets with no tag in flight. The first event after three
+        of them holds hits, and after the other one every event of a
+        crossing up to b + 5 carries hist_lost with no hits. Both widths see
+        the same hits."""
+        seen = {}
+        for name, ft_bits in (("reset_bx_idle", 3), ("reset_bx_idle_ft0", 0)):
+            builder, events, out = self._generate(name)
+            latency = builder.regs["LATENCY"]
+            resets = [(n, n + length - 1) for n, domain, length in builder.resets if domain == "bx" and n > 0]
+            self.assertEqual([last - n + 1 for n, last in resets], [10, 3, 10, 64])
+            firsts = []
+            for n, last in resets:
+                self.assertFalse([t for t, e in builder.pairs if t.arrival < n <= t.crossing + latency])
+                after = [(t, e) for t, e in builder.pairs if t.arrival >= n]
+                trig, event = after[0]
+                firsts.append(event.flags["hist_lost"])
+                if not event.flags["hist_lost"]:
+                    self.assertTrue(event.hits)
+                    self.assertFalse(any(event.flags.values()))
+                for trig, event in after:
+                    if trig.crossing > last + latency:
+                        break
+                    self.assertEqual(event.flags["hist_lost"], trig.crossing <= last + 5, trig.crossing)
+                    if trig.crossing <= last + 5:
+                        self.assertEqual(event.hits, 0)
+            self.assertEqual(firsts, [False, False, True, False])
+            self.assertTrue(all(e.ft_bits == ft_bits for e in events))
+            seen[name] = [(t.crossing, [(h.col, h.row, h.tot) for f in e.frames for h in f]) for t, e in builder.pairs]
+        self.assertEqual(seen["reset_bx_idle"], seen["reset_bx_idle_ft0"])
+
     def test_nominal_triggers_decode_to_their_crossings(self):
         builder, events, out = self._generate("nominal")
         latency = builder.regs["LATENCY"]
