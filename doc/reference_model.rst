@@ -349,6 +349,15 @@ reset_bx_leaf      a 64-edge matrix reset in traffic at window 2, exact at the
                    frame starts at b + 5, one-edge pulses on b + 2 to b + 4,
                    clusters on b + 5 to b + 7, the masked pixel and its
                    neighbour on b + 7, and triggers for b + 1 to b + 7
+reset_bx_idle      latency 60 and window 1 with ft_en set, and matrix resets of
+                   10, 3, 10 and 64 edges, each once every event has left. After
+                   the first, second and fourth, the first triggered crossing
+                   (b + 20, b + 6 and b + 12) holds hits in one, two and eight
+                   DCs and the next one other hits. After the third, triggers
+                   for crossings from 36 before it to b + 7 over hits before
+                   it, one-edge pulses on b + 2 to b + 4 and clusters on b + 5
+                   to b + 7. Poisson traffic between the resets
+reset_bx_idle_ft0  reset_bx_idle on erc_top built with FT_BITS = 0
 flush_wrap         WINDOW 4, LATENCY 300 and WINDOW 1 written in turn, a hit
                    in every crossing from 16 before each frame's last nibble
                    to 31 after it, none triggered, and a trigger for every
@@ -642,6 +651,8 @@ Cases                                      every case generates all its files,
                                            flush_wrap and reset_bx_wrap
                                            triggers, the reset_bx_leaf events
                                            around the release, the
+                                           reset_bx_idle events after each
+                                           reset, the
                                            cmd_slip_back held
                                            block and its flagged events, and
                                            the nominal events through the

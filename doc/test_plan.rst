@@ -60,6 +60,10 @@ reset_bx_wrap       hits in every crossing after matrix resets of 2 and 4       
 reset_bx_leaf       64-edge matrix reset alone in traffic, compared exactly     passes
                     at its release, a mask write held through it, a read of
                     PIXCFG in the first cycle after it
+reset_bx_idle       matrix resets alone of 10, 3, 10 and 64 edges with no tag   passes
+                    in flight, latency 60, the first sweep after three of them
+                    read exactly, hist_lost up to b + 5 after the other
+reset_bx_idle_ft0   reset_bx_idle on a build with FT_BITS = 0                   passes
 reset_per           periphery reset alone in traffic that runs through it,      passes
                     hits before, during and right after it, an access in the
                     first cycle after it, BCIDs before the first BCR after it
@@ -295,6 +299,24 @@ reset_bx_leaf         A matrix reset alone with its pin low at edges n to b (64 
                       its neighbour does, and PIXCFG_RDATA shows the mask after a
                       read request. A read of PIXCFG whose frame starts at edge b + 5
                       returns the written word.
+reset_bx_idle         Four matrix resets alone of 10, 3, 10 and 64 edges at LATENCY 60
+                      and window 1, each once every event has left. After the first,
+                      second and fourth, the first triggered crossing (b + 20, b + 6 and
+                      b + 12) holds hits in one, two and eight DCs and the next one hits
+                      of other regions, and each of their events must hold exactly those
+                      hits with no flag. After the third, window-1 triggers cover
+                      crossings from 36 before the reset to b + 7. Every event up to
+                      b + 5 carries hist_lost with no hits, among them hits stored
+                      before the reset and the cluster on b + 5, and the events of b + 6
+                      and b + 7 are exact. ft_en is set, and reset_bx_idle_ft0 runs the
+                      same stimulus on a build with FT_BITS = 0, where CTRL reads 0. On
+                      a copy of erc_matrix whose DC foot takes sw_seq as done_seq in
+                      every reset cycle, both cases fail at the first sweep after the
+                      first reset, on a_word_in_sweep of erc_eoc_trig, or with
+                      assertions off on the event of b + 20, which is seen without its
+                      hit. Run alone on that copy, the first, second and fourth rounds
+                      each fail, and the third passes, because its first sweep reads a
+                      crossing that the reset has wiped.
 ====================  ==================================================================
 
 The checks of the fine-time cases are given below.
