@@ -149,6 +149,7 @@ class Builder:
         self.relations = []
         self.expected_hot = ()
         self.expected_stuck = ()
+        self.guard_window = None
         self.recovery = None
         self.loss_everywhere = ()
         self.drain = case.get("drain", DRAIN)
@@ -523,6 +524,59 @@ class Builder:
         return epochs
 
     # -------------------------------------------------------------------------
+    # Rate guard
+    # -------------------------------------------------------------------------
+    def guard_on(self, edge, window):
+        """Write GUARD_WINDOW from 0 to window. The write ends a guard window
+        at some edge from its last nibble to its effect, and the next one
+        ends window crossings later. Keeps the edges between which a
+        decision certainly counts in the window it opens."""
+        if self.regs.get("GUARD_WINDOW") != 0 or not window:
+            raise CaseError("a guard window is opened by a write from GUARD_WINDOW 0 to a value above 0")
+        act = self.write(edge, "GUARD_WINDOW", window)
+        self.guard_window = (act + POINT_MARGIN, act - REG_SETTLE + window - POINT_MARGIN)
+        return act
+
+    def guard_off_spans(self):
+        """Edges at which GUARD_WINDOW or RATE_THR is certainly 0, so the
+        guard flags nothing. A write of 0 holds from its effect to the
+        last nibble of the next write of that register, or to the start of
+        a periphery reset, which restores the reset value."""
+        spans = []
+        for name in ("GUARD_WINDOW", "RATE_THR"):
+            since = None
+            for last, act, reg, value in sorted(self.reg_log, key=lambda entry: entry[0]):
+                if reg not in (name, "*"):
+                    continue
+                if since is not None:
+                    spans.append((since, last))
+                    since = None
+                if reg == name and value == 0:
+                    since = act
+            if since is not None:
+                spans.append((since, 1 << 40))
+        return spans
+
+    def guard_off_crossings(self):
+        """Crossings whose decisions certainly fall where the guard is off,
+        the decision of crossing c lying within POINT_MARGIN of c + LATENCY
+        for any LATENCY that may be in effect in the span."""
+        crossings = []
+        for lo, hi in self.guard_off_spans():
+            latencies = set()
+            current = None
+            for last, act, name, value in sorted(self.reg_log, key=lambda entry: entry[1]):
+                if name != "LATENCY":
+                    continue
+                if act <= lo:
+                    current = value
+                elif last <= hi:
+                    latencies.add(value)
+            latencies.add(current)
+            crossings.append((lo - min(latencies) + POINT_MARGIN, hi - max(latencies) - POINT_MARGIN))
+        return crossings
+
+    # -------------------------------------------------------------------------
     # Model
     # -------------------------------------------------------------------------
     def injection_pulses(self):
@@ -579,7 +633,7 @@ class Builder:
         self.pairs = list(zip(sorted(self.triggers, key=lambda t: t.arrival), events))
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
-        model.check_guard(self.expected_hot)
+        model.check_guard(self.expected_hot, self.guard_off_crossings())
         for region in self.expected_hot:
             if any(self.geometry.region(h.col, h.row) == region for c in model.risk
                    for h in model.by_crossing[c]):
@@ -672,11 +726,18 @@ class Builder:
         return bool(self.model.risk)
 
     def final_regs(self):
-        """Guard settings for the bounds, the tightest of reset and written values."""
+        """Guard settings for the bounds, the tightest of reset and written
+        values. A GUARD_WINDOW of 0 turns the guard off, and the hits it
+        leaves uncounted are taken out in check_guard."""
         values = {"STORM_THR": [2048], "RATE_THR": [128], "GUARD_WINDOW": [4096]}
         for _, _, name, value in self.reg_log:
             if name in values and value is not None:
                 values[name].append(value)
+        # The longest window in effect. A periphery reset restores 4096.
+        windows = [v for v in values["GUARD_WINDOW"][1:] if v]
+        if not windows or self.per_resets:
+            windows.append(4096)
+
         # A threshold of 0 turns its check off
         def tightest(name):
             active = [v for v in values[name] if v]
@@ -697,7 +758,7 @@ class Builder:
         return dict(settings, **{
             "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"][1:] or [4096]),
+            "GUARD_WINDOW": max(windows),
         })
 
     # -------------------------------------------------------------------------
@@ -1927,12 +1988,17 @@ def guard_block(kind, dc, region_row, flag):
 
 def hot_pixel(b, pixel, pulses, others=()):
     """Pulses of a hot pixel, counted with the hits of its region at the
-    crossings in others. With no window strobe the region counts every
-    decided hit, and the one that reaches RATE_THR masks the pixels of its
-    entry at its decision. Returns the crossing of that hit."""
+    crossings in others. Every hit up to the one that reaches RATE_THR must
+    be decided in the guard window that b.guard_on opened, so the region
+    counts them all, and that hit masks the pixels of its entry at its
+    decision. Returns the crossing of that hit."""
+    if b.guard_window is None:
+        raise CaseError(f"the hot pixel {pixel} needs a guard window opened from GUARD_WINDOW 0")
     total = 0
+    counted = []
     for crossing in sorted(list(pulses) + list(others)):
         total += 1
+        counted.append(crossing)
         if total >= b.regs["RATE_THR"]:
             decided = crossing
             break
@@ -1940,6 +2006,9 @@ def hot_pixel(b, pixel, pulses, others=()):
         raise CaseError(f"the hot pixel {pixel} never reaches RATE_THR")
     if decided not in pulses or decided in others:
         raise CaseError(f"the entry that reaches RATE_THR is not the hot pixel's {pixel} alone")
+    lo, hi = b.guard_window
+    if counted[0] + b.regs["LATENCY"] - 2 < lo or decided + b.regs["LATENCY"] + 3 > hi:
+        raise CaseError(f"the hits of the hot pixel {pixel} are not all decided in one guard window {lo}..{hi}")
     lands = decided + b.regs["LATENCY"]
     b.set_mask(lands - 2, lands + 3, pixel[0], pixel[1], True)
     _, quiet_lo, quiet_hi = b.mask_sets[-1]
@@ -1953,16 +2022,15 @@ def case_noisy_stuck(b):
     start = preamble(b)
     cfg = b.case
     latency = b.regs["LATENCY"]
-    rate_thr = b.regs["RATE_THR"]
-    if b.regs["GUARD_WINDOW"] != 0:
-        raise CaseError("the hot pixel needs GUARD_WINDOW 0, so its count never restarts")
 
-    # Hot pixel and a neighbour in its region
+    # Hot pixel and a neighbour in its region, counted in the window that
+    # opens at a write from GUARD_WINDOW 0
+    on = b.guard_on(start, cfg.get("hot_window", 0xFFFF))
     hot = tuple(cfg.get("hot_pixel", (5, 6)))
     neighbour = (hot[0] ^ 1, hot[1])
     region = b.geometry.region(*hot)
     period = cfg.get("hot_period", 20)
-    t0 = b.free_crossing(start + 40)
+    t0 = b.free_crossing(on + 2 * POINT_MARGIN + 40)
     hot_pulses = [t0 + period * k for k in range(cfg.get("hot_pulses", 40))]
     neighbour_pulses = [t0 + 7, t0 + 150, t0 + 260]
     decided = hot_pixel(b, hot, hot_pulses, neighbour_pulses)
@@ -1979,8 +2047,10 @@ def case_noisy_stuck(b):
     p = hot[0] % 2 + 2 * (hot[1] % 2)
     edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
 
-    # Stuck pixel, found at two window strobes with no low level between
+    # Stuck pixel, found at two window strobes with no low level between.
+    # The window is turned off first, so the short one starts at its write.
     window = cfg.get("stuck_window", 64)
+    edge = b.write(edge, "GUARD_WINDOW", 0)
     edge = b.write(edge, "GUARD_WINDOW", window)
     stuck = tuple(cfg.get("stuck_pixel", (11, 2)))
     stuck_region = b.geometry.region(*stuck)
@@ -2032,15 +2102,14 @@ def case_clear_hold(b):
     reported once, and each hot pixel masked."""
     start = preamble(b)
     cfg = b.case
-    if b.regs["GUARD_WINDOW"] != 0:
-        raise CaseError("the hot pixels need GUARD_WINDOW 0, so their counts never restart")
+    on = b.guard_on(start, cfg.get("hot_window", 0xFFFF))
     offset = CLR_HOLD + cfg.get("offset", 0)
     lower = tuple(cfg.get("lower_pixel", (4, 2)))
     upper = tuple(cfg.get("upper_pixel", (4, 10)))
     if lower[0] // 2 != upper[0] // 2 or lower[1] // 2 >= upper[1] // 2:
         raise CaseError("the two pixels must be in one double column, the lower one first")
     period = cfg.get("hot_period", 24)
-    t0 = b.free_crossing(start + 40)
+    t0 = b.free_crossing(on + 2 * POINT_MARGIN + 40)
     count = b.regs["RATE_THR"] + 4
     hot_pixel(b, lower, [t0 + period * k for k in range(count)])
     hot_pixel(b, upper, [t0 + offset + period * k for k in range(count)])

@@ -58,6 +58,8 @@ RESET_QUIET   = 200   # hit-free crossings before the counter reads after a
                       # periphery reset, so the last frame has been released
 WIPE_BAND     = 120   # crossings, ending SORT_RELEASE before a periphery
                       # reset, whose frames may still be in the chip at its start
+DECISION_LAG  = 32    # crossings from a hit to the decision that adds it to
+                      # its region's rate count, at most
 
 
 class StreamBuilder(gen.Builder):
@@ -285,13 +287,22 @@ class StreamBuilder(gen.Builder):
         guard = TrigModel(self.geometry, {
             "STORM_THR":    tightest("STORM_THR"),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": max(self.reg_values("GUARD_WINDOW")) or 1 << 20,
+            "GUARD_WINDOW": max(value for value in self.reg_values("GUARD_WINDOW") if value),
         })
         guard.hits = [h for h in hits if not any(lo <= h.crossing <= hi for lo, hi in self.guard_exempt)]
         try:
-            guard.check_guard()
+            guard.check_guard(off=self.guard_off_crossings())
         except Unpredictable as error:
             raise CaseError(str(error)) from None
+
+    def guard_off_crossings(self):
+        """Crossings whose decisions certainly fall where the guard is off.
+        A periphery reset restores the reset values."""
+        crossings = []
+        for lo, hi in self.guard_off_spans():
+            hi = min([hi] + [span.start for span in self.per_spans if span.start >= lo])
+            crossings.append((lo, hi - DECISION_LAG))
+        return crossings
 
     def reg_values(self, name):
         values = [RESET_VALUE[name]]

@@ -487,6 +487,17 @@ class Behaviour(unittest.TestCase):
         with self.assertRaises(Unpredictable):
             model.run()
 
+    def test_guard_bound_leaves_out_hits_while_off(self):
+        model = TrigModel(params.Geometry(2, 2), {"LATENCY": 40, "RATE_THR": 5, "GUARD_WINDOW": 128})
+        model.hits = [Hit(100 + 15 * k, 0, 0, 1) for k in range(20)]
+        model.storm = set()
+        with self.assertRaises(Unpredictable):
+            model.check_guard()
+        model.check_guard(off=[(0, 1000)])
+        model.check_guard(expected_hot=[(0, 0)])
+        with self.assertRaises(Unpredictable):
+            model.check_guard(off=[(0, 300)])
+
     def test_overflow_marks_risk(self):
         hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]
         model = self._model([], hits)
@@ -566,7 +577,7 @@ class Cases(unittest.TestCase):
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
                      "lanes_reset_bx", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
-                     "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none"):
+                     "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none", "clear_hold"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):

@@ -273,25 +273,30 @@ class TrigModel:
         self.certain_drop = certain
         return worst
 
-    def check_guard(self, expected_hot=()):
+    def check_guard(self, expected_hot=(), off=()):
         """Refuse stimulus that could start an unplanned auto-mask.
 
-        Storm crossings are left out of the rate counters. A guard window of
-        0 never restarts them, so the whole run counts as one window.
+        Storm crossings are left out of the rate counters, and so are the
+        hits of crossings in off, whose decisions fall where the guard is
+        certainly off (GUARD_WINDOW or RATE_THR 0). A window that ends at
+        a write from GUARD_WINDOW 0 only shortens the spans checked here.
         """
         window = self.regs["GUARD_WINDOW"]
         rate_thr = self.regs["RATE_THR"]
+        if not window or not rate_thr:
+            return
         per_region = defaultdict(list)
         for hit in self.hits:
-            if hit.crossing not in self.storm:
-                per_region[self.geometry.region(hit.col, hit.row)].append(hit.crossing)
+            if hit.crossing in self.storm or any(lo <= hit.crossing <= hi for lo, hi in off):
+                continue
+            per_region[self.geometry.region(hit.col, hit.row)].append(hit.crossing)
         for region, crossings in per_region.items():
             if region in expected_hot:
                 continue
             crossings.sort()
             first = 0
             for last in range(len(crossings)):
-                while window and crossings[last] - crossings[first] >= 2 * window:
+                while crossings[last] - crossings[first] >= 2 * window:
                     first += 1
                 if last - first + 1 >= rate_thr:
                     raise Unpredictable(f"region {region} may reach RATE_THR")
