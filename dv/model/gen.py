@@ -2124,6 +2124,87 @@ def case_clear_hold(b):
     counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
+def case_guard_off(b):
+    """Rate guard off at GUARD_WINDOW 0: a pixel hit every period crossings
+    far past RATE_THR, a pixel held high for many would-be windows and
+    background in every other region, none flagged or auto-masked. Then a
+    write of a short window from 0, and a second pixel of the first one's
+    region that reaches RATE_THR in the window the write opens."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate_thr = b.regs["RATE_THR"]
+    if b.regs.get("GUARD_WINDOW") != 0 or not rate_thr:
+        raise CaseError("the case needs GUARD_WINDOW 0 and RATE_THR above 0")
+    period = cfg.get("hot_period", 15)
+
+    # Hot pixel with the guard off, every hit triggered
+    hot = tuple(cfg.get("hot_pixel", (5, 6)))
+    region = b.geometry.region(*hot)
+    crossing = b.free_crossing(start + 40)
+    off_pulses = []
+    for _ in range(cfg.get("off_pulses", 4 * rate_thr)):
+        off_pulses.append(crossing)
+        b.pulse(crossing, *hot, 1)
+        b.trigger(crossing)
+        crossing = b.free_crossing(crossing + period)
+
+    # Pixel held high, then one short pulse to show it is not masked
+    held = tuple(cfg.get("held_pixel", (11, 2)))
+    held_region = b.geometry.region(*held)
+    length = cfg.get("held_length", 1000)
+    h0 = b.free_crossing(off_pulses[0] + 5)
+    b.pulse(h0, *held, length)
+    b.trigger(h0)
+    h1 = b.free_crossing(h0 + length + 40)
+    b.pulse(h1, *held, 3)
+    b.trigger(h1)
+
+    # Background everywhere else while the guard is off
+    off_end = max(off_pulses[-1], h1)
+    end = off_end + latency + COUNT_SETTLE
+    for r in (region, held_region):
+        for p in range(4):
+            b.reserved.append(((2 * r[0] + p % 2, 2 * r[1] + p // 2), start, 1 << 40))
+    b.random_hits(start, off_end, cfg.get("rate_scale", 1.0))
+
+    # Nothing flagged, counted or masked
+    edge = end
+    for name in ("HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"):
+        edge = b.read(edge, name, 0)
+    for r in (region, held_region):
+        edge = b.pixcfg(edge, PCFG_READ, dc=r[0], row=r[1])
+        edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+
+    # Guard on again. The second pixel takes the region to exactly RATE_THR
+    # from the first decision that certainly counts in the new window, so
+    # a count carried from the time off or a window that starts late
+    # leaves it unflagged. Its later hits, one per window, are masked.
+    window = cfg.get("window", 128)
+    b.guard_on(edge, window)
+    first, _ = b.guard_window
+    second = (hot[0] ^ 1, hot[1])
+    crossing = b.free_crossing(first - latency + 2)
+    on_pulses = []
+    for _ in range(rate_thr):
+        on_pulses.append(crossing)
+        crossing = b.free_crossing(crossing + period)
+    crossing = b.free_crossing(on_pulses[-1] + latency + 2 * QUIET_MARGIN + 8)
+    for _ in range(cfg.get("masked_pulses", 3)):
+        on_pulses.append(crossing)
+        crossing = b.free_crossing(crossing + window + period)
+    hot_pixel(b, second, on_pulses)
+    for c in on_pulses:
+        b.trigger(c)
+    b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
+    b.expected_hot = (region,)
+    edge = on_pulses[-1] + latency + COUNT_SETTLE
+    edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
+    p = second[0] % 2 + 2 * (second[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+
+
 def case_timeout(b):
     """Overlapping windows over long sweeps with a short EVB_TIMEOUT. Which
     sweeps time out depends on readout timing, so every accepted event may
@@ -2937,6 +3018,7 @@ CASES = {
     "evq_overflow":     case_evq_overflow,
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
+    "guard_off":        case_guard_off,
     "cmd_slip":         case_cmd_slip,
     "cmd_slip_back":    case_cmd_slip_back,
     "ft_switch":        case_ft_switch,

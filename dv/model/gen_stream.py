@@ -1106,6 +1106,52 @@ def case_noisy_stuck(b):
     b.final_reads(back + 100, back + 100)
 
 
+def case_guard_off(b):
+    """Rate guard off at GUARD_WINDOW 0: a pixel hit every period crossings
+    far past RATE_THR, a pixel held high for many would-be windows and
+    background in every other region. Every hit is sent, and no region is
+    flagged, counted or auto-masked."""
+    edge = start(b)
+    cfg = b.case
+    rate_thr = b.reg("RATE_THR")
+    if b.reg("GUARD_WINDOW") != 0 or not rate_thr:
+        raise CaseError("the case needs GUARD_WINDOW 0 and RATE_THR above 0")
+    period = cfg.get("hot_period", 15)
+
+    # Hot pixel
+    hot = tuple(cfg.get("hot_pixel", (2, 3)))
+    region = b.geometry.region(*hot)
+    n0 = edge + 100
+    times = [n0 + period * k for k in range(cfg.get("hot_pulses", 4 * rate_thr))]
+    for n in times:
+        b.pulse(n, *hot, 1)
+
+    # Pixel held high, then short pulses
+    held = tuple(cfg.get("held_pixel", (9, 12)))
+    held_region = b.geometry.region(*held)
+    length = cfg.get("held_length", 1000)
+    h0 = n0 + 10
+    b.pulse(h0, *held, length)
+    after = h0 + length + 40
+    for k in range(3):
+        b.pulse(after + 20 * k, *held, 3)
+
+    # Background everywhere else
+    quiet_end = max(times[-1], after + 40) + 100
+    for area in (region, held_region):
+        for col in range(2 * area[0], 2 * area[0] + 2):
+            for row in range(2 * area[1], 2 * area[1] + 2):
+                b.reserved.append(((col, row), edge, quiet_end + 600))
+    b.random_hits(edge, quiet_end, cfg.get("rate_scale", 0.3))
+
+    # Flags and auto-mask bits of both regions stay clear
+    edge = quiet_end
+    for area in (region, held_region):
+        edge = b.pixcfg(edge, gen.PCFG_READ, dc=area[0], row=area[1])
+        edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+    b.final_reads(edge, quiet_end)
+
+
 def case_tot_drop(b):
     edge = start(b)
     rate = b.case.get("rate_scale", 0.1)
@@ -1652,6 +1698,7 @@ CASES = {
     "cnt_clear":       case_cnt_clear,
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
+    "guard_off":       case_guard_off,
     "tot_drop":        case_tot_drop,
     "cmd_slip":        case_cmd_slip,
     "cmd_slip_back":   case_cmd_slip_back,

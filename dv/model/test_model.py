@@ -577,7 +577,8 @@ class Cases(unittest.TestCase):
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
                      "lanes_reset_bx", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
-                     "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none", "clear_hold"):
+                     "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none", "clear_hold",
+                     "guard_off"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
                 self.fail(f"case {name} is missing")
             with self.subTest(case=name):
@@ -606,6 +607,16 @@ class Cases(unittest.TestCase):
                     values = [int(line.split()[1], 16) for line in f if line.startswith("ERR ")]
                 losses = [v for v in values if v >> 52 == gen.ERR_CMD_SLIP and v >> 10 & 1]
                 self.assertEqual(losses, [])
+
+    def test_guard_off_hits(self):
+        builder, events, _ = self._generate("guard_off")
+        hot = tuple(builder.case["hot_pixel"])
+        second = (hot[0] ^ 1, hot[1])
+        seen = [(h.col, h.row) for e in events for frame in e.frames for h in frame]
+        self.assertEqual(seen.count(hot), builder.case["off_pulses"])
+        self.assertEqual(seen.count(tuple(builder.case["held_pixel"])), 2)
+        self.assertEqual(seen.count(second), builder.regs["RATE_THR"])
+        self.assertEqual(builder.expected_hot, (builder.geometry.region(*hot),))
 
     def test_cmd_slip_back_held_report(self):
         builder, _, out = self._generate("cmd_slip_back")
