@@ -87,10 +87,15 @@ Column and hit limits      Predicted from the entry order: core column, core
                            order. A stimulus with two entries in one DC slice
                            of a core where a limit acts is refused, because
                            their order is round robin.
-Hot and stuck pixels       Predicted in the noisy_stuck case, with no window
-                           strobe while the hot pixel counts. Elsewhere no
-                           region may reach RATE_THR within two guard windows,
-                           storm crossings left out.
+Hot and stuck pixels       Predicted in the noisy_stuck, clear_hold and
+                           guard_off cases. A hot pixel counts in the window
+                           that a write of GUARD_WINDOW from 0 opens, and
+                           every hit up to the one that reaches RATE_THR is
+                           decided from POINT_MARGIN after the write's effect
+                           to POINT_MARGIN before the window can end.
+                           Elsewhere no region may reach RATE_THR within two
+                           guard windows, with storm crossings and the hits
+                           decided while the guard is off left out.
 Region or pool overflow    Conservation. An entry is counted from its crossing
                            to its decision, and a kept one DRAIN crossings
                            longer. A crossing whose group finds more than 8
@@ -227,8 +232,14 @@ HITS_ACCEPTED and in DROP_FLUSH, a hit sampled at edge e - 4 in DROP_FLUSH
 alone, and an earlier one in neither.
 
 The auto-mask bound uses the tightest of the reset value and every written
-value of RATE_THR, and the last written GUARD_WINDOW, where 0 never restarts
-the count. Storms and limits use the written STORM_THR, STORM_HOLDOFF,
+value of RATE_THR, and the longest GUARD_WINDOW above 0 that is written, or
+the reset value 4096 when none is or a periphery reset restores it. The
+guard is off while GUARD_WINDOW or RATE_THR is 0, so the hits decided while
+either is certainly 0 are left out of the bound. A write of 0 holds from
+REG_SETTLE after its last nibble to the last nibble of the next write of that
+register, or to the start of a periphery reset. The decision of crossing c
+is taken to lie within POINT_MARGIN of c + LATENCY, for every LATENCY that
+may be in effect. Storms and limits use the written STORM_THR, STORM_HOLDOFF,
 HIT_LIMIT and COL_LIMIT. A case that writes one of them twice gets the
 tightest value and is refused if that value acts.
 
@@ -405,9 +416,28 @@ truncation         window 2 and HIT_LIMIT 24 over events of up to 16 entries
                    per crossing, one per DC slice
 col_limit          window 3 and COL_LIMIT 5 over the same kind of events
 noisy_stuck        a pixel firing every 24 crossings until RATE_THR 16 masks
-                   it (GUARD_WINDOW 0), then a pixel held high across two
-                   window strobes of a 64-crossing window, with their
+                   it, in the window of 65,535 crossings opened by a write of
+                   GUARD_WINDOW from 0, then GUARD_WINDOW written 0 and 64 and
+                   a pixel held high across two window strobes, with their
                    neighbours, error blocks, auto-mask readback and counters
+clear_hold         two pixels of one double column, each firing every 24
+                   crossings until RATE_THR 16 masks it in the window of
+                   65,535 crossings opened from GUARD_WINDOW 0, the upper one
+                   CLR_HOLD crossings later (CLR_HOLD - 1 in clear_hold_early,
+                   CLR_HOLD + 1 in clear_hold_late)
+guard_off          LATENCY 40, RATE_THR 5 and GUARD_WINDOW 0. One pixel high
+                   for one crossing in every 15 (16 where a sync holds the
+                   trigger slot) for 20 hits, a pixel held high for 1,000
+                   crossings and pulsed after it, Poisson clusters at
+                   3 GHz/cm2 in the other regions, every hit of both pixels
+                   triggered, HOT_REGIONS, STUCK_REGIONS and BUDGET_USED read
+                   as 0 and both regions read back with no flag and no
+                   auto-mask bit. Then GUARD_WINDOW written 128 and a second
+                   pixel of the first region with five hits from the first
+                   decision that certainly counts in the new window, masked
+                   at the fifth, and three more hits one window apart, all
+                   triggered, with the HOT block, the auto-mask bit and the
+                   counters
 lanes_reset_bx     window-8 events of about 190 hits, each followed by a
                    2-crossing matrix reset 5 to 50 crossings after its last
                    decision, a trigger after each reset for a crossing before
@@ -627,7 +657,8 @@ Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm
                                            crossings and starts, column and
-                                           hit limits
+                                           hit limits, the auto-mask bound
+                                           with the guard off in part of a run
 Cases                                      every case generates all its files,
                                            trigger
                                            symbols decode to their crossings,
@@ -643,7 +674,8 @@ Cases                                      every case generates all its files,
                                            triggers, the reset_bx_leaf events
                                            around the release, the
                                            cmd_slip_back held
-                                           block and its flagged events, and
+                                           block and its flagged events, the
+                                           hits of the guard_off pixels, and
                                            the nominal events through the
                                            lanes
 =========================================  =====================================
@@ -691,6 +723,9 @@ READY_SLACK    16       crossings from the end of an entry's ToT until it
 PIPE_SLACK     8        crossings from a grant to the arrival at erc_sort
 RELEASE_SLACK  8        crossings by which a slot release may trail
                         SORT_RELEASE while the link keeps up
+DECISION_LAG   32       crossings from a hit to the decision that adds it
+                        to the rate count of its region, at most, for the
+                        auto-mask bound while the guard is off
 =============  =======  ====================================================
 
 From these bounds each hit gets a fate (the fates are listed in
@@ -817,6 +852,13 @@ noisy_stuck       2 x 2     conservation   16 one-crossing hits of one pixel wit
                                            guard window at RATE_THR 8, a pixel held
                                            high for two windows, PIXCFG read and
                                            auto-mask clear
+guard_off         2 x 2     exact          RATE_THR 5 and GUARD_WINDOW 0, 20
+                                           one-crossing hits of one pixel 15 crossings
+                                           apart, a pixel held high for 1,000
+                                           crossings and then pulsed, clusters at
+                                           3 GHz/cm2 in the other regions, both
+                                           regions read back with no flag and no
+                                           auto-mask bit, guard counters 0
 tot_drop          1 x 2     exact          CTRL.tot_drop written three times, each
                                            400 crossings after the last hit so that
                                            the next frame has a full header

@@ -113,6 +113,10 @@ clear_hold          two hot regions of one DC, the upper one flagged CLR_HOLD   
                     crossings after the lower one is taken
 clear_hold_early    the same, CLR_HOLD - 1 crossings after                      passes
 clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
+guard_off           rate guard off at GUARD_WINDOW 0, a pixel hit in every 15   passes
+                    crossings, a pixel held high and background, nothing
+                    flagged or masked, then a write from 0 whose window
+                    takes a second pixel of the region to RATE_THR
 cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
                     symbol a trigger, cmd_slip flag and CMD_SLIP block
 cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
@@ -151,6 +155,13 @@ sent in reset was lost), while every other TRIG case with a matrix reset
 passed, because each keeps its hits away from the release by the model's
 margins.
 
+On the RTL that kept counting while GUARD_WINDOW was 0, top-guard_off failed
+at the eighth hit of its first pixel, which had been auto-masked after its
+fifth with a HOT block of its region, and stream-guard_off failed at
+crossing 546 on a short ToT, with a HOT block for the background region
+of that pixel. noisy_stuck, noisy_stuck_budget and the three clear_hold
+cases pass on both trees.
+
 The checks that each bad-input case adds are given below.
 
 ====================  ==================================================================
@@ -175,7 +186,9 @@ timeout               TIMEOUTS equals the events flagged timeout, DROP_PURGE equ
 truncation,           Forwarded hits, dropped counts and the trunc and col_ovf flags of
 col_limit             every event, and TRUNCATED.
 noisy_stuck           The hot pixel masked at the decision that takes its region to
-                      RATE_THR and the stuck pixel after two window strobes, each with
+                      RATE_THR, in the 65,535-crossing window opened by a write of
+                      GUARD_WINDOW from 0, and the stuck pixel after two strobes of a
+                      64-crossing window written after a write of 0, each with
                       its HOT or STUCK block (DC, region row, flag kind), auto-mask
                       bits in PIXCFG_RDATA, HOT_REGIONS, STUCK_REGIONS and
                       BUDGET_USED, the hits of their neighbours, and status blocks
@@ -203,7 +216,24 @@ errq_overflow         Status blocks with the final counts, at least one ERRQ_OVF
 noisy_stuck_budget    The checks of noisy_stuck, and one BUDGET block with budget 2
                       after the STUCK block.
 clear_hold            One HOT block for each region in order, HOT_REGIONS and
-                      BUDGET_USED 2, and both auto-mask bits read back.
+                      BUDGET_USED 2, and both auto-mask bits read back. Both hot pixels
+                      count in the 65,535-crossing window opened by a write of
+                      GUARD_WINDOW from 0.
+guard_off             LATENCY 40, RATE_THR 5, GUARD_WINDOW 0 and AUTOMASK_BUDGET at its
+                      reset value of 32. All 20 hits of a pixel high for one crossing
+                      in every 15 are in their events, and so are the hit of a pixel
+                      held high for 1,000 crossings and its next hit. Clusters at
+                      3 GHz/cm2 take most other regions past RATE_THR in total. No HOT
+                      or STUCK block comes, HOT_REGIONS, STUCK_REGIONS and BUDGET_USED
+                      read 0, and PIXCFG_RDATA of both regions shows no flag and no
+                      auto-mask bit. GUARD_WINDOW is then written 128. A second pixel
+                      of the first region has exactly five hits from the first decision
+                      that certainly counts in the window the write opens, so the
+                      region reaches RATE_THR only if the window starts at the write
+                      and no count of the time off reaches it. One HOT block comes,
+                      the pixel's three later hits, one window apart, are masked, its
+                      auto-mask bit is read back, and HOT_REGIONS, STUCK_REGIONS and
+                      BUDGET_USED read 1, 0 and 1.
 cmd_slip              The CMD_SLIP block with span 129, the move flag clear and the
                       trigger kind set, the cmd_slip flag on both events of the
                       misaligned trigger (certain, because the move is declared
@@ -406,6 +436,11 @@ cnt_clear         traffic at the rated flow, then HITS_ACCEPTED,              pa
 wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
 noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
                   blocks, the auto-mask bits read back and cleared
+guard_off         rate guard off at GUARD_WINDOW 0 with RATE_THR 5, a pixel   passes
+                  hit in every 15 crossings, a pixel held high for 1,000
+                  crossings and clusters at 3 GHz/cm2 elsewhere, every hit
+                  sent, no error block, the guard counters 0 and no flag or
+                  auto-mask bit read back
 tot_drop          CTRL.tot_drop set, cleared and set from the next full       passes
                   header, LATENCY and WINDOW stored with no effect
 cnt_clear_drops   a periphery reset with one hit on every edge from e - 4 to   passes
