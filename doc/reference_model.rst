@@ -426,18 +426,18 @@ clear_hold         two pixels of one double column, each firing every 24
                    CLR_HOLD crossings later (CLR_HOLD - 1 in clear_hold_early,
                    CLR_HOLD + 1 in clear_hold_late)
 guard_off          LATENCY 40, RATE_THR 5 and GUARD_WINDOW 0. One pixel high
-                   for one crossing in every 15 (16 where a sync holds the
-                   trigger slot) for 20 hits, a pixel held high for 1,000
-                   crossings and pulsed after it, Poisson clusters at
+                   for one crossing in every 15 (up to 4 more where a sync
+                   holds the trigger slot) for 20 hits, a pixel held high
+                   for 1,000 crossings and pulsed after it, Poisson clusters at
                    3 GHz/cm2 in the other regions, every hit of both pixels
                    triggered, HOT_REGIONS, STUCK_REGIONS and BUDGET_USED read
                    as 0 and both regions read back with no flag and no
                    auto-mask bit. Then GUARD_WINDOW written 128 and a second
                    pixel of the first region with five hits from the first
                    decision that certainly counts in the new window, masked
-                   at the fifth, and three more hits one window apart, all
-                   triggered, with the HOT block, the auto-mask bit and the
-                   counters
+                   at the fifth, and three more hits more than a window
+                   apart, all triggered, with the HOT block, the auto-mask
+                   bit and the counters
 lanes_reset_bx     window-8 events of about 190 hits, each followed by a
                    2-crossing matrix reset 5 to 50 crossings after its last
                    decision, a trigger after each reset for a crossing before

@@ -231,9 +231,9 @@ guard_off             LATENCY 40, RATE_THR 5, GUARD_WINDOW 0 and AUTOMASK_BUDGET
                       that certainly counts in the window the write opens, so the
                       region reaches RATE_THR only if the window starts at the write
                       and no count of the time off reaches it. One HOT block comes,
-                      the pixel's three later hits, one window apart, are masked, its
-                      auto-mask bit is read back, and HOT_REGIONS, STUCK_REGIONS and
-                      BUDGET_USED read 1, 0 and 1.
+                      the pixel's three later hits, more than a window apart, are
+                      masked, its auto-mask bit is read back, and HOT_REGIONS,
+                      STUCK_REGIONS and BUDGET_USED read 1, 0 and 1.
 cmd_slip              The CMD_SLIP block with span 129, the move flag clear and the
                       trigger kind set, the cmd_slip flag on both events of the
                       misaligned trigger (certain, because the move is declared
