@@ -149,6 +149,7 @@ class Builder:
         self.relations = []
         self.expected_hot = ()
         self.expected_stuck = ()
+        self.guard_window = None
         self.recovery = None
         self.loss_everywhere = ()
         self.drain = case.get("drain", DRAIN)
@@ -523,6 +524,59 @@ class Builder:
         return epochs
 
     # -------------------------------------------------------------------------
+    # Rate guard
+    # -------------------------------------------------------------------------
+    def guard_on(self, edge, window):
+        """Write GUARD_WINDOW from 0 to window. The write ends a guard window
+        at some edge from its last nibble to its effect, and the next one
+        ends window crossings later. Keeps the edges between which a
+        decision certainly counts in the window it opens."""
+        if self.regs.get("GUARD_WINDOW") != 0 or not window:
+            raise CaseError("a guard window is opened by a write from GUARD_WINDOW 0 to a value above 0")
+        act = self.write(edge, "GUARD_WINDOW", window)
+        self.guard_window = (act + POINT_MARGIN, act - REG_SETTLE + window - POINT_MARGIN)
+        return act
+
+    def guard_off_spans(self):
+        """Edges at which GUARD_WINDOW or RATE_THR is certainly 0, so the
+        guard flags nothing. A write of 0 holds from its effect to the
+        last nibble of the next write of that register, or to the start of
+        a periphery reset, which restores the reset value."""
+        spans = []
+        for name in ("GUARD_WINDOW", "RATE_THR"):
+            since = None
+            for last, act, reg, value in sorted(self.reg_log, key=lambda entry: entry[0]):
+                if reg not in (name, "*"):
+                    continue
+                if since is not None:
+                    spans.append((since, last))
+                    since = None
+                if reg == name and value == 0:
+                    since = act
+            if since is not None:
+                spans.append((since, 1 << 40))
+        return spans
+
+    def guard_off_crossings(self):
+        """Crossings whose decisions certainly fall where the guard is off,
+        the decision of crossing c lying within POINT_MARGIN of c + LATENCY
+        for any LATENCY that may be in effect in the span."""
+        crossings = []
+        for lo, hi in self.guard_off_spans():
+            latencies = set()
+            current = None
+            for last, act, name, value in sorted(self.reg_log, key=lambda entry: entry[1]):
+                if name != "LATENCY":
+                    continue
+                if act <= lo:
+                    current = value
+                elif last <= hi:
+                    latencies.add(value)
+            latencies.add(current)
+            crossings.append((lo - min(latencies) + POINT_MARGIN, hi - max(latencies) - POINT_MARGIN))
+        return crossings
+
+    # -------------------------------------------------------------------------
     # Model
     # -------------------------------------------------------------------------
     def injection_pulses(self):
@@ -579,7 +633,7 @@ class Builder:
         self.pairs = list(zip(sorted(self.triggers, key=lambda t: t.arrival), events))
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
-        model.check_guard(self.expected_hot)
+        model.check_guard(self.expected_hot, self.guard_off_crossings())
         for region in self.expected_hot:
             if any(self.geometry.region(h.col, h.row) == region for c in model.risk
                    for h in model.by_crossing[c]):
@@ -672,11 +726,18 @@ class Builder:
         return bool(self.model.risk)
 
     def final_regs(self):
-        """Guard settings for the bounds, the tightest of reset and written values."""
+        """Guard settings for the bounds, the tightest of reset and written
+        values. A GUARD_WINDOW of 0 turns the guard off, and the hits it
+        leaves uncounted are taken out in check_guard."""
         values = {"STORM_THR": [2048], "RATE_THR": [128], "GUARD_WINDOW": [4096]}
         for _, _, name, value in self.reg_log:
             if name in values and value is not None:
                 values[name].append(value)
+        # The longest window in effect. A periphery reset restores 4096.
+        windows = [v for v in values["GUARD_WINDOW"][1:] if v]
+        if not windows or self.per_resets:
+            windows.append(4096)
+
         # A threshold of 0 turns its check off
         def tightest(name):
             active = [v for v in values[name] if v]
@@ -697,7 +758,7 @@ class Builder:
         return dict(settings, **{
             "LATENCY":      max([500] + [v for _, _, n, v in self.reg_log if n == "LATENCY" and v]),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": 0 if 0 in values["GUARD_WINDOW"] else max(values["GUARD_WINDOW"][1:] or [4096]),
+            "GUARD_WINDOW": max(windows),
         })
 
     # -------------------------------------------------------------------------
@@ -2027,12 +2088,17 @@ def guard_block(kind, dc, region_row, flag):
 
 def hot_pixel(b, pixel, pulses, others=()):
     """Pulses of a hot pixel, counted with the hits of its region at the
-    crossings in others. With no window strobe the region counts every
-    decided hit, and the one that reaches RATE_THR masks the pixels of its
-    entry at its decision. Returns the crossing of that hit."""
+    crossings in others. Every hit up to the one that reaches RATE_THR must
+    be decided in the guard window that b.guard_on opened, so the region
+    counts them all, and that hit masks the pixels of its entry at its
+    decision. Returns the crossing of that hit."""
+    if b.guard_window is None:
+        raise CaseError(f"the hot pixel {pixel} needs a guard window opened from GUARD_WINDOW 0")
     total = 0
+    counted = []
     for crossing in sorted(list(pulses) + list(others)):
         total += 1
+        counted.append(crossing)
         if total >= b.regs["RATE_THR"]:
             decided = crossing
             break
@@ -2040,6 +2106,9 @@ def hot_pixel(b, pixel, pulses, others=()):
         raise CaseError(f"the hot pixel {pixel} never reaches RATE_THR")
     if decided not in pulses or decided in others:
         raise CaseError(f"the entry that reaches RATE_THR is not the hot pixel's {pixel} alone")
+    lo, hi = b.guard_window
+    if counted[0] + b.regs["LATENCY"] - 2 < lo or decided + b.regs["LATENCY"] + 3 > hi:
+        raise CaseError(f"the hits of the hot pixel {pixel} are not all decided in one guard window {lo}..{hi}")
     lands = decided + b.regs["LATENCY"]
     b.set_mask(lands - 2, lands + 3, pixel[0], pixel[1], True)
     _, quiet_lo, quiet_hi = b.mask_sets[-1]
@@ -2053,16 +2122,15 @@ def case_noisy_stuck(b):
     start = preamble(b)
     cfg = b.case
     latency = b.regs["LATENCY"]
-    rate_thr = b.regs["RATE_THR"]
-    if b.regs["GUARD_WINDOW"] != 0:
-        raise CaseError("the hot pixel needs GUARD_WINDOW 0, so its count never restarts")
 
-    # Hot pixel and a neighbour in its region
+    # Hot pixel and a neighbour in its region, counted in the window that
+    # opens at a write from GUARD_WINDOW 0
+    on = b.guard_on(start, cfg.get("hot_window", 0xFFFF))
     hot = tuple(cfg.get("hot_pixel", (5, 6)))
     neighbour = (hot[0] ^ 1, hot[1])
     region = b.geometry.region(*hot)
     period = cfg.get("hot_period", 20)
-    t0 = b.free_crossing(start + 40)
+    t0 = b.free_crossing(on + 2 * POINT_MARGIN + 40)
     hot_pulses = [t0 + period * k for k in range(cfg.get("hot_pulses", 40))]
     neighbour_pulses = [t0 + 7, t0 + 150, t0 + 260]
     decided = hot_pixel(b, hot, hot_pulses, neighbour_pulses)
@@ -2079,8 +2147,10 @@ def case_noisy_stuck(b):
     p = hot[0] % 2 + 2 * (hot[1] % 2)
     edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
 
-    # Stuck pixel, found at two window strobes with no low level between
+    # Stuck pixel, found at two window strobes with no low level between.
+    # The window is turned off first, so the short one starts at its write.
     window = cfg.get("stuck_window", 64)
+    edge = b.write(edge, "GUARD_WINDOW", 0)
     edge = b.write(edge, "GUARD_WINDOW", window)
     stuck = tuple(cfg.get("stuck_pixel", (11, 2)))
     stuck_region = b.geometry.region(*stuck)
@@ -2132,15 +2202,14 @@ def case_clear_hold(b):
     reported once, and each hot pixel masked."""
     start = preamble(b)
     cfg = b.case
-    if b.regs["GUARD_WINDOW"] != 0:
-        raise CaseError("the hot pixels need GUARD_WINDOW 0, so their counts never restart")
+    on = b.guard_on(start, cfg.get("hot_window", 0xFFFF))
     offset = CLR_HOLD + cfg.get("offset", 0)
     lower = tuple(cfg.get("lower_pixel", (4, 2)))
     upper = tuple(cfg.get("upper_pixel", (4, 10)))
     if lower[0] // 2 != upper[0] // 2 or lower[1] // 2 >= upper[1] // 2:
         raise CaseError("the two pixels must be in one double column, the lower one first")
     period = cfg.get("hot_period", 24)
-    t0 = b.free_crossing(start + 40)
+    t0 = b.free_crossing(on + 2 * POINT_MARGIN + 40)
     count = b.regs["RATE_THR"] + 4
     hot_pixel(b, lower, [t0 + period * k for k in range(count)])
     hot_pixel(b, upper, [t0 + offset + period * k for k in range(count)])
@@ -2152,6 +2221,87 @@ def case_clear_hold(b):
         p = pixel[0] % 2 + 2 * (pixel[1] % 2)
         edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
     b.expected_hot = (b.geometry.region(*lower), b.geometry.region(*upper))
+    counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+
+
+def case_guard_off(b):
+    """Rate guard off at GUARD_WINDOW 0: a pixel hit every period crossings
+    far past RATE_THR, a pixel held high for many would-be windows and
+    background in every other region, none flagged or auto-masked. Then a
+    write of a short window from 0, and a second pixel of the first one's
+    region that reaches RATE_THR in the window the write opens."""
+    start = preamble(b)
+    cfg = b.case
+    latency = b.regs["LATENCY"]
+    rate_thr = b.regs["RATE_THR"]
+    if b.regs.get("GUARD_WINDOW") != 0 or not rate_thr:
+        raise CaseError("the case needs GUARD_WINDOW 0 and RATE_THR above 0")
+    period = cfg.get("hot_period", 15)
+
+    # Hot pixel with the guard off, every hit triggered
+    hot = tuple(cfg.get("hot_pixel", (5, 6)))
+    region = b.geometry.region(*hot)
+    crossing = b.free_crossing(start + 40)
+    off_pulses = []
+    for _ in range(cfg.get("off_pulses", 4 * rate_thr)):
+        off_pulses.append(crossing)
+        b.pulse(crossing, *hot, 1)
+        b.trigger(crossing)
+        crossing = b.free_crossing(crossing + period)
+
+    # Pixel held high, then one short pulse to show it is not masked
+    held = tuple(cfg.get("held_pixel", (11, 2)))
+    held_region = b.geometry.region(*held)
+    length = cfg.get("held_length", 1000)
+    h0 = b.free_crossing(off_pulses[0] + 5)
+    b.pulse(h0, *held, length)
+    b.trigger(h0)
+    h1 = b.free_crossing(h0 + length + 40)
+    b.pulse(h1, *held, 3)
+    b.trigger(h1)
+
+    # Background everywhere else while the guard is off
+    off_end = max(off_pulses[-1], h1)
+    end = off_end + latency + COUNT_SETTLE
+    for r in (region, held_region):
+        for p in range(4):
+            b.reserved.append(((2 * r[0] + p % 2, 2 * r[1] + p // 2), start, 1 << 40))
+    b.random_hits(start, off_end, cfg.get("rate_scale", 1.0))
+
+    # Nothing flagged, counted or masked
+    edge = end
+    for name in ("HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"):
+        edge = b.read(edge, name, 0)
+    for r in (region, held_region):
+        edge = b.pixcfg(edge, PCFG_READ, dc=r[0], row=r[1])
+        edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+
+    # Guard on again. The second pixel takes the region to exactly RATE_THR
+    # from the first decision that certainly counts in the new window, so
+    # a count carried from the time off or a window that starts late
+    # leaves it unflagged. Its later hits, one per window, are masked.
+    window = cfg.get("window", 128)
+    b.guard_on(edge, window)
+    first, _ = b.guard_window
+    second = (hot[0] ^ 1, hot[1])
+    crossing = b.free_crossing(first - latency + 2)
+    on_pulses = []
+    for _ in range(rate_thr):
+        on_pulses.append(crossing)
+        crossing = b.free_crossing(crossing + period)
+    crossing = b.free_crossing(on_pulses[-1] + latency + 2 * QUIET_MARGIN + 8)
+    for _ in range(cfg.get("masked_pulses", 3)):
+        on_pulses.append(crossing)
+        crossing = b.free_crossing(crossing + window + period)
+    hot_pixel(b, second, on_pulses)
+    for c in on_pulses:
+        b.trigger(c)
+    b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
+    b.expected_hot = (region,)
+    edge = on_pulses[-1] + latency + COUNT_SETTLE
+    edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
+    p = second[0] % 2 + 2 * (second[1] % 2)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
     counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
@@ -2969,6 +3119,7 @@ CASES = {
     "evq_overflow":     case_evq_overflow,
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
+    "guard_off":        case_guard_off,
     "cmd_slip":         case_cmd_slip,
     "cmd_slip_back":    case_cmd_slip_back,
     "ft_switch":        case_ft_switch,
