@@ -665,7 +665,8 @@ $(COV_DIR)/stream/sim_%: dv/tb/tb_stream.f $(wildcard rtl/*.sv) $(wildcard rtl/*
 
 # Every build and run is attempted. One that fails is listed in failed.txt
 # and fails the report, except a case of KNOWN_FAIL, which is listed as
-# XFAIL. The figures below the goal are reported and do not fail the target.
+# XFAIL. The report fails below the goal for the design as a whole or on a
+# missed cover bin, and names a file below the goal without failing on it.
 coverage:
 	@rm -rf $(COV_DIR)/data; mkdir -p $(COV_DIR)/data; : > $(COV_DIR)/failed.txt; : > $(COV_DIR)/xfail.txt
 	@start=$$(date +%s); for u in $(UNITS); do n=0; \

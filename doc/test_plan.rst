@@ -1137,15 +1137,27 @@ the data with ``verilator_coverage`` and reports lines and branches for each
 file of ``rtl``, merged over instances and builds. A line counts as covered
 when a block that holds it was entered, and a branch is one arm of an ``if``
 or ``case``. Exclusions are listed with their reasons in
-``scripts/coverage_report.py`` and in the report. The goal is 90 % of lines
-and of branches in every file, and every cover point bin hit.
+``scripts/coverage_report.py`` and in the report. The goal is 90 % of the
+lines and 90 % of the branches of the design as a whole, and every cover
+point bin hit.
 
-The target fails when a build or a run fails, when a file of
-``rtl/erc_trig.f`` or ``rtl/erc_stream.f`` has no figure (a package with no
-code excepted), or when the data holds no cover point. A case listed in
-``KNOWN_FAIL`` of the Makefile is reported as XFAIL instead. A file or bin
-below the goal is named in the report and does not fail the target. It is
-part of ``make ci``.
+The report ends with one verdict line for each check and a ``PASS coverage``
+or ``FAIL coverage`` line. The target fails when any of the following holds:
+
+* a build or a run fails, other than a case listed in ``KNOWN_FAIL`` of the
+  Makefile, which is reported as XFAIL,
+* the line of an exclusion no longer holds its text,
+* a file of ``rtl/erc_trig.f`` or ``rtl/erc_stream.f`` has no figure, other
+  than a package with no code and the five files without points named
+  below,
+* the data holds no line, branch or cover point figure,
+* the lines or the branches of all files together are below 90 %,
+* a covergroup of the table below has no bin in the data,
+* a cover point bin is missed.
+
+Each file is also reported against 90 %, and a file below it is named in
+the report without failing the target. ``make coverage`` is part of
+``make ci``.
 
 The cover points are covergroups of ``tb_targets_cover``, which watches only
 the ports, the played command stream and the decoded events. They are listed

@@ -11,6 +11,10 @@ from collections import defaultdict
 
 GOAL = 90.0
 
+# Covergroups of tb_targets_cover that the test plan lists. One that is
+# never constructed leaves no bin in the data, so its absence is a failure.
+PLAN_GROUPS = ("cg_flags", "cg_errors", "cg_corners", "cg_bad_input", "cg_resets")
+
 # File, line of an if, text of that line and reason. The arm taken when the
 # condition holds is left out of the figures and listed in the report, and
 # the other arm still counts. An entry whose line no longer holds its text
@@ -244,9 +248,10 @@ def main(argv=None):
     missed_bins = sorted(name for name, count in bins.items() if not count)
     out.append("Cover point bins missed: " + (", ".join(missed_bins) if missed_bins else "none"))
 
-    # A failed run or a missing figure fails the target. A figure below the
-    # goal is reported above and does not.
+    # The goal binds the design as a whole, so a file below it is reported
+    # above and does not fail the target.
     stale = stale_exclusions()
+    absent = [group for group in PLAN_GROUPS if not any(name.startswith(group + ".") for name in bins)]
     verdicts = [
         ("every coverage run passed" + (f" ({', '.join(failed)} failed)" if failed else ""), not failed),
         ("every exclusion on its own line" + (f" ({', '.join(stale)} moved)" if stale else ""), not stale),
@@ -254,10 +259,15 @@ def main(argv=None):
          + (f" ({', '.join(unmeasured)} not)" if unmeasured else ""), not unmeasured),
         (f"line and branch figures for {len(lines)} files", bool(lines) and bool(branches)),
         (f"cover point figures for {len(bins)} bins", bool(bins)),
+        (f"line coverage {total_lines:.1f} % ({line_hit} of {line_all}) at least {GOAL:g} %",
+         line_all > 0 and total_lines >= GOAL),
+        (f"branch coverage {total_branches:.1f} % ({branch_hit} of {branch_all}) at least {GOAL:g} %",
+         branch_all > 0 and total_branches >= GOAL),
+        ("every covergroup of the test plan in the data"
+         + (f" ({', '.join(absent)} absent)" if absent else ""), not absent),
+        (f"every cover point bin hit ({hit_bins} of {len(bins)})", bool(bins) and hit_bins == len(bins)),
     ]
     out.append("")
-    out.append(f"line coverage {total_lines:.1f} %, branch coverage {total_branches:.1f} %, "
-               f"cover points {hit_bins} of {len(bins)} bins hit")
     out += [("  yes  " if ok else "  NO   ") + text for text, ok in verdicts]
     problems = [text for text, ok in verdicts if not ok]
     out.append("FAIL coverage: " + "; ".join(problems) if problems else "PASS coverage")
