@@ -220,7 +220,9 @@ The model ends a periphery reset at edge e, its last low edge or the seventh
 edge after its first low edge, whichever is later, in both builds. The
 power-up reset at edge 0 is taken to end at its last low edge. A periphery
 reset that starts while an earlier one is held, or with fewer than two high
-samples of the pin after an earlier one, is refused. A matrix reset whose
+samples of the pin after an earlier one, is refused. A periphery reset that
+meets a matrix reset takes its count from the matrix timestamp, at power-up
+and later in a run, by the rules of the interface. A matrix reset whose
 pin is last sampled low at edge b ignores the pixel inputs from its first
 low edge to edge b + 4, and its history-lost point is taken to lie anywhere
 from b + 1 to b + 4 + POINT_MARGIN. The case reset_bx_leaf places it
@@ -662,6 +664,10 @@ FineTime                                   the worked example with options bit
                                            bin of its record, the ft_switch
                                            modes, the ft_unmask hit and the
                                            FT_BITS = 0 build
+MatrixReset                                the crossing count after both
+                                           resets at power-up and later in a
+                                           run, by the cases of the interface,
+                                           and the inputs ignored up to b + 4
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm

@@ -503,10 +503,7 @@ class Builder:
         epochs = []
         for start, last in per:
             both = [b for n, b in bx if n <= last + 2 and b + params.BX_RESET_EDGES - 1 >= start]
-            if not epochs:
-                if not both:
-                    raise CaseError("the first periphery reset must come with a matrix reset")
-
+            if both:
                 # The matrix timestamp restarts at 0 after edge b + 4, and
                 # the count takes it over unless the matrix pin was still low
                 # at the periphery's last edge
@@ -516,8 +513,8 @@ class Builder:
                     first = (last + 2 - bx_last - params.BX_RESET_EDGES) % 512 + 1
                 epochs.append((last + 3, first - (last + 3)))
                 continue
-            if both:
-                raise CaseError(f"matrix reset with the periphery reset at {start}")
+            if not epochs:
+                raise CaseError("the first periphery reset must come with a matrix reset")
             before = (last + 3 + epochs[-1][1]) % params.BX_MOD
             after = (before - 1) % 512 + 1
             epochs.append((last + 3, after - (last + 3)))

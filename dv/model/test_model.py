@@ -430,6 +430,20 @@ class MatrixReset(unittest.TestCase):
                 self.assertEqual(first, 10)
                 self.assertEqual(first + offset, count)
 
+    def test_later_count_of_both_resets(self):
+        """C(e + 3) after both resets later in a run, the periphery pin low
+        from edge 2000, by the cases of the interface: ending together,
+        the matrix later, the matrix earlier, and the matrix at b = e - 1."""
+        for bx, per, count in (((2000, 10), (2000, 10), 1), ((1997, 27), (2000, 8), 1),
+                               ((2000, 12), (2000, 30), 17), ((2000, 9), (2000, 10), 512)):
+            with self.subTest(bx=bx, per=per):
+                b = self._builder()
+                b.reset_bx(*bx)
+                b.reset_per(*per)
+                first, offset = b.epochs()[-1]
+                self.assertEqual(first, per[0] + per[1] + 2)
+                self.assertEqual(first + offset, count)
+
     def test_release(self):
         """Inputs ignored from the first low edge to b + 4, a pulse that runs
         past b + 4 giving a hit at b + 5, and the count unchanged."""
