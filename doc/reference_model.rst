@@ -371,6 +371,17 @@ reset_bx_idle      latency 60 and window 1 with ft_en set, and matrix resets of
                    it, one-edge pulses on b + 2 to b + 4 and clusters on b + 5
                    to b + 7. Poisson traffic between the resets
 reset_bx_idle_ft0  reset_bx_idle on erc_top built with FT_BITS = 0
+reset_both         latency 60 and window 1 with ft_en set, and five resets of
+                   both pins, each after exactly one sweep since the last
+                   periphery reset (the power-up reset, the previous round or
+                   a periphery reset alone). The matrix pin is last low at
+                   b = e, e + 13, e + 52, e - 18 and e - 1. After the relock
+                   a read of LATENCY and BCR, and one or two triggers at the
+                   reset registers for crossings before that BCR, with hits
+                   in every DC or in both core columns. Then a window-8 tag at
+                   EVB_TIMEOUT 1 decided eight crossings into a 200-edge
+                   matrix reset alone, and a trigger after it. Background
+                   hits between the rounds and counters before each reset
 flush_wrap         WINDOW 4, LATENCY 300 and WINDOW 1 written in turn, a hit
                    in every crossing from 16 before each frame's last nibble
                    to 31 after it, none triggered, and a trigger for every
@@ -689,7 +700,9 @@ Cases                                      every case generates all its files,
                                            triggers, the reset_bx_leaf events
                                            around the release, the
                                            reset_bx_idle events after each
-                                           reset, the
+                                           reset, the reset_both events and
+                                           BCIDs after each reset of both
+                                           pins, the
                                            cmd_slip_back held
                                            block and its flagged events, the
                                            hits of the guard_off pixels, and

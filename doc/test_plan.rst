@@ -64,6 +64,10 @@ reset_bx_idle       matrix resets alone of 10, 3, 10 and 64 edges with no tag   
                     in flight, latency 60, the first sweep after three of them
                     read exactly, hist_lost up to b + 5 after the other
 reset_bx_idle_ft0   reset_bx_idle on a build with FT_BITS = 0                   passes
+reset_both          both resets held together after one sweep since the last    passes
+                    periphery reset, with five overlaps of the two pins, the
+                    first sweeps after each read exactly, a window-8 tag
+                    aborted while the matrix alone is in reset
 reset_per           periphery reset alone in traffic that runs through it,      passes
                     hits before, during and right after it, an access in the
                     first cycle after it, BCIDs before the first BCR after it
@@ -347,6 +351,32 @@ reset_bx_idle         Four matrix resets alone of 10, 3, 10 and 64 edges at LATE
                       hit. Run alone on that copy, the first, second and fourth rounds
                       each fail, and the third passes, because its first sweep reads a
                       crossing that the reset has wiped.
+reset_both            Both resets in five rounds at LATENCY 60 and window 1, each once
+                      every event has left and exactly one sweep has run since the last
+                      periphery reset, the power-up reset in the first round and a
+                      20-edge and an 8-edge periphery reset alone in the third and
+                      fifth. Relative to the periphery's end e the matrix pin is last
+                      low at b = e, e + 13, e + 52, e - 18 and e - 1. After the relock
+                      LATENCY must read 500, and the first one or two triggered
+                      crossings, whose hits are placed in every DC or in two core
+                      columns, must give exact events with no flag, at the reset
+                      registers and with BCIDs of the count that the interface gives
+                      for that overlap. Then a window-8 tag at EVB_TIMEOUT 1 is decided
+                      eight crossings into a 200-edge matrix reset alone, so that its
+                      sweeps are aborted while every column is in reset. Its event has
+                      eight empty frames, at least one event carries timeout, TIMEOUTS
+                      equals the events flagged, and the next triggered crossing gives
+                      an exact event. The counters are read before each reset and at
+                      the end. On a copy of erc_matrix whose foot in reset no longer
+                      takes sw_seq with flush_all alone, the first sweep after the
+                      resets fails on a_word_in_sweep of erc_eoc_trig, or with
+                      assertions off gives an event without its hits. Run one at a
+                      time on that copy, the rounds with b = e, e + 13 and e + 52
+                      fail, and those with b = e - 18 and e - 1 pass, because the
+                      matrix leaves reset before the last flush_all reaches the feet.
+                      With the abort round alone, a copy whose foot in reset also
+                      ignores sw_abort alone never finishes the aborted tag, and
+                      EVENTS reads 1 where 3 are expected.
 ====================  ==================================================================
 
 The checks of the fine-time cases are given below.

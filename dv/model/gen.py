@@ -1611,6 +1611,158 @@ def case_reset_bx_idle(b):
     b.after_run.append(check_rounds)
 
 
+def relock(b):
+    """After a periphery reset: a read of LATENCY at its reset value, then
+    BCR and the case's registers once the decoder has locked again."""
+    b.read(b.lock_edge, "LATENCY", RESET_REGS["LATENCY"])
+    return preamble(b)
+
+
+def spread_hits(b, shift):
+    """One pixel in every DC, in rows that move with shift"""
+    rows = b.geometry.rows
+    return [(2 * d + (d + shift) % 2, (5 * d + 3 * shift) % rows, 1 + (d + shift) % 4)
+            for d in range(b.geometry.dcs)]
+
+
+def corner_hits(b, shift):
+    """A 2 x 2 cluster in core column 1 and one pixel in core column 0"""
+    col, row = b.geometry.cols - 2 - 2 * (shift % 3), 2 + 2 * (shift % 5)
+    return [(col, row, 2), (col + 1, row, 5), (col, row + 1, 3), (col + 1, row + 1, 7),
+            (1 + 2 * (shift % 4), b.geometry.rows - 1 - shift % 4, 6)]
+
+
+def case_reset_both(b):
+    """Both resets held together after exactly one sweep since the last
+    periphery reset. The periphery broadcasts flush_all with sequence 0
+    while the columns are in matrix reset, and the feet must take it, so
+    that the first sweep after the resets, numbered 1 again, reads its hits.
+    Rounds vary the overlap of the two pins, and some restart the sequence
+    with a periphery reset alone first. A window-8 tag at EVB_TIMEOUT 1
+    whose sweeps all fall in a long matrix reset alone ends the case, so
+    that its sweeps are aborted while every column is in reset."""
+    start = preamble(b)
+    cfg = b.case
+    rate = cfg.get("rate_scale", 0.5)
+    quiet_tail = params.TOT_SAT + 6 + POINT_MARGIN
+    reads = ["TRIG_RECEIVED", "TRIG_ACCEPTED", "HITS_ACCEPTED", "EVENTS"]
+    plans = {}
+    rounds = []
+
+    def planned(x, pulses):
+        for col, row, length in pulses:
+            b.pulse(x, col, row, length)
+        plans[x] = pulses
+        return b.trigger(x)
+
+    def close_epoch(first):
+        """Background hits, then the counters once every event has left.
+        Returns the first edge free for a reset."""
+        edge = after_events(b)
+        b.random_hits(first, edge - COUNT_SETTLE - quiet_tail, rate)
+        return counter_reads(b, edge, reads) + 4 * QUIET_MARGIN
+
+    # One sweep since the power-up reset
+    x = b.free_crossing(start)
+    seed = planned(x, spread_hits(b, 0))
+    previous = 1
+    for index, plan in enumerate(cfg["rounds"]):
+        n = close_epoch(x + quiet_tail)
+
+        # A periphery reset alone restarts the sequence, then one sweep
+        restart = plan.get("restart")
+        if restart:
+            end = b.reset_per(n, restart)
+            edge = relock(b)
+            x = b.free_crossing(max(edge, b.first_recorded(end) + QUIET_MARGIN))
+            seed = planned(x, corner_hits(b, index))
+            n = close_epoch(x + quiet_tail)
+        elif previous != 1:
+            raise CaseError(f"round {index} follows {previous} sweeps since the last periphery reset")
+
+        # Both resets, each pin at its offset from n
+        bx_offset, bx_length = plan["bx"]
+        per_offset, per_length = plan["per"]
+        release = b.reset_bx(n + bx_offset, bx_length) + params.BX_RESET_EDGES
+        end = b.reset_per(n + per_offset, per_length)
+
+        # First sweeps after them at the reset registers, before the first
+        # BCR, so that the BCIDs show the new count
+        b.read(b.lock_edge, "LATENCY", RESET_REGS["LATENCY"])
+        b.bcr(b.lock_edge)
+        x = b.free_crossing(max(release + QUIET_MARGIN, b.first_recorded(end)) + POINT_MARGIN)
+        checks = [planned(x, spread_hits(b, index + 1))]
+        for k in range(1, plan.get("checks", 1)):
+            checks.append(planned(b.free_crossing(checks[-1].crossing + 8), corner_hits(b, index + k)))
+        if checks[-1].crossing >= b.bcr_edges[-1]:
+            raise CaseError(f"round {index} triggers crossings after the BCR at {b.bcr_edges[-1]}")
+        rounds.append((n, seed, checks))
+        seed = checks[0]
+        x = checks[-1].crossing
+        previous = len(checks)
+
+    edge = close_epoch(x + quiet_tail)
+    release = edge
+    tag = None
+
+    # Window-8 tag whose last window crossing is decided eight crossings
+    # into a matrix reset alone, at EVB_TIMEOUT 1
+    abort = cfg.get("abort")
+    if abort is not None:
+        act = max(b.write(edge, "WINDOW", abort.get("window", 8)),
+                  b.write(edge, "EVB_TIMEOUT", abort.get("timeout", 1)))
+        latency = b.regs["LATENCY"]
+        x = b.free_crossing(act + 2 * POINT_MARGIN)
+        tag = b.trigger(x)
+        n = x + tag.window - 1 + latency - POINT_MARGIN
+        release = b.reset_bx(n, abort.get("reset_edges", 200)) + params.BX_RESET_EDGES
+        b.relations += [f"CHECK EQ 0 +R{ADDRESS['TIMEOUTS']:04x} -Ftimeout", "CHECK GE 1 +Ftimeout"]
+        edge = after_events(b)
+
+    # A sweep must still read its hits after it
+    act = max(b.write(edge, "WINDOW", 1), b.write(edge, "EVB_TIMEOUT", 0xFFFF))
+    last = planned(b.free_crossing(max(act, release + QUIET_MARGIN) + 2 * POINT_MARGIN),
+                   spread_hits(b, len(rounds) + 1))
+    edge = after_events(b)
+    b.random_hits(last.crossing + quiet_tail, edge - COUNT_SETTLE - quiet_tail, rate)
+    counter_reads(b, edge, reads + (["TIMEOUTS"] if tag is not None else []))
+
+    def exact(trig, event):
+        wanted = {(col, row, min(length, params.TOT_SAT)) for col, row, length in plans[trig.crossing]}
+        shown = {(h.col, h.row, h.tot) for h in event.frames[0]}
+        if (event.loss or event.queue != "kept" or not event.accepted or trig.window != 1
+                or any(event.flags.values()) or shown != wanted or event.hits != len(wanted)):
+            raise CaseError(f"event of crossing {trig.crossing} does not hold exactly its planned hits")
+
+    def check_rounds(b):
+        events = {id(trig): event for trig, event in b.pairs}
+        accepted = [t for t, e in b.pairs if e.accepted]
+        for n, seed, checks in rounds:
+            begin = max([end for _, end in b.per_resets if end <= n], default=0)
+            swept = [t for t in accepted if begin <= t.arrival < n]
+            if swept != [seed] or seed.window != 1:
+                raise CaseError(f"the resets at {n} do not follow exactly one sweep")
+            after = [t for t in accepted if t.arrival >= n]
+            if after[:len(checks)] != checks:
+                raise CaseError(f"the first sweeps after the resets at {n} are not the planned ones")
+            for trig in [seed] + checks:
+                exact(trig, events[id(trig)])
+        exact(last, events[id(last)])
+
+        # The aborted tag reads nothing and carries hist_lost, and the
+        # timeout flag too, which the relations check
+        if tag is not None:
+            event = events[id(tag)]
+            if not event.accepted or tag.window < 2 or event.hits or event.loss != ("hist_lost",):
+                raise CaseError(f"event of crossing {tag.crossing} is not the aborted tag")
+            event.loss = event.loss + ("timeout",)
+        lossy = [t.crossing for t, e in b.pairs if e.loss and t is not tag]
+        if lossy:
+            raise CaseError(f"events of crossings {lossy} are compared in conservation mode")
+
+    b.after_run.append(check_rounds)
+
+
 def case_pixcfg(b):
     start = preamble(b)
     cfg = b.case
@@ -3100,6 +3252,7 @@ CASES = {
     "reset_bx_wrap":    case_reset_bx_wrap,
     "reset_bx_leaf":    case_reset_bx_leaf,
     "reset_bx_idle":    case_reset_bx_idle,
+    "reset_both":       case_reset_both,
     "regs":             case_regs,
     "pixcfg":           case_pixcfg,
     "expiry_trigger":   case_expiry_trigger,

@@ -590,7 +590,7 @@ class Cases(unittest.TestCase):
                      "flush_wrap", "reset_bx_wrap", "reset_bx_leaf", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
-                     "lanes_reset_bx", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
+                     "lanes_reset_bx", "reset_both", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
                      "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none", "clear_hold",
                      "guard_off"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
@@ -821,6 +821,33 @@ class Cases(unittest.TestCase):
             self.assertTrue(all(e.ft_bits == ft_bits for e in events))
             seen[name] = [(t.crossing, [(h.col, h.row, h.tot) for f in e.frames for h in f]) for t, e in builder.pairs]
         self.assertEqual(seen["reset_bx_idle"], seen["reset_bx_idle_ft0"])
+
+    def test_reset_both_first_sweeps(self):
+        """Every reset of both pins follows exactly one sweep since the last
+        periphery reset. The first event after it holds hits, no flag, and
+        the BCID of its crossing count by the table of the interface."""
+        builder, events, out = self._generate("reset_both")
+        bx = [(n, n + length - 1) for n, domain, length in builder.resets if domain == "bx" and n > 0]
+        per = [(n, n + gen.held_length(n, length) - 1) for n, domain, length in builder.resets
+               if domain == "per" and n > 0]
+        combined = [(min(n, m), e, b) for n, e in per for m, b in bx if m <= e and b >= n]
+        self.assertEqual([b - e for _, e, b in combined], [0, 13, 52, -18, -1])
+        accepted = [t for t, e in builder.pairs if e.accepted]
+        events = {id(t): e for t, e in builder.pairs}
+        for start, e, b in combined:
+            begin = max([last for _, last in per if last < start], default=0)
+            self.assertEqual(len([t for t in accepted if begin < t.arrival < start]), 1)
+            trig = [t for t in accepted if t.arrival > start][0]
+            event = events[id(trig)]
+            if b >= e:
+                count = trig.crossing - e - 2
+            elif b == e - 1:
+                count = trig.crossing - b + 508
+            else:
+                count = trig.crossing - b - 4
+            self.assertEqual(event.bcid, count % params.BCID_MOD)
+            self.assertTrue(event.hits)
+            self.assertFalse(any(event.flags.values()) or event.loss)
 
     def test_nominal_triggers_decode_to_their_crossings(self):
         builder, events, out = self._generate("nominal")
