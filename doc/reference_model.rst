@@ -220,7 +220,9 @@ The model ends a periphery reset at edge e, its last low edge or the seventh
 edge after its first low edge, whichever is later, in both builds. The
 power-up reset at edge 0 is taken to end at its last low edge. A periphery
 reset that starts while an earlier one is held, or with fewer than two high
-samples of the pin after an earlier one, is refused. A matrix reset whose
+samples of the pin after an earlier one, is refused. A periphery reset that
+meets a matrix reset takes its count from the matrix timestamp, at power-up
+and later in a run, by the rules of the interface. A matrix reset whose
 pin is last sampled low at edge b ignores the pixel inputs from its first
 low edge to edge b + 4, and its history-lost point is taken to lie anywhere
 from b + 1 to b + 4 + POINT_MARGIN. The case reset_bx_leaf places it
@@ -369,6 +371,17 @@ reset_bx_idle      latency 60 and window 1 with ft_en set, and matrix resets of
                    it, one-edge pulses on b + 2 to b + 4 and clusters on b + 5
                    to b + 7. Poisson traffic between the resets
 reset_bx_idle_ft0  reset_bx_idle on erc_top built with FT_BITS = 0
+reset_both         latency 60 and window 1 with ft_en set, and five resets of
+                   both pins, each after exactly one sweep since the last
+                   periphery reset (the power-up reset, the previous round or
+                   a periphery reset alone). The matrix pin is last low at
+                   b = e, e + 13, e + 52, e - 18 and e - 1. After the relock
+                   a read of LATENCY and BCR, and one or two triggers at the
+                   reset registers for crossings before that BCR, with hits
+                   in every DC or in both core columns. Then a window-8 tag at
+                   EVB_TIMEOUT 1 decided eight crossings into a 200-edge
+                   matrix reset alone, and a trigger after it. Background
+                   hits between the rounds and counters before each reset
 flush_wrap         WINDOW 4, LATENCY 300 and WINDOW 1 written in turn, a hit
                    in every crossing from 16 before each frame's last nibble
                    to 31 after it, none triggered, and a trigger for every
@@ -662,6 +675,10 @@ FineTime                                   the worked example with options bit
                                            bin of its record, the ft_switch
                                            modes, the ft_unmask hit and the
                                            FT_BITS = 0 build
+MatrixReset                                the crossing count after both
+                                           resets at power-up and later in a
+                                           run, by the cases of the interface,
+                                           and the inputs ignored up to b + 4
 Behaviour                                  pixel edge rules, spacing, certain
                                            capacity rejection and refusal,
                                            history lost, overflow risk, storm
@@ -683,7 +700,9 @@ Cases                                      every case generates all its files,
                                            triggers, the reset_bx_leaf events
                                            around the release, the
                                            reset_bx_idle events after each
-                                           reset, the
+                                           reset, the reset_both events and
+                                           BCIDs after each reset of both
+                                           pins, the
                                            cmd_slip_back held
                                            block and its flagged events, the
                                            hits of the guard_off pixels, and

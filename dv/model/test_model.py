@@ -430,6 +430,20 @@ class MatrixReset(unittest.TestCase):
                 self.assertEqual(first, 10)
                 self.assertEqual(first + offset, count)
 
+    def test_later_count_of_both_resets(self):
+        """C(e + 3) after both resets later in a run, the periphery pin low
+        from edge 2000, by the cases of the interface: ending together,
+        the matrix later, the matrix earlier, and the matrix at b = e - 1."""
+        for bx, per, count in (((2000, 10), (2000, 10), 1), ((1997, 27), (2000, 8), 1),
+                               ((2000, 12), (2000, 30), 17), ((2000, 9), (2000, 10), 512)):
+            with self.subTest(bx=bx, per=per):
+                b = self._builder()
+                b.reset_bx(*bx)
+                b.reset_per(*per)
+                first, offset = b.epochs()[-1]
+                self.assertEqual(first, per[0] + per[1] + 2)
+                self.assertEqual(first + offset, count)
+
     def test_release(self):
         """Inputs ignored from the first low edge to b + 4, a pulse that runs
         past b + 4 giving a hit at b + 5, and the count unchanged."""
@@ -576,7 +590,7 @@ class Cases(unittest.TestCase):
                      "flush_wrap", "reset_bx_wrap", "reset_bx_leaf", "regs", "pixcfg",
                      "tot_drop", "expiry_trigger", "mask_wait", "latency_change", "storm", "storm_reset_bx",
                      "storm_reset_per", "sweep_lag", "timeout", "truncation", "col_limit", "noisy_stuck",
-                     "lanes_reset_bx", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
+                     "lanes_reset_bx", "reset_both", "cmd_errors", "bcr_burst", "ft_nominal", "ft_switch", "ft_tot_drop",
                      "ft_unmask", "ft_reset_high", "ft_storm", "ft_spill", "ft_none", "clear_hold",
                      "guard_off"):
             if not os.path.exists(os.path.join(CASES, name + ".yaml")):
@@ -807,6 +821,33 @@ class Cases(unittest.TestCase):
             self.assertTrue(all(e.ft_bits == ft_bits for e in events))
             seen[name] = [(t.crossing, [(h.col, h.row, h.tot) for f in e.frames for h in f]) for t, e in builder.pairs]
         self.assertEqual(seen["reset_bx_idle"], seen["reset_bx_idle_ft0"])
+
+    def test_reset_both_first_sweeps(self):
+        """Every reset of both pins follows exactly one sweep since the last
+        periphery reset. The first event after it holds hits, no flag, and
+        the BCID of its crossing count by the table of the interface."""
+        builder, events, out = self._generate("reset_both")
+        bx = [(n, n + length - 1) for n, domain, length in builder.resets if domain == "bx" and n > 0]
+        per = [(n, n + gen.held_length(n, length) - 1) for n, domain, length in builder.resets
+               if domain == "per" and n > 0]
+        combined = [(min(n, m), e, b) for n, e in per for m, b in bx if m <= e and b >= n]
+        self.assertEqual([b - e for _, e, b in combined], [0, 13, 52, -18, -1])
+        accepted = [t for t, e in builder.pairs if e.accepted]
+        events = {id(t): e for t, e in builder.pairs}
+        for start, e, b in combined:
+            begin = max([last for _, last in per if last < start], default=0)
+            self.assertEqual(len([t for t in accepted if begin < t.arrival < start]), 1)
+            trig = [t for t in accepted if t.arrival > start][0]
+            event = events[id(trig)]
+            if b >= e:
+                count = trig.crossing - e - 2
+            elif b == e - 1:
+                count = trig.crossing - b + 508
+            else:
+                count = trig.crossing - b - 4
+            self.assertEqual(event.bcid, count % params.BCID_MOD)
+            self.assertTrue(event.hits)
+            self.assertFalse(any(event.flags.values()) or event.loss)
 
     def test_nominal_triggers_decode_to_their_crossings(self):
         builder, events, out = self._generate("nominal")
