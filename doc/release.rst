@@ -8,18 +8,34 @@ Release 1.0 is the design whose VERSION register reads 0x0100. It holds the
 two builds of Electrum-ROC, TRIG (top ``erc_top``, source list
 ``rtl/erc_trig.f``) and STREAM (top ``erc_stream_top``, source list
 ``rtl/erc_stream.f``), which share the matrix, command, configuration,
-guard, encoder and link units. Release 1.0 is made on this tree with two
-release conditions of section 3 unmet, the layout of the core's glue and
+guard, encoder and link units. Release 1.0 was made with two release
+conditions of section 3 unmet, the layout of the core's glue and
 the full-size synthesis, each listed with its best figure in section 4.
 
 This tree follows release 1.0 with the fixes of its review
-(:doc:`design_review`, rows V1 to V3, D1 and L4), and its VERSION register
-reads 0x0101. The fixes change the RTL of the matrix foot, the reset trees,
-the reset stretch and both BCID tables, and the extended trailer and the
-STREAM full frame header each gain the bcid_err flag. Every CI target,
-``make synth-full`` at 1 x 48 and 50 x 2 and most layouts of the periphery
-units were run on this tree (section 2.5 names the tree of each). The slice targets, the other synthesis runs and the
-gate-level runs of section 2 were taken on release 1.0 and not again.
+(:doc:`design_review`, rows V1 to V3, D1 and L4), fine time and two
+repairs of the matrix foot and the rate guard, and its VERSION register
+reads 0x0102. The review fixes change the RTL of the matrix foot, the reset
+trees, the reset stretch and both BCID tables, and the extended trailer and
+the STREAM full frame header each gain the bcid_err flag. Fine time stores
+a Gray-coded TDC phase of FT_BITS bits with every hit and sends it after
+the ToT when CTRL.ft_en is set (:doc:`interface`). In the reset of a core
+column the DC foot takes the broadcast sweep sequence as its done sequence
+only while the broadcast carries a sweep or a flush (:doc:`readout`).
+GUARD_WINDOW = 0 turns the rate guard off, and the first crossing after a
+write from 0 or after a periphery reset strobes the window (:doc:`guard`).
+
+The RTL of this tree is that of commit 89dbdf1. The later commits add
+tests, the reference model, documents and the coverage gate, and change no
+RTL. The slice runs, ``make stream-load``, ``make synth``,
+``make synth-region``, the gate-level runs and the layouts of erc_guard,
+erc_region and erc_pool were taken on this RTL. ``make gate-trig`` and
+``make gate-core`` ran on commit 05d1fff, whose erc_trig and erc_core RTL
+this tree keeps, and the CI targets on commit 7cba6c8. The other synthesis
+runs and layouts come from older trees, which sections 2.3 to 2.6 name for
+each: release 1.0, whose VERSION reads 0x0100, the tree before fine time,
+whose VERSION reads 0x0101, a fine-time tree before the two repairs, or an
+earlier one.
 
 Design
 ======
@@ -49,19 +65,20 @@ Ports and parameters
 Both builds have the ports listed below, with the same names, widths and
 timing (:doc:`interface`).
 
-===========  ===  ===================  =====================================
-Port         Dir  Width                Description
-===========  ===  ===================  =====================================
-i_clk_per    in   1                    periphery clock, 400 MHz
-i_clk_bx     in   1                    crossing clock, 40 MHz, edges aligned
-i_rst_per_n  in   1                    periphery reset, active low
-i_rst_bx_n   in   1                    matrix reset, active low
-i_disc       in   8*N_CROW x 8*N_CCOL  discriminator of each pixel
-o_inj        out  8*N_CROW x 8*N_CCOL  injection enable of each pixel
-o_cal        out  1                    calibration strobe
-i_cmd        in   4                    command nibble, one per crossing
-o_lane       out  4 x 32               lane words, one per crossing per lane
-===========  ===  ===================  =====================================
+===========  ===  ===============================  =====================================
+Port         Dir  Width                            Description
+===========  ===  ===============================  =====================================
+i_clk_per    in   1                                periphery clock, 400 MHz
+i_clk_bx     in   1                                crossing clock, 40 MHz, edges aligned
+i_rst_per_n  in   1                                periphery reset, active low
+i_rst_bx_n   in   1                                matrix reset, active low
+i_disc       in   8*N_CROW x 8*N_CCOL              discriminator of each pixel
+i_ft         in   8*N_CROW x 8*N_CCOL x FT_BITS    Gray-coded fine time of each pixel
+o_inj        out  8*N_CROW x 8*N_CCOL              injection enable of each pixel
+o_cal        out  1                                calibration strobe
+i_cmd        in   4                                command nibble, one per crossing
+o_lane       out  4 x 32                           lane words, one per crossing per lane
+===========  ===  ===============================  =====================================
 
 The product sizes of the two builds are listed below.
 
@@ -71,6 +88,7 @@ Parameter  TRIG  STREAM
 N_CCOL     50    50
 N_CROW     48    48
 TAG_BITS   6     none
+FT_BITS    3     3
 =========  ====  ======
 
 Registers
@@ -102,12 +120,12 @@ VERSION (0x00FE) is read only, and a write to it is ignored. Its fields are
 listed below. The value is ``VERSION_VALUE`` in ``erc_pkg`` and
 ``ERC_VERSION_VALUE`` in ``sw/erc_regs.h``.
 
-=====  ====  ===========
-Field  Bits  Release 1.0
-=====  ====  ===========
-major  15:8  0x01
-minor  7:0   0x00
-=====  ====  ===========
+=====  ====  ===========  =========
+Field  Bits  Release 1.0  This tree
+=====  ====  ===========  =========
+major  15:8  0x01         0x01
+minor  7:0   0x00         0x02
+=====  ====  ===========  =========
 
 Measured results
 ================
@@ -134,14 +152,14 @@ Digital inefficiency  below 0.1 % of pixel hits    0 of 38,865 hits in measured 
                                                    DROP_FULL) dropped by the matrix over
                                                    the whole runs
 Encoded bits          at most 14 per pixel hit     12.19 (12.16 on the reference model)      ``make targets``
-Latency               under 25 us at the 99.9th    0.950 us over 1,146 events, 1.000 us at   ``make targets``
+Latency               under 25 us at the 99.9th    0.975 us over 1,146 events, 1.025 us at   ``make targets``
                       percentile                   most
 Command relock        within two sync intervals    worst 132 crossings (127 after a loss,    ``make unit-cmd``
                       (256 crossings) at BER 1e-4  132 after a slip) over three runs of
                                                    100,000 symbols with bursts and slips
 STREAM rated flow     80 MHz/cm2, every hit in     every one of 198,072 hits of the slice    ``make stream-slice``
                       time order                   sent in its own crossing's frame, in
-                                                   order, 80.10 % of the link
+                                                   order, 80.12 % of the link
 STREAM link load      full chip at 80 MHz/cm2      82.5 % of the link on the reference       ``make stream-load``
                                                    model (budget 85 %)
 ====================  ===========================  ========================================  ======================
@@ -157,26 +175,43 @@ Make target                   Run
 ``make targets``              The RTL slice of this tree, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson
                               triggers, latency 500 and 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side
                               by side, each after 1,500 crossings of warm-up). Every event, readback and counter is as the
-                              model, and the command relocks within 132 crossings. 26 min 21 s in all with the slice build,
-                              1.3 GB at most, 10.1 to 10.3 min a seed.
+                              model, and the command relocks within 132 crossings. The measured events give 57.8 % of the
+                              link payload for the full chip at this trigger rate. 23 min 21 s in all with the slice build,
+                              1.54 GB at most, 11.7 to 11.9 min a seed.
+``make targets FT_EN=1``      The same slice, settings and seeds with ft_en written, so every event carries fine time and
+                              every hit's bin is compared. It has no target. Every event, readback and counter is as the
+                              model, 0 of 38,875 hits in the windows of 1,143 measured triggers are lost, 15.35 bits per
+                              pixel hit (15.34 on the reference model), 0.925 us at the 99.9th percentile and 0.975 us at
+                              most, and 73.5 % of the link payload for the full chip at this trigger rate. 13 min 16 s
+                              with the slice already built, 0.89 GB at most, 12.1 to 12.4 min a seed.
 ``make slice-short``          The RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers and latency 500, over 2,000
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
-                              lost, 12.27 bits per pixel hit (target 14) and 0.850 us at the 99.9th percentile (target 25
-                              us).
-``make stream-slice-short``   STREAM RTL, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80 MHz/cm2 every
-                              one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order and none
-                              late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,436 hits are sent in
-                              5,893 frames in order, 5,512 of them late, with 1.090 pixel hits per link word and no hang. 3
-                              min 12 s with the slice built.
+                              lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
+                              us). 3 min 1 s with the slice already built, 0.09 GB.
+``make stream-slice-short``   STREAM RTL of this tree, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
+                              MHz/cm2 every one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order
+                              and none late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,275 hits are
+                              sent in 5,810 frames in order, 5,429 of them late, with 1.077 pixel hits per link word and no
+                              hang. 11 min 50 s with the slice already built, 0.10 GB.
 ``make stream-slice``         STREAM RTL of this tree, 48 x 384 pixels, seeds 1 to 4 of each case with 5,000 measured
                               crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the hits leave in
-                              22,141 frames in order, none late, no drop counter moves, a 32-bit link word carries 2.410
-                              pixel hits, and the last bit of a frame leaves at most 82 crossings after its crossing. At
-                              twice that flow each of 396,868 hits is sent once or counted once (105,690 sent, DROP_ALIAS
-                              266,208, DROP_FULL 1,523, SORT_DROP_AGE 13,104 entries), frames not flagged late leave in
-                              order, nothing hangs, the link is 98.41 % full at 0.986 pixel hits per link word, and every
-                              frame of the measured crossings is late (section 4.1). 19 min 55 s in all with the slice
-                              build, 1.8 GB at most, 4.1 min the longest seed.
+                              22,141 frames in order, none late, no drop counter moves, a 32-bit link word carries 2.409
+                              pixel hits, and the last bit of a frame leaves at most 83 crossings after its crossing. At
+                              twice that flow each of 396,868 hits is sent once or counted once (104,417 sent, DROP_ALIAS
+                              267,080, DROP_FULL 1,529, SORT_DROP_AGE 13,309 entries), frames not flagged late leave in
+                              order, nothing hangs, the link is 98.41 % full at 0.974 pixel hits per link word, and every
+                              frame of the measured crossings is late (section 4.1). 15 min 24 s in all with the slice
+                              build, 1.54 GB at most, 4.4 min the longest seed.
+``make stream-slice``         The same slice and seeds with ft_en written and the rated case at 79 MHz/cm2 on the full chip,
+``STREAM_SLICE_FT_EN=1``      the highest rate at which the reference model fits fine time in the link (:doc:`test_plan`).
+``STREAM_SLICE_RATE=79``      It has no target. Each of 195,429 hits is sent with its bin in its own crossing's frame, in
+                              22,045 frames in order, none late, no drop counter moves, the link is 96.93 % full (96.2 to
+                              97.6 % a seed) at 1.961 pixel hits per link word, and the last bit of a frame leaves at most
+                              127 crossings after its crossing. At 158 MHz/cm2 each of 391,957 hits is sent once or counted
+                              once (84,361 sent, DROP_ALIAS 278,072, DROP_FULL 1,533, SORT_DROP_AGE 15,698 entries), frames
+                              not flagged late leave in order, nothing hangs, the link is 98.42 % full at 0.787 pixel hits
+                              per link word, and every frame of the measured crossings is late. 18 min 2 s with the slice
+                              already built, 0.15 GB at most, 12.6 min the longest seed.
 ============================  ==============================================================================================
 
 The proofs that the requirements name are listed below.
@@ -201,12 +236,10 @@ CI targets
 ----------
 
 ``make ci`` runs lint, test, elab, formal, mutants and coverage. These
-targets were run by ``bash .ci/run`` on a clean clone of this tree before
-its last changes, with an empty HOME, on eight cores that layout runs
-shared. 171 passed and none failed, in 49.2 minutes and 2.5 GB at most,
-using about 5 GB of disk. The later changes touch the README, the
-documents and the layout settings. The result of each target is listed
-below.
+targets were run by ``bash .ci/run`` on a clean clone of commit 7cba6c8,
+on eight cores that layout runs shared. 202 passed and none failed, in
+46 min 32 s and 2.64 GB at most. The later commits touch only the README
+and the documents. The result of each target is listed below.
 
 ======================  ================================================================================================
 Make target             Result
@@ -215,11 +248,11 @@ Make target             Result
                         each waiver.
 ``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either build, at
                         one core column of two core rows.
-``make test``           15 unit testbenches (135 seeded runs, the core hit checks among them), the reset stretch started
-                        from X in Icarus (``make unit-rst_stretch-x``), 40 TRIG and 26 STREAM top-level cases against
-                        the reference model through the ports, the cases nominal and late64 again from start seeds 1 to
-                        8 (``make start-states``), the lane and frame decoder self-tests and the reference-model unit
-                        tests. All pass, and none is listed as a known failure.
+``make test``           16 unit testbench targets (147 seeded runs, the core hit checks among them), the reset stretch
+                        started from X in Icarus (``make unit-rst_stretch-x``), 52 TRIG and 33 STREAM top-level cases
+                        against the reference model through the ports, the cases nominal and late64 again from start
+                        seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and the 111
+                        reference-model unit tests. All pass, and none is listed as a known failure.
 ``make formal``         30 SymbiYosys tasks, none failed. 28 are proved, which are 25 unbounded proofs and three cover
                         runs with every cover reached. The unbounded proofs include the reset stretch from every
                         power-up state, and seven proofs on erc_sort with time order and entry count, the end-of-column
@@ -231,45 +264,52 @@ Make target             Result
                         and count sums), and ``make formal-core_split_reach`` reaches all 10 covers. All three run in
                         ``make formal``. The whole-core task ``make formal-core_hits`` is undecided and runs outside
                         ``make formal``. The test plan lists each task with its time (:doc:`test_plan`).
-``make mutants``        Runs all 199 rows of the mutant table beside ``make mutant-equiv``. 174 are killed, 23 survivors
-                        are proved equivalent and 2 are waived (M55 and M133), none open and none failing, in 2,468 s on
-                        8 cores beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the
+``make mutants``        Runs all 227 rows of the mutant table beside ``make mutant-equiv``. 197 are killed, 27 survivors
+                        are proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s
+                        on 8 cores beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the
                         faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the
-                        lines that now do the job, M176 to M190 fill the files added since the last draw, and M191 to
-                        M206 were drawn for the files that the column distribution, the reset stretch and the BCID
-                        line code changed (:doc:`test_plan`).
-``make mutant-equiv``   Runs within ``make mutants``, and every proof passed in the CI run. 23 rows are proved
-                        equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40, M42, M123, M124, M143 and M151 by k-induction. M174 by
-                        k-induction on erc_trig_bcid with the target of the design in three copies beside the walk. M53
-                        by k-induction on a region of each build and the TRIG spill pool behind their broadcast
-                        registers. M84 by k-induction on two cores of each build behind the configuration register of
-                        the design and of the mutant. M169 by k-induction on a 4-place STREAM end-of-column FIFO behind
-                        the foot credit. M154 by k-induction on every BCID that the specification defines. M165 by
-                        k-induction with the register of the design beside the mutant copy. M164 by k-induction on
-                        erc_sort_frame. M79, M81, M95, M105 and M172 by the Yosys equivalence check of the builds cut at
-                        every register (``scripts/mutants_netlist.sh``).
-``make coverage``       98.8 % of lines (1,375 of 1,391) and 98.1 % of branches (1,099 of 1,120) over every unit and
-                        top-level run of both builds, and 37 of 37 cover point bins. Every file of both builds but
-                        erc_pkg is at or above the goal of 90 % of lines and branches, and erc_pkg has 14 of 24 lines
-                        (section 4.5). The checker arms of four assertions in erc_core and erc_pool and the overflow
-                        count arm of the STREAM end-of-column FIFO, which ``formal-eoc_fifo_credit`` proves unreachable,
-                        are excluded, each with its reason. The unit part took 1,472 s, the TRIG top-level part 687 s
-                        and the STREAM part 370 s on the shared machine.
+                        lines that now do the job, M176 to M190 fill the files added since the last draw, M191 to M206
+                        were drawn for the files that the column distribution, the reset stretch and the BCID line code
+                        changed, M207 to M229 over the lines that fine time added or changed, and M230 to M234 over the
+                        lines of the DC foot in matrix reset and the guard window (:doc:`test_plan`).
+``make mutant-equiv``   Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are proved
+                        equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40, M42,
+                        M123, M124, M143 and M151 by k-induction. M174 by k-induction on erc_trig_bcid with the target
+                        of the design in three copies beside the walk. M53 by k-induction on a region of each build and
+                        the TRIG spill pool behind their broadcast registers. M84 by k-induction on two cores of each
+                        build behind the configuration register of the design and of the mutant. M169 by k-induction on
+                        a 4-place STREAM end-of-column FIFO behind the foot credit. M154 by k-induction on every BCID
+                        that the specification defines. M165 by k-induction with the register of the design beside the
+                        mutant copy. M164 by k-induction on erc_sort_frame. M79, M81, M95, M105, M172, M213 and M223 by
+                        the Yosys equivalence check of the builds cut at every register
+                        (``scripts/mutants_netlist.sh``), and M228 and M229 by the same check of the STREAM and TRIG
+                        builds at FT_BITS = 0, the width of the cases that build their lines.
+``make coverage``       98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140) over every unit and
+                        top-level run of both builds, and 37 of 37 cover point bins. The target fails below 90 % of the
+                        lines or branches of the design or on a missed bin. Every file of both builds but erc_pkg is at
+                        or above 90 % of lines and branches, and erc_pkg has 20 of 30 lines (section 4.5). The checker
+                        arms of four assertions in erc_core and erc_pool, the overflow count arm of the STREAM
+                        end-of-column FIFO, which ``formal-eoc_fifo_credit`` proves unreachable, and the
+                        elaboration-time keep function of erc_evb are excluded, each with its reason. The unit part
+                        took 1,475 s, the TRIG top-level part 608 s and the STREAM part 353 s on the shared machine.
 ======================  ================================================================================================
 
 Synthesis
 ---------
 
-The synthesis figures were taken on this tree with the copies of the global
-registers and the BCID table walk kept apart, except the STREAM periphery
-rows, which come from the tree just before the line code of the STREAM BCID
-table, and the DC bus chain and region rows, which were not taken again.
-All are before placement, with ideal clocks and data pins only, setup at
-the slow corner (WC) and hold at the fast corner (BC), at clk_per 2.5 ns and
-clk_bx 25 ns, on ASAP7. Each negative hold slack is a register-file write
-enable or read address driven straight from a flop, which is left to the
-hold repair of the layout flow. Run times were taken while the machine ran
-several other jobs.
+``make synth`` and ``make synth-region`` were run on this tree. The runs of
+``make synth-periph``, ``make synth-chip`` and ``make synth-full`` were
+taken on the tree before fine time, except the STREAM periphery rows, which
+come from an earlier tree just before the line code of the STREAM BCID
+table. ``make synth-sort`` was run on a fine-time tree before the repairs,
+whose erc_sort RTL this tree keeps, and ``make synth-dcbus`` on release
+1.0. Every run but the last keeps the copies of the global registers and
+the BCID table walk apart. All are before placement, with ideal clocks and
+data pins only, setup at the slow corner (WC) and hold at the fast corner
+(BC), at clk_per 2.5 ns and clk_bx 25 ns, on ASAP7. Each negative hold
+slack is a register-file write enable or read address driven straight from
+a flop, which is left to the hold repair of the layout flow. Run times were
+taken while the machine ran several other jobs.
 
 ``make synth`` (SYNTH_CCOL=1, SYNTH_CROW=48) synthesizes one full core
 column with the hierarchy kept, so the core, the DC bus slice and the
@@ -281,37 +321,34 @@ figures, and those of the region alone, are listed below.
 ======================================  ============================================================  ======================================
 Item                                    Figure                                                        Make target, run time, peak memory
 ======================================  ============================================================  ======================================
-Setup within clk_per                    +1,294.6 ps (the encoder's packer)                            ``make synth``, 22.6 min, 1.3 GB in
-                                                                                                      synthesis and 0.85 GB in timing
+Setup within clk_per                    +1,184.9 ps (the encoder's packer)                            ``make synth``, 7.6 min, 1.39 GB
 Hold                                    -2.3 ps at BC (clk_per, decision history macro write enable   ``make synth``
-                                        straight from a flop), +30.8 ps (clk_bx)
-Core alone, clk_bx                      setup +23,146 ps at WC, hold +48.9 ps at BC (the slice count  ``make synth``
+                                        straight from a flop), +30.8 ps (clk_bx, reset synchronizer)
+Core alone, clk_bx                      setup +23,145 ps at WC, hold +48.9 ps at BC (the slice count  ``make synth``
                                         sum into ``o_st``)
-clk_per to clk_bx paths                 270, each from one flop to one flop. 74 have no cell          ``make synth``
-                                        between, 178 only the capture flop's reset gate, and 18 pass
-                                        through the load mux of the matrix timestamp. Worst slack
-                                        +2,330 ps
-clk_bx to clk_per paths                 538. 506 run each from one flop into one flop, 301 of them    ``make synth``
-                                        with no cell between and the rest through a buffer or the
-                                        capture flop's own enable and reset gates, worst slack
-                                        +2,305.5 ps. The matrix reset crossing has +2,339.4 ps. The
-                                        other 32 run from the hold flop of the periphery reset
-                                        stretch into the asynchronous clears of the clk_per reset
-                                        tree, with recovery +2,154.6 ps at WC and removal +72.9 ps
-                                        at BC
-Region                                  2,069 to 2,719 cells (each of the 16 regions of the core is   ``make synth``
+clk_per to clk_bx paths                 270. 74 have no cell between, 188 one and 8 more than one.    ``make synth``
+                                        Worst slack +2,332.3 ps (the timestamp seed into the column
+                                        timestamp)
+clk_bx to clk_per paths                 586, of which 524 from the status of the column foot. 301     ``make synth``
+                                        have no cell between, 56 one and 229 more than one. 32 run
+                                        from the hold flop of the periphery reset stretch into the
+                                        asynchronous clears of the clk_per reset tree, with recovery
+                                        +2,111.8 ps at WC, and the other 554 have +2,192.4 ps at
+                                        worst. The worst removal slack is +48.0 ps at BC (the
+                                        synchronized pin of the reset stretch into its gap flops)
+Region                                  2,313 to 2,472 cells (each of the 16 regions of the core is   ``make synth``
                                         mapped on its own), 792 ICG cells per core
-Region alone                            TRIG 2,091 cells (346 flops, 48 ICG cells), STREAM 1,215      ``make synth-region``, 1 min, 0.2 GB
-                                        cells (192 flops, 24 ICG cells), mapped as one module.
+Region alone                            TRIG 2,317 cells (455 flops, 48 ICG cells), STREAM 1,370      ``make synth-region``, 40 s, 0.18 GB
+                                        cells (253 flops, 24 ICG cells), mapped as one module.
                                         :doc:`region` splits them by function
-Spill pool                              5,368 cells per core                                          ``make synth``
-Core                                    42,621 cells                                                  ``make synth``
-DC bus slice                            245 cells                                                     ``make synth``
-End-of-column buffer                    6,028 cells                                                   ``make synth``
-Trigger table                           46,058 cells, with the event queue, the BCID table and the    ``make synth``
+Spill pool                              6,403 cells per core                                          ``make synth``
+Core                                    47,631 cells                                                  ``make synth``
+DC bus slice                            324 cells                                                     ``make synth``
+End-of-column buffer                    7,248 cells                                                   ``make synth``
+Trigger table                           46,247 cells, with the event queue, the BCID table and the    ``make synth``
                                         decision history on three 128 x 64 register files, of which
-                                        the BCID table with its walk copies and line code is 4,108
-Column of 48 cores with the periphery   2,268,396 cells, 324,665 um2                                  ``make synth``
+                                        the BCID table with its walk copies and line code is 4,328
+Column of 48 cores with the periphery   2,547,617 cells, 376,917 um2                                  ``make synth``
 ======================================  ============================================================  ======================================
 
 ``make synth-dcbus`` times the DC bus chain of a column of 48 core rows
@@ -394,20 +431,20 @@ listed below.
 Item                          Figure                                                            Make target, run time, peak memory
 ============================  ================================================================  ========================================
 Full TRIG chip                108,048,684 cells, 15,507,554 um2. The matrix is 50 times one     ``make synth-chip``, from the cell
-                              core column (106,362,300 cells, 15,261,950 um2) and the TRIG      counts of the ``make synth`` and
+                              core column (106,362,300 cells, 15,261,950 um2) and the TRIG      counts of ``make synth`` and
                               periphery with its reset tree adds 1,686,384 cells and 245,604    ``make synth-periph BUILD_KIND=trig``
-                              um2. Before the region reductions the chip was 119,769,631 cells  runs above
+                              um2. Before the region reductions the chip was 119,769,631 cells  on the same tree
                               and 16,538,558 um2
 erc_top in one timing run     PASS at 1 x 48 and 50 x 2 before placement, with the core's       ``make synth-full``, 478 s and 1,476 s,
                               ports buffered: every setup, hold, recovery and removal slack is  1.40 GB and 4.35 GB
                               non-negative and every edge into a model is within its 320 ps
                               range. At 50 x 48 the synthesis has not run to the end. Section
                               2.4 gives the runs
-erc_sort alone at N_DC = 200  61,239 cells, 10,178 um2, with the line code of the BCID table.   ``make synth-sort``, 18.3 min, 0.65 GB
-                              Setup +1,246.6 ps between flops, +947.0 ps from ``i_valid`` into
-                              the read address of the BCID table and +606.2 ps at ``o_ready``
-                              (the round-robin pick). Hold -1.7 ps at BC (the read address of
-                              the free-list register file straight from a flop)
+erc_sort alone at N_DC = 200  67,156 cells, 10,987.1 um2, at FT_BITS = 3 with the line code of  ``make synth-sort``, 12 min, 0.65 GB
+                              the BCID table. Setup +961.3 ps between flops and +560.3 ps at
+                              the outputs. Hold -1.7 ps at BC (an address input of the
+                              free-list register file straight from a flop). :doc:`sort` gives
+                              the run without fine time
 ============================  ================================================================  ========================================
 
 Full chip timing
@@ -568,10 +605,10 @@ the buffered edge. The reset row was found by a separate OpenSTA query of
 the buffered top, with the paths from u_periph/u_rst_bx.sync_r[1] to the
 i_rst_n pins of the core models. Wire loads are left to the layout.
 
-The runs above were taken on the release 1.0 tree, without buffers on
-the core's ports. The target now buffers them, and the runs of this tree
-with the column registers of :doc:`readout` and the clk_bx reset tree of
-:doc:`microarchitecture` pass at both sizes.
+The runs above were taken on the release 1.0 tree, without buffers on the
+core's ports. The target now buffers them, and the runs of the tree before
+fine time with the column registers of :doc:`readout` and the clk_bx reset
+tree of :doc:`microarchitecture` pass at both sizes.
 
 Before its models are written, the core netlist gets a buffer on every
 input and output port (``buffer_ports``), as the flow does in the global
@@ -687,10 +724,11 @@ Full TRIG chip, area       15,507,562 um2      15,507,554 um2        +8 um2
 =========================  ==================  ====================  ==============
 
 The matrix is the same column in both counts. The synthesis of
-``make synth-periph`` gives 1,686,957 cells and 245,676 um2 on this tree,
+``make synth-periph`` gives 1,686,957 cells and 245,676 um2 on the tree
+before fine time,
 573 cells more than the figure above, so the periphery has changed since
 that figure was taken. The periphery of the 50 x 2 run is 1,952 cells
-(0.12 %) below the run on this tree, because the flow maps the same
+(0.12 %) below that run, because the flow maps the same
 modules differently beside a synthesized matrix than beside a black box.
 The merge tree is 1,446 cells smaller, the encoder 633 cells smaller and
 erc_trig 357 cells larger. Both counts repeat the matrix root registers and
@@ -719,7 +757,8 @@ with N_DC, at about 14 cells a DC, so fewer DCs alone leave the block above
 40,000 cells. The reduced size halves the tags, which keeps every
 tag-indexed structure with one select level less, so its tag select paths
 are one mux level shorter than at full size (:doc:`test_plan`, section on
-layout). The core (erc_core, 42,566 cells) is laid out unit by unit, its
+layout). The core (erc_core, 42,566 cells in the flow's synthesis on the
+tree before fine time) is laid out unit by unit, its
 region (``make pnr PNR_BLOCK=erc_region``) and its spill pool
 (``make pnr PNR_BLOCK=erc_pool``) each alone on clk_bx. Its glue, 2,529
 cells of the 42,566, is placed and globally routed only in the hierarchical
@@ -728,27 +767,28 @@ core below.
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
 and BC. The unit runs were made on this tree, and the erc_trig run on an
-earlier tree (section 4.3).
+earlier tree (section 4.3). The whole-core runs below were made on the
+tree before fine time.
 
 ======================  ==============================================  ================================================  ==============================================
 Item                    erc_trig reduced                                erc_region                                        erc_pool
 ======================  ==============================================  ================================================  ==============================================
-Make target             ``make pnr PNR_BLOCK=erc_trig PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_region PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_pool PNR_CORES=4``,
+Make target             ``make pnr PNR_BLOCK=erc_trig PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_region PNR_CORES=3``,    ``make pnr PNR_BLOCK=erc_pool PNR_CORES=3``,
                         PASS                                            PASS                                              PASS
 Clock                   clk_per, 2,500 ps                               clk_bx, 25,000 ps                                 clk_bx, 25,000 ps
-Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,120.8 ps and +4,590.2 ps                       +3,788.0 ps and +4,449.3 ps
-Hold, BC and WC         +2.7 ps and +62.0 ps                            +36.7 ps and +81.8 ps                             +53.8 ps and +111.3 ps
-Parasitics              extracted, every driver with a load annotated   extracted                                         extracted
+Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,101.8 ps and +4,577.9 ps                       +3,692.5 ps and +4,413.1 ps
+Hold, BC and WC         +2.7 ps and +62.0 ps                            +30.4 ps and +64.5 ps                             +51.4 ps and +104.2 ps
+Parasitics              extracted, every driver with a load annotated   extracted, every driver with a load annotated     extracted, every driver with a load annotated
 Unrouted nets           0                                               0                                                 0
-Router violations       0 after five iterations                         0                                                 0
-Standard cells          28,367                                          2,489                                             6,083
+Router violations       0 after five iterations                         0 after six iterations                            0 after six iterations
+Standard cells          28,367                                          2,662                                             7,266
 Macros                  3 register files, 128 x 64                      none                                              none
-Cell area               4,500.4 um2, macros included                    371.9 um2                                         691.3 um2
-Die                     95.36 x 95.36 um                                27.89 x 27.89 um                                  41.43 x 41.43 um
-Utilisation             51.8 %                                          56.2 %                                            44.9 %
-Power, WC and BC        10.7 mW and 12.9 mW                             0.031 mW and 0.040 mW                             0.107 mW and 0.154 mW
-Wall time, memory       49 min 56 s from a detailed routing that the    37 min 58 s, 5.87 GB (detailed routing 32 min 12  21 min 25 s, 3.46 GB (detailed routing 18 min)
-                        system had killed for memory, 9.1 GB (detailed  s)
+Cell area               4,500.4 um2, macros included                    420.2 um2                                         851.9 um2
+Die                     95.36 x 95.36 um                                29.54 x 29.54 um                                  45.47 x 45.47 um
+Utilisation             51.8 %                                          56.1 %                                            45.4 %
+Power, WC and BC        10.7 mW and 12.9 mW                             0.033 mW and 0.041 mW                             0.136 mW and 0.196 mW
+Wall time, memory       49 min 56 s from a detailed routing that the    20 min 19 s, 3.86 GB (detailed routing 17 min     56 min 2 s, 3.65 GB (detailed routing 51 min
+                        system had killed for memory, 9.1 GB (detailed  27 s)                                             42 s, beside a CI run)
                         routing 46 min 23 s on four threads)
 ======================  ==============================================  ================================================  ==============================================
 
@@ -784,7 +824,7 @@ The periphery blocks are laid out by ``make pnr`` from the same
 ``syn/pnr.mk``, ``syn/common.mk`` and ``syn/pnr.sdc`` as the core's units,
 on clk_per at 2,500 ps, with a maximum delay of 40 % and a minimum delay of
 5 % of the period on every input and output. Each run used three threads
-(``PNR_CORES=3``) and a ``PNR_DIR`` of its own outside the tree, and
+(``PNR_CORES=3``) and a build folder of its own, and
 ``syn/pnr_report.tcl`` gave every figure below. Wall time and peak memory
 are those of ``/usr/bin/time -v`` around the whole ``make pnr``, and the
 peak was reached in detailed routing in every run that got there.
@@ -828,11 +868,10 @@ reset pin.
 Whole and reduced blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two blocks below passed ``make pnr``. They were laid out on the release
-1.0 tree. The synthesized erc_eoc netlist of
-this tree equals the one laid out but for source-line attributes,
-and that of erc_evb does not (9,959 cells against 9,847), so the erc_evb
-figures are those of the older RTL.
+The two blocks below passed ``make pnr``. Both were laid out on the
+release 1.0 tree. The RTL of erc_eoc has changed since with fine time, and
+that of erc_evb with the review fixes and fine time, so their figures are
+those of the older RTL.
 
 ================================  ===================================  ===================================
 Item                              erc_eoc                              erc_evb, N_DC = 8
@@ -859,17 +898,20 @@ Units of erc_periph
 ~~~~~~~~~~~~~~~~~~~
 
 The units of erc_periph are laid out in its TRIG form (STREAM = 0 for
-erc_enc). erc_cmd, erc_cfg and erc_guard were laid out on this tree.
-The synthesized erc_link netlist of this tree equals the one laid out
-but for source-line attributes.
+erc_enc). erc_guard was laid out on this tree, erc_cmd and erc_cfg on the
+tree before fine time, erc_enc on a tree before fine time, and erc_link on
+an earlier tree whose synthesized erc_link netlist equals that of the tree
+before fine time but for source-line attributes. The RTL of erc_cmd and
+erc_link has not changed since. erc_cfg and erc_enc have gained fine time
+(the ft_en bit of CTRL and the option field), so their figures are those of
+the older RTL.
 
-erc_guard failed its first run in clock tree synthesis: the status inputs
-feed the sample bank behind its clock gate straight from the ports, and
-hold repair of its 940 paths stopped at the resizer's allowance of 20 % of
-the instances (2,287 buffers, worst hold -96.6 ps against the 20 ps margin,
-2 min 21 s, 0.53 GB). The second run raises the allowance
-(``syn/pnr_hold.tcl``) at 40 % utilisation. It inserted 4,875 hold buffers,
-which are most of its 15,670 cells.
+The status inputs of erc_guard feed the sample bank behind its clock gate
+straight from the ports, and the hold repair of these 940 paths needs more
+buffers than the resizer's default allowance of 20 % of the instances.
+``syn/pnr_hold.tcl`` raises the allowance, and the unit is laid out at 40 %
+utilisation. The run inserted 4,240 hold buffers, which are most of its
+14,951 cells.
 
 ================================  ===================================  ===================================
 Item                              erc_cmd                              erc_cfg
@@ -898,19 +940,19 @@ Item                              erc_guard, N_DC = 8                  erc_link
 Make target                       ``make pnr PNR_BLOCK=erc_guard       ``make pnr PNR_BLOCK=erc_link
                                   PNR_CORES=3``, PASS                  PNR_CORES=3``, PASS
 Clock                             clk_per, 2,500 ps                    clk_per, 2,500 ps
-Setup slack, WC and BC            +517.0 ps and +1,029.4 ps            +802.6 ps and +1,179.0 ps
-Hold slack, BC and WC             +24.5 ps and +54.5 ps                +49.9 ps and +45.4 ps
+Setup slack, WC and BC            +600.6 ps and +1,028.9 ps            +802.6 ps and +1,179.0 ps
+Hold slack, BC and WC             +26.4 ps and +50.9 ps                +49.9 ps and +45.4 ps
 Parasitics                        extracted, every driver with a       extracted, every driver with a
                                   load annotated                       load annotated
 Nets without routing, router      0, 0 after five iterations           0, 0 after seven iterations
 violations
-Standard cells                    15,670, of which 4,875 hold buffers  12,823
+Standard cells                    14,951, of which 4,240 hold buffers  12,823
 Macros                            none                                 none
-Cell area, macros included        2,120.9 um2                          1,796.6 um2
-Die, utilisation                  65.74 x 65.74 um, 52.5 %             61.39 x 61.39 um, 51.2 %
-Power, WC and BC                  3.010 mW and 4.870 mW                1.760 mW and 2.790 mW
-Wall time, peak memory            24 min 29 s, 5.09 GB (detailed       27 min 43 s, 4.60 GB (detailed
-                                  routing 14 min 24 s)                 routing 19 min 49 s)
+Cell area, macros included        2,067.6 um2                          1,796.6 um2
+Die, utilisation                  65.60 x 65.60 um, 51.3 %             61.39 x 61.39 um, 51.2 %
+Power, WC and BC                  3.000 mW and 4.850 mW                1.760 mW and 2.790 mW
+Wall time, peak memory            30 min 10 s, 5.00 GB (detailed       27 min 43 s, 4.60 GB (detailed
+                                  routing 18 min 31 s)                 routing 19 min 49 s)
 ================================  ===================================  ===================================
 
 erc_enc did not finish. Its detailed routing was killed by the system for
@@ -947,11 +989,14 @@ Wall time, peak memory            1 h 2 min 51 s to the kill, 9.51 GB
 Units of erc_sort
 ~~~~~~~~~~~~~~~~~
 
-All four units were laid out on this tree, except the first run of
-erc_sort_cal. erc_sort_group and erc_sort_bcid passed. The BCID table unit
-takes the sorter's BCR lag (LAG = 4), and its first run stopped at macro
-placement because the core at 50 % utilisation (35.4 um) was lower than its
-register file with halo (37.6 um). It passed at 35 %.
+The four units were laid out on the tree before fine time, except the first
+run of erc_sort_cal. The RTL of erc_sort_bcid has not changed since, and
+erc_sort_group, erc_sort_cal and erc_sort_frame have gained fine time, so
+their figures are those of the older RTL. erc_sort_group and erc_sort_bcid
+passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and its
+first run stopped at macro placement because the core at 50 % utilisation
+(35.4 um) was lower than its register file with halo (37.6 um). It passed
+at 35 %.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_group                       erc_sort_bcid
@@ -986,9 +1031,10 @@ path, so both units were stopped before detailed routing once the miss was
 clear. The fix is in the RTL: a registered ``o_busy`` and ``o_dropped``,
 or a cut of erc_sort into units at registered ports.
 
-The first run of erc_sort_cal was made on the tree before the release
-changes (27,927 cells there, 28,588 on this tree), the second on the
-release tree at 40 % utilisation and a placement density of 0.50.
+The first run of erc_sort_cal was made on an earlier tree (27,927 cells
+there, 28,588 on the tree before fine time), the second on
+the tree before fine time at 40 % utilisation and a placement density of
+0.50.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_cal, first run              erc_sort_cal, second run
@@ -1012,8 +1058,8 @@ Wall time, peak memory            23 min to global routing, 1.10 GB;   20 min to
                                   stopped in detailed routing          stopped in global routing
 ================================  ===================================  ===================================
 
-Both runs of erc_sort_frame were made on this tree, the second at
-40 % utilisation and a placement density of 0.50.
+Both runs of erc_sort_frame were made on the tree before fine time, the
+second at 40 % utilisation and a placement density of 0.50.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_frame, first run            erc_sort_frame, second run
@@ -1048,42 +1094,43 @@ nonblocking models (section 4.3).
 ======================  ================================================================================================
 Make target             Run
 ======================  ================================================================================================
-``make gate-trig``      An erc_trig netlist equal to the release 1.0 tree's but for source-line attributes (with the line code of
-                        the BCID table) runs under the unit-trig testbench, with the flip-flops simulated by
-                        ``dv/gate/cells_dff.v``. All 11 lines of 64 tags and all 7 of 4 tags pass, each with the check
-                        count of the RTL run of the same line (26,665 to 138,893 checks, compared by hand), and from X
-                        in Icarus every control output is known after reset. The ``+upset`` lines need RTL signal names
-                        and are left out. On an earlier tree the platform's flip-flop models passed the same lines, but
-                        seeds 61 and 62 (``+done_skew``) made fewer checks than the RTL run (section 4.3). 13 min 41 s
-                        for the target with its synthesis and builds on a loaded machine, 0.85 GB.
-``make gate-core``      From X in Icarus every control output of the release 1.0 erc_core netlist (41,437 cells) is known
-                        after reset (2 min 25 s, 0.17 GB). The double-column test on that netlist, with the flip-flops
-                        simulated by ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the RTL run's counts
-                        (32,032 to 33,475 checks), in 4.1 to 10.7 min and 18 MB a seed with two seeds at once
-                        (``GATE_PAR=2``, 21 min 44 s for the target with its reset check). The same netlist with the
-                        platform's UDP flip-flops failed every seed at cycle 11 (section 4.3).
-``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags), synthesized
-                        with erc_core as a black box and the erc_core netlist in its four places, plays the case nominal
-                        with the eight-edge power-up reset of the interface, and the RTL plays the same files. The PASS
-                        line (430 events, 7 readbacks) and every event, readback, block and departure crossing are
-                        equal. From X in Icarus every control output of the top netlist is known in all 2,000 cycles
-                        after reset. The run is on the RTL of this tree but for an elaboration check of the parameter of
-                        the reset stretch, which adds no logic. 45 min 13 s with synthesis and builds, 4.65 GB, of which
-                        the netlist run 190 s.
-``make gate-stream``    The netlist of erc_stream_top at the size of the case late64 (2 x 4 cores), with the STREAM
-                        erc_core netlist in its eight places and the seven register files of erc_sort on their model,
-                        plays late64 with the eight-edge power-up reset. Its frames, readbacks, results and the lane
-                        words of every crossing equal those of the RTL run byte for byte (203 frames, 2 late, 453 hits,
-                        14 readbacks). From X in Icarus every control output is known after reset. Synthesis took 2 min
-                        48 s (core, 19,986 cells) and 7 min 35 s (top, 161,519 cells), the netlist build 12 min 5 s and
-                        4.51 GB, and the target with its builds made 2 min 14 s.
-``make gate-cg``        The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus and in
-                        Verilator, for three pairings of clk_per and clk_bx over 2,000 cycles (26 s, 0.31 GB).
+``make gate-trig``      The erc_trig netlist of this tree (45,628 cells at 64 tags) runs under the unit-trig testbench,
+                        with the flip-flops simulated by ``dv/gate/cells_dff.v``. All 12 lines of 64 tags and all 7 of 4
+                        tags pass, each with the check count of the RTL run of the same line (26,667 to 138,895 checks,
+                        compared by a script outside the target), and from X in Icarus every control output is known
+                        after reset. The ``+upset`` lines need RTL signal names and are left out. On an earlier tree the
+                        platform's flip-flop models passed the same lines, but seeds 61 and 62 (``+done_skew``) made
+                        fewer checks than the RTL run (section 4.3). 7 min 32 s for the target with its synthesis and
+                        builds, 0.85 GB.
+``make gate-core``      From X in Icarus every control output of the erc_core netlist of this tree (46,353 cells) is
+                        known after reset. The double-column test on that netlist, with the flip-flops simulated by
+                        ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the check count of the RTL run (32,032
+                        to 33,475 checks, compared by a script outside the target), in 59 s to 4.8 min and 19 MB a seed
+                        with two seeds at once (``GATE_PAR=2``). 19 min 6 s for the target with its synthesis, builds
+                        and reset check, 2.42 GB. The release 1.0 netlist with the platform's UDP flip-flops failed
+                        every seed at cycle 11 (section 4.3).
+``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags, 189,012 cells),
+                        synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the
+                        case nominal with the eight-edge power-up reset of the interface, and the RTL plays the same
+                        files. The PASS line (430 events, 7 readbacks) and every event, readback, block and departure
+                        crossing are equal. From X in Icarus every control output of the top netlist is known in all
+                        2,000 cycles after reset. 36 min 45 s with synthesis and builds, 5.40 GB, of which the netlist
+                        run 183 s.
+``make gate-stream``    The netlist of erc_stream_top at the size of the case late64 (2 x 4 cores, 191,322 cells), with
+                        the STREAM erc_core netlist (21,743 cells) in its eight places and the seven register files of
+                        erc_sort on their model, plays late64 with the eight-edge power-up reset. Its frames,
+                        readbacks, results and the lane words of every crossing equal those of the RTL run byte for
+                        byte (203 frames, 453 hits, 14 readbacks, no error block). From X in Icarus every control
+                        output is known after reset. 38 min 4 s for the target with its synthesis and builds, 5.11 GB,
+                        of which the netlist run 57 s.
+``make gate-cg``        The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus (5,978
+                        checks) and in Verilator (5,979 checks), for three pairings of clk_per and clk_bx over 2,000
+                        cycles (7 s, 0.31 GB).
 ``make gate-dff``       A chain of each flip-flop cell of ``dv/gate/cells_dff.v``, the asynchronous set and reset cell
                         (``DFFASRHQNx1``) among them, releases one stage a clock edge in Verilator, and the platform's
-                        models do so in Icarus (19,950 checks each, 35 s, 0.31 GB). Verilator on the platform's model of
+                        models do so in Icarus (19,950 checks each, 16 s, 0.31 GB). Verilator on the platform's model of
                         that cell is run and reported without a verdict, because it releases a whole chain on one edge
-                        (section 4.3).
+                        (107 of 19,950 checks failed, section 4.3).
 ======================  ================================================================================================
 
 Release conditions
@@ -1099,11 +1146,11 @@ Condition               State          Reason
 ======================  =============  =================================================
 CI targets pass         held           lint, test, elab, formal, coverage and the whole
                                        mutant table, as measured in section 2
-Coverage goal           held           98.8 % of lines and 98.1 % of branches, and
+Coverage goal           held           98.9 % of lines and 98.2 % of branches, and
                                        every bin, with erc_pkg the one file below 90 %
-Mutant survivors        held           of the 199 rows, all run in CI, 174 are
-                                       killed, 23 proved equivalent and 2 waived,
-                                       none open
+Mutant survivors        in part        of the 227 rows, all run in CI, 197 are
+                                       killed, 27 proved equivalent and 2 waived,
+                                       and M77 is open (section 4.5)
 Full-size synthesis     not held       ``make synth-full`` times erc_top in one run at
                                        one column of 48 core rows and at 50 columns of
                                        two rows, with the core as a model, and passes
@@ -1130,7 +1177,7 @@ No corruption or hang   no case known  no known fault of the design corrupts dat
 Known issues
 ============
 
-The known issues of release 1.0 are listed below, grouped by kind.
+The known issues of this tree are listed below, grouped by kind.
 
 Targets and load
 ----------------
@@ -1144,7 +1191,7 @@ Targets and load
   rated flow (3.5 against 7.6 pixel hits per measured crossing in
   ``make stream-slice``, with the late buffer). The link is full, every
   frame after the warm-up is a late frame of about two hits, and a link
-  word carries 0.985 hits instead of 2.410. Late entries of one crossing
+  word carries 0.974 hits instead of 2.409. Late entries of one crossing
   that arrive one after another share a late frame, which on the 2 x 4
   overload case (``make stream-overload``) changed 2,622 late frames and
   1.409 hits per link word into 2,483 and 1.435. Late entries of
@@ -1154,18 +1201,19 @@ Targets and load
   case reaches that age (the largest load age in ``make stream-overload``
   on 2 x 4 cores is 368 crossings, measured on a copy with a monitor), so
   the drop is tested by ``make unit-sort`` and the sorter proofs only. The
-  erc_sort figures of ``make synth-sort`` and ``make synth-periph`` were
-  taken before the drop, which adds a 16-bit age compare to the output
-  buffer load, and have not been taken again.
+  erc_sort figures of ``make synth-periph`` were taken before the drop,
+  which adds a 16-bit age compare to the output buffer load, and have not
+  been taken again. Those of ``make synth-sort`` include it.
 
 Synthesis and timing
 --------------------
 
-- The TRIG region is 2,091 cells alone on ASAP7 with the entry banks
-  behind ICG cells (``make synth-region``, 2,623 before the reductions in
-  :doc:`region`), about 2.3 times the specification's budget of about 900
-  cells and 330 flops per region (it has 346 flops). The entries alone
-  hold 280 flops, 48 ICG cells and two 9-bit comparators each. Going
+- The TRIG region is 2,317 cells alone on ASAP7 with the entry banks
+  behind ICG cells and fine time (``make synth-region``, 2,623 without fine
+  time before the reductions in :doc:`region`), about 2.6 times the
+  specification's budget of about 900 cells and 330 flops per region (it
+  has 455 flops). The entries alone hold 328 flops, 48 ICG cells and two
+  9-bit comparators each. Going
   further would change what a region holds, by keeping ToT outside the
   entries, by fewer entries with a larger shared pool, or by moving the
   alias check out of the entries.
@@ -1266,8 +1314,8 @@ Layout and netlists
   (1.8 % of each region's, about 12 % of the pool's), which the report does
   not check, and no DRC of its merged layout was run.
 - The erc_trig layout was made on a tree whose synthesized erc_trig netlist
-  equals that of this tree but for source-line attributes
-  (``make pnr-synth``). erc_trig at full size was laid out only on an
+  equals that of the tree before fine time but for source-line attributes
+  (``make pnr-synth``), and the erc_trig RTL has not changed since. erc_trig at full size was laid out only on an
   earlier tree and stopped in global routing, and its tag select paths are
   one mux level longer than at the reduced size.
 - The layout report checks that every driver with a load has extracted
@@ -1292,7 +1340,8 @@ Layout and netlists
   checks than the RTL run (133,293 against 138,083 and 97,007 against
   107,787), because one sweep ended a cycle early, which fits the same
   scheduling fault. The gate-level targets require a PASS line, and the
-  counts of checks were compared with the RTL runs by hand. In a small
+  counts of checks were compared with the RTL runs by a script outside the
+  targets. In a small
   Verilator test the cell models changed the values that ``$urandom`` gave
   the testbench, so a netlist run need not see the stimulus of the RTL run
   of the same seed. The double-column runs print the RTL runs' counts of
@@ -1354,7 +1403,8 @@ Data outcomes
   them. The TRIG edge was written into the interface document after a probe
   run of the RTL had shown it. The interface document gives DROP_FLUSH
   around a periphery reset for both builds, in TRIG the hits sampled from
-  e - 4 to e + 4. ``top-reset_per_windows``, ``top-reset_per_flush`` and
+  e - 4 to e + 4, and after a low pulse sampled at no edge also the earlier
+  hits that the reset frees. ``top-reset_per_windows``, ``top-reset_per_flush`` and
   ``top-reset_per_counts`` read it after each reset.
 - The BCID table walk is held in three copies with a majority vote
   (``erc_tmr_reg``), so an upset of one copy is corrected in the next cycle
@@ -1407,7 +1457,7 @@ Verification
   variable, so its ``clock_period.txt`` is empty. This holds for every
   layout block. The erc_guard layout raises the hold repair allowance
   through ``syn/pnr_hold.tcl``, which wraps a procedure of the flow, and a
-  newer flow could break it. Its 4,875 hold buffers come from the unit laid
+  newer flow could break it. Its 4,240 hold buffers come from the unit laid
   out alone, with its status inputs straight from the ports. The glue of
   erc_periph (reset synchronizers, reset stretch, time base and the clk_bx
   port registers) has no layout, so its two-clock SDC was checked only on
@@ -1462,8 +1512,8 @@ Verification
   must not appear. A tag that is being swept, or whose event is being built
   or sent, when the reset starts is refused by the model, so no case checks
   that such an event is lost whole rather than sent in part.
-- erc_pkg is the one file below 90 % of lines in ``make coverage`` (14 of
-  22). The function that gives the code position of each bit of the BCID
+- erc_pkg is the one file below 90 % of lines in ``make coverage`` (20 of
+  30). The function that gives the code position of each bit of the BCID
   line code is called only for a localparam, so it runs at elaboration and
   never in simulation. The check reports the file and does not fail on it,
   because the goal binds the lines and branches of the design as a whole.
@@ -1481,8 +1531,7 @@ Verification
   should start at one fixed phase of the crossing, which is not the strobe
   (read from the RTL and the testbench, not traced). The real end-of-column
   block reports at any clk_per cycle, but no top-level case was checked for
-  the phases it reaches. ``make unit-trig`` passed with the two seeds added
-  (20 runs, 57 s), and ``make test`` was not rerun whole after them.
+  the phases it reaches.
 - ``make mutant-equiv`` runs within ``make mutants`` and so within
   ``make ci``. The netlist equivalence check of
   ``scripts/mutants_netlist.sh`` printed ``FAIL M02`` for both builds on
@@ -1510,6 +1559,23 @@ Verification
   ``unit-region`` and in runs full and basic from start seeds 1 to 8, so
   no run kills it. No proof can call it equivalent, and the waiver list is
   full.
+- M230 and M231, drawn over the done rule of the DC foot in matrix reset,
+  are killed by ``top-reset_both`` in ``make mutants`` only through the
+  design assertion a_word_in_sweep of erc_eoc_trig. With assertions off
+  the event compare of the case fails as well.
+- The guard_off cases check that the rate window starts at the write of
+  GUARD_WINDOW from 0 only within the margins of the reference model, so a
+  first window strobe up to about 8 to 16 crossings late would pass. The
+  window-off rules of erc_guard are checked in ``make unit-guard``.
+- The STREAM model bounds the auto-mask count while the guard is off with
+  DECISION_LAG, 32 crossings from a hit to the decision that adds it to the
+  rate count of its region (:doc:`reference_model`). The figure is an
+  assumption of the model and was not measured on the RTL.
+- No test checks the readout rate that :doc:`interface` states, 3 + N
+  crossings a frame, so one trigger every 3W + 1 crossings for a window of
+  W frames without hits. The TRIG model estimates a sweep at max(1, N)
+  crossings a frame, below the 3 + N of the RTL, and takes the end of each
+  sweep, from which it predicts the hist_lost flag, from that estimate.
 - M154 is proved equal to the design only on the BCIDs that the
   specification defines. It changes the BCID of the crossing written last
   before a periphery reset, which a frame leaving after the reset can
@@ -1520,3 +1586,6 @@ Verification
   testbenches are.
 - The Yosys check of ``make elab`` does not find an undriven top-level
   output. The Verilator lint of ``make lint`` does.
+- The table of the records of ``stim.txt`` in :doc:`reference_model` is
+  malformed for docutils, because its first record is wider than its
+  column, so a build of the documents reports an error there.
