@@ -29,7 +29,7 @@ The RTL of this tree is that of commit 89dbdf1. The later commits add
 tests, the reference model, documents and the coverage gate, and change no
 RTL. The slice runs, ``make stream-load``, ``make synth``,
 ``make synth-region``, the gate-level runs and the layouts of erc_guard,
-erc_region and erc_pool were taken on this RTL. ``make gate-trig`` and
+erc_region, erc_pool and erc_eoc were taken on this RTL. ``make gate-trig`` and
 ``make gate-core`` ran on commit 05d1fff, whose erc_trig and erc_core RTL
 this tree keeps, and the CI targets on commit 7cba6c8. The other synthesis
 runs and layouts come from older trees, which sections 2.3 to 2.6 name for
@@ -868,9 +868,9 @@ reset pin.
 Whole and reduced blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two blocks below passed ``make pnr``. Both were laid out on the
-release 1.0 tree. The RTL of erc_eoc has changed since with fine time, and
-that of erc_evb with the review fixes and fine time, so their figures are
+The two blocks below passed ``make pnr``. erc_eoc was laid out on the RTL
+of this tree, and erc_evb on the release 1.0 tree. The RTL of erc_evb has
+changed since with the review fixes and fine time, so its figures are
 those of the older RTL.
 
 ================================  ===================================  ===================================
@@ -879,19 +879,19 @@ Item                              erc_eoc                              erc_evb, 
 Make target                       ``make pnr PNR_BLOCK=erc_eoc         ``make pnr PNR_BLOCK=erc_evb
                                   PNR_CORES=3``, PASS                  PNR_CORES=3``, PASS
 Clock                             clk_per, 2,500 ps                    clk_per, 2,500 ps
-Setup slack, WC and BC            +792.8 ps and +1,189.0 ps            +97.1 ps and +311.4 ps
-Hold slack, BC and WC             +33.8 ps and +49.0 ps                +49.3 ps and +41.1 ps
+Setup slack, WC and BC            +652.4 ps and +1,121.1 ps            +97.1 ps and +311.4 ps
+Hold slack, BC and WC             +34.6 ps and +39.1 ps                +49.3 ps and +41.1 ps
 Parasitics                        extracted, every driver with a       extracted, every driver with a
                                   load annotated                       load annotated
 Nets without routing, router      0, 0 after six iterations            0, 0 after five iterations
 violations
-Standard cells                    5,840                                10,584
+Standard cells                    7,001                                10,584
 Macros                            none                                 none
-Cell area, macros included        858.5 um2                            1,531.6 um2
-Die, utilisation                  43.35 x 43.35 um, 50.6 %             55.52 x 55.52 um, 53.9 %
-Power, WC and BC                  1.240 mW and 1.970 mW                2.910 mW and 4.650 mW
-Wall time, peak memory            18 min 18 s, 3.96 GB (detailed       30 min 59 s, 3.99 GB (detailed
-                                  routing 13 min 36 s)                 routing 23 min 59 s)
+Cell area, macros included        1,045.6 um2                          1,531.6 um2
+Die, utilisation                  47.59 x 47.59 um, 50.6 %             55.52 x 55.52 um, 53.9 %
+Power, WC and BC                  1.580 mW and 2.510 mW                2.910 mW and 4.650 mW
+Wall time, peak memory            11 min 10 s, 3.15 GB                 30 min 59 s, 3.99 GB (detailed
+                                                                       routing 23 min 59 s)
 ================================  ===================================  ===================================
 
 Units of erc_periph

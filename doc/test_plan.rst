@@ -627,14 +627,11 @@ counter, SORT_LATE, SORT_STALLS and EOC_OVF read 0. On the reference model
 (``make stream-ft-rates``) the full chip with fine time uses 101.3 % of the
 link at 80 MHz/cm2, stays within the 85 % budget up to 66.0 MHz/cm2 and
 within the link up to 79.0 MHz/cm2, so the slice is to be run at and around
-those rates. It has been run with fine time only once, as a smoke run that
-is too short to stand for the figure (``make stream-slice-short
-STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=66 STREAM_SLICE_SHORT=1000``). At
-66 MHz/cm2 the rated case sent each of 6,131 hits with its bin in its own
-crossing's frame, none late, at 73.2 % of the link, and at 132 MHz/cm2 the
-double case sent 6,341 hits with their bins in 1,672 frames, 1,256 of them
-late, at 93.1 % of the link, and passed. The run took 24 min 25 s with the
-slice build and 2.2 GB at most. The double case runs in conservation
+those rates. At 79 MHz/cm2 (``make stream-slice STREAM_SLICE_FT_EN=1
+STREAM_SLICE_RATE=79``, seeds 1 to 4) the rated case sent every hit with
+its bin in its own crossing's frame, in 22,045 frames none late, at 96.93 %
+of the link, and the double case passed (:doc:`release`). The 66 and
+75 MHz/cm2 points have not been run with fine time. The double case runs in conservation
 mode. Every hit must be sent once or counted once by the balance of the drop
 counters, frames not flagged late must keep crossing order, SORT_LATE and
 SORT_FRAMES must equal the late and all frames decoded, and the run must

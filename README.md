@@ -43,17 +43,23 @@ This tree follows release 1.0 with the fixes of its review and fine time,
 and its VERSION register reads 0x0102. Every core column has its own edge
 registers and reset leaf, the periphery reset stretch synchronizes its pin,
 and the BCID tables detect two flipped bits of a line, which adds the
-bcid_err flag to the event trailer and the STREAM frame header. Both
-builds pass every top-level case on this tree. The slice targets and the
-gate-level runs were not taken again on it.
+bcid_err flag to the event trailer and the STREAM frame header. A DC foot
+holds its done sequence through a matrix reset between sweeps, so the
+first sweep after the reset reads its hits, and GUARD_WINDOW 0 turns the
+rate guard off. Both builds pass every top-level case on this tree, and
+the slice targets, the gate-level runs and the layouts of erc_guard,
+erc_region, erc_pool and erc_eoc were taken again on its RTL (commit 89dbdf1, which
+later commits leave unchanged).
 
-Two release conditions of the requirements are unmet:
+Three release conditions of the requirements are unmet:
 
 - `make pnr` must pass for each block. It passes for the trigger table at
   its reduced size, the core's region and spill pool, the end-of-column
   buffer, the event builder at 8 DCs and most periphery units, but no
   finished run routes the core's glue logic or the encoder, and two units
   of erc_sort miss setup on a path from port to port.
+- Every mutant must be killed or proved equivalent. Of the 227 rows, 197
+  are killed, 27 proved equivalent and 2 waived, and M77 is open.
 - The full-size design must be synthesized and timed. `make synth-full`
   passes at one column of 48 core rows and at 50 columns of two rows before
   placement, but at 50 x 48 its synthesis has not run to the end.
@@ -145,47 +151,46 @@ listed in `KNOWN_FAIL` of the Makefile and print XFAIL. The list is empty.
 ## Measured results
 
 The headline figure of each make target is listed below. The CI targets
-were run by `bash .ci/run` on a clean clone of this tree with an empty HOME
-before its last changes, which touch only the README, the documents and the
-layout settings: 171 passed and none failed, in 49.2 minutes and 2.5 GB at
-most, on eight cores shared with layout runs. The rows marked (1.0) were
-measured on the release 1.0 tree and have not been taken again since the
-column distribution, the synchronized reset stretch and the extended BCID
-line code changed the RTL. `doc/release.rst` (section 2) gives every target
-in full with its conditions, run time and peak memory.
+were run by `bash .ci/run` on a clean clone of commit 7cba6c8 with an empty
+HOME, on eight cores shared with layout runs: 202 passed and none failed, in 46.5 minutes and 2.6 GB at most. The later commits
+touch only the README and the documents. The other rows were measured on
+the RTL of this tree (commit 89dbdf1) but for those marked (fine time),
+measured on the fine-time tree before its two repairs (e47901b), and those
+marked (1.0), measured on the release 1.0 tree. `doc/release.rst`
+(section 2) gives every target in full with its conditions, run time and
+peak memory.
 
 | Target | Headline figure |
 |---|---|
 | `make lint` | Verilator -Wall and slang clean on both builds |
 | `make elab` | no latch, loop, undriven or multiply driven net in either build |
-| `make test` | 15 unit testbenches (135 seeded runs), 40 TRIG and 26 STREAM top-level cases, start states 1 to 8 of nominal and late64, and the decoder and model self-tests pass |
+| `make test` | 16 unit testbenches (147 seeded runs), 52 TRIG and 33 STREAM top-level cases, start states 1 to 8 of nominal and late64, the lane and frame decoder self-tests and 111 model self-tests pass |
 | `make formal` | 30 tasks, 28 proved and 2 bounded, none failed |
-| `make mutants` | 199 rows, 174 killed, 23 proved equivalent, 2 waived, none open |
-| `make coverage` | 98.8 % of lines, 98.1 % of branches, 37 of 37 cover point bins |
-| `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load (83.4 % at 1.15 x from the one seed that ran) |
-| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, 96.2 to 97.6 % of the link |
-| `make synth` (fine time) | core 47,631 cells, column of 48 cores 2,547,906 cells, 376,918 um2 (1.0: 42,621 and 2,268,396 cells, 324,665 um2), clk_per setup +1,184.9 ps |
-| `make synth-region` (fine time) | region 2,317 cells, 455 flops (TRIG), 1,370 cells, 253 flops (STREAM) |
-| `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
-| `make targets` | 0 of 38,865 hits lost, 12.19 bits per pixel hit, 0.950 us at the 99.9th percentile (1.0) |
-| `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.850 us at the 99.9th percentile (1.0) |
-| `make stream-slice-short` | 22,967 hits at the rated flow, each in its own crossing's frame, none late (1.0) |
-| `make stream-slice` | 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.10 % of the link (1.0) |
+| `make mutants` | 227 rows, 197 killed, 27 proved equivalent, 2 waived, 1 open (M77) |
+| `make coverage` | 98.9 % of lines (1,467 of 1,483), 98.2 % of branches (1,119 of 1,140), 37 of 37 cover point bins, against a gate of 90 % and every bin |
+| `make targets` | 0 of 38,865 hits lost, 12.19 bits per pixel hit, 0.975 us at the 99.9th percentile, 57.8 % full-chip link load |
+| `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load |
+| `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile |
 | `make unit-cmd` | worst relock 132 crossings at BER 1e-4 (limit 256) |
-| `make synth` | core column setup +1,294.6 ps in clk_per, 2,268,396 cells (1.0) |
+| `make stream-slice` | 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.12 % of the link |
+| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, none late, 96.93 % of the link |
+| `make stream-slice-short` | 22,967 hits at the rated flow, each in its own crossing's frame, none late |
+| `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
+| `make targets FT_EN=1 SLICE_RATE=1.15` | 83.4 % full-chip link load from the one seed that ran (fine time) |
+| `make synth` | core 47,631 cells, column of 48 cores 2,547,617 cells, 376,917 um2, clk_per setup +1,184.9 ps |
+| `make synth-region` | region 2,317 cells, 455 flops (TRIG), 1,370 cells, 253 flops (STREAM) |
 | `make synth-dcbus` | +1,553 ps (TRIG) and +1,292 ps (STREAM) over 48 core rows on the required M7 wiring (1.0) |
 | `make synth-periph` | TRIG setup +347.6 ps, STREAM setup +738.1 ps, at N_DC = 200 (1.0) |
 | `make synth-chip` | full TRIG chip 108,048,684 cells, 15,507,554 um2 (1.0) |
-| `make synth-full` | PASS at 1 x 48 and 50 x 2 before placement, every edge into the core models within 320 ps; 50 x 48 not run to the end |
+| `make synth-full` | PASS at 1 x 48 and 50 x 2 before placement, every edge into the core models within 320 ps; 50 x 48 not run to the end (tree before fine time) |
 | `make synth-sort` | erc_sort 61,239 cells, +606.2 ps at `o_ready` (1.0) |
-| `make synth-region` | region 2,091 cells (TRIG) and 1,215 cells (STREAM) (1.0) |
-| `make pnr` | PASS for erc_trig at its reduced size, erc_region, erc_pool, erc_eoc, erc_evb at 8 DCs, erc_cmd, erc_cfg, erc_guard at 8 DCs, erc_link, erc_sort_group and erc_sort_bcid. erc_enc stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame miss setup on a port-to-port path, and the whole erc_core did not finish detailed routing |
-| `make gate-trig` | all 11 unit-trig lines of 64 tags and 7 of 4 tags pass with the RTL's check counts, reset from X known (1.0) |
-| `make gate-core` | unit-dcol seeds 1 to 5 pass with the RTL's check counts, reset from X known (1.0) |
-| `make gate-top` | nominal equals the RTL run (430 events, 7 readbacks), reset from X known (1.0) |
-| `make gate-stream` | late64 equals the RTL run byte for byte (203 frames), reset from X known (1.0) |
-| `make gate-cg` | clock-gated bank matches an enable flop in Icarus and Verilator (1.0) |
-| `make gate-dff` | each flip-flop chain releases one stage a clock edge (19,950 checks each) (1.0) |
+| `make pnr` | PASS for erc_guard at 8 DCs, erc_region, erc_pool and erc_eoc, and (earlier trees) for erc_trig at its reduced size, erc_evb at 8 DCs, erc_cmd, erc_cfg, erc_link, erc_sort_group and erc_sort_bcid. erc_enc stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame miss setup on a port-to-port path, and the whole erc_core did not finish detailed routing |
+| `make gate-trig` | all 12 unit-trig lines of 64 tags and 7 of 4 tags pass with the RTL's check counts, reset from X known |
+| `make gate-core` | unit-dcol seeds 1 to 5 pass with the RTL's check counts, reset from X known |
+| `make gate-top` | nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
+| `make gate-stream` | late64 equals the RTL run byte for byte (203 frames), reset from X known |
+| `make gate-cg` | clock-gated bank matches an enable flop in Icarus and Verilator |
+| `make gate-dff` | each flip-flop chain releases one stage a clock edge (19,950 checks each) |
 
 ## Known issues
 
@@ -233,8 +238,6 @@ gives each in full.
 - The netlists pass in Verilator only with nonblocking flip-flop models.
 - The dropped-hit count of the end-of-column marker wraps at a count that
   no sweep reaches.
-- Mutant M77 (an out-of-range read in erc_pool) survives `unit-region`
-  since the fine-time fields were added, and is listed as open.
 - After a nibble slip, events that leave before the lock moves carry no
   cmd_slip flag, and a slip whose windows are all codewords is not
   reported.
@@ -264,6 +267,13 @@ gives each in full.
   which erc_trig does not do after a flush, and no proof covers erc_trig
   with the regions.
 - Events of tags being swept or sent at a periphery reset are not checked.
+- The case guard_off checks that a guard window opened by a write from 0
+  starts at the write only within the model's margins, so a strobe up to
+  about 8 to 16 crossings late would pass, and the STREAM model assumes a
+  decision lag of 32 crossings that was not measured.
+- No test checks the readout time of 3 + N crossings a frame that the
+  interface document gives, and the reference model estimates a sweep as
+  shorter than that.
 - erc_pkg is below the line coverage goal, because one function runs only
   at elaboration.
 - The mutant table has changed since its draws, and `make mutants` makes
