@@ -1250,7 +1250,8 @@ Synthesis and timing
   the end. One run passed 7.7 GiB in technology mapping, and a second, with
   the machine to itself at first, reached the ABC mapping of the periphery
   after 45 minutes at about 9 GB and was stopped to leave memory for a CI
-  run. Its timing would need about 10 GB. ``make synth-chip`` counts the
+  run, and a third, on the fine-time tree, was killed for memory at 9.8 GB
+  after 44 minutes. Its timing would need about 10 GB. ``make synth-chip`` counts the
   full chip as 50 times the one-column matrix plus the TRIG periphery. The
   STREAM matrix is synthesized only as the one-column matrix of
   ``make synth-dcbus DCBUS_BUILD=stream``, with the core and the slice as
@@ -1296,6 +1297,14 @@ Synthesis and timing
   document were read from the per-group reports of the timing files.
 - The guard samples about 62 bits of status per DC into flops, about
   12,400 flops at full size.
+- With fine time the encoder loses about 71 ps of its setup margin before
+  placement (``make synth`` on the fine-time tree), and its layout has not
+  been run to the end.
+- The TRIG slice with fine time at 1.15 times the hit rate
+  (``make targets FT_EN=1 SLICE_RATE=1.15``) gave 15.15 bits per pixel hit
+  and 83.4 % full-chip link load on one seed, measured on the fine-time
+  tree. The other seed stopped in the model, because a region could reach
+  RATE_THR.
 
 Layout and netlists
 -------------------
