@@ -409,6 +409,7 @@ module erc_guard
   logic      [     15:0] win_cnt_r;
   logic                  win_on;
   logic                  win_on_r;
+  logic                  win_restart;
   logic                  win_due;
   logic                  clr_pend_r;
   logic      [ DC_W-1:0] clr_dc_r;
@@ -418,10 +419,12 @@ module erc_guard
   // GUARD_WINDOW 0 turns the rate guard off, so the regions get threshold 0
   // and no window strobe. The first crossing after a write from 0 strobes,
   // and so does the first after a periphery reset, because the region
-  // counts live in the matrix and outlast both. No count from before then
-  // reaches a window.
-  assign win_on  = (i_cfg.guard_window != '0);
-  assign win_due = win_on && (!win_on_r || (win_cnt_r + 16'd1 >= i_cfg.guard_window));
+  // counts and stuck arms live in the matrix and outlast both. That strobe
+  // carries win_restart: it starts the count and arms the stuck check, but
+  // ends no window, so no region flags a pixel stuck at it.
+  assign win_on      = (i_cfg.guard_window != '0);
+  assign win_restart = win_on && !win_on_r;
+  assign win_due     = win_restart || (win_on && (win_cnt_r + 16'd1 >= i_cfg.guard_window));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,6 +447,7 @@ module erc_guard
         win_cnt_r         <= win_due ? '0 : win_cnt_r + 16'd1;
         win_on_r          <= win_on;
         bc_r.win_stb      <= win_due;
+        bc_r.win_restart  <= win_restart;
         bc_r.rate_thr     <= win_on ? i_cfg.rate_thr : '0;
         bc_r.automask_en  <= automask_en;
         bc_r.flag_clr     <= clr_pend_r;

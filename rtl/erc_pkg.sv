@@ -153,6 +153,7 @@ package erc_pkg;
 
   typedef struct packed {
     logic                win_stb;
+    logic                win_restart;
     logic [RATE_W-1:0]   rate_thr;
     logic                automask_en;
     logic                flag_clr;

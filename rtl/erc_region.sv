@@ -165,8 +165,9 @@ module erc_region
     end
   end
 
-  // Stuck check between guard window strobes
-  assign stuck_set = guard.win_stb ? (arm_r & level) : '0;
+  // Stuck check between guard window strobes. A restart strobe arms the
+  // check but ends no window, so it flags nothing.
+  assign stuck_set = (guard.win_stb && !guard.win_restart) ? (arm_r & level) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
