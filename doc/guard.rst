@@ -119,6 +119,7 @@ Its fields are set as listed below.
 Field           Value for the next crossing
 ==============  ==============================================================
 win_stb         1 in one crossing of every GUARD_WINDOW, 0 if GUARD_WINDOW is 0
+win_restart     1 with the ``win_stb`` that starts the windows, otherwise 0
 rate_thr        RATE_THR, 0 if GUARD_WINDOW is 0
 automask_en     1 while budget_used is below AUTOMASK_BUDGET
 flag_clr        1 for the region taken in the crossing before
@@ -126,12 +127,18 @@ flag_clr_dc     double column of that region, otherwise 0
 flag_clr_row    region row of that region, otherwise 0
 ==============  ==============================================================
 
+A ``win_stb`` without ``win_restart`` ends a window, which has then lasted
+at least GUARD_WINDOW crossings, with GUARD_WINDOW as it is at that
+``win_stb``. A write that shortens the window ends the running one at the
+next crossing if it has already lasted that long.
+
 GUARD_WINDOW = 0 turns the rate guard off, so no region sets a hot or stuck
 flag (:doc:`region`). The first broadcast after a periphery reset, and the
 first after GUARD_WINDOW is written from 0 to another value, carry
-``win_stb``, and the windows are counted from that crossing. The region
-counters live in the matrix and outlast both, so no hits counted before
-then reach a window.
+``win_stb`` and ``win_restart``, and the windows are counted from that
+crossing. The region counters and stuck checks live in the matrix and
+outlast both, so that strobe restarts them without ending a window. No hit
+counted before then reaches a window, and no pixel is found stuck at it.
 
 Flagged regions
 ===============

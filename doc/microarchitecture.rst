@@ -277,6 +277,8 @@ flush_wait      Every WAIT entry is freed, and its pixel hits count as
 flush_all       Every entry is freed, and its pixel hits count as flushed.
                 Every DC reports the sweep done.
 win_stb         End of a guard window for the rate counter and stuck check.
+win_restart     With win_stb, the windows start here. The rate counter and
+                stuck check restart, and no pixel is flagged stuck.
 automask_en     Hot and stuck detection may set auto-mask bits.
 flag_clr        The hot and stuck flags of the region at flag_clr_dc,
                 flag_clr_row are cleared.

@@ -284,13 +284,16 @@ The hot flag is set when an addition takes the counter from below
 the same edge. Later additions in the same window mask no further pixels.
 
 A pixel is stuck when its level is high at two consecutive ``win_stb``
-cycles and high at every edge between. The region sets its stuck flag and,
-if ``automask_en`` is set, the auto-mask bit of the pixel.
+cycles and high at every edge between, and the second ``win_stb`` comes
+without ``win_restart``. The region sets its stuck flag and, if
+``automask_en`` is set, the auto-mask bit of the pixel. A ``win_stb`` with
+``win_restart`` restarts the counter and starts a stuck check for every
+pixel high at it, but flags no pixel, so a stuck flag always spans a whole
+window of at least GUARD_WINDOW crossings (:doc:`guard`).
 
 While GUARD_WINDOW is 0 the region sees ``rate_thr`` 0 and no ``win_stb``
 (:doc:`guard`), so it sets neither flag while its counter goes on adding.
-The next ``win_stb`` restarts the counter, and its stuck check spans the
-whole time from the ``win_stb`` before.
+The ``win_stb`` after a write from 0 carries ``win_restart``.
 
 ``flag_clr`` with the region's DC (``4 * CCOL + r / 4``) and region row
 (``4 * CROW + r % 4``) clears both flags. A flag set in the same cycle stays
