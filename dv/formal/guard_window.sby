@@ -1,0 +1,22 @@
+# =============================================================================
+# guard_window.sby : proof task guard_window
+# =============================================================================
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS --top guard_window erc_pkg.sv erc_cg_reg.sv erc_guard_sum.sv erc_guard_flag.sv erc_guard_err.sv erc_guard.sv guard_window.sv
+prep -top guard_window
+
+[files]
+../../rtl/erc_pkg.sv
+../../rtl/erc_cg_reg.sv
+../../rtl/erc_guard_sum.sv
+../../rtl/erc_guard_flag.sv
+../../rtl/erc_guard_err.sv
+../../rtl/erc_guard.sv
+guard_window.sv
