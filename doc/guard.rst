@@ -248,5 +248,17 @@ pulses arrive in any cycle, that the ERRQ_OVF blocks and the pending lost
 count together equal the blocks dropped, and that the queue never holds
 more than 8 blocks.
 
+The proof dv/formal/guard_window.sby (k-induction, depth 8) shows for the
+broadcast, with the crossing strobe and every configuration field free in
+every cycle, that a ``win_stb`` without ``win_restart`` comes at least
+GUARD_WINDOW crossings after the ``win_stb`` before it and at the first
+crossing at which that many have passed, that the first crossing with
+GUARD_WINDOW above 0 after a reset or after a crossing with GUARD_WINDOW 0
+carries ``win_stb`` and ``win_restart`` and no other crossing carries
+``win_restart``, and that a crossing with GUARD_WINDOW 0 broadcasts no strobe
+and ``rate_thr`` 0. dv/formal/guard_window_reach.sby reaches a window ended
+after a restart, a restart after the window was off and a window cut short by
+a smaller GUARD_WINDOW.
+
 The testbench does not reach the 32-bit saturation of the sums, and it
 clears the counters only while the matrix is quiet.

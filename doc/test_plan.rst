@@ -1349,7 +1349,10 @@ prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
 The tasks are listed below. The ``make formal`` run inside ``make ci`` on
-this tree ran 30 tasks, and all passed, 28 proved and 2 bounded. The wall times and peak memory in the table come from
+the tree before the guard window restart ran 30 tasks, and all passed, 28
+proved and 2 bounded. The two guard_window rows were added with the restart
+and give ``make formal-<task>`` run alone at a load average of about 15. The
+other wall times and peak memory in the table come from
 an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
 beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
 ``region_contract`` from ``make formal-<task>`` run alone on the same shared
@@ -1377,6 +1380,8 @@ eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       929 s       3
 evb_node                proved                  abc pdr            96 s        179 MB
 evb_order               proved                  abc pdr            417 s       430 MB
 guard_errq              proved                  smtbmc yices       4 s         39 MB
+guard_window            proved                  smtbmc yices       2 s         43 MB
+guard_window_reach      proved, 3 of 3 covers   smtbmc yices       2 s         43 MB
 link_gearbox            proved                  abc pdr            2 s         47 MB
 region_contract         proved                  smtbmc bitwuzla    13 s        47 MB
 region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
