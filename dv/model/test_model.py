@@ -16,7 +16,7 @@ import gen
 import link
 import params
 import stimulus
-from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpredictable, pixel_hits
+from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpredictable, check_stuck, pixel_hits
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
 
@@ -511,6 +511,29 @@ class Behaviour(unittest.TestCase):
         model.check_guard(expected_hot=[(0, 0)])
         with self.assertRaises(Unpredictable):
             model.check_guard(off=[(0, 300)])
+
+    def test_stuck_bound_takes_whole_levels(self):
+        geometry = params.Geometry(2, 2)
+        check_stuck([(100, 3, 4, 63)], geometry, 64)
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 64)], geometry, 64)
+
+        # Touching pulses make one level, a gap of one crossing two
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 30), (130, 3, 4, 34)], geometry, 64)
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 40), (120, 3, 4, 44)], geometry, 64)
+        check_stuck([(100, 3, 4, 30), (131, 3, 4, 34)], geometry, 64)
+        check_stuck([(100, 3, 4, 40), (100, 2, 4, 40)], geometry, 64)
+
+        # Expected stuck region and guard off
+        check_stuck([(100, 3, 4, 500)], geometry, 64, expected_stuck=[(1, 2)])
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 500)], geometry, 64, expected_stuck=[(0, 2)])
+        check_stuck([(100, 3, 4, 500)], geometry, 64, off=[(150, 560)])
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 500)], geometry, 64, off=[(200, 560)])
+        check_stuck([(100, 3, 4, 500)], geometry, 0)
 
     def test_overflow_marks_risk(self):
         hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]

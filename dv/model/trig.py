@@ -164,6 +164,35 @@ def pixel_hits(pulses, masked, ignored, starts=None):
 
 
 # -----------------------------------------------------------------------------
+# Stuck pixels
+# -----------------------------------------------------------------------------
+def check_stuck(pulses, geometry, window, expected_stuck=(), off=()):
+    """Refuse a pixel level that may be flagged stuck.
+
+    pulses: (n, col, row, length) high from crossing n for length crossings.
+    window: shortest GUARD_WINDOW above 0 in force in the case.
+    off: (lo, hi) crossings at which the guard is certainly off.
+
+    A stuck flag needs the level high at two strobes window crossings apart
+    and at every edge between, and the strobe that restarts the windows
+    ends none. A level cut by an off span therefore counts from its end.
+    """
+    if not window:
+        return
+    levels = defaultdict(list)
+    for n, col, row, length in pulses:
+        levels[(col, row)].append((n, n + length - 1))
+    for (col, row), intervals in sorted(levels.items()):
+        region = geometry.region(col, row)
+        if region in expected_stuck:
+            continue
+        for lo, hi in _subtract(_merge(intervals), off):
+            if hi - lo + 1 >= window:
+                raise Unpredictable(f"pixel {col},{row} of region {region} is high for {hi - lo + 1} "
+                                    f"crossings from {lo}, and a guard window may be {window}")
+
+
+# -----------------------------------------------------------------------------
 # Behaviour model
 # -----------------------------------------------------------------------------
 class TrigModel:
