@@ -18,7 +18,7 @@ import params
 import stimulus
 from registers import ADDRESS, CHIP_ID_VALUE, VERSION_VALUE
 from trig import (DRAIN, FLAG_NAMES, RESET_LOST_SLACK, HistoryPoint, Trigger, TrigModel, Unpredictable, Wipe,
-                  pixel_hits)
+                  check_stuck, pixel_hits)
 
 # -----------------------------------------------------------------------------
 # Timing constants of the stimulus
@@ -534,13 +534,13 @@ class Builder:
         self.guard_window = (act + POINT_MARGIN, act - REG_SETTLE + window - POINT_MARGIN)
         return act
 
-    def guard_off_spans(self):
+    def guard_off_spans(self, names=("GUARD_WINDOW", "RATE_THR")):
         """Edges at which GUARD_WINDOW or RATE_THR is certainly 0, so the
         guard flags nothing. A write of 0 holds from its effect to the
         last nibble of the next write of that register, or to the start of
         a periphery reset, which restores the reset value."""
         spans = []
-        for name in ("GUARD_WINDOW", "RATE_THR"):
+        for name in names:
             since = None
             for last, act, reg, value in sorted(self.reg_log, key=lambda entry: entry[0]):
                 if reg not in (name, "*"):
@@ -553,6 +553,20 @@ class Builder:
             if since is not None:
                 spans.append((since, 1 << 40))
         return spans
+
+    def stuck_off_spans(self):
+        """Edges between which no pair of window strobes can flag a stuck
+        pixel: GUARD_WINDOW 0, and every periphery reset from the edge by
+        which the guard is certainly held in it. The first strobe after
+        either is a restart."""
+        spans = self.guard_off_spans(("GUARD_WINDOW",))
+        for n, end in self.per_resets:
+            spans.append((n + POINT_MARGIN, end))
+        return spans
+
+    def stuck_window(self):
+        """Shortest GUARD_WINDOW above 0 in force, the reset value included."""
+        return min([4096] + [v for _, _, name, v in self.reg_log if name == "GUARD_WINDOW" and v])
 
     def guard_off_crossings(self):
         """Crossings whose decisions certainly fall where the guard is off,
@@ -631,6 +645,8 @@ class Builder:
         kept = {t.crossing + f for t, e in self.pairs if e.accepted for f in range(t.window)}
         model.check_occupancy(kept)
         model.check_guard(self.expected_hot, self.guard_off_crossings())
+        check_stuck(self.pulses + injections, self.geometry, self.stuck_window(), self.expected_stuck,
+                    self.stuck_off_spans())
         for region in self.expected_hot:
             if any(self.geometry.region(h.col, h.row) == region for c in model.risk
                    for h in model.by_crossing[c]):
