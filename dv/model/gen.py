@@ -74,6 +74,7 @@ class CaseError(Exception):
 
 
 RESET_REGS = {"LATENCY": 500, "WINDOW": 1, "SPACING": 1}
+GUARD_RESET = {"RATE_THR": 128, "GUARD_WINDOW": 4096, "AUTOMASK_BUDGET": 32}
 
 WIDTH = {"CTRL": 1, "LATENCY": 9, "WINDOW": 4, "SPACING": 8, "HIT_LIMIT": 16, "COL_LIMIT": 14,
          "EVB_TIMEOUT": 16, "STORM_THR": 16, "STORM_HOLDOFF": 8, "RATE_THR": 8, "GUARD_WINDOW": 16,
@@ -2470,6 +2471,78 @@ def case_guard_off(b):
     counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
+def restart_start(b, first, write_off):
+    """First edge n of a periphery reset whose pin is low for two edges, from
+    which a GUARD_WINDOW write acts exactly write_off edges after its end e
+    and the next one a frame later, with no sync slot in either frame."""
+    frame = len(command.write_frame(ADDRESS["GUARD_WINDOW"], 0))
+    n = first
+    while True:
+        n += 1
+        e = n + held_length(n, 2) - 1
+        last = e + write_off - REG_SETTLE
+        slot, nibble = divmod(last - STREAM_START, params.NIBBLES)
+        if nibble == params.NIBBLES - 1 and not any(b.stream.is_sync_slot(s)
+                                                    for s in range(slot - frame + 1, slot + frame + 1)):
+            return n
+
+
+def case_guard_restart(b):
+    """A pixel high across the window strobe that restarts the windows after
+    a periphery reset, or after a write of GUARD_WINDOW from 0, for far
+    fewer crossings than a window. The restart ends no window, so nothing
+    is flagged stuck, and later hits of the pixel are sent. Offsets count
+    from the end e of a periphery reset whose pin is low for two edges."""
+    cfg = b.case
+    kind = cfg["restart"]
+    for name, value in cfg.get("registers", {}).items():
+        if value != GUARD_RESET[name]:
+            raise CaseError(f"{name} keeps its reset value {GUARD_RESET[name]} in this case")
+    if kind not in ("reset", "write"):
+        raise CaseError(f"restart {kind} is neither reset nor write")
+    pixel = tuple(cfg.get("pixel", (5, 6)))
+    region = b.geometry.region(*pixel)
+    high = cfg["pulse_start"]
+    length = cfg["pulse_length"]
+    write_off, write_on = cfg.get("write_at", (4140, 4176))
+
+    # Periphery reset, relock and the guard settings in force
+    n = restart_start(b, b.lock_edge + 4 * QUIET_MARGIN, write_off)
+    e = b.reset_per(n, 2) - 1
+    edge = b.bcr(b.lock_edge)
+    for name, value in GUARD_RESET.items():
+        edge = b.read(edge, name, value)
+    if edge + 4 * QUIET_MARGIN > e + min(high, write_off) - REG_SETTLE:
+        raise CaseError("the relock and reads run into the pulse")
+
+    # Pixel high across a strobe and the restart that follows it
+    b.pulse(e + high, *pixel, length)
+    pulse_end = e + high + length - 1
+    if kind == "reset":
+        b.reset_per(e + cfg.get("reset_at", 4103), 1)
+    else:
+        frame = len(command.write_frame(ADDRESS["GUARD_WINDOW"], 0))
+        for offset, value in ((write_off, 0), (write_on, GUARD_RESET["GUARD_WINDOW"])):
+            act = b.write(e + offset - REG_SETTLE - params.NIBBLES * frame + 1, "GUARD_WINDOW", value)
+            if act != e + offset:
+                raise CaseError(f"GUARD_WINDOW write of {value} acts at e + {act - e}, not e + {offset}")
+
+    # A later hit of the pixel is sent, nothing is flagged or auto-masked,
+    # and one more hit is sent after the reads
+    after = b.free_crossing(pulse_end + 20)
+    b.pulse(after, *pixel, 3)
+    b.trigger(after)
+    edge = max(b.lock_edge, pulse_end) + cfg.get("settle", 200)
+    edge = counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
+    if kind == "write":
+        edge = b.read(edge, "GUARD_WINDOW", GUARD_RESET["GUARD_WINDOW"])
+    edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+    last = b.free_crossing(edge + 20)
+    b.pulse(last, *pixel, 4)
+    b.trigger(last)
+
+
 def case_timeout(b):
     """Overlapping windows over long sweeps with a short EVB_TIMEOUT. Which
     sweeps time out depends on readout timing, so every accepted event may
@@ -3286,6 +3359,7 @@ CASES = {
     "errq_overflow":    case_errq_overflow,
     "clear_hold":       case_clear_hold,
     "guard_off":        case_guard_off,
+    "guard_restart":    case_guard_restart,
     "cmd_slip":         case_cmd_slip,
     "cmd_slip_back":    case_cmd_slip_back,
     "ft_switch":        case_ft_switch,

@@ -655,6 +655,32 @@ class Cases(unittest.TestCase):
         self.assertEqual(seen.count(second), builder.regs["RATE_THR"])
         self.assertEqual(builder.expected_hot, (builder.geometry.region(*hot),))
 
+    def test_guard_restart_timing(self):
+        """Edges of the restart cases from the end e of the first periphery
+        reset, whose pin is low for two edges."""
+        for name, length in (("guard_restart_reset", 44), ("guard_restart_write", 120)):
+            with self.subTest(case=name):
+                builder, events, _ = self._generate(name)
+                n, end = builder.per_resets[0]
+                e = end - 1
+                self.assertEqual(e - n, 7)
+                self.assertEqual([r for r in builder.resets if r[0] == n], [(n, "per", 2)])
+                pixel = tuple(builder.case["pixel"])
+                pulses = sorted((p[0] - e, p[3]) for p in builder.pulses)
+                self.assertEqual(pulses[0], (4090, length))
+                self.assertEqual({(p[1], p[2]) for p in builder.pulses}, {pixel})
+                seen = [h for event in events for frame in event.frames for h in frame]
+                self.assertEqual(len(seen), 2)
+                self.assertTrue(all(h.crossing > e + 4090 + length for h in seen))
+                self.assertEqual(builder.expected_stuck, ())
+                if name == "guard_restart_reset":
+                    self.assertEqual([(m - e, stop - 1 - e) for m, stop in builder.per_resets[1:]],
+                                     [(4103, 4110)])
+                else:
+                    writes = [(act - e, value) for _, act, reg, value in builder.reg_log
+                              if reg == "GUARD_WINDOW"]
+                    self.assertEqual(writes, [(4140, 0), (4176, 4096)])
+
     def test_cmd_slip_back_held_report(self):
         builder, _, out = self._generate("cmd_slip_back")
         with open(os.path.join(out, "blocks.txt")) as f:

@@ -16,6 +16,7 @@ module tb_targets_cover #(
   localparam bit [15:0] SYM_BCR = 16'h0816;
   localparam bit [15:0] SYM_WRITE = 16'h0C03;
   localparam bit [15:0] ADDR_PIXCFG = 16'h0010;
+  localparam bit [15:0] ADDR_GUARD_WINDOW = 16'h000A;
   localparam int unsigned FRAME_BYTES = 8;
   localparam int unsigned BCID_MOD = 4096;
   localparam int unsigned TS_MOD = 512;
@@ -24,6 +25,9 @@ module tb_targets_cover #(
   localparam int unsigned LATENCY_MIN = 24;
   localparam int unsigned LATENCY_MAX = 511;
   localparam int unsigned TRIG_DELAY = 5;
+  localparam int unsigned RESET_HOLD = 8;
+  localparam int unsigned REG_SETTLE = 8;
+  localparam int unsigned RESTART_SPAN = REG_SETTLE + 4;
 
   // Leading edges per pixel and crossing at 3 GHz/cm2, 90 % of it counts as full load
   localparam real FULL_LOAD = 0.9 * 1.875e-3;
@@ -49,7 +53,8 @@ module tb_targets_cover #(
     C_MASK_WAIT,
     C_TAG_WRAP,
     C_TS_WRAP,
-    C_STORM_THEN_NORMAL
+    C_STORM_THEN_NORMAL,
+    C_GUARD_RESTART_HIGH
   } corner_e;
 
   typedef enum int {
@@ -109,6 +114,7 @@ module tb_targets_cover #(
       bins tag_wrap_full_load = {C_TAG_WRAP};
       bins ts_wrap_full_load = {C_TS_WRAP};
       bins storm_then_normal = {C_STORM_THEN_NORMAL};
+      bins guard_restart_high = {C_GUARD_RESTART_HIGH};
     }
   endgroup
 
@@ -162,6 +168,7 @@ module tb_targets_cover #(
   bit      [7:0] frame_bytes[$];
   int            mask_edge[$];
   bit     [27:0] mask_word[$];
+  bit            guard_on;
 
   function automatic bit [15:0] crc16(bit [7:0] bytes[$]);
     bit [15:0] crc = 16'hFFFF;
@@ -173,7 +180,8 @@ module tb_targets_cover #(
   endfunction
 
   function automatic void take_symbol(int edge_index, bit [15:0] symbol);
-    bit [7:0] payload[$];
+    bit [ 7:0] payload[$];
+    bit [31:0] data;
     if (symbol == SYM_BCR) bcr_edges.push_back(edge_index - 3);
     if (symbol == SYM_WRITE) begin
       in_frame = 1'b1;
@@ -186,9 +194,40 @@ module tb_targets_cover #(
     in_frame = 1'b0;
     payload = frame_bytes[0:5];
     if (crc16(payload) != {frame_bytes[6], frame_bytes[7]}) return;
+    data = {payload[2], payload[3], payload[4], payload[5]};
+
+    // A write of GUARD_WINDOW from 0 restarts the windows once it acts
+    if ({payload[0], payload[1]} == ADDR_GUARD_WINDOW) begin
+      if (!guard_on && data != 0) watch_restart(edge_index + 1);
+      guard_on = data != 0;
+    end
     if ({payload[0], payload[1]} != ADDR_PIXCFG) return;
     mask_edge.push_back(edge_index);
-    mask_word.push_back(28'({payload[2], payload[3], payload[4], payload[5]}));
+    mask_word.push_back(28'(data));
+  endfunction
+
+  // ===========================================================================
+  // Guard restart
+  // ===========================================================================
+  // The restart strobe after a periphery reset or a write of GUARD_WINDOW
+  // from 0 reaches the matrix at some edge of a span of RESTART_SPAN edges
+  // from the reset end or the last nibble of the write, so a pixel counts
+  // only when it is high, with the matrix out of reset, at every edge of it.
+  int                        restart_first;
+  logic [ROWS-1:0][COLS-1:0] high_through;
+
+  function automatic void watch_restart(int first);
+    restart_first = first;
+    high_through  = '1;
+  endfunction
+
+  function automatic void restart_sample(int edge_index, logic rst_bx_n,
+                                         logic [ROWS-1:0][COLS-1:0] disc);
+    if (restart_first < 0 || edge_index < restart_first) return;
+    high_through &= rst_bx_n ? disc : '0;
+    if (edge_index < restart_first + int'(RESTART_SPAN) - 1) return;
+    if (|high_through) hit_corner(C_GUARD_RESTART_HIGH);
+    restart_first = -1;
   endfunction
 
   // ===========================================================================
@@ -258,7 +297,16 @@ module tb_targets_cover #(
       if (rst_now[d]) other_seen[d] |= rst_now[1-d];
       if (!rst_now[d] && rst_before[d]) access_due[d] = edge_index;
     end
+
+    // A periphery reset ends at its last low edge, or is held to the
+    // seventh edge after its first, and restores GUARD_WINDOW to 4096
+    if (rst_now[1]) guard_on = 1'b1;
+    if (!rst_now[1] && rst_before[1]) begin
+      watch_restart((edge_index > reset_start[1] + int'(RESET_HOLD) ? edge_index :
+                     reset_start[1] + int'(RESET_HOLD)));
+    end
     rst_before = rst_now;
+    restart_sample(edge_index, rst_bx_n, disc);
 
     // Access in the first cycle after a reset: a pixel edge, or a command symbol
     if (access_due[0] == edge_index) reset_sample(0, |disc);
@@ -433,6 +481,8 @@ module tb_targets_cover #(
     first_symbol          = '0;
     storm_seen            = 1'b0;
     previous_id           = -1;
+    guard_on              = 1'b1;
+    restart_first         = -1;
     foreach (edges_at[i]) edges_at[i] = 0;
   end
 
