@@ -16,7 +16,7 @@ import gen
 import link
 import params
 import stimulus
-from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpredictable, pixel_hits
+from trig import FLAG_NAMES, Event, Hit, HistoryPoint, Trigger, TrigModel, Unpredictable, check_stuck, pixel_hits
 
 CASES = os.path.join(os.path.dirname(__file__), "..", "tests", "cases")
 
@@ -512,6 +512,29 @@ class Behaviour(unittest.TestCase):
         with self.assertRaises(Unpredictable):
             model.check_guard(off=[(0, 300)])
 
+    def test_stuck_bound_takes_whole_levels(self):
+        geometry = params.Geometry(2, 2)
+        check_stuck([(100, 3, 4, 63)], geometry, 64)
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 64)], geometry, 64)
+
+        # Touching pulses make one level, a gap of one crossing two
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 30), (130, 3, 4, 34)], geometry, 64)
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 40), (120, 3, 4, 44)], geometry, 64)
+        check_stuck([(100, 3, 4, 30), (131, 3, 4, 34)], geometry, 64)
+        check_stuck([(100, 3, 4, 40), (100, 2, 4, 40)], geometry, 64)
+
+        # Expected stuck region and guard off
+        check_stuck([(100, 3, 4, 500)], geometry, 64, expected_stuck=[(1, 2)])
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 500)], geometry, 64, expected_stuck=[(0, 2)])
+        check_stuck([(100, 3, 4, 500)], geometry, 64, off=[(150, 560)])
+        with self.assertRaises(Unpredictable):
+            check_stuck([(100, 3, 4, 500)], geometry, 64, off=[(200, 560)])
+        check_stuck([(100, 3, 4, 500)], geometry, 0)
+
     def test_overflow_marks_risk(self):
         hits = [Hit(100 + 2 * k, 0, 0, 1) for k in range(9)]
         model = self._model([], hits)
@@ -631,6 +654,32 @@ class Cases(unittest.TestCase):
         self.assertEqual(seen.count(tuple(builder.case["held_pixel"])), 2)
         self.assertEqual(seen.count(second), builder.regs["RATE_THR"])
         self.assertEqual(builder.expected_hot, (builder.geometry.region(*hot),))
+
+    def test_guard_restart_timing(self):
+        """Edges of the restart cases from the end e of the first periphery
+        reset, whose pin is low for two edges."""
+        for name, length in (("guard_restart_reset", 44), ("guard_restart_write", 120)):
+            with self.subTest(case=name):
+                builder, events, _ = self._generate(name)
+                n, end = builder.per_resets[0]
+                e = end - 1
+                self.assertEqual(e - n, 7)
+                self.assertEqual([r for r in builder.resets if r[0] == n], [(n, "per", 2)])
+                pixel = tuple(builder.case["pixel"])
+                pulses = sorted((p[0] - e, p[3]) for p in builder.pulses)
+                self.assertEqual(pulses[0], (4090, length))
+                self.assertEqual({(p[1], p[2]) for p in builder.pulses}, {pixel})
+                seen = [h for event in events for frame in event.frames for h in frame]
+                self.assertEqual(len(seen), 2)
+                self.assertTrue(all(h.crossing > e + 4090 + length for h in seen))
+                self.assertEqual(builder.expected_stuck, ())
+                if name == "guard_restart_reset":
+                    self.assertEqual([(m - e, stop - 1 - e) for m, stop in builder.per_resets[1:]],
+                                     [(4103, 4110)])
+                else:
+                    writes = [(act - e, value) for _, act, reg, value in builder.reg_log
+                              if reg == "GUARD_WINDOW"]
+                    self.assertEqual(writes, [(4140, 0), (4176, 4096)])
 
     def test_cmd_slip_back_held_report(self):
         builder, _, out = self._generate("cmd_slip_back")
