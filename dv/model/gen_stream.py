@@ -21,7 +21,7 @@ from gen import CaseError, preamble, stored_value
 from registers import ADDRESS, CHIP_ID_VALUE, VERSION_VALUE
 from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, STR_AGE_MAX, STR_ENTRIES, WIPE, ResetSpan,
                     StreamHit, StreamModel)
-from trig import TrigModel, Unpredictable, pixel_hits
+from trig import TrigModel, Unpredictable, check_stuck, pixel_hits
 
 # -----------------------------------------------------------------------------
 # Registers of the STREAM build
@@ -279,30 +279,46 @@ class StreamBuilder(gen.Builder):
                 raise CaseError(f"pilot at {edge} is not a single certain hit")
 
     def check_guard(self, hits):
-        """Refuse a storm or a hot region that the case does not intend."""
+        """Refuse a storm, a hot region or a stuck pixel that the case does
+        not intend."""
         def tightest(name):
             active = [value for value in self.reg_values(name) if value]
             return min(active) if active else 1 << 30
 
+        windows = [value for value in self.reg_values("GUARD_WINDOW") if value]
         guard = TrigModel(self.geometry, {
             "STORM_THR":    tightest("STORM_THR"),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": max(value for value in self.reg_values("GUARD_WINDOW") if value),
+            "GUARD_WINDOW": max(windows),
         })
         guard.hits = [h for h in hits if not any(lo <= h.crossing <= hi for lo, hi in self.guard_exempt)]
         try:
             guard.check_guard(off=self.guard_off_crossings())
+            check_stuck(self.pulses + self.injection_pulses(), self.geometry, min(windows),
+                        self.expected_stuck, self.window_off_edges())
         except Unpredictable as error:
             raise CaseError(str(error)) from None
 
+    def before_reset(self, spans):
+        """Spans cut at the start of the first periphery reset after they
+        begin, which restores the reset values."""
+        return [(lo, min([hi] + [span.start for span in self.per_spans if span.start >= lo]))
+                for lo, hi in spans]
+
     def guard_off_crossings(self):
-        """Crossings whose decisions certainly fall where the guard is off.
-        A periphery reset restores the reset values."""
-        crossings = []
-        for lo, hi in self.guard_off_spans():
-            hi = min([hi] + [span.start for span in self.per_spans if span.start >= lo])
-            crossings.append((lo, hi - DECISION_LAG))
-        return crossings
+        """Crossings whose decisions certainly fall where the guard is off."""
+        return [(lo, hi - DECISION_LAG) for lo, hi in self.before_reset(self.guard_off_spans())]
+
+    def window_off_edges(self):
+        """Edges at which GUARD_WINDOW is certainly 0, from the effect of a
+        write of 0 to the last nibble of the next write, when no win_stb
+        comes. RATE_THR 0 stops only the hot flags, so it plays no part."""
+        writes = sorted((last, act, value) for last, act, name, value in self.reg_log if name == "GUARD_WINDOW")
+        spans = []
+        for k, (_, act, value) in enumerate(writes):
+            if value == 0:
+                spans.append((act, writes[k + 1][0] if k + 1 < len(writes) else 1 << 40))
+        return self.before_reset(spans)
 
     def reg_values(self, name):
         values = [RESET_VALUE[name]]
@@ -1084,6 +1100,7 @@ def case_noisy_stuck(b):
         b.pulse(stuck_end + 40 + 20 * k, *stuck, 3)
     b.gone.append((stuck, s0 + params.TOT_SAT))
     b.errors.append(f"ERR STUCK {stuck_region[0]} {stuck_region[1]} 2")
+    b.expected_stuck = (stuck_region,)
 
     # Both regions stay out of the background
     quiet_end = stuck_end + 200
