@@ -1169,6 +1169,77 @@ def case_guard_off(b):
     b.final_reads(edge, quiet_end)
 
 
+def case_guard_restart(b):
+    """A pixel high across the guard strobe that comes GUARD_WINDOW
+    crossings after a periphery reset ends at e1, and across the restart
+    strobe a few tens of crossings later, which a second periphery reset or
+    GUARD_WINDOW written to 0 and back gives. A restart ends no window, so
+    the pixel is neither flagged stuck nor auto-masked and its later hits
+    are sent. The offsets of the case file count from e1."""
+    cfg = b.case
+    edge = start(b)
+    pixel = tuple(cfg.get("pixel", (9, 12)))
+    region = b.geometry.region(*pixel)
+    offset, length = cfg["high"]
+
+    # Periphery reset of two low edges, the pilot's frame sent before it.
+    # It ends where both writes of GUARD_WINDOW can act at their offsets.
+    n = edge + 400
+    if "window_off" in cfg:
+        n = next((k for k in range(n, n + params.NIBBLES * params.SYNC_INTERVAL)
+                  if restart_writes_fit(b, k + gen.RESET_HOLD - 1, cfg)), None)
+        if n is None:
+            raise CaseError("no periphery reset lets both writes of GUARD_WINDOW act at their offsets")
+    e1 = b.reset_periphery(n, 2) - 1
+    b.pulse(e1 + offset, *pixel, length)
+
+    # Restart by a periphery reset of one low edge
+    if "reset_at" in cfg:
+        b.reset_periphery(e1 + cfg["reset_at"], 1)
+
+    # Restart by GUARD_WINDOW written to 0 and back, in two frames back to back
+    if "window_off" in cfg:
+        window = b.reg("GUARD_WINDOW")
+        off = b.write(e1 + cfg["window_off"] - WRITE_SPAN, "GUARD_WINDOW", 0)
+        on = b.write(off - gen.REG_SETTLE + 1, "GUARD_WINDOW", window)
+        if (off, on) != (e1 + cfg["window_off"], e1 + cfg["window_on"]):
+            raise CaseError(f"the writes of GUARD_WINDOW act at e1 + {off - e1} and e1 + {on - e1}")
+
+    # Guard counters and the pixel's auto-mask bits after the relock and
+    # 200 crossings, when any stuck flag has been reported
+    edge = max(b.lock_edge, e1 + offset + length) + 200
+    for name in ("STUCK_REGIONS", "BUDGET_USED"):
+        edge = b.read(edge, name, 0)
+    edge = b.pixcfg(edge, gen.PCFG_READ, dc=region[0], row=region[1])
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+
+    # Later hits of the pixel
+    later = [edge + 40 + 20 * k for k in range(3)]
+    for x in later:
+        b.pulse(x, *pixel, 3)
+    b.final_reads(later[-1], later[-1])
+
+    def check_later(b, flags):
+        sent = {h.crossing for h in b.model.hits if (h.col, h.row) == pixel and h.fate == SENT}
+        if not sent >= set(later):
+            raise CaseError(f"a later hit of pixel {pixel} is not certain to be sent")
+
+    b.after_model.append(check_later)
+
+
+# Edges from the first nibble of a register write frame to its effect
+WRITE_SPAN = params.NIBBLES * len(command.write_frame(0, 0)) - 1 + gen.REG_SETTLE
+
+
+def restart_writes_fit(b, e1, cfg):
+    """Both write frames of GUARD_WINDOW start at a slot edge and meet no
+    sync slot, so they act at the offsets of the case from e1."""
+    first = e1 + cfg["window_off"] - WRITE_SPAN
+    slot = b.stream.slot_at(first)
+    symbols = 2 * len(command.write_frame(0, 0))
+    return b.stream.edge(slot) == first and all(b.stream.free(slot + k) for k in range(symbols))
+
+
 def case_tot_drop(b):
     edge = start(b)
     rate = b.case.get("rate_scale", 0.1)
@@ -1716,6 +1787,7 @@ CASES = {
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
     "guard_off":       case_guard_off,
+    "guard_restart":   case_guard_restart,
     "tot_drop":        case_tot_drop,
     "cmd_slip":        case_cmd_slip,
     "cmd_slip_back":   case_cmd_slip_back,
