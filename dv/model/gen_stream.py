@@ -21,7 +21,7 @@ from gen import CaseError, preamble, stored_value
 from registers import ADDRESS, CHIP_ID_VALUE, VERSION_VALUE
 from stream import (DROP, LOST, MASK, PURGE, SENT, SORT_RELEASE, STR_AGE_MAX, STR_ENTRIES, WIPE, ResetSpan,
                     StreamHit, StreamModel)
-from trig import TrigModel, Unpredictable, pixel_hits
+from trig import TrigModel, Unpredictable, check_stuck, pixel_hits
 
 # -----------------------------------------------------------------------------
 # Registers of the STREAM build
@@ -279,30 +279,46 @@ class StreamBuilder(gen.Builder):
                 raise CaseError(f"pilot at {edge} is not a single certain hit")
 
     def check_guard(self, hits):
-        """Refuse a storm or a hot region that the case does not intend."""
+        """Refuse a storm, a hot region or a stuck pixel that the case does
+        not intend."""
         def tightest(name):
             active = [value for value in self.reg_values(name) if value]
             return min(active) if active else 1 << 30
 
+        windows = [value for value in self.reg_values("GUARD_WINDOW") if value]
         guard = TrigModel(self.geometry, {
             "STORM_THR":    tightest("STORM_THR"),
             "RATE_THR":     tightest("RATE_THR"),
-            "GUARD_WINDOW": max(value for value in self.reg_values("GUARD_WINDOW") if value),
+            "GUARD_WINDOW": max(windows),
         })
         guard.hits = [h for h in hits if not any(lo <= h.crossing <= hi for lo, hi in self.guard_exempt)]
         try:
             guard.check_guard(off=self.guard_off_crossings())
+            check_stuck(self.pulses + self.injection_pulses(), self.geometry, min(windows),
+                        self.expected_stuck, self.window_off_edges())
         except Unpredictable as error:
             raise CaseError(str(error)) from None
 
+    def before_reset(self, spans):
+        """Spans cut at the start of the first periphery reset after they
+        begin, which restores the reset values."""
+        return [(lo, min([hi] + [span.start for span in self.per_spans if span.start >= lo]))
+                for lo, hi in spans]
+
     def guard_off_crossings(self):
-        """Crossings whose decisions certainly fall where the guard is off.
-        A periphery reset restores the reset values."""
-        crossings = []
-        for lo, hi in self.guard_off_spans():
-            hi = min([hi] + [span.start for span in self.per_spans if span.start >= lo])
-            crossings.append((lo, hi - DECISION_LAG))
-        return crossings
+        """Crossings whose decisions certainly fall where the guard is off."""
+        return [(lo, hi - DECISION_LAG) for lo, hi in self.before_reset(self.guard_off_spans())]
+
+    def window_off_edges(self):
+        """Edges at which GUARD_WINDOW is certainly 0, from the effect of a
+        write of 0 to the last nibble of the next write, when no win_stb
+        comes. RATE_THR 0 stops only the hot flags, so it plays no part."""
+        writes = sorted((last, act, value) for last, act, name, value in self.reg_log if name == "GUARD_WINDOW")
+        spans = []
+        for k, (_, act, value) in enumerate(writes):
+            if value == 0:
+                spans.append((act, writes[k + 1][0] if k + 1 < len(writes) else 1 << 40))
+        return self.before_reset(spans)
 
     def reg_values(self, name):
         values = [RESET_VALUE[name]]
@@ -1084,6 +1100,7 @@ def case_noisy_stuck(b):
         b.pulse(stuck_end + 40 + 20 * k, *stuck, 3)
     b.gone.append((stuck, s0 + params.TOT_SAT))
     b.errors.append(f"ERR STUCK {stuck_region[0]} {stuck_region[1]} 2")
+    b.expected_stuck = (stuck_region,)
 
     # Both regions stay out of the background
     quiet_end = stuck_end + 200
@@ -1150,6 +1167,77 @@ def case_guard_off(b):
         edge = b.pixcfg(edge, gen.PCFG_READ, dc=area[0], row=area[1])
         edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
     b.final_reads(edge, quiet_end)
+
+
+def case_guard_restart(b):
+    """A pixel high across the guard strobe that comes GUARD_WINDOW
+    crossings after a periphery reset ends at e1, and across the restart
+    strobe a few tens of crossings later, which a second periphery reset or
+    GUARD_WINDOW written to 0 and back gives. A restart ends no window, so
+    the pixel is neither flagged stuck nor auto-masked and its later hits
+    are sent. The offsets of the case file count from e1."""
+    cfg = b.case
+    edge = start(b)
+    pixel = tuple(cfg.get("pixel", (9, 12)))
+    region = b.geometry.region(*pixel)
+    offset, length = cfg["high"]
+
+    # Periphery reset of two low edges, the pilot's frame sent before it.
+    # It ends where both writes of GUARD_WINDOW can act at their offsets.
+    n = edge + 400
+    if "window_off" in cfg:
+        n = next((k for k in range(n, n + params.NIBBLES * params.SYNC_INTERVAL)
+                  if restart_writes_fit(b, k + gen.RESET_HOLD - 1, cfg)), None)
+        if n is None:
+            raise CaseError("no periphery reset lets both writes of GUARD_WINDOW act at their offsets")
+    e1 = b.reset_periphery(n, 2) - 1
+    b.pulse(e1 + offset, *pixel, length)
+
+    # Restart by a periphery reset of one low edge
+    if "reset_at" in cfg:
+        b.reset_periphery(e1 + cfg["reset_at"], 1)
+
+    # Restart by GUARD_WINDOW written to 0 and back, in two frames back to back
+    if "window_off" in cfg:
+        window = b.reg("GUARD_WINDOW")
+        off = b.write(e1 + cfg["window_off"] - WRITE_SPAN, "GUARD_WINDOW", 0)
+        on = b.write(off - gen.REG_SETTLE + 1, "GUARD_WINDOW", window)
+        if (off, on) != (e1 + cfg["window_off"], e1 + cfg["window_on"]):
+            raise CaseError(f"the writes of GUARD_WINDOW act at e1 + {off - e1} and e1 + {on - e1}")
+
+    # Guard counters and the pixel's auto-mask bits after the relock and
+    # 200 crossings, when any stuck flag has been reported
+    edge = max(b.lock_edge, e1 + offset + length) + 200
+    for name in ("STUCK_REGIONS", "BUDGET_USED"):
+        edge = b.read(edge, name, 0)
+    edge = b.pixcfg(edge, gen.PCFG_READ, dc=region[0], row=region[1])
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+
+    # Later hits of the pixel
+    later = [edge + 40 + 20 * k for k in range(3)]
+    for x in later:
+        b.pulse(x, *pixel, 3)
+    b.final_reads(later[-1], later[-1])
+
+    def check_later(b, flags):
+        sent = {h.crossing for h in b.model.hits if (h.col, h.row) == pixel and h.fate == SENT}
+        if not sent >= set(later):
+            raise CaseError(f"a later hit of pixel {pixel} is not certain to be sent")
+
+    b.after_model.append(check_later)
+
+
+# Edges from the first nibble of a register write frame to its effect
+WRITE_SPAN = params.NIBBLES * len(command.write_frame(0, 0)) - 1 + gen.REG_SETTLE
+
+
+def restart_writes_fit(b, e1, cfg):
+    """Both write frames of GUARD_WINDOW start at a slot edge and meet no
+    sync slot, so they act at the offsets of the case from e1."""
+    first = e1 + cfg["window_off"] - WRITE_SPAN
+    slot = b.stream.slot_at(first)
+    symbols = 2 * len(command.write_frame(0, 0))
+    return b.stream.edge(slot) == first and all(b.stream.free(slot + k) for k in range(symbols))
 
 
 def case_tot_drop(b):
@@ -1699,6 +1787,7 @@ CASES = {
     "wrap":            case_wrap,
     "noisy_stuck":     case_noisy_stuck,
     "guard_off":       case_guard_off,
+    "guard_restart":   case_guard_restart,
     "tot_drop":        case_tot_drop,
     "cmd_slip":        case_cmd_slip,
     "cmd_slip_back":   case_cmd_slip_back,
