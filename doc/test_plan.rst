@@ -434,104 +434,118 @@ out of range), so ``make lint`` reads both tops with slang at EOC_GROUP = 3
 as well as at the default of 8. The cases are listed below with their
 state.
 
-================  ==========================================================  ===========
-Case              Contents                                                    State
-================  ==========================================================  ===========
-cluster_regions   clusters across region and core borders, every pixel with   passes
-                  its own ToT, each hit in its own crossing's frame
-bcr_period        BCR every 3,564 crossings with clusters whose ToT runs      passes
-                  across each BCR, status blocks every 500 crossings
-rate              80 MHz/cm2 in Poisson bursts of clusters, none dropped,     passes
-                  link load in the log and in results.txt
-output_lag        two and a half whole-matrix crossings that put the output   passes
-                  about 70 crossings behind, every frame with its own BCID
-overload          twice the full chip's rated hit flow per crossing, every    passes
-                  hit sent or counted once
-storm             20-crossing checkerboard storm over the whole matrix, no    passes
-                  storm hit sent, STORM block, no auto-mask
-late64            every region of a core column full at once, entries read    passes
-                  more than 64 crossings late in late frames
-reset_bx          matrix reset alone in mid-traffic, a hit and a read in the  passes
-                  first cycle after it
-reset_bx_1 to     reset_bx with matrix resets of 1, 2, 3, 5, 6 and 7          passes
-reset_bx_7        crossings
-reset_bx_leaf     64-edge matrix reset alone in traffic, a mask write held    passes
-                  through it and applied at b + 6, a read of PIXCFG in the
-                  first cycle after it, one-edge pulses on b + 2 to b + 4
-                  (ignored), frames of b + 5 to b + 7 without hist_lost,
-                  frames before it with the flag
-reset_per         periphery reset alone in mid-traffic, a hit and a read in   passes
-                  the first cycle after it, relock and the new count, hits
-                  on edge e + 2 (lost) and e + 3 (sent with hist_lost),
-                  BCIDs from count 0 until the first BCR
-reset_per_groups  reset_per with seed 2 on three end-of-column groups         passes
-                  (EOC_GROUP 3)
-reset_per_short   periphery resets of 1 to 7 edges in traffic at the rated    passes
-                  flow, two one-pixel hits in every crossing from 40 before
-                  each reset to e + 4, a pulse of ToT 8 to 20 in every
-                  crossing from 20 before it to e + 2, a pulse held through
-                  it, clusters on e - 5 to e - 3 and on
-                  e + 2 to e + 4, a read in the first cycle after each reset
-                  that must not act and one in the slot after the
-                  confirming sync that must, HITS_ACCEPTED (hits from
-                  e - 3), DROP_FLUSH (hits from e - 4 to e + 2) and
-                  SORT_FRAMES (frames from e + 3) after each relock, every
-                  hit certain to be sent or lost, and the same with seed 2
-                  on three end-of-column groups as reset_per_short_groups,
-                  with e the seventh edge after each first low edge
-cnt_clear         traffic at the rated flow, then HITS_ACCEPTED,              passes
-                  SORT_FRAMES, the four drop counters, SORT_DROP_AGE,
-                  EOC_OVF, SORT_LATE and SORT_STALLS read, a CNT_CLEAR
-                  write, the same reads (all 0), and a second burst whose
-                  hits and frames alone are counted at the final reads,
-                  the guard counters among them
-wrap              70,000 crossings, so the 16-bit crossing count wraps        passes
-noisy_stuck       a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
-                  blocks, the auto-mask bits read back and cleared
-guard_off         rate guard off at GUARD_WINDOW 0 with RATE_THR 5, a pixel   passes
-                  hit in every 15 crossings, a pixel held high for 1,000
-                  crossings and clusters at 3 GHz/cm2 elsewhere, every hit
-                  sent, no error block, the guard counters 0 and no flag or
-                  auto-mask bit read back
-tot_drop          CTRL.tot_drop set, cleared and set from the next full       passes
-                  header, LATENCY and WINDOW stored with no effect
-cnt_clear_drops   a periphery reset with one hit on every edge from e - 4 to   passes
-                  e + 2 (DROP_FLUSH), an invalid symbol, a stray DATA
-                  symbol and a bad CRC, the cmd_slip lock move with its
-                  CMD_SLIP and BCID blocks (CMD_LOCK_LOSS, BCID_ERR), a
-                  storm crossing of half the matrix (DROP_PURGE, STORMS,
-                  STORM block), a fifth group in every region one crossing
-                  after four others (DROP_FULL), the late64 pattern
-                  (SORT_LATE), then every counter of the register map read
-                  against the model, exactly or within its bounds, with
-                  the hits not sent balanced against the drop counters of
-                  those reads, a CNT_CLEAR write, every counter read as 0,
-                  and a second burst counted from the clear alone
-cmd_slip          a lost command nibble before a trigger symbol, which acts   passes
-                  misaligned, the lock move at the next sync with its
-                  CMD_SLIP block (count of the last good sync, span, kinds),
-                  a BCID block at every later sync until a BCR, and the
-                  command counters and BCID_ERR read back
-cmd_slip_back     a nibble lost and one repeated 12 slots later in one sync   passes
-                  interval, a trigger symbol read misaligned and a BCR
-                  before the loss, the held CMD_SLIP block at the closing
-                  sync, no lock loss and the command counters read back
-ft_rate           80 MHz/cm2 in bursts with ft_en set, every hit sent with    passes
-                  its bin in its own crossing's frame
-ft_switch         ft_en written 1 and then 0 in running traffic, frames near  passes
-                  each write in either mode, every other frame in the mode
-                  in effect, exactly two changes of mode decoded
-ft_tot_drop       tot_drop set, cleared and set again with ft_en set, the     passes
-                  bin alone as the hit field while tot_drop is set
-ft_high           pixels high through a matrix reset and rising at b + 5      passes
-                  (bin 0 at b + 5), pulses rising at b + 6 with their bins,
-                  a pixel unmasked while high (ToT 15, bin 0, in the frame
-                  of any crossing of the unmask's settle interval)
-ft_storm          storm with ft_en set, then traffic whose hits carry their   passes
-                  bins
-ft_off            FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    passes
-                  0x0102, every frame in the release 1.0 format
-================  ==========================================================  ===========
+=======================  ==========================================================  ===========
+Case                     Contents                                                    State
+=======================  ==========================================================  ===========
+cluster_regions          clusters across region and core borders, every pixel with   passes
+                         its own ToT, each hit in its own crossing's frame
+bcr_period               BCR every 3,564 crossings with clusters whose ToT runs      passes
+                         across each BCR, status blocks every 500 crossings
+rate                     80 MHz/cm2 in Poisson bursts of clusters, none dropped,     passes
+                         link load in the log and in results.txt
+output_lag               two and a half whole-matrix crossings that put the output   passes
+                         about 70 crossings behind, every frame with its own BCID
+overload                 twice the full chip's rated hit flow per crossing, every    passes
+                         hit sent or counted once
+storm                    20-crossing checkerboard storm over the whole matrix, no    passes
+                         storm hit sent, STORM block, no auto-mask
+late64                   every region of a core column full at once, entries read    passes
+                         more than 64 crossings late in late frames
+reset_bx                 matrix reset alone in mid-traffic, a hit and a read in the  passes
+                         first cycle after it
+reset_bx_1 to            reset_bx with matrix resets of 1, 2, 3, 5, 6 and 7          passes
+reset_bx_7               crossings
+reset_bx_leaf            64-edge matrix reset alone in traffic, a mask write held    passes
+                         through it and applied at b + 6, a read of PIXCFG in the
+                         first cycle after it, one-edge pulses on b + 2 to b + 4
+                         (ignored), frames of b + 5 to b + 7 without hist_lost,
+                         frames before it with the flag
+reset_per                periphery reset alone in mid-traffic, a hit and a read in   passes
+                         the first cycle after it, relock and the new count, hits
+                         on edge e + 2 (lost) and e + 3 (sent with hist_lost),
+                         BCIDs from count 0 until the first BCR
+reset_per_groups         reset_per with seed 2 on three end-of-column groups         passes
+                         (EOC_GROUP 3)
+reset_per_short          periphery resets of 1 to 7 edges in traffic at the rated    passes
+                         flow, two one-pixel hits in every crossing from 40 before
+                         each reset to e + 4, a pulse of ToT 8 to 20 in every
+                         crossing from 20 before it to e + 2, a pulse held through
+                         it, clusters on e - 5 to e - 3 and on
+                         e + 2 to e + 4, a read in the first cycle after each reset
+                         that must not act and one in the slot after the
+                         confirming sync that must, HITS_ACCEPTED (hits from
+                         e - 3), DROP_FLUSH (hits from e - 4 to e + 2) and
+                         SORT_FRAMES (frames from e + 3) after each relock, every
+                         hit certain to be sent or lost, and the same with seed 2
+                         on three end-of-column groups as reset_per_short_groups,
+                         with e the seventh edge after each first low edge
+cnt_clear                traffic at the rated flow, then HITS_ACCEPTED,              passes
+                         SORT_FRAMES, the four drop counters, SORT_DROP_AGE,
+                         EOC_OVF, SORT_LATE and SORT_STALLS read, a CNT_CLEAR
+                         write, the same reads (all 0), and a second burst whose
+                         hits and frames alone are counted at the final reads,
+                         the guard counters among them
+wrap                     70,000 crossings, so the 16-bit crossing count wraps        passes
+noisy_stuck              a noisy and a stuck pixel auto-masked, HOT and STUCK        passes
+                         blocks, the auto-mask bits read back and cleared
+guard_off                rate guard off at GUARD_WINDOW 0 with RATE_THR 5, a pixel   passes
+                         hit in every 15 crossings, a pixel held high for 1,000
+                         crossings and clusters at 3 GHz/cm2 elsewhere, every hit
+                         sent, no error block, the guard counters 0 and no flag or
+                         auto-mask bit read back
+guard_restart_reset      a pixel high for 44 crossings from e1 + 4090, across the    passes
+                         guard strobe that ends the first window after a periphery
+                         reset ending at e1 and across the restart after a
+                         one-edge periphery reset at e1 + 4103, then STUCK_REGIONS
+                         and BUDGET_USED read as 0, no auto-mask bit, no error
+                         block and three later hits of the pixel sent, checked by
+                         conservation because the reset loses the pixel's first hit
+guard_restart_reset_ft0  guard_restart_reset on the build with FT_BITS = 0           passes
+guard_restart_write      a pixel high for 120 crossings from e1 + 4090, across the   passes
+                         same guard strobe and across the restart given by
+                         GUARD_WINDOW written to 0 (acting at e1 + 4140) and back
+                         to 4096 (acting at e1 + 4176), then the reads and later
+                         hits of guard_restart_reset
+guard_restart_write_ft0  guard_restart_write on the build with FT_BITS = 0           passes
+tot_drop                 CTRL.tot_drop set, cleared and set from the next full       passes
+                         header, LATENCY and WINDOW stored with no effect
+cnt_clear_drops          a periphery reset with one hit on every edge from e - 4 to   passes
+                         e + 2 (DROP_FLUSH), an invalid symbol, a stray DATA
+                         symbol and a bad CRC, the cmd_slip lock move with its
+                         CMD_SLIP and BCID blocks (CMD_LOCK_LOSS, BCID_ERR), a
+                         storm crossing of half the matrix (DROP_PURGE, STORMS,
+                         STORM block), a fifth group in every region one crossing
+                         after four others (DROP_FULL), the late64 pattern
+                         (SORT_LATE), then every counter of the register map read
+                         against the model, exactly or within its bounds, with
+                         the hits not sent balanced against the drop counters of
+                         those reads, a CNT_CLEAR write, every counter read as 0,
+                         and a second burst counted from the clear alone
+cmd_slip                 a lost command nibble before a trigger symbol, which acts   passes
+                         misaligned, the lock move at the next sync with its
+                         CMD_SLIP block (count of the last good sync, span, kinds),
+                         a BCID block at every later sync until a BCR, and the
+                         command counters and BCID_ERR read back
+cmd_slip_back            a nibble lost and one repeated 12 slots later in one sync   passes
+                         interval, a trigger symbol read misaligned and a BCR
+                         before the loss, the held CMD_SLIP block at the closing
+                         sync, no lock loss and the command counters read back
+ft_rate                  80 MHz/cm2 in bursts with ft_en set, every hit sent with    passes
+                         its bin in its own crossing's frame
+ft_switch                ft_en written 1 and then 0 in running traffic, frames near  passes
+                         each write in either mode, every other frame in the mode
+                         in effect, exactly two changes of mode decoded
+ft_tot_drop              tot_drop set, cleared and set again with ft_en set, the     passes
+                         bin alone as the hit field while tot_drop is set
+ft_high                  pixels high through a matrix reset and rising at b + 5      passes
+                         (bin 0 at b + 5), pulses rising at b + 6 with their bins,
+                         a pixel unmasked while high (ToT 15, bin 0, in the frame
+                         of any crossing of the unmask's settle interval)
+ft_storm                 storm with ft_en set, then traffic whose hits carry their   passes
+                         bins
+ft_off                   FT_BITS = 0 build, ft_en written 1 reads back 0, VERSION    passes
+                         0x0102, every frame in the release 1.0 format
+=======================  ==========================================================  ===========
 
 The fine-time cases passed ``make stream`` on the merged tree of the fine-time
 branches, together with every other STREAM case, the lane self-test and the
