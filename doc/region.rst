@@ -359,7 +359,7 @@ group that it drives. Each group is then mapped as a module of its own.
 Because ABC cannot optimize across the group boundaries, the sum of the
 groups differs from the region mapped as one module, which is given as well
 and is the region's figure. Small changes of the netlist move that figure by
-a few percent. ``make synth`` maps each of the 16 regions of a core as a
+up to about ten percent. ``make synth`` maps each of the 16 regions of a core as a
 module of its own, so its region figures spread around this one.
 
 The table gives the TRIG region by function before and after the reductions
@@ -412,16 +412,18 @@ Fine time
 ``make synth-region`` takes the fine-time width from ``REGION_FT_BITS``
 (default 3). Fine time adds the sample register (4 FT_BITS flops), the live
 flop and 4 FT_BITS bits per entry in the bank it shares with the hit map,
-so it adds no ICG cell. The table gives the region mapped as one module.
+so it adds no ICG cell. The table gives the region mapped as one module,
+the rows at FT_BITS = 3 and 0 on the RTL of this tree and those without
+fine time on release 1.0.
 
 =================================  ======  =====  ====  ========
 Region                             Cells   Flops  ICG   Area um2
 =================================  ======  =====  ====  ========
-TRIG, FT_BITS = 3                  2,317   455    48    368.3
-TRIG, FT_BITS = 0                  2,274   346    48    329.6
+TRIG, FT_BITS = 3                  2,333   455    48    369.8
+TRIG, FT_BITS = 0                  2,079   346    48    318.4
 TRIG without fine time (1.0)       2,091   346    48    317.5
-STREAM, FT_BITS = 3                1,370   253    24    213.8
-STREAM, FT_BITS = 0                1,228   192    24    184.3
+STREAM, FT_BITS = 3                1,428   253    24    220.0
+STREAM, FT_BITS = 0                1,365   192    24    200.6
 STREAM without fine time (1.0)     1,215   192    24    183.6
 =================================  ======  =====  ====  ========
 
@@ -429,10 +431,10 @@ At FT_BITS = 3 fine time costs 109 flops in a TRIG region (12 in the sample
 register, 1 live flop and 96 in the entries) and 61 in a STREAM region,
 which takes the TRIG region to about 1.4 times the flop budget and 2.6 times
 the cell budget of the specification. At FT_BITS = 0 the flops and ICG cells
-are those of the region without fine time. Its mapped cell count is about
-9 % above the figure without fine time in TRIG, although no fine-time logic
-is left, because ABC maps the same logic differently when the names and the
-order of the netlist change.
+are those of the region without fine time. Its mapped cell count differs
+from the figure without fine time (by 12 in TRIG and 150 in STREAM),
+although no fine-time logic is left, because ABC maps the same logic
+differently when the names and the order of the netlist change.
 
 Verification
 ============

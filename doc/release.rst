@@ -338,7 +338,7 @@ clk_bx to clk_per paths                 586, of which 524 from the status of the
                                         synchronized pin of the reset stretch into its gap flops)
 Region                                  2,313 to 2,472 cells (each of the 16 regions of the core is   ``make synth``
                                         mapped on its own), 792 ICG cells per core
-Region alone                            TRIG 2,317 cells (455 flops, 48 ICG cells), STREAM 1,370      ``make synth-region``, 40 s, 0.18 GB
+Region alone                            TRIG 2,333 cells (455 flops, 48 ICG cells), STREAM 1,428      ``make synth-region``, 157 s, 0.18 GB
                                         cells (253 flops, 24 ICG cells), mapped as one module.
                                         :doc:`region` splits them by function
 Spill pool                              6,403 cells per core                                          ``make synth``
@@ -1208,7 +1208,7 @@ Targets and load
 Synthesis and timing
 --------------------
 
-- The TRIG region is 2,317 cells alone on ASAP7 with the entry banks
+- The TRIG region is 2,333 cells alone on ASAP7 with the entry banks
   behind ICG cells and fine time (``make synth-region``, 2,623 without fine
   time before the reductions in :doc:`region`), about 2.6 times the
   specification's budget of about 900 cells and 330 flops per region (it
