@@ -87,15 +87,15 @@ Column and hit limits      Predicted from the entry order: core column, core
                            order. A stimulus with two entries in one DC slice
                            of a core where a limit acts is refused, because
                            their order is round robin.
-Hot and stuck pixels       Predicted in the noisy_stuck, clear_hold and
-                           guard_off cases. A hot pixel counts in the window
-                           that a write of GUARD_WINDOW from 0 opens, and
+Hot and stuck pixels       Predicted in the noisy_stuck, clear_hold, guard_off
+                           and guard_restart cases. A hot pixel counts in the
+                           window that a write of GUARD_WINDOW from 0 opens, and
                            every hit up to the one that reaches RATE_THR is
-                           decided from POINT_MARGIN after the write's effect
-                           to POINT_MARGIN before the window can end.
-                           Elsewhere no region may reach RATE_THR within two
-                           guard windows, with storm crossings and the hits
-                           decided while the guard is off left out.
+                           decided from POINT_MARGIN after the write's effect to
+                           POINT_MARGIN before the window can end. Elsewhere no
+                           region may reach RATE_THR within two guard windows,
+                           with storm crossings and the hits decided while the
+                           guard is off left out.
 Region or pool overflow    Conservation. An entry is counted from its crossing
                            to its decision, and a kept one DRAIN crossings
                            longer. A crossing whose group finds more than 8
@@ -144,6 +144,20 @@ Command errors             Predicted. The decoder of the command document runs
                            symbols act, the lock, the error counters and the
                            BCID check of the guard at every sync.
 =========================  =====================================================
+
+A pixel level that lasts a whole guard window may be flagged stuck at a
+strobe that the model cannot place, so such a level is refused outside the
+regions that a case expects to be flagged stuck (``expected_stuck``).
+Touching or overlapping pulses of one pixel, injections included, form one
+level, and the level is refused when it lasts at least the shortest of 4096
+and every value above 0 written to GUARD_WINDOW. The edges at which
+GUARD_WINDOW is certainly 0, and every periphery reset from POINT_MARGIN
+after its first low edge to the edge after its end, cut a level into parts
+that are measured alone. The first strobe after such a span carries
+``win_restart`` and ends no window (:doc:`guard`), so a part that starts at
+the end of a span needs a whole window after it to be flagged. gen_stream.py
+applies the same rule with the spans of GUARD_WINDOW 0 alone, so a level
+held across a periphery reset is measured whole there.
 
 The decoder model keeps a suspect mark for the interval of the last good
 sync. Every symbol at the lock alignment that counts in CMD_INVALID sets it,
@@ -460,6 +474,19 @@ guard_off          LATENCY 40, RATE_THR 5 and GUARD_WINDOW 0. One pixel high
                    at the fifth, and three more hits more than a window
                    apart, all triggered, with the HOT block, the auto-mask
                    bit and the counters
+guard_restart      the guard registers at their reset values, a periphery reset
+                   of two edges that ends at e, and pixel (5, 6) high from
+                   e + 4090 across the strobe that ends the first window. In
+                   guard_restart_reset it is high for 44 crossings with a
+                   one-edge periphery reset at e + 4103, and in
+                   guard_restart_write for 120 crossings with GUARD_WINDOW
+                   written 0 to act at e + 4140 and 4096 at e + 4176, so the
+                   restart strobe comes while it is high. A later hit of the
+                   pixel is triggered, HOT_REGIONS, STUCK_REGIONS and
+                   BUDGET_USED read as 0, the region reads back with no flag and
+                   no auto-mask bit, and one more hit is triggered.
+                   guard_restart_reset_ft0 and guard_restart_write_ft0 run the
+                   same on erc_top built with FT_BITS = 0
 lanes_reset_bx     window-8 events of about 190 hits, each followed by a
                    2-crossing matrix reset 5 to 50 crossings after its last
                    decision, a trigger after each reset for a crossing before

@@ -19,14 +19,14 @@ conservation mode where readout timing decides whether it loses hits, and
 every status and error block and the counter relations of the case are
 checked (:doc:`testbench`).
 
-Every case but two uses the default EOC_GROUP of 8, where the eight
-end-of-column buffers form one group. reset_per_groups and lanes_bx_groups
-run on a second build with EOC_GROUP = 3, so the reset tree and the sweep
-descriptor copies serve three groups, the last one of two buffers. A case
-file selects that build with the line ``build: {eoc_group: 3}``. In a copy
-of erc_top whose group count was rounded down, so that DCs 6 and 7 had no
-sweep copy, reset_per_groups failed on ``a_start_closed`` of the
-end-of-column buffer of DC 7.
+Every case but three uses the default EOC_GROUP of 8, where the eight
+end-of-column buffers form one group. reset_per_groups,
+reset_per_short_groups and lanes_bx_groups run on a second build with
+EOC_GROUP = 3, so the reset tree and the sweep descriptor copies serve three
+groups, the last one of two buffers. A case file selects that build with the
+line ``build: {eoc_group: 3}``. In a copy of erc_top whose group count was
+rounded down, so that DCs 6 and 7 had no sweep copy, reset_per_groups failed
+on ``a_start_closed`` of the end-of-column buffer of DC 7.
 
 Each run starts from one random power-up state, that of the simulator's
 default seed. ``make start-states``, part of ``make test``, plays the TRIG
@@ -41,108 +41,117 @@ assertions of the STREAM end-of-column buffer, at the first edge.
 
 The cases are listed below with their state.
 
-==================  ==========================================================  ===========
-Case                Contents                                                    State
-==================  ==========================================================  ===========
-nominal             3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      passes
-                    3,564 crossings, timestamp and tag wrap at full load
-overlap             windows 2 to 8 with spacing 1, shared hits                  passes
-spacing_capacity    triggers too close and beyond the tags in flight            passes
-regs                register writes and reads through the command input and     passes
-                    the lanes, chip ID and VERSION, a held CMD_SLIP block for
-                    the interval of its non-codeword
-pixcfg              mask and injection configuration, calibration injection     passes
-tot_drop            events without ToT                                          passes
-reset_bx            matrix reset alone in mid-traffic, an access in the first   passes
-                    cycle after it
-reset_bx_wrap       hits in every crossing after matrix resets of 2 and 4       passes
-                    edges, triggers one timestamp period later
-reset_bx_leaf       64-edge matrix reset alone in traffic, compared exactly     passes
-                    at its release, a mask write held through it, a read of
-                    PIXCFG in the first cycle after it
-reset_bx_idle       matrix resets alone of 10, 3, 10 and 64 edges with no tag   passes
-                    in flight, latency 60, the first sweep after three of them
-                    read exactly, hist_lost up to b + 5 after the other
-reset_bx_idle_ft0   reset_bx_idle on a build with FT_BITS = 0                   passes
-reset_both          both resets held together after one sweep since the last    passes
-                    periphery reset, with five overlaps of the two pins, the
-                    first sweeps after each read exactly, a window-8 tag
-                    aborted while the matrix alone is in reset
-reset_per           periphery reset alone in traffic that runs through it,      passes
-                    hits before, during and right after it, an access in the
-                    first cycle after it, BCIDs before the first BCR after it
-reset_per_groups    reset_per at the full hit rate on three end-of-column       passes
-                    groups (EOC_GROUP 3)
-reset_per_windows   periphery resets alone with windows 8 and 4 in force,       passes
-                    tags in flight at each reset, windows across the reset
-                    and its first recorded edge after the relock, counters
-reset_per_flush     reset_per_windows at window 1, so that no WINDOW write      passes
-                    follows the reset, DROP_FLUSH of the reset alone
-reset_per_counts    reset_per_flush without the trigger 512 crossings after     passes
-                    edge e + 4, so that the run reaches the counter reads
-reset_per_short     periphery resets of 1 to 7 edges under traffic and          passes
-                    triggers, windows 1, 8, 4, 1, 3, 8 and 1, an access in
-                    the first slot after each reset and at the relock,
-                    counters after each reset, and the same with seed 4 on
-                    three end-of-column groups as reset_per_short_groups
-latency_change      latency and window written with triggers in flight          passes
-flush_wrap          hits in every crossing around the flush of a WINDOW or      passes
-                    LATENCY write, triggers one timestamp period later
-expiry_trigger      a trigger on the crossing where a hit's latency expires     passes
-mask_wait           a pixel masked while its hits wait                          passes
-storm               20-crossing whole-matrix storm followed by normal           passes
-                    triggers, storm and hits_lost flags, drained events, no
-                    auto-mask, recovery bound of :doc:`guard`
-storm_reset_bx      matrix reset alone during the storm, an access in the       passes
-                    first cycle after it
-storm_reset_per     periphery reset alone during the storm, an access in the    passes
-                    first cycle after it
-sweep_lag           sweeps held back past 512 crossings by a drained storm      passes
-timeout             event builder timeout with overlapping windows              passes
-truncation          events over the hit limit                                   passes
-col_limit           columns over the column limit                               passes
-noisy_stuck         hot and stuck pixels auto-masked under the budget           passes
-lanes_reset_bx      matrix reset while events are read out and on the lanes     passes
-lanes_bx_groups     lanes_reset_bx with seed 2 on three end-of-column groups    passes
-                    (EOC_GROUP 3)
-cmd_errors          command bit errors, nibble slips and a sync burst, a        passes
-                    CMD_SLIP block for every move and loss of the lock and
-                    for every held lock whose interval had an invalid symbol
-                    and a command
-bcr_burst           four or more BCRs within one latency                        passes
-evq_overflow        window-8 sweeps hold the event builder while triggers at    passes
-                    every crossing fill the event queue, triggers lost,
-                    EVQ_OVF and ERRQ_OVF blocks
-errq_overflow       a status block in every crossing against CTRL_CAP 15, so    passes
-                    the error queue overflows, ERRQ_OVF blocks
-noisy_stuck_budget  noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
-                    region, BUDGET block
-clear_hold          two hot regions of one DC, the upper one flagged CLR_HOLD   passes
-                    crossings after the lower one is taken
-clear_hold_early    the same, CLR_HOLD - 1 crossings after                      passes
-clear_hold_late     the same, CLR_HOLD + 1 crossings after                      passes
-guard_off           rate guard off at GUARD_WINDOW 0, a pixel hit in every 15   passes
-                    crossings, a pixel held high and background, nothing
-                    flagged or masked, then a write from 0 whose window
-                    takes a second pixel of the region to RATE_THR
-cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
-                    symbol a trigger, cmd_slip flag and CMD_SLIP block
-cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
-                    trigger symbol between them read one nibble late, held
-                    CMD_SLIP block and cmd_slip flag
-ft_nominal          nominal traffic with ft_en set, the bin of every hit        passes
-ft_switch           ft_en written on and then off in traffic, each event        passes
-                    wholly in one mode, either mode only near a write
-ft_tot_drop         fine time with tot_drop, hit fields of the bin alone        passes
-ft_unmask           a pixel unmasked while its input is high sends bin 0        passes
-ft_reset_high       inputs high as the matrix leaves reset, bins of pulses      passes
-                    that rise on the first edges after it
-ft_storm            storm followed by normal triggers with ft_en set            passes
-ft_spill            a full region whose last four crossings wait in the         passes
-                    spill pool, none lost, their bins sent
-ft_none             nominal with ft_en written 1 on a build with FT_BITS = 0,   passes
-                    CTRL reads 0 and events keep the release 1.0 format
-==================  ==========================================================  ===========
+========================  ==========================================================  ===========
+Case                      Contents                                                    State
+========================  ==========================================================  ===========
+nominal                   3 GHz/cm2, 1 MHz Poisson triggers, window 1, BCR every      passes
+                          3,564 crossings, timestamp and tag wrap at full load
+overlap                   windows 2 to 8 with spacing 1, shared hits                  passes
+spacing_capacity          triggers too close and beyond the tags in flight            passes
+regs                      register writes and reads through the command input and     passes
+                          the lanes, chip ID and VERSION, a held CMD_SLIP block for
+                          the interval of its non-codeword
+pixcfg                    mask and injection configuration, calibration injection     passes
+tot_drop                  events without ToT                                          passes
+reset_bx                  matrix reset alone in mid-traffic, an access in the first   passes
+                          cycle after it
+reset_bx_wrap             hits in every crossing after matrix resets of 2 and 4       passes
+                          edges, triggers one timestamp period later
+reset_bx_leaf             64-edge matrix reset alone in traffic, compared exactly     passes
+                          at its release, a mask write held through it, a read of
+                          PIXCFG in the first cycle after it
+reset_bx_idle             matrix resets alone of 10, 3, 10 and 64 edges with no tag   passes
+                          in flight, latency 60, the first sweep after three of them
+                          read exactly, hist_lost up to b + 5 after the other
+reset_bx_idle_ft0         reset_bx_idle on a build with FT_BITS = 0                   passes
+reset_both                both resets held together after one sweep since the last    passes
+                          periphery reset, with five overlaps of the two pins, the
+                          first sweeps after each read exactly, a window-8 tag
+                          aborted while the matrix alone is in reset
+reset_per                 periphery reset alone in traffic that runs through it,      passes
+                          hits before, during and right after it, an access in the
+                          first cycle after it, BCIDs before the first BCR after it
+reset_per_groups          reset_per at the full hit rate on three end-of-column       passes
+                          groups (EOC_GROUP 3)
+reset_per_windows         periphery resets alone with windows 8 and 4 in force,       passes
+                          tags in flight at each reset, windows across the reset
+                          and its first recorded edge after the relock, counters
+reset_per_flush           reset_per_windows at window 1, so that no WINDOW write      passes
+                          follows the reset, DROP_FLUSH of the reset alone
+reset_per_counts          reset_per_flush without the trigger 512 crossings after     passes
+                          edge e + 4, so that the run reaches the counter reads
+reset_per_short           periphery resets of 1 to 7 edges under traffic and          passes
+                          triggers, windows 1, 8, 4, 1, 3, 8 and 1, an access in
+                          the first slot after each reset and at the relock,
+                          counters after each reset, and the same with seed 4 on
+                          three end-of-column groups as reset_per_short_groups
+latency_change            latency and window written with triggers in flight          passes
+flush_wrap                hits in every crossing around the flush of a WINDOW or      passes
+                          LATENCY write, triggers one timestamp period later
+expiry_trigger            a trigger on the crossing where a hit's latency expires     passes
+mask_wait                 a pixel masked while its hits wait                          passes
+storm                     20-crossing whole-matrix storm followed by normal           passes
+                          triggers, storm and hits_lost flags, drained events, no
+                          auto-mask, recovery bound of :doc:`guard`
+storm_reset_bx            matrix reset alone during the storm, an access in the       passes
+                          first cycle after it
+storm_reset_per           periphery reset alone during the storm, an access in the    passes
+                          first cycle after it
+sweep_lag                 sweeps held back past 512 crossings by a drained storm      passes
+timeout                   event builder timeout with overlapping windows              passes
+truncation                events over the hit limit                                   passes
+col_limit                 columns over the column limit                               passes
+noisy_stuck               hot and stuck pixels auto-masked under the budget           passes
+lanes_reset_bx            matrix reset while events are read out and on the lanes     passes
+lanes_bx_groups           lanes_reset_bx with seed 2 on three end-of-column groups    passes
+                          (EOC_GROUP 3)
+cmd_errors                command bit errors, nibble slips and a sync burst, a        passes
+                          CMD_SLIP block for every move and loss of the lock and
+                          for every held lock whose interval had an invalid symbol
+                          and a command
+bcr_burst                 four or more BCRs within one latency                        passes
+evq_overflow              window-8 sweeps hold the event builder while triggers at    passes
+                          every crossing fill the event queue, triggers lost,
+                          EVQ_OVF and ERRQ_OVF blocks
+errq_overflow             a status block in every crossing against CTRL_CAP 15, so    passes
+                          the error queue overflows, ERRQ_OVF blocks
+noisy_stuck_budget        noisy_stuck with AUTOMASK_BUDGET 2, used up by the stuck    passes
+                          region, BUDGET block
+clear_hold                two hot regions of one DC, the upper one flagged CLR_HOLD   passes
+                          crossings after the lower one is taken
+clear_hold_early          the same, CLR_HOLD - 1 crossings after                      passes
+clear_hold_late           the same, CLR_HOLD + 1 crossings after                      passes
+guard_off                 rate guard off at GUARD_WINDOW 0, a pixel hit in every 15   passes
+                          crossings, a pixel held high and background, nothing
+                          flagged or masked, then a write from 0 whose window
+                          takes a second pixel of the region to RATE_THR
+guard_restart_reset       a pixel high across the strobe that ends the first guard    passes
+                          window after a periphery reset and across the restart
+                          strobe after a second reset, nothing flagged or masked,
+                          later hits of the pixel sent
+guard_restart_reset_ft0   guard_restart_reset on a build with FT_BITS = 0             passes
+guard_restart_write       the same with GUARD_WINDOW written 0 and back to 4096       passes
+                          in place of the second reset, the pixel high across
+                          both writes
+guard_restart_write_ft0   guard_restart_write on a build with FT_BITS = 0             passes
+cmd_slip                  a lost nibble makes the misaligned window after a trigger   passes
+                          symbol a trigger, cmd_slip flag and CMD_SLIP block
+cmd_slip_back             a lost and a repeated nibble in one sync interval, a        passes
+                          trigger symbol between them read one nibble late, held
+                          CMD_SLIP block and cmd_slip flag
+ft_nominal                nominal traffic with ft_en set, the bin of every hit        passes
+ft_switch                 ft_en written on and then off in traffic, each event        passes
+                          wholly in one mode, either mode only near a write
+ft_tot_drop               fine time with tot_drop, hit fields of the bin alone        passes
+ft_unmask                 a pixel unmasked while its input is high sends bin 0        passes
+ft_reset_high             inputs high as the matrix leaves reset, bins of pulses      passes
+                          that rise on the first edges after it
+ft_storm                  storm followed by normal triggers with ft_en set            passes
+ft_spill                  a full region whose last four crossings wait in the         passes
+                          spill pool, none lost, their bins sent
+ft_none                   nominal with ft_en written 1 on a build with FT_BITS = 0,   passes
+                          CTRL reads 0 and events keep the release 1.0 format
+========================  ==========================================================  ===========
 
 The fine-time cases run on erc_top with FT_BITS = 3, except ft_none, which a
 case file selects with ``ft_bits: 0`` in its geometry and which runs on a
@@ -169,6 +178,11 @@ fifth with a HOT block of its region, and stream-guard_off failed at
 crossing 546 on a short ToT, with a HOT block for the background region
 of that pixel. noisy_stuck, noisy_stuck_budget and the three clear_hold
 cases pass on both trees.
+
+On the RTL whose first strobe after a periphery reset or a write of
+GUARD_WINDOW from 0 ended a window, the four guard_restart cases failed at
+their first error block, a STUCK block for the region of the held pixel
+where the model expects none, on both FT_BITS builds.
 
 The checks that each bad-input case adds are given below.
 
@@ -1210,6 +1224,10 @@ cg_corners         expiry                      a region has a hit in an event in
                                                1,024 crossings into the run, at full load
                    storm_then_normal           an event with hits and no storm flag
                                                follows a storm-flagged event
+                   guard_restart_high          a pixel is high, with the matrix out of
+                                               reset, through the 12 edges in which the
+                                               restart strobe after a periphery reset
+                                               or a write of GUARD_WINDOW from 0 lands
 cg_bad_input       noisy_pixel, stuck_pixel,   hot or stuck error block, storm flag,
                    storm, cmd_bit_flips,       CDR bit flips or a slip in a passing run,
                    cmd_slip, trig_spacing,     spacing or capacity rejection, a trigger
