@@ -567,19 +567,19 @@ summary.txt    counts and the worst region occupancy bound
 The records of ``stim.txt`` are listed below. Lines are sorted by edge, and
 lines starting with ``#`` are comments.
 
-=========================  =====================================================
-Record                     Meaning
-=========================  =====================================================
+==========================  =====================================================
+Record                      Meaning
+==========================  =====================================================
 ``P N_CCOL N_CROW TAG FT``  configuration the case needs, first record. FT is
-                           left out when it is 3
-``H n col row len bin``    pixel discriminator high from edge n for len edges,
-                           with the fine-time bin of its leading edge. bin is
-                           left out in a case with FT_BITS = 0 and then reads 0
-``C n nibble``             i_cmd at edge n, in hexadecimal, for every edge from
-                           the first to the last command
-``R n bx|per len``         that reset input low at edges n to n + len - 1
-``E n``                    last stimulus edge
-=========================  =====================================================
+                            left out when it is 3
+``H n col row len bin``     pixel discriminator high from edge n for len edges,
+                            with the fine-time bin of its leading edge. bin is
+                            left out in a case with FT_BITS = 0 and then reads 0
+``C n nibble``              i_cmd at edge n, in hexadecimal, for every edge from
+                            the first to the last command
+``R n bx|per len``          that reset input low at edges n to n + len - 1
+``E n``                     last stimulus edge
+==========================  =====================================================
 
 Injected pulses are not in ``stim.txt``, because the testbench front end
 makes them from ``o_cal`` and ``o_inj``. The file ``lanes.txt`` uses the
