@@ -507,6 +507,13 @@ guard_restart_write      a pixel high for 120 crossings from e1 + 4090, across t
                          to 4096 (acting at e1 + 4176), then the reads and later
                          hits of guard_restart_reset
 guard_restart_write_ft0  guard_restart_write on the build with FT_BITS = 0           passes
+guard_restart_rearm      a pixel high for 400 crossings from e1 + 4160, after        passes
+                         GUARD_WINDOW is written 0 (acting at e1 + 4140) and
+                         across the restart given by the write of 256 (acting at
+                         e1 + 4176), one STUCK block for its region at the next
+                         strobe, STUCK_REGIONS and BUDGET_USED read as 1, the
+                         auto-mask bit read back and three later hits of the
+                         pixel lost
 tot_drop                 CTRL.tot_drop set, cleared and set from the next full       passes
                          header, LATENCY and WINDOW stored with no effect
 cnt_clear_drops          a periphery reset with one hit on every edge from e - 4 to   passes

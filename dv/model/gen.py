@@ -2491,8 +2491,11 @@ def case_guard_restart(b):
     """A pixel high across the window strobe that restarts the windows after
     a periphery reset, or after a write of GUARD_WINDOW from 0, for far
     fewer crossings than a window. The restart ends no window, so nothing
-    is flagged stuck, and later hits of the pixel are sent. Offsets count
-    from the end e of a periphery reset whose pin is low for two edges."""
+    is flagged stuck, and later hits of the pixel are sent. With stuck set,
+    the pixel rises while the window is off and stays high for more than
+    one window after the restart, so the check armed at the restart flags
+    it at the next strobe. Offsets count from the end e of a periphery reset
+    whose pin is low for two edges."""
     cfg = b.case
     kind = cfg["restart"]
     for name, value in cfg.get("registers", {}).items():
@@ -2505,6 +2508,10 @@ def case_guard_restart(b):
     high = cfg["pulse_start"]
     length = cfg["pulse_length"]
     write_off, write_on = cfg.get("write_at", (4140, 4176))
+    window = cfg.get("window", GUARD_RESET["GUARD_WINDOW"])
+    stuck = cfg.get("stuck", False)
+    if kind == "reset" and (stuck or "window" in cfg):
+        raise CaseError("window and stuck need the restart by a write")
 
     # Periphery reset, relock and the guard settings in force
     n = restart_start(b, b.lock_edge + 4 * QUIET_MARGIN, write_off)
@@ -2516,28 +2523,40 @@ def case_guard_restart(b):
         raise CaseError("the relock and reads run into the pulse")
 
     # Pixel high across a strobe and the restart that follows it
-    b.pulse(e + high, *pixel, length)
     pulse_end = e + high + length - 1
+    if stuck:
+        restart = e + write_on - REG_SETTLE
+        if not e + write_off < e + high < restart:
+            raise CaseError("the stuck pixel must rise while the window is off")
+        if pulse_end >= restart + 2 * window - POINT_MARGIN:
+            raise CaseError("the stuck pixel must fall before the second strobe after the restart")
+        b.set_mask(restart + window - POINT_MARGIN, e + write_on + window + POINT_MARGIN, *pixel, True)
+        b.held_pulse(e + high, *pixel, length)
+        b.blocks.append(guard_block(ERR_STUCK, region[0], region[1], FLAG_STUCK))
+        b.expected_stuck = (region,)
+    else:
+        b.pulse(e + high, *pixel, length)
     if kind == "reset":
         b.reset_per(e + cfg.get("reset_at", 4103), 1)
     else:
         frame = len(command.write_frame(ADDRESS["GUARD_WINDOW"], 0))
-        for offset, value in ((write_off, 0), (write_on, GUARD_RESET["GUARD_WINDOW"])):
+        for offset, value in ((write_off, 0), (write_on, window)):
             act = b.write(e + offset - REG_SETTLE - params.NIBBLES * frame + 1, "GUARD_WINDOW", value)
             if act != e + offset:
                 raise CaseError(f"GUARD_WINDOW write of {value} acts at e + {act - e}, not e + {offset}")
 
     # A later hit of the pixel is sent, nothing is flagged or auto-masked,
-    # and one more hit is sent after the reads
+    # and one more hit is sent after the reads. A stuck pixel loses both.
     after = b.free_crossing(pulse_end + 20)
     b.pulse(after, *pixel, 3)
     b.trigger(after)
     edge = max(b.lock_edge, pulse_end) + cfg.get("settle", 200)
     edge = counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
     if kind == "write":
-        edge = b.read(edge, "GUARD_WINDOW", GUARD_RESET["GUARD_WINDOW"])
+        edge = b.read(edge, "GUARD_WINDOW", window)
     edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+    auto = (1 << (pixel[0] % 2 + 2 * (pixel[1] % 2))) << 8 if stuck else 0
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | auto)
     last = b.free_crossing(edge + 20)
     b.pulse(last, *pixel, 4)
     b.trigger(last)

@@ -1175,12 +1175,18 @@ def case_guard_restart(b):
     strobe a few tens of crossings later, which a second periphery reset or
     GUARD_WINDOW written to 0 and back gives. A restart ends no window, so
     the pixel is neither flagged stuck nor auto-masked and its later hits
-    are sent. The offsets of the case file count from e1."""
+    are sent. A case that expects STUCK_REGIONS 1 instead raises the pixel
+    while the window is off and holds it for more than one window after
+    the restart, so the check armed at the restart flags it at the next
+    strobe. The offsets of the case file count from e1."""
     cfg = b.case
     edge = start(b)
     pixel = tuple(cfg.get("pixel", (9, 12)))
     region = b.geometry.region(*pixel)
     offset, length = cfg["high"]
+    stuck = bool(b.counter_value("STUCK_REGIONS"))
+    if (stuck or "window" in cfg) and "window_off" not in cfg:
+        raise CaseError("window and a stuck pixel need the restart by a write")
 
     # Periphery reset of two low edges, the pilot's frame sent before it.
     # It ends where both writes of GUARD_WINDOW can act at their offsets.
@@ -1199,19 +1205,34 @@ def case_guard_restart(b):
 
     # Restart by GUARD_WINDOW written to 0 and back, in two frames back to back
     if "window_off" in cfg:
-        window = b.reg("GUARD_WINDOW")
+        window = cfg.get("window", b.reg("GUARD_WINDOW"))
         off = b.write(e1 + cfg["window_off"] - WRITE_SPAN, "GUARD_WINDOW", 0)
         on = b.write(off - gen.REG_SETTLE + 1, "GUARD_WINDOW", window)
         if (off, on) != (e1 + cfg["window_off"], e1 + cfg["window_on"]):
             raise CaseError(f"the writes of GUARD_WINDOW act at e1 + {off - e1} and e1 + {on - e1}")
 
+    # Stuck pixel, lost from its saturation on
+    if stuck:
+        first, last = e1 + offset, e1 + offset + length - 1
+        restart = on - gen.REG_SETTLE
+        if not off < first < restart:
+            raise CaseError("the stuck pixel must rise while the window is off")
+        if not on + window + gen.POINT_MARGIN < last < restart + 2 * window - gen.POINT_MARGIN:
+            raise CaseError("the stuck pixel must fall between the first and second strobes after the restart")
+        b.gone.append((pixel, first + params.TOT_SAT))
+        b.errors.append(f"ERR STUCK {region[0]} {region[1]} 2")
+        b.expected_stuck = (region,)
+        if not b.exact:
+            raise CaseError("the later hits of the stuck pixel are checked only on exact frames")
+
     # Guard counters and the pixel's auto-mask bits after the relock and
     # 200 crossings, when any stuck flag has been reported
     edge = max(b.lock_edge, e1 + offset + length) + 200
     for name in ("STUCK_REGIONS", "BUDGET_USED"):
-        edge = b.read(edge, name, 0)
+        edge = b.read(edge, name, b.counter_value(name))
     edge = b.pixcfg(edge, gen.PCFG_READ, dc=region[0], row=region[1])
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31)
+    auto = (1 << (pixel[0] % 2 + 2 * (pixel[1] % 2))) << 8 if stuck else 0
+    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | auto)
 
     # Later hits of the pixel
     later = [edge + 40 + 20 * k for k in range(3)]
@@ -1224,7 +1245,8 @@ def case_guard_restart(b):
         if not sent >= set(later):
             raise CaseError(f"a later hit of pixel {pixel} is not certain to be sent")
 
-    b.after_model.append(check_later)
+    if not stuck:
+        b.after_model.append(check_later)
 
 
 # Edges from the first nibble of a register write frame to its effect
