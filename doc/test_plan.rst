@@ -125,6 +125,11 @@ guard_off           rate guard off at GUARD_WINDOW 0, a pixel hit in every 15   
                     crossings, a pixel held high and background, nothing
                     flagged or masked, then a write from 0 whose window
                     takes a second pixel of the region to RATE_THR
+guard_restart_rearm       a pixel high for 400 crossings, rising while GUARD_WINDOW   passes
+                          is 0 after a strobe and held across the restart given by
+                          the write of 256, one STUCK block at the next strobe,
+                          STUCK_REGIONS and BUDGET_USED 1, the auto-mask bit read
+                          back and the later hits of the pixel lost
 cmd_slip            a lost nibble makes the misaligned window after a trigger   passes
                     symbol a trigger, cmd_slip flag and CMD_SLIP block
 cmd_slip_back       a lost and a repeated nibble in one sync interval, a        passes
