@@ -134,6 +134,11 @@ guard_restart_write       the same with GUARD_WINDOW written 0 and back to 4096 
                           in place of the second reset, the pixel high across
                           both writes
 guard_restart_write_ft0   guard_restart_write on a build with FT_BITS = 0             passes
+guard_restart_rearm       a pixel high for 400 crossings, rising while GUARD_WINDOW   passes
+                          is 0 after a strobe and held across the restart given by
+                          the write of 256, one STUCK block at the next strobe,
+                          STUCK_REGIONS and BUDGET_USED 1, the auto-mask bit read
+                          back and the later hits of the pixel lost
 cmd_slip                  a lost nibble makes the misaligned window after a trigger   passes
                           symbol a trigger, cmd_slip flag and CMD_SLIP block
 cmd_slip_back             a lost and a repeated nibble in one sync interval, a        passes
@@ -521,6 +526,13 @@ guard_restart_write      a pixel high for 120 crossings from e1 + 4090, across t
                          to 4096 (acting at e1 + 4176), then the reads and later
                          hits of guard_restart_reset
 guard_restart_write_ft0  guard_restart_write on the build with FT_BITS = 0           passes
+guard_restart_rearm      a pixel high for 400 crossings from e1 + 4160, after        passes
+                         GUARD_WINDOW is written 0 (acting at e1 + 4140) and
+                         across the restart given by the write of 256 (acting at
+                         e1 + 4176), one STUCK block for its region at the next
+                         strobe, STUCK_REGIONS and BUDGET_USED read as 1, the
+                         auto-mask bit read back and three later hits of the
+                         pixel lost
 tot_drop                 CTRL.tot_drop set, cleared and set from the next full       passes
                          header, LATENCY and WINDOW stored with no effect
 cnt_clear_drops          a periphery reset with one hit on every edge from e - 4 to   passes
