@@ -259,7 +259,9 @@ module tb_guard;
   int unsigned                m_pick_id;
   int unsigned                m_win_cnt;
   logic                       m_win_on;
-  int unsigned                n_win_on;
+  logic                       m_from_reset;
+  int unsigned                n_restart_reset;
+  int unsigned                n_restart_write;
   int unsigned                m_status_cnt;
   logic                       m_have_bcr;
   logic                       m_phase_set;
@@ -298,6 +300,7 @@ module tb_guard;
     m_pick       = 1'b0;
     m_win_cnt    = 0;
     m_win_on     = 1'b0;
+    m_from_reset = 1'b1;
     m_status_cnt = 0;
     m_have_bcr   = 1'b0;
     m_phase_set  = 1'b0;
@@ -416,17 +419,23 @@ module tb_guard;
   // Broadcast of this strobe edge, before the model takes the new crossing
   task automatic check_bc();
     logic              win_on;
+    logic              win_restart;
     logic              win_due;
     logic [RATE_W-1:0] exp_thr;
     logic              status_due;
 
-    // Window off at 0, and a strobe at the first crossing it is on again
-    win_on  = (cfg.guard_window != 0);
-    win_due = win_on && (!m_win_on || (m_win_cnt + 1 >= int'(cfg.guard_window)));
-    exp_thr = win_on ? cfg.rate_thr : '0;
-    if (win_on && !m_win_on) begin
-      n_win_on++;
+    // Window off at 0. The first crossing with the window on after a reset
+    // or a write from 0 strobes as a restart.
+    win_on      = (cfg.guard_window != 0);
+    win_restart = win_on && !m_win_on;
+    win_due     = win_restart || (win_on && (m_win_cnt + 1 >= int'(cfg.guard_window)));
+    exp_thr     = win_on ? cfg.rate_thr : '0;
+    if (win_restart && m_from_reset) begin
+      n_restart_reset++;
+    end else if (win_restart) begin
+      n_restart_write++;
     end
+    m_from_reset = 1'b0;
     m_win_on  = win_on;
     m_win_cnt = win_due ? 0 : m_win_cnt + 1;
     status_due = (cfg.status_period != 0) && (m_status_cnt + 1 >= int'(cfg.status_period));
@@ -441,13 +450,16 @@ module tb_guard;
       status_fresh = 1'b1;
     end
 
-    if (bc.win_stb !== win_due || bc.rate_thr !== exp_thr || bc.automask_en !== m_en) begin
+    if (bc.win_stb !== win_due || bc.win_restart !== win_restart || bc.rate_thr !== exp_thr
+        || bc.automask_en !== m_en) begin
       fail($sformatf(
-           "broadcast win_stb %b rate_thr %0d automask_en %b, expected %b %0d %b",
+           "broadcast win_stb %b win_restart %b rate_thr %0d automask_en %b, expected %b %b %0d %b",
            bc.win_stb,
+           bc.win_restart,
            bc.rate_thr,
            bc.automask_en,
            win_due,
+           win_restart,
            exp_thr,
            m_en
            ));
@@ -903,7 +915,8 @@ module tb_guard;
 
     n_xflags = 0;
     n_bc = 0;
-    n_win_on = 0;
+    n_restart_reset = 0;
+    n_restart_write = 0;
     n_blocks = 0;
     n_counter = 0;
     n_picks = 0;
@@ -972,7 +985,11 @@ module tb_guard;
     cfg.guard_window = (window_run != 0) ? window_run : 16'(rand_range(1, 300));
     ready_pct = rand_range(50, 100);
     flag_pct  = rand_range(5, 60);
-    run(xings / 3);
+    run(xings / 6);
+
+    // A write between two non-zero windows is no restart
+    cfg.guard_window = 16'(rand_range(1, 300));
+    run(xings / 6);
     quiet_until_clear();
     check_counters("after overflow");
     drain_blocks("after overflow");
@@ -989,13 +1006,14 @@ module tb_guard;
     drain_blocks("after reset");
 
     $display(
-        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d held %0d budget %0d status %0d lost %0d window on %0d",
+        "crossings %0d xflags %0d broadcasts %0d blocks %0d picks %0d storms %0d bcid %0d slips %0d held %0d budget %0d status %0d lost %0d restarts %0d/%0d",
         xing, n_xflags, n_bc, n_blocks, n_picks, m_storms, n_bcid, n_slip, n_slip_held, n_budget,
-        n_status, n_lost, n_win_on);
+        n_status, n_lost, n_restart_reset, n_restart_write);
     if (n_xflags < xings / 2 || n_picks == 0 || n_blocks == 0 || n_bcid == 0 || n_slip == 0
         || n_slip_held == 0 || n_slip_held == n_slip
         || (cfg.automask_budget != 0 && n_budget == 0)
-        || (cfg.storm_thr != 0 && n_storm_starts == 0) || n_win_on < 2) begin
+        || (cfg.storm_thr != 0 && n_storm_starts == 0) || n_restart_reset == 0
+        || n_restart_write == 0) begin
       fail("too little checked");
     end
     $display("PASS tb_guard seed %0d: %0d checks", seed, n_xflags + n_bc + n_blocks + n_counter);
