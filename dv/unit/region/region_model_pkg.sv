@@ -47,17 +47,10 @@ package region_model_pkg;
     int purge_skipped;
     int flushed;
     int aliased;
-    int hot_set;
-    int stuck_set;
     int tot_sat;
     int masked_read;
     int expire_hit;
-    int storm_skip;
-    int ft_codes;
-    int ft_multi;
     int ft_pool;
-    int ft_held;
-    int ft_reset;
   } cover_t;
 
   // ---------------------------------------------------------------------------
@@ -71,6 +64,7 @@ package region_model_pkg;
     bit live   [NREG];
     bit level_r[NREG][NPIX];
     bit arm    [NREG][NPIX];
+    bit held   [NREG][NPIX];
     int count  [NREG][NPIX];
     bit mask   [NREG][NPIX];
     bit inj    [NREG][NPIX];
@@ -80,6 +74,8 @@ package region_model_pkg;
     int rate   [NREG];
     int hot_sets;
     int stuck_sets;
+    int restart_holds;
+    int restart_stucks;
     int storm_skips;
     int ft_codes;
     int ft_multi;
@@ -96,6 +92,7 @@ package region_model_pkg;
           ft_dead[r][p] = 0;
           level_r[r][p] = 0;
           arm[r][p]     = 0;
+          held[r][p]    = 0;
           count[r][p]   = 0;
           mask[r][p]    = 0;
           inj[r][p]     = 0;
@@ -184,10 +181,18 @@ package region_model_pkg;
       any_stuck = 0;
       for (int p = 0; p < NPIX; p++) begin
         bit stuck_set;
-        stuck_set = g.win_stb && arm[r][p] && lvl[p];
+        bit restart_hold;
+        // A restart strobe arms the check but ends no window
+        stuck_set    = g.win_stb && !g.win_restart && arm[r][p] && lvl[p];
+        restart_hold = g.win_stb && g.win_restart && arm[r][p] && lvl[p];
+        if (restart_hold) begin
+          restart_holds++;
+          held[r][p] = 1;
+        end
         if (stuck_set) begin
           any_stuck = 1;
           stuck_sets++;
+          if (held[r][p]) restart_stucks++;
         end
         if (clr_auto) amask[r][p] = 0;
         if (g.automask_en && (stuck_set || (hot_set && dec_map[p]))) amask[r][p] = 1;
@@ -196,6 +201,7 @@ package region_model_pkg;
           inj[r][p]  = data.inj[p];
         end
         arm[r][p]     = g.win_stb ? lvl[p] : (arm[r][p] & lvl[p]);
+        if (!arm[r][p] || (g.win_stb && !g.win_restart)) held[r][p] = 0;
         level_r[r][p] = lvl[p];
         disc_s[r][p]  = disc[2*(r%4)+p/2][2*(r/4)+p%2];
       end
@@ -528,14 +534,6 @@ package region_model_pkg;
         guard_step(r, lvl[r], dec_map[r], t.dec_storm, g, sel && pc.op == PCFG_WRITE,
                    sel && pc.op == PCFG_CLR_AUTO, pc.data, clr_flag, disc);
       end
-      cov.hot_set    = hot_sets;
-      cov.stuck_set  = stuck_sets;
-      cov.storm_skip = storm_skips;
-      cov.ft_codes   = ft_codes;
-      cov.ft_multi   = ft_multi;
-      cov.ft_held    = ft_held;
-      cov.ft_reset   = ft_reset;
-
       ent = ent_n;
       pool = pool_n;
       rsp = rsp_n;
@@ -667,13 +665,6 @@ package region_model_pkg;
     int tot_sat;
     int ready_before_tot;
     int choice;
-    int hot_set;
-    int stuck_set;
-    int storm_skip;
-    int ft_codes;
-    int ft_multi;
-    int ft_held;
-    int ft_reset;
   } scover_t;
 
   class stream_model extends pixel_model;
@@ -768,13 +759,6 @@ package region_model_pkg;
     endfunction
 
     function bit all_free();
-      cov.hot_set    = hot_sets;
-      cov.stuck_set  = stuck_sets;
-      cov.storm_skip = storm_skips;
-      cov.ft_codes   = ft_codes;
-      cov.ft_multi   = ft_multi;
-      cov.ft_held    = ft_held;
-      cov.ft_reset   = ft_reset;
       for (int r = 0; r < NREG; r++) begin
         for (int i = 0; i < SENT; i++) begin
           if (ent[r][i].state != FREE) return 0;

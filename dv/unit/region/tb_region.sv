@@ -223,6 +223,8 @@ module tb_region;
   int        p_gnt;
   int        p_burst;
   int        p_stuck;
+  int        p_restart;  // per mille of periodic strobes
+  int        p_late_restart;  // per mille of periods
   int        max_tot;
   int        win_period;
   int        rate_thr;
@@ -247,6 +249,7 @@ module tb_region;
   int        resets_done;
   int        reset_access;
   int        max_key_age;
+  int        late_holds;
 
   task automatic fail(input string what);
     $display("FAIL test=%s seed=%0d cycle=%0d %s", test, seed, cycle, what);
@@ -508,9 +511,36 @@ module tb_region;
   // ---------------------------------------------------------------------------
   // Guard broadcast and pixel configuration
   // ---------------------------------------------------------------------------
-  task automatic drive_guard();
-    bc.guard.win_stb  = (cycle % longint'(win_period)) == 0;
-    bc.guard.rate_thr = RATE_W'(rate_thr);
+  int restart_at;
+  bit late_restart;
+  int restarts;
+
+  function automatic int restart_flags();
+    return stream ? smodel.restart_stucks : model.restart_stucks;
+  endfunction
+
+  // Some periodic strobes are restarts, and a further restart may come 2 to
+  // 8 crossings after a periodic strobe, as after a reset of the periphery.
+  // A pixel goes high just before that strobe, so it is armed and high at
+  // the restart. Most of these pulses end before the next strobe and must
+  // never be flagged. The others last past it and must be flagged there,
+  // until the run has seen one, and in the guard tests at random.
+  task automatic drive_guard(input bit quiet);
+    bit periodic;
+    bit long_pulse;
+    periodic = (cycle % longint'(win_period)) == 0;
+    if (!quiet && (cycle + 3) % longint'(win_period) == 0 && restart_at < 0
+        && urand_pm(p_late_restart)) begin
+      restart_at = int'(cycle) + 5 + int'($urandom % 7);
+      long_pulse = restart_flags() == 0 || (p_stuck != 0 && urand_pm(300));
+      start_pulse($urandom % NPIXEL, long_pulse ? win_period + 6 + $urandom % 8 : 12 + $urandom % 20);
+    end
+    late_restart = int'(cycle) == restart_at;
+    if (late_restart) restart_at = -1;
+    bc.guard.win_stb     = periodic || late_restart;
+    bc.guard.win_restart = late_restart || (periodic && restart_at < 0 && urand_pm(p_restart));
+    if (bc.guard.win_restart) restarts++;
+    bc.guard.rate_thr    = RATE_W'(rate_thr);
     if (cycle % 500 == 0) bc.guard.automask_en = urand_pm(800);
     bc.guard.flag_clr     = urand_pm(p_flag_clr);
     bc.guard.flag_clr_dc  = DC_W'(4 * CCOL + int'($urandom % 5));
@@ -544,7 +574,7 @@ module tb_region;
     drive_pixels(quiet);
     drive_decision(!quiet);
     drive_sweep();
-    drive_guard();
+    drive_guard(quiet);
     drive_pcfg();
     bc.trig.flush_wait = !quiet && urand_pm(p_flush_wait);
     bc.trig.flush_all = !quiet && urand_pm(p_flush_all);
@@ -606,7 +636,10 @@ module tb_region;
       model.reset();
       resets_done++;
     end else begin
+      int holds;
+      holds = model.restart_holds;
       model.step(disc, ft, ts, bc, pcfg, gnt);
+      if (late_restart && model.restart_holds > holds) late_holds++;
     end
   endtask
 
@@ -694,7 +727,7 @@ module tb_region;
     disc   = '0;
     ft     = '0;
     drive_stream_decision(quiet);
-    drive_guard();
+    drive_guard(quiet);
     s_bc.guard = bc.guard;
     bc.guard   = '0;
     s_cfg_data.mask = PIX_PER_REGION'($urandom & $urandom & $urandom);
@@ -744,7 +777,10 @@ module tb_region;
       smodel.reset();
       resets_done++;
     end else begin
+      int holds;
+      holds = smodel.restart_holds;
       smodel.step(s_disc, s_ft, int'(ts), s_bc, s_cfg_wr, s_clr_auto, s_cfg_data, s_flag_clr, s_gnt);
+      if (late_restart && smodel.restart_holds > holds) late_holds++;
     end
   endtask
 
@@ -825,6 +861,8 @@ module tb_region;
     p_gnt          = 700;
     p_burst        = 0;
     p_stuck        = 0;
+    p_restart      = 250;
+    p_late_restart = 250;
     max_tot        = 20;
     win_period     = 64;
     rate_thr       = 0;
@@ -962,11 +1000,14 @@ module tb_region;
 
     require("ready entries", smodel.cov.ready);
     require("grants", smodel.cov.grants);
-    require("fine-time codes", smodel.cov.ft_codes);
+    require("fine-time codes", smodel.ft_codes);
+    require("pixel armed and high at a restart", smodel.restart_holds);
+    require("pixel armed and high at a restart just after a strobe", late_holds);
+    require("pixel held across a restart and flagged at the next strobe", smodel.restart_stucks);
     case (test)
       "stream_basic": begin
-        require("leading pixels of one crossing with different codes", smodel.cov.ft_multi);
-        require("pixel unmasked while high", smodel.cov.ft_held);
+        require("leading pixels of one crossing with different codes", smodel.ft_multi);
+        require("pixel unmasked while high", smodel.ft_held);
         require("two requesting entries in a region", smodel.cov.choice);
         require("decision before the end of ToT", smodel.cov.ready_before_tot);
         require("saturated ToT", smodel.cov.tot_sat);
@@ -982,22 +1023,25 @@ module tb_region;
       end
       "stream_flush": begin
         require("flushed entries", smodel.cov.flushed);
-        require("hit in the first sample after reset", smodel.cov.ft_reset);
+        require("hit in the first sample after reset", smodel.ft_reset);
         require("matrix resets", resets_done);
         require("access after reset", reset_access);
         require("full drops", smodel.cov.full_drops);
       end
       "stream_guard": begin
-        require("hot", smodel.cov.hot_set);
-        require("stuck", smodel.cov.stuck_set);
-        require("storm crossing left out", smodel.cov.storm_skip);
+        require("hot", smodel.hot_sets);
+        require("stuck", smodel.stuck_sets);
+        require("storm crossing left out", smodel.storm_skips);
         require("storm drops", smodel.cov.storm_drops);
       end
       default: ;
     endcase
 
-    $display("tb_region fine time: codes %0d multi %0d held %0d reset %0d", smodel.cov.ft_codes,
-             smodel.cov.ft_multi, smodel.cov.ft_held, smodel.cov.ft_reset);
+    $display("tb_region fine time: codes %0d multi %0d held %0d reset %0d", smodel.ft_codes,
+             smodel.ft_multi, smodel.ft_held, smodel.ft_reset);
+    $display("tb_region guard: hot %0d stuck %0d restarts %0d holds %0d late %0d flagged later %0d",
+             smodel.hot_sets, smodel.stuck_sets, restarts, smodel.restart_holds, late_holds,
+             smodel.restart_stucks);
     $display(
         "PASS tb_region test=%s seed=%0d lag=%0d checks=%0d cycles=%0d ready=%0d grants=%0d storm=%0d age=%0d/%0d full=%0d flushes=%0d",
         test, seed, lag, checks, cycle, smodel.cov.ready, smodel.cov.grants, smodel.cov.storm_drops,
@@ -1022,6 +1066,9 @@ module tb_region;
     hold_left   = 0;
     burst_left  = 0;
     max_key_age = 0;
+    late_holds  = 0;
+    restarts    = 0;
+    restart_at  = -1;
     disc        = '0;
     ft          = '0;
     s_ft        = '0;
@@ -1101,11 +1148,14 @@ module tb_region;
     end
     require("kept crossings", model.cov.keeps);
     require("grants", model.cov.grants);
-    require("fine-time codes", model.cov.ft_codes);
+    require("fine-time codes", model.ft_codes);
     require("expiry of a hit", model.cov.expire_hit);
+    require("pixel armed and high at a restart", model.restart_holds);
+    require("pixel armed and high at a restart just after a strobe", late_holds);
+    require("pixel held across a restart and flagged at the next strobe", model.restart_stucks);
     case (test)
       "basic": begin
-        require("leading pixels of one crossing with different codes", model.cov.ft_multi);
+        require("leading pixels of one crossing with different codes", model.ft_multi);
         require("n = 1", model.cov.keep_n[0]);
         require("n = 8", model.cov.keep_n[7]);
         require("saturated ToT", model.cov.tot_sat);
@@ -1128,25 +1178,28 @@ module tb_region;
         require("flushed entries", model.cov.flushed);
       end
       "guard": begin
-        require("hot", model.cov.hot_set);
-        require("stuck", model.cov.stuck_set);
-        require("storm crossing left out", model.cov.storm_skip);
+        require("hot", model.hot_sets);
+        require("stuck", model.stuck_sets);
+        require("storm crossing left out", model.storm_skips);
       end
       "cfg": begin
         require("readback", rsp_seen);
         require("read of a masked pixel", model.cov.masked_read);
-        require("pixel unmasked while high", model.cov.ft_held);
+        require("pixel unmasked while high", model.ft_held);
       end
       "reset": begin
         require("matrix resets", resets_done);
         require("access after reset", reset_access);
-        require("hit in the first sample after reset", model.cov.ft_reset);
+        require("hit in the first sample after reset", model.ft_reset);
       end
       default: ;
     endcase
 
-    $display("tb_region fine time: codes %0d multi %0d pool %0d held %0d reset %0d", model.cov.ft_codes,
-             model.cov.ft_multi, model.cov.ft_pool, model.cov.ft_held, model.cov.ft_reset);
+    $display("tb_region fine time: codes %0d multi %0d pool %0d held %0d reset %0d", model.ft_codes,
+             model.ft_multi, model.cov.ft_pool, model.ft_held, model.ft_reset);
+    $display("tb_region guard: hot %0d stuck %0d restarts %0d holds %0d late %0d flagged later %0d",
+             model.hot_sets, model.stuck_sets, restarts, model.restart_holds, late_holds,
+             model.restart_stucks);
     $display(
         "PASS tb_region test=%s seed=%0d checks=%0d cycles=%0d keeps=%0d grants=%0d pool=%0d drops=%0d purges=%0d flushes=%0d",
         test, seed, checks, cycle, model.cov.keeps, model.cov.grants, model.cov.alloc_pool,
