@@ -161,6 +161,7 @@ module tb_dcol;
   bit                      per_reset;
   int unsigned             ready_pct;
   bit                      win_stb_req;
+  bit                      win_restart_req;
   bit                      flag_clr_req;
   logic        [ DC_W-1:0] flag_clr_dc;
   logic        [ROW_W-1:0] flag_clr_row;
@@ -637,10 +638,12 @@ module tb_dcol;
       end
 
       guard.win_stb      = win_stb_req;
+      guard.win_restart  = win_restart_req;
       guard.flag_clr     = flag_clr_req;
       guard.flag_clr_dc  = flag_clr_dc;
       guard.flag_clr_row = flag_clr_row;
       win_stb_req        = 1'b0;
+      win_restart_req    = 1'b0;
       flag_clr_req       = 1'b0;
 
       bcast.trig <= trig;
@@ -814,7 +817,13 @@ module tb_dcol;
     foreach (prows[i]) pix_value[prows[i]][pcols[i]] = 1'b1;
     crossings(3);
     win_stb_req = 1'b1;
-    crossings(20);
+    crossings(4);
+
+    // A restart strobe with the pixels still high ends no window, so nothing
+    // is flagged until the next normal strobe.
+    win_stb_req     = 1'b1;
+    win_restart_req = 1'b1;
+    check_flags();
     win_stb_req = 1'b1;
     crossings(2);
     foreach (prows[i]) region_stuck[pix_crow(prows[i])][pix_region(prows[i], pcols[i])] = 1'b1;
@@ -994,6 +1003,7 @@ module tb_dcol;
     hold_sweeps   = 1'b0;
     per_reset     = 1'b0;
     win_stb_req   = 1'b0;
+    win_restart_req = 1'b0;
     flag_clr_req  = 1'b0;
     pcfg_pending  = 1'b0;
     tag_drain     = 1'b0;
