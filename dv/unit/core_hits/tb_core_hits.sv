@@ -64,6 +64,7 @@ module tb_core_hits;
   logic [SEQ_W-1:0] seq;
   logic sweeping;
   logic starting;
+  logic restart_due;
 
   // Tracker events
   int picks;
@@ -77,19 +78,20 @@ module tb_core_hits;
   endfunction
 
   task automatic reset_inputs();
-    disc      = '0;
-    ft        = '0;
-    bc        = '0;
-    bc.trig   = BC_TRIG_RESET;
-    pcfg      = '0;
-    pcfg.op   = PCFG_NOP;
-    en        = '0;
-    req_below = '0;
-    pick      = 1'b0;
-    region    = '0;
-    pix       = '0;
-    sweeping  = 1'b0;
-    starting  = 1'b0;
+    disc        = '0;
+    ft          = '0;
+    bc          = '0;
+    bc.trig     = BC_TRIG_RESET;
+    pcfg        = '0;
+    pcfg.op     = PCFG_NOP;
+    en          = '0;
+    req_below   = '0;
+    pick        = 1'b0;
+    region      = '0;
+    pix         = '0;
+    sweeping    = 1'b0;
+    starting    = 1'b0;
+    restart_due = 1'b1;
     sweep_key.delete();
   endtask
 
@@ -180,6 +182,8 @@ module tb_core_hits;
     bc.trig.sw_seq       = seq;
 
     bc.guard.win_stb     = ts_now() [5:0] == '0;
+    bc.guard.win_restart = bc.guard.win_stb && restart_due;
+    if (bc.guard.win_stb) restart_due = 1'b0;
     bc.guard.rate_thr    = 8'd40;
     bc.guard.automask_en = seed % 2 == 1;
   endtask
