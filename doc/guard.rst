@@ -224,14 +224,15 @@ the held bit and none without it, no BCID error, no
 storm while the detector is on, or no budget exhaustion while
 AUTOMASK_BUDGET is not 0. The results of the seeds are listed below.
 
-========  ==================================  ========
-Seeds     Settings                            Result
-========  ==================================  ========
-1 to 3    random                              pass
-4         AUTOMASK_BUDGET = 3                 pass
-5         AUTOMASK_BUDGET = 0                 pass
-6         STORM_THR = 0                       pass
-========  ==================================  ========
+========  ==================================  ==================  ==================  ========
+Seeds     Settings                            Restarts by reset   Restarts by write   Result
+========  ==================================  ==================  ==================  ========
+1 to 3    random                              2                   1                   pass
+4         AUTOMASK_BUDGET = 3                 2                   1                   pass
+5         AUTOMASK_BUDGET = 0                 2                   1                   pass
+6         STORM_THR = 0                       2                   1                   pass
+8         GUARD_WINDOW = 0 at the start       1                   1                   pass
+========  ==================================  ==================  ==================  ========
 
 The proof dv/formal/guard_errq.sby (k-induction, depth 16) shows for the
 error queue that every storm, flag, budget, BCID, slip and status event is
