@@ -228,8 +228,9 @@ the queue that loses blocks, a counter clear, a reset in mid-traffic and
 slip reports with random fields 128 to 700 crossings apart, each expected as
 a CMD_SLIP block. A run fails if it sees no slip report, no report with
 the held bit and none without it, no BCID error, no
-storm while the detector is on, or no budget exhaustion while
-AUTOMASK_BUDGET is not 0. The results of the seeds are listed below.
+storm while the detector is on, no budget exhaustion while
+AUTOMASK_BUDGET is not 0, or no restart of the windows after a reset and
+after a write of GUARD_WINDOW from 0. The results of the seeds are listed below.
 
 ========  ==================================  ==================  ==================  ========
 Seeds     Settings                            Restarts by reset   Restarts by write   Result
