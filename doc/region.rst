@@ -503,6 +503,15 @@ pixel unmasked while its input is high            cfg, stream_basic
 hit in the first sample after a matrix reset      reset, stream_flush
 ================================================  ====================
 
+In every run a quarter of the guard strobes carry ``win_restart``, and in
+a quarter of the windows a second restart strobe comes 2 to 8 crossings
+after a strobe, with a pixel raised just before that strobe. The
+testbench strobes are not the guard's timing, which the guard testbench
+and proof check. Every run must see an armed pixel high at a restart, one
+high at a restart just after a strobe, and a pixel held across a restart
+and flagged at the next strobe without ``win_restart``, and fails
+otherwise.
+
 Two SymbiYosys proofs run one region with the pool, with the other regions
 of the pool idle, and a third runs one region with its pool ports and grant
 free. All three are complete proofs, not bounded ones.
