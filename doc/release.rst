@@ -1595,6 +1595,3 @@ Verification
   testbenches are.
 - The Yosys check of ``make elab`` does not find an undriven top-level
   output. The Verilator lint of ``make lint`` does.
-- The table of the records of ``stim.txt`` in :doc:`reference_model` is
-  malformed for docutils, because its first record is wider than its
-  column, so a build of the documents reports an error there.
