@@ -1575,7 +1575,24 @@ Verification
 - The guard_off cases check that the rate window starts at the write of
   GUARD_WINDOW from 0 only within the margins of the reference model, so a
   first window strobe up to about 8 to 16 crossings late would pass. The
-  window-off rules of erc_guard are checked in ``make unit-guard``.
+  window-off rules of erc_guard are checked in ``make unit-guard`` and
+  proved in ``make formal-guard_window``.
+- The rule that a restart strobe sets no stuck flag and re-arms the check
+  is checked in erc_region by ``make unit-region``, ``make unit-dcol`` and
+  the guard_restart cases of both builds, and is not proved. The proof
+  ``formal-guard_window`` reads the window count and on flag of erc_guard
+  by their internal names.
+- The STREAM cases guard_restart_reset and guard_restart_reset_ft0 compare
+  the frames as a set of hits, each sent once, and not line by line,
+  because the reset loses the hit of the long pulse. The error blocks and
+  readbacks are compared in full.
+- The stuck rule of the reference model refuses stimulus with a pixel high
+  for a window of the shortest GUARD_WINDOW written in the case, masked
+  pixels included, and the STREAM generator does not end a level at a
+  periphery reset, so both refuse more stimulus than the design flags.
+- The cover bin guard_restart_high counts a pixel high within 12 crossings
+  of the restart strobe, a span that the testbench sets and no document
+  gives.
 - The STREAM model bounds the auto-mask count while the guard is off with
   DECISION_LAG, 32 crossings from a hit to the decision that adds it to the
   rate count of its region (:doc:`reference_model`). The figure is an
