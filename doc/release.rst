@@ -1590,9 +1590,10 @@ Verification
   for a window of the shortest GUARD_WINDOW written in the case, masked
   pixels included, and the STREAM generator does not end a level at a
   periphery reset, so both refuse more stimulus than the design flags.
-- The cover bin guard_restart_high counts a pixel high within 12 crossings
-  of the restart strobe, a span that the testbench sets and no document
-  gives.
+- The cover bin guard_restart_high counts a pixel high at every edge of a
+  span of 12 crossings after the end of a periphery reset or the write of
+  GUARD_WINDOW from 0, in which the testbench takes the restart strobe to
+  fall. No document gives that span.
 - The STREAM model bounds the auto-mask count while the guard is off with
   DECISION_LAG, 32 crossings from a hit to the decision that adds it to the
   rate count of its region (:doc:`reference_model`). The figure is an
