@@ -22,16 +22,19 @@ a Gray-coded TDC phase of FT_BITS bits with every hit and sends it after
 the ToT when CTRL.ft_en is set (:doc:`interface`). In the reset of a core
 column the DC foot takes the broadcast sweep sequence as its done sequence
 only while the broadcast carries a sweep or a flush (:doc:`readout`).
-GUARD_WINDOW = 0 turns the rate guard off, and the first crossing after a
-write from 0 or after a periphery reset strobes the window (:doc:`guard`).
+GUARD_WINDOW = 0 turns the rate guard off. The first crossing after a
+write from 0 or after a periphery reset restarts the windows without
+ending one, so it re-arms the stuck check and flags no pixel
+(:doc:`guard`).
 
-The RTL of this tree is that of commit 89dbdf1. The later commits add
-tests, the reference model, documents and the coverage gate, and change no
+The RTL of this tree is that of commit 80c87b0. The later commits add
+tests, the reference model, the mutant rows and documents, and change no
 RTL. The slice runs, ``make stream-load``, ``make synth``,
-``make synth-region``, the gate-level runs and the layouts of erc_guard,
-erc_region, erc_pool and erc_eoc were taken on this RTL. ``make gate-trig`` and
-``make gate-core`` ran on commit 05d1fff, whose erc_trig and erc_core RTL
-this tree keeps, and the CI targets on commit 7cba6c8. The other synthesis
+``make synth-region``, the gate-level runs and the layouts of erc_guard and
+erc_region were taken on this RTL, and the CI targets on commit e5276e0.
+The layouts of erc_pool and erc_eoc were taken on commit 89dbdf1. Their
+RTL files are unchanged since, and the only package change adds a field to
+the guard broadcast type, which neither unit uses. The other synthesis
 runs and layouts come from older trees, which sections 2.3 to 2.6 name for
 each: release 1.0, whose VERSION reads 0x0100, the tree before fine time,
 whose VERSION reads 0x0101, a fine-time tree before the two repairs, or an
@@ -176,8 +179,8 @@ Make target                   Run
                               triggers, latency 500 and 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side
                               by side, each after 1,500 crossings of warm-up). Every event, readback and counter is as the
                               model, and the command relocks within 132 crossings. The measured events give 57.8 % of the
-                              link payload for the full chip at this trigger rate. 23 min 21 s in all with the slice build,
-                              1.54 GB at most, 11.7 to 11.9 min a seed.
+                              link payload for the full chip at this trigger rate. 70 min 2 s in all with the slice build,
+                              1.54 GB at most, 32.2 to 33.1 min a seed beside layout and gate-level runs.
 ``make targets FT_EN=1``      The same slice, settings and seeds with ft_en written, so every event carries fine time and
                               every hit's bin is compared. It has no target. Every event, readback and counter is as the
                               model, 0 of 38,875 hits in the windows of 1,143 measured triggers are lost, 15.35 bits per
@@ -824,9 +827,9 @@ The periphery blocks are laid out by ``make pnr`` from the same
 ``syn/pnr.mk``, ``syn/common.mk`` and ``syn/pnr.sdc`` as the core's units,
 on clk_per at 2,500 ps, with a maximum delay of 40 % and a minimum delay of
 5 % of the period on every input and output. Each run used three threads
-(``PNR_CORES=3``) and a build folder of its own, and
+(``PNR_CORES=3``), but that of erc_guard four, and a build folder of its own, and
 ``syn/pnr_report.tcl`` gave every figure below. Wall time and peak memory
-are those of ``/usr/bin/time -v`` around the whole ``make pnr``, and the
+are those of ``/usr/bin/time`` around the whole ``make pnr``, and the
 peak was reached in detailed routing in every run that got there.
 
 The end-of-column buffer of the TRIG build (erc_eoc) is laid out whole.
@@ -910,8 +913,8 @@ The status inputs of erc_guard feed the sample bank behind its clock gate
 straight from the ports, and the hold repair of these 940 paths needs more
 buffers than the resizer's default allowance of 20 % of the instances.
 ``syn/pnr_hold.tcl`` raises the allowance, and the unit is laid out at 40 %
-utilisation. The run inserted 4,240 hold buffers, which are most of its
-14,951 cells.
+utilisation. The run inserted 4,735 hold buffers, nearly a third of its
+15,652 cells.
 
 ================================  ===================================  ===================================
 Item                              erc_cmd                              erc_cfg
@@ -938,21 +941,22 @@ Wall time, peak memory            5 min 0 s, 1.83 GB (detailed         25 min 30
 Item                              erc_guard, N_DC = 8                  erc_link
 ================================  ===================================  ===================================
 Make target                       ``make pnr PNR_BLOCK=erc_guard       ``make pnr PNR_BLOCK=erc_link
-                                  PNR_CORES=3``, PASS                  PNR_CORES=3``, PASS
+                                  PNR_CORES=4``, PASS                  PNR_CORES=3``, PASS
 Clock                             clk_per, 2,500 ps                    clk_per, 2,500 ps
-Setup slack, WC and BC            +600.6 ps and +1,028.9 ps            +802.6 ps and +1,179.0 ps
-Hold slack, BC and WC             +26.4 ps and +50.9 ps                +49.9 ps and +45.4 ps
+Setup slack, WC and BC            +582.5 ps and +1,033.0 ps            +802.6 ps and +1,179.0 ps
+Hold slack, BC and WC             +26.7 ps and +53.3 ps                +49.9 ps and +45.4 ps
 Parasitics                        extracted, every driver with a       extracted, every driver with a
                                   load annotated                       load annotated
 Nets without routing, router      0, 0 after five iterations           0, 0 after seven iterations
 violations
-Standard cells                    14,951, of which 4,240 hold buffers  12,823
+Standard cells                    15,652, of which 4,735 hold buffers  12,823
 Macros                            none                                 none
-Cell area, macros included        2,067.6 um2                          1,796.6 um2
-Die, utilisation                  65.60 x 65.60 um, 51.3 %             61.39 x 61.39 um, 51.2 %
+Cell area, macros included        2,118.6 um2                          1,796.6 um2
+Die, utilisation                  66.04 x 66.04 um, 52.0 %             61.39 x 61.39 um, 51.2 %
 Power, WC and BC                  3.000 mW and 4.850 mW                1.760 mW and 2.790 mW
-Wall time, peak memory            30 min 10 s, 5.00 GB (detailed       27 min 43 s, 4.60 GB (detailed
-                                  routing 18 min 31 s)                 routing 19 min 49 s)
+Wall time, peak memory            1 h 12 min 8 s, 5.45 GB (detailed    27 min 43 s, 4.60 GB (detailed
+                                  routing 43 min 20 s on four threads  routing 19 min 49 s)
+                                  beside gate-level and slice runs)
 ================================  ===================================  ===================================
 
 erc_enc did not finish. Its detailed routing was killed by the system for
@@ -1102,12 +1106,12 @@ Make target             Run
                         platform's flip-flop models passed the same lines, but seeds 61 and 62 (``+done_skew``) made
                         fewer checks than the RTL run (section 4.3). 7 min 32 s for the target with its synthesis and
                         builds, 0.85 GB.
-``make gate-core``      From X in Icarus every control output of the erc_core netlist of this tree (46,353 cells) is
+``make gate-core``      From X in Icarus every control output of the erc_core netlist of this tree (46,335 cells) is
                         known after reset. The double-column test on that netlist, with the flip-flops simulated by
-                        ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the check count of the RTL run (32,032
-                        to 33,475 checks, compared by a script outside the target), in 59 s to 4.8 min and 19 MB a seed
-                        with two seeds at once (``GATE_PAR=2``). 19 min 6 s for the target with its synthesis, builds
-                        and reset check, 2.42 GB. The release 1.0 netlist with the platform's UDP flip-flops failed
+                        ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the check count of the RTL run of the
+                        same tree (32,032 to 33,475 checks, compared by hand outside the target), in 3.6 to 6.0 min and
+                        19 MB a seed with two seeds at once (``GATE_PAR=2``). 40 min 27 s for the target with its
+                        synthesis, builds and reset check beside layout runs, 2.42 GB. The release 1.0 netlist with the platform's UDP flip-flops failed
                         every seed at cycle 11 (section 4.3).
 ``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags, 189,012 cells),
                         synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the
