@@ -2401,6 +2401,17 @@ crossings after the one before was given, instead of 4. Seeds 31 and 32 give
 them at phase 1 with a spacing of 1 and fail unless a BCR arrived in a cycle
 where the head left. Both pass on the design, and the mutant fails seed 31 on frame BCIDs.
 
+Rows M235 to M237 were drawn with seed 3150 over the lines that the guard
+restart changed (``MUTANT_SINCE=f55a6f7``), two from erc_guard and one from
+erc_region, and M232 follows the restart term of its rewritten line onto
+``win_restart``. M238 to M240 were written by hand, because no operator of
+the draw reaches them. M238 drops ``win_restart`` from the broadcast
+register, M239 brings back the stuck rule that ignored it, and M240 keeps
+the restart from re-arming the stuck check. Each was killed by its test in
+its first run, M235, M236 and M238 by ``unit-guard``, M237 and M239 by
+``unit-region``, and M240 by ``top-guard_restart_rearm``, the only case in
+which a pixel rises between a strobe and the restart after it.
+
 After the overall parity bit of the BCID table code and the bcid_err flag
 were added, the 48 rows on the files that change touched (erc_pkg,
 erc_enc_pkg, erc_enc, erc_evb, erc_cfg, erc_trig, erc_trig_evq,

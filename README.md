@@ -46,10 +46,14 @@ and the BCID tables detect two flipped bits of a line, which adds the
 bcid_err flag to the event trailer and the STREAM frame header. A DC foot
 holds its done sequence through a matrix reset between sweeps, so the
 first sweep after the reset reads its hits, and GUARD_WINDOW 0 turns the
-rate guard off. Both builds pass every top-level case on this tree, and
-the slice targets, the gate-level runs and the layouts of erc_guard,
-erc_region, erc_pool and erc_eoc were taken again on its RTL (commit 89dbdf1, which
-later commits leave unchanged).
+rate guard off. After a periphery reset or a write of GUARD_WINDOW from 0
+the first crossing restarts the guard windows without ending one, so it
+flags no pixel stuck. Both builds pass every top-level case on this tree,
+and the slice targets, the gate-level runs and the layouts of erc_guard
+and erc_region were taken again on its RTL (commit 80c87b0, which later
+commits leave unchanged). The layouts of erc_pool and erc_eoc were taken on
+commit 89dbdf1, and their RTL has not changed since. The tree holds no ECO
+or metal-change script, because every layout was made by a full run.
 
 Three release conditions of the requirements are unmet:
 
