@@ -2409,8 +2409,8 @@ the draw reaches them. M238 drops ``win_restart`` from the broadcast
 register, M239 brings back the stuck rule that ignored it, and M240 keeps
 the restart from re-arming the stuck check. Each was killed by its test in
 its first run, M235, M236 and M238 by ``unit-guard``, M237 and M239 by
-``unit-region``, and M240 by ``top-guard_restart_rearm``, the only case in
-which a pixel rises between a strobe and the restart after it.
+``unit-region``, and M240 by ``top-guard_restart_rearm``, whose pixel rises
+between a strobe and the restart after it.
 
 After the overall parity bit of the BCID table code and the bcid_err flag
 were added, the 48 rows on the files that change touched (erc_pkg,
