@@ -185,8 +185,9 @@ Make target                   Run
                               every hit's bin is compared. It has no target. Every event, readback and counter is as the
                               model, 0 of 38,875 hits in the windows of 1,143 measured triggers are lost, 15.35 bits per
                               pixel hit (15.34 on the reference model), 0.925 us at the 99.9th percentile and 0.975 us at
-                              most, and 73.5 % of the link payload for the full chip at this trigger rate. 13 min 16 s
-                              with the slice already built, 0.89 GB at most, 12.1 to 12.4 min a seed.
+                              most, and 73.5 % of the link payload for the full chip at this trigger rate. 52 min 53 s
+                              with the slice already built, 0.89 GB at most, 47.8 to 51.5 min a seed beside layout, CI
+                              and gate-level runs.
 ``make slice-short``          The RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers and latency 500, over 2,000
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
                               lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
@@ -1101,11 +1102,11 @@ Make target             Run
 ``make gate-trig``      The erc_trig netlist of this tree (45,628 cells at 64 tags) runs under the unit-trig testbench,
                         with the flip-flops simulated by ``dv/gate/cells_dff.v``. All 12 lines of 64 tags and all 7 of 4
                         tags pass, each with the check count of the RTL run of the same line (26,667 to 138,895 checks,
-                        compared by a script outside the target), and from X in Icarus every control output is known
-                        after reset. The ``+upset`` lines need RTL signal names and are left out. On an earlier tree the
-                        platform's flip-flop models passed the same lines, but seeds 61 and 62 (``+done_skew``) made
-                        fewer checks than the RTL run (section 4.3). 7 min 32 s for the target with its synthesis and
-                        builds, 0.85 GB.
+                        compared by hand outside the target with the RTL run of the same tree), and from X in Icarus
+                        every control output is known after reset. The ``+upset`` lines need RTL signal names and are
+                        left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds
+                        61 and 62 (``+done_skew``) made fewer checks than the RTL run (section 4.3). 21 min 56 s for
+                        the target with its synthesis and builds beside layout and CI runs, 0.85 GB.
 ``make gate-core``      From X in Icarus every control output of the erc_core netlist of this tree (46,335 cells) is
                         known after reset. The double-column test on that netlist, with the flip-flops simulated by
                         ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the check count of the RTL run of the
@@ -1129,10 +1130,10 @@ Make target             Run
                         of which the netlist run 57 s.
 ``make gate-cg``        The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus (5,978
                         checks) and in Verilator (5,979 checks), for three pairings of clk_per and clk_bx over 2,000
-                        cycles (7 s, 0.31 GB).
+                        cycles (69 s beside other runs, 0.31 GB).
 ``make gate-dff``       A chain of each flip-flop cell of ``dv/gate/cells_dff.v``, the asynchronous set and reset cell
                         (``DFFASRHQNx1``) among them, releases one stage a clock edge in Verilator, and the platform's
-                        models do so in Icarus (19,950 checks each, 16 s, 0.31 GB). Verilator on the platform's model of
+                        models do so in Icarus (19,950 checks each, 130 s beside other runs, 0.32 GB). Verilator on the platform's model of
                         that cell is run and reported without a verdict, because it releases a whole chain on one edge
                         (107 of 19,950 checks failed, section 4.3).
 ======================  ================================================================================================
