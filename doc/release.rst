@@ -191,7 +191,7 @@ Make target                   Run
 ``make slice-short``          The RTL slice, 48 x 384 pixels, 3 GHz/cm2, 1 MHz triggers and latency 500, over 2,000
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
                               lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
-                              us). 3 min 1 s with the slice already built, 0.09 GB.
+                              us). 7 min 19 s with the slice already built, beside other runs, 0.09 GB.
 ``make stream-slice-short``   STREAM RTL of this tree, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
                               MHz/cm2 every one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order
                               and none late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,275 hits are
