@@ -325,12 +325,12 @@ figures, and those of the region alone, are listed below.
 ======================================  ============================================================  ======================================
 Item                                    Figure                                                        Make target, run time, peak memory
 ======================================  ============================================================  ======================================
-Setup within clk_per                    +1,184.9 ps (the encoder's packer)                            ``make synth``, 7.6 min, 1.39 GB
+Setup within clk_per                    +1,184.9 ps (the encoder's packer)                            ``make synth``, 17.0 min, 1.03 GB
 Hold                                    -2.3 ps at BC (clk_per, decision history macro write enable   ``make synth``
                                         straight from a flop), +30.8 ps (clk_bx, reset synchronizer)
-Core alone, clk_bx                      setup +23,145 ps at WC, hold +48.9 ps at BC (the slice count  ``make synth``
-                                        sum into ``o_st``)
-clk_per to clk_bx paths                 270. 74 have no cell between, 188 one and 8 more than one.    ``make synth``
+Core alone, clk_bx                      setup +23,132 ps at WC, hold +48.5 ps at BC (a pixel level    ``make synth``
+                                        flop into its ToT counter)
+clk_per to clk_bx paths                 271. 75 have no cell between, 188 one and 8 more than one.    ``make synth``
                                         Worst slack +2,332.3 ps (the timestamp seed into the column
                                         timestamp)
 clk_bx to clk_per paths                 586, of which 524 from the status of the column foot. 301     ``make synth``
@@ -340,19 +340,19 @@ clk_bx to clk_per paths                 586, of which 524 from the status of the
                                         +2,111.8 ps at WC, and the other 554 have +2,192.4 ps at
                                         worst. The worst removal slack is +48.0 ps at BC (the
                                         synchronized pin of the reset stretch into its gap flops)
-Region                                  2,313 to 2,472 cells (each of the 16 regions of the core is   ``make synth``
+Region                                  2,302 to 2,672 cells (each of the 16 regions of the core is   ``make synth``
                                         mapped on its own), 792 ICG cells per core
 Region alone                            TRIG 2,333 cells (455 flops, 48 ICG cells), STREAM 1,428      ``make synth-region``, 157 s, 0.18 GB
                                         cells (253 flops, 24 ICG cells), mapped as one module.
                                         :doc:`region` splits them by function
-Spill pool                              6,403 cells per core                                          ``make synth``
-Core                                    47,631 cells                                                  ``make synth``
+Spill pool                              6,254 cells per core                                          ``make synth``
+Core                                    47,734 cells                                                  ``make synth``
 DC bus slice                            324 cells                                                     ``make synth``
 End-of-column buffer                    7,248 cells                                                   ``make synth``
-Trigger table                           46,247 cells, with the event queue, the BCID table and the    ``make synth``
+Trigger table                           46,390 cells, with the event queue, the BCID table and the    ``make synth``
                                         decision history on three 128 x 64 register files, of which
                                         the BCID table with its walk copies and line code is 4,328
-Column of 48 cores with the periphery   2,547,617 cells, 376,917 um2                                  ``make synth``
+Column of 48 cores with the periphery   2,552,703 cells, 376,915 um2                                  ``make synth``
 ======================================  ============================================================  ======================================
 
 ``make synth-dcbus`` times the DC bus chain of a column of 48 core rows

@@ -181,7 +181,7 @@ peak memory.
 | `make stream-slice-short` | 22,967 hits at the rated flow, each in its own crossing's frame, none late |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
 | `make targets FT_EN=1 SLICE_RATE=1.15` | 83.4 % full-chip link load from the one seed that ran (fine time) |
-| `make synth` | core 47,631 cells, column of 48 cores 2,547,617 cells, 376,917 um2, clk_per setup +1,184.9 ps |
+| `make synth` | core 47,734 cells, column of 48 cores 2,552,703 cells, 376,915 um2, clk_per setup +1,184.9 ps |
 | `make synth-region` | region 2,333 cells, 455 flops (TRIG), 1,428 cells, 253 flops (STREAM) |
 | `make synth-dcbus` | +1,553 ps (TRIG) and +1,292 ps (STREAM) over 48 core rows on the required M7 wiring (1.0) |
 | `make synth-periph` | TRIG setup +347.6 ps, STREAM setup +738.1 ps, at N_DC = 200 (1.0) |
