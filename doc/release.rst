@@ -29,9 +29,15 @@ ending one, so it re-arms the stuck check and flags no pixel
 
 The RTL of this tree is that of commit 80c87b0. The later commits add
 tests, the reference model, the mutant rows and documents, and change no
-RTL. The slice runs, ``make stream-load``, ``make synth``,
-``make synth-region``, the gate-level runs and the layouts of erc_guard and
-erc_region were taken on this RTL, and the CI targets on commit e5276e0.
+RTL. The TRIG slice runs, ``make stream-load``, ``make synth``,
+``make synth-region``, ``make gate-trig``, ``make gate-core``,
+``make gate-cg``, ``make gate-dff`` and the layouts of erc_guard and
+erc_region were taken on this RTL, and the CI targets on commit 7aca43c,
+but for the mutants and coverage (section 2.2).
+The STREAM slice runs, ``make gate-top`` and ``make gate-stream`` come from
+commit 89dbdf1, the tree before the guard restart. Their runs on this RTL
+were stopped before the end and were not repeated for lack of time
+(section 4).
 The layouts of erc_pool and erc_eoc were taken on commit 89dbdf1. Their
 RTL files are unchanged since, and the only package change adds a field to
 the guard broadcast type, which neither unit uses. The other synthesis
@@ -168,7 +174,9 @@ STREAM link load      full chip at 80 MHz/cm2      82.5 % of the link on the ref
 ====================  ===========================  ========================================  ======================
 
 The slice runs are listed below with their conditions, their further
-figures, run time and peak memory. ``make slice-short`` and
+figures, run time and peak memory. The STREAM slice runs ran on commit
+89dbdf1, the tree before the guard restart, and the TRIG ones on the RTL of
+this tree. ``make slice-short`` and
 ``make stream-slice-short`` are too short to stand for the targets and the
 rated flow.
 
@@ -192,12 +200,12 @@ Make target                   Run
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
                               lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
                               us). 7 min 19 s with the slice already built, beside other runs, 0.09 GB.
-``make stream-slice-short``   STREAM RTL of this tree, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
+``make stream-slice-short``   STREAM RTL of 89dbdf1, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
                               MHz/cm2 every one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order
                               and none late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,275 hits are
                               sent in 5,810 frames in order, 5,429 of them late, with 1.077 pixel hits per link word and no
                               hang. 11 min 50 s with the slice already built, 0.10 GB.
-``make stream-slice``         STREAM RTL of this tree, 48 x 384 pixels, seeds 1 to 4 of each case with 5,000 measured
+``make stream-slice``         STREAM RTL of 89dbdf1, 48 x 384 pixels, seeds 1 to 4 of each case with 5,000 measured
                               crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the hits leave in
                               22,141 frames in order, none late, no drop counter moves, a 32-bit link word carries 2.409
                               pixel hits, and the last bit of a frame leaves at most 83 crossings after its crossing. At
@@ -240,9 +248,15 @@ CI targets
 ----------
 
 ``make ci`` runs lint, test, elab, formal, mutants and coverage. These
-targets were run by ``bash .ci/run`` on a clean clone of commit 7cba6c8,
-on eight cores that layout runs shared. 202 passed and none failed, in
-46 min 32 s and 2.64 GB at most. The later commits touch only the README
+targets were run by ``bash .ci/run`` on a clean clone of commit 7aca43c,
+with an empty HOME, on eight cores that a layout run shared. Lint, elab,
+formal and every part of ``make test`` passed there with none failed, but
+for the reference-model unit tests, which passed in a run of their own on
+this tree (113 tests). The mutant and coverage parts of that run had not
+finished when this document was written, so their rows below give the
+last whole CI run, on commit 7cba6c8, in which 202 passed and none failed,
+in 46 min 32 s and 2.64 GB at most, and the rows added since in runs of
+their own. The later commits touch only the README
 and the documents. The result of each target is listed below.
 
 ======================  ================================================================================================
@@ -253,29 +267,33 @@ Make target             Result
 ``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either build, at
                         one core column of two core rows.
 ``make test``           16 unit testbench targets (147 seeded runs, the core hit checks among them), the reset stretch
-                        started from X in Icarus (``make unit-rst_stretch-x``), 52 TRIG and 33 STREAM top-level cases
+                        started from X in Icarus (``make unit-rst_stretch-x``), 57 TRIG and 38 STREAM top-level cases
                         against the reference model through the ports, the cases nominal and late64 again from start
-                        seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and the 111
+                        seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and the 113
                         reference-model unit tests. All pass, and none is listed as a known failure.
-``make formal``         30 SymbiYosys tasks, none failed. 28 are proved, which are 25 unbounded proofs and three cover
+``make formal``         32 SymbiYosys tasks, none failed. 30 are proved, which are 26 unbounded proofs and four cover
                         runs with every cover reached. The unbounded proofs include the reset stretch from every
                         power-up state, and seven proofs on erc_sort with time order and entry count, the end-of-column
                         marker order and overflow, and the STREAM end-of-column FIFO overflow behind the foot credit, by
-                        k-induction. 2 are bounded (end-of-column marker counts with buffers of 4 and 2 at depth 28).
+                        k-induction, and the guard window strobe and restart rules. 2 are bounded (end-of-column marker
+                        counts with buffers of 4 and 2 at depth 28).
                         The hit property at one core and four tags is proved by parts, by 1-induction, in
                         ``make formal-region_contract`` (port rules of one region with free neighbours) and
                         ``make formal-core_split`` (one concrete region among 15 free ones, with the pool, bus slices
                         and count sums), and ``make formal-core_split_reach`` reaches all 10 covers. All three run in
                         ``make formal``. The whole-core task ``make formal-core_hits`` is undecided and runs outside
                         ``make formal``. The test plan lists each task with its time (:doc:`test_plan`).
-``make mutants``        Runs all 227 rows of the mutant table beside ``make mutant-equiv``. 197 are killed, 27 survivors
-                        are proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s
+``make mutants``        On commit 7cba6c8 it ran all 227 rows then in the mutant table beside ``make mutant-equiv``, and
+                        the table now holds 233. 197 were killed, 27 survivors
+                        were proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s
                         on 8 cores beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the
                         faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the
                         lines that now do the job, M176 to M190 fill the files added since the last draw, M191 to M206
                         were drawn for the files that the column distribution, the reset stretch and the BCID line code
                         changed, M207 to M229 over the lines that fine time added or changed, and M230 to M234 over the
-                        lines of the DC foot in matrix reset and the guard window (:doc:`test_plan`).
+                        lines of the DC foot in matrix reset and the guard window. M235 to M237 were drawn over the
+                        lines of the guard restart and M238 to M240 written by hand over it, and each of the six was
+                        killed in a run of its own (:doc:`test_plan`).
 ``make mutant-equiv``   Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are proved
                         equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40, M42,
                         M123, M124, M143 and M151 by k-induction. M174 by k-induction on erc_trig_bcid with the target
@@ -288,8 +306,10 @@ Make target             Result
                         the Yosys equivalence check of the builds cut at every register
                         (``scripts/mutants_netlist.sh``), and M228 and M229 by the same check of the STREAM and TRIG
                         builds at FT_BITS = 0, the width of the cases that build their lines.
-``make coverage``       98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140) over every unit and
-                        top-level run of both builds, and 37 of 37 cover point bins. The target fails below 90 % of the
+``make coverage``       On commit 7cba6c8, 98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140)
+                        over every unit and top-level run of both builds, and 37 of 37 cover point bins. The bin added
+                        since, guard_restart_high, was hit by the four guard_restart cases of TRIG in coverage runs of
+                        their own. The target fails below 90 % of the
                         lines or branches of the design or on a missed bin. Every file of both builds but erc_pkg is at
                         or above 90 % of lines and branches, and erc_pkg has 20 of 30 lines (section 4.5). The checker
                         arms of four assertions in erc_core and erc_pool, the overflow count arm of the STREAM
@@ -770,8 +790,9 @@ core below.
 
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
-and BC. The unit runs were made on this tree, and the erc_trig run on an
-earlier tree (section 4.3). The whole-core runs below were made on the
+and BC. The erc_region run was made on the RTL of this tree, the erc_pool
+run on commit 89dbdf1, whose erc_pool RTL this tree keeps, and the
+erc_trig run on an earlier tree (section 4.3). The whole-core runs below were made on the
 tree before fine time.
 
 ======================  ==============================================  ================================================  ==============================================
@@ -780,20 +801,20 @@ Item                    erc_trig reduced                                erc_regi
 Make target             ``make pnr PNR_BLOCK=erc_trig PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_region PNR_CORES=3``,    ``make pnr PNR_BLOCK=erc_pool PNR_CORES=3``,
                         PASS                                            PASS                                              PASS
 Clock                   clk_per, 2,500 ps                               clk_bx, 25,000 ps                                 clk_bx, 25,000 ps
-Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,101.8 ps and +4,577.9 ps                       +3,692.5 ps and +4,413.1 ps
-Hold, BC and WC         +2.7 ps and +62.0 ps                            +30.4 ps and +64.5 ps                             +51.4 ps and +104.2 ps
+Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,155.7 ps and +4,608.9 ps                       +3,692.5 ps and +4,413.1 ps
+Hold, BC and WC         +2.7 ps and +62.0 ps                            +30.6 ps and +67.0 ps                             +51.4 ps and +104.2 ps
 Parasitics              extracted, every driver with a load annotated   extracted, every driver with a load annotated     extracted, every driver with a load annotated
 Unrouted nets           0                                               0                                                 0
 Router violations       0 after five iterations                         0 after six iterations                            0 after six iterations
-Standard cells          28,367                                          2,662                                             7,266
+Standard cells          28,367                                          2,859                                             7,266
 Macros                  3 register files, 128 x 64                      none                                              none
-Cell area               4,500.4 um2, macros included                    420.2 um2                                         851.9 um2
-Die                     95.36 x 95.36 um                                29.54 x 29.54 um                                  45.47 x 45.47 um
-Utilisation             51.8 %                                          56.1 %                                            45.4 %
-Power, WC and BC        10.7 mW and 12.9 mW                             0.033 mW and 0.041 mW                             0.136 mW and 0.196 mW
-Wall time, memory       49 min 56 s from a detailed routing that the    20 min 19 s, 3.86 GB (detailed routing 17 min     56 min 2 s, 3.65 GB (detailed routing 51 min
-                        system had killed for memory, 9.1 GB (detailed  27 s)                                             42 s, beside a CI run)
-                        routing 46 min 23 s on four threads)
+Cell area               4,500.4 um2, macros included                    441.1 um2                                         851.9 um2
+Die                     95.36 x 95.36 um                                30.37 x 30.37 um                                  45.47 x 45.47 um
+Utilisation             51.8 %                                          55.5 %                                            45.4 %
+Power, WC and BC        10.7 mW and 12.9 mW                             0.034 mW and 0.042 mW                             0.136 mW and 0.196 mW
+Wall time, memory       49 min 56 s from a detailed routing that the    43 min 58 s from the global routes of a run       56 min 2 s, 3.65 GB (detailed routing 51 min
+                        system had killed for memory, 9.1 GB (detailed  stopped in detailed routing, 3.98 GB (detailed    42 s, beside a CI run)
+                        routing 46 min 23 s on four threads)            routing 42 min 20 s beside a CI run)
 ======================  ==============================================  ================================================  ==============================================
 
 The whole core was also taken through the flow twice more, flat and with
@@ -872,8 +893,8 @@ reset pin.
 Whole and reduced blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two blocks below passed ``make pnr``. erc_eoc was laid out on the RTL
-of this tree, and erc_evb on the release 1.0 tree. The RTL of erc_evb has
+The two blocks below passed ``make pnr``. erc_eoc was laid out on commit
+89dbdf1, whose erc_eoc RTL this tree keeps, and erc_evb on the release 1.0 tree. The RTL of erc_evb has
 changed since with the review fixes and fine time, so its figures are
 those of the older RTL.
 
@@ -1094,7 +1115,9 @@ Gate-level runs
 
 The runs of synthesized netlists and of the flip-flop and clock gate models
 are listed below. Every netlist run simulates the flip-flops with
-nonblocking models (section 4.3).
+nonblocking models (section 4.3). ``make gate-top`` and ``make gate-stream``
+ran on commit 89dbdf1, the tree before the guard restart, and the others on
+the RTL of this tree.
 
 ======================  ================================================================================================
 Make target             Run
@@ -1149,13 +1172,15 @@ hang. The state of each condition on this tree is listed below.
 ======================  =============  =================================================
 Condition               State          Reason
 ======================  =============  =================================================
-CI targets pass         held           lint, test, elab, formal, coverage and the whole
-                                       mutant table, as measured in section 2
+CI targets pass         held           lint, test, elab and formal on this tree,
+                                       coverage and the whole mutant table on
+                                       commit 7cba6c8, as measured in section 2
 Coverage goal           held           98.9 % of lines and 98.2 % of branches, and
                                        every bin, with erc_pkg the one file below 90 %
-Mutant survivors        in part        of the 227 rows, all run in CI, 197 are
-                                       killed, 27 proved equivalent and 2 waived,
-                                       and M77 is open (section 4.5)
+Mutant survivors        in part        of the 227 rows of the last whole run, 197
+                                       are killed, 27 proved equivalent and 2
+                                       waived, and M77 is open (section 4.5). The
+                                       6 rows added since are killed
 Full-size synthesis     not held       ``make synth-full`` times erc_top in one run at
                                        one column of 48 core rows and at 50 columns of
                                        two rows, with the core as a model, and passes
@@ -1187,6 +1212,11 @@ The known issues of this tree are listed below, grouped by kind.
 Targets and load
 ----------------
 
+- The STREAM slice runs, ``make gate-top`` and ``make gate-stream`` were
+  not repeated on the RTL of this tree. Their figures come from commit
+  89dbdf1, the tree before the guard restart. The runs on this RTL were
+  started twice, and both attempts were stopped before the end, the first
+  with every run of the machine and the second for lack of time.
 - The targets are measured as four seeds of 12,500 crossings rather than
   one run of 50,000, and the STREAM slice as four seeds of 5,000 crossings
   a case. ``make slice-short``, ``make targets`` and the STREAM slice

@@ -1393,9 +1393,9 @@ prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
 The tasks are listed below. The ``make formal`` run inside ``make ci`` on
-the tree before the guard window restart ran 30 tasks, and all passed, 28
-proved and 2 bounded. The two guard_window rows were added with the restart
-and give ``make formal-<task>`` run alone at a load average of about 15. The
+this tree ran 32 tasks, and all passed, 30 proved and 2 bounded. The two
+guard_window rows give ``make formal-<task>`` run alone at a load average
+of about 15. The
 other wall times and peak memory in the table come from
 an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
 beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
