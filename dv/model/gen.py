@@ -2247,6 +2247,13 @@ def case_limits(b):
                             "EVENTS"])
 
 
+def pixcfg_rdata(pixel, auto=True):
+    """PIXCFG_RDATA of a region read back, valid, with the auto-mask bit of
+    the pixel set when auto is true."""
+    bit = pixel[0] % 2 + 2 * (pixel[1] % 2)
+    return 1 << 31 | int(auto) << (8 + bit)
+
+
 def guard_block(kind, dc, region_row, flag):
     value = kind << 52 | dc << 28 | region_row << 20 | flag << 18
     return ("ERR", value, 0xF << 52 | 0xFF << 28 | 0xFF << 20 | 0x3 << 18)
@@ -2310,8 +2317,7 @@ def case_noisy_stuck(b):
     b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
     b.expected_hot = (region,)
     edge = b.pixcfg(lands + 120, PCFG_READ, dc=region[0], row=region[1])
-    p = hot[0] % 2 + 2 * (hot[1] % 2)
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", pixcfg_rdata(hot))
 
     # Stuck pixel, found at two window strobes with no low level between.
     # The window is turned off first, so the short one starts at its write.
@@ -2340,8 +2346,7 @@ def case_noisy_stuck(b):
     if budget == 2:
         b.blocks.append(("ERR", ERR_BUDGET << 52 | budget << 28, 0xF << 52 | 0xFF << 28))
     edge = b.pixcfg(held_hi + 160, PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
-    p = stuck[0] % 2 + 2 * (stuck[1] % 2)
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", pixcfg_rdata(stuck))
 
     # Sparse background away from both regions
     end = after_events(b)
@@ -2384,8 +2389,7 @@ def case_clear_hold(b):
         region = b.geometry.region(*pixel)
         b.blocks.append(guard_block(ERR_HOT, region[0], region[1], FLAG_HOT))
         edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
-        p = pixel[0] % 2 + 2 * (pixel[1] % 2)
-        edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+        edge = b.read(edge + 8, "PIXCFG_RDATA", pixcfg_rdata(pixel))
     b.expected_hot = (b.geometry.region(*lower), b.geometry.region(*upper))
     counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
@@ -2466,8 +2470,7 @@ def case_guard_off(b):
     b.expected_hot = (region,)
     edge = on_pulses[-1] + latency + COUNT_SETTLE
     edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
-    p = second[0] % 2 + 2 * (second[1] % 2)
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", pixcfg_rdata(second))
     counter_reads(b, edge, ["HOT_REGIONS", "STUCK_REGIONS", "BUDGET_USED"])
 
 
@@ -2555,8 +2558,7 @@ def case_guard_restart(b):
     if kind == "write":
         edge = b.read(edge, "GUARD_WINDOW", window)
     edge = b.pixcfg(edge, PCFG_READ, dc=region[0], row=region[1])
-    auto = (1 << (pixel[0] % 2 + 2 * (pixel[1] % 2))) << 8 if stuck else 0
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | auto)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", pixcfg_rdata(pixel, stuck))
     last = b.free_crossing(edge + 20)
     b.pulse(last, *pixel, 4)
     b.trigger(last)

@@ -1112,9 +1112,8 @@ def case_noisy_stuck(b):
     b.random_hits(edge, quiet_end, b.case.get("rate_scale", 0.05))
 
     # Auto-mask bits of the stuck region, then cleared for the noisy one
-    p = stuck[0] % 2 + 2 * (stuck[1] % 2)
     edge = b.pixcfg(quiet_end, gen.PCFG_READ, dc=stuck_region[0], row=stuck_region[1])
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | (1 << p) << 8)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", gen.pixcfg_rdata(stuck))
     edge = b.pixcfg(edge, PCFG_CLR_AUTO, dc=region[0], row=region[1])
     b.masked.setdefault(noisy, []).append((masked_from, edge))
     back = edge + 40
@@ -1231,8 +1230,7 @@ def case_guard_restart(b):
     for name in ("STUCK_REGIONS", "BUDGET_USED"):
         edge = b.read(edge, name, b.counter_value(name))
     edge = b.pixcfg(edge, gen.PCFG_READ, dc=region[0], row=region[1])
-    auto = (1 << (pixel[0] % 2 + 2 * (pixel[1] % 2))) << 8 if stuck else 0
-    edge = b.read(edge + 8, "PIXCFG_RDATA", 1 << 31 | auto)
+    edge = b.read(edge + 8, "PIXCFG_RDATA", gen.pixcfg_rdata(pixel, stuck))
 
     # Later hits of the pixel
     later = [edge + 40 + 20 * k for k in range(3)]
