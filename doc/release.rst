@@ -256,8 +256,9 @@ this tree (113 tests). The mutant and coverage parts of that run had not
 finished when this document was written, so their rows below give the
 last whole CI run, on commit 7cba6c8, in which 202 passed and none failed,
 in 46 min 32 s and 2.64 GB at most, and the rows added since in runs of
-their own. The later commits touch only the README
-and the documents. The result of each target is listed below.
+their own. The later commits touch the README and the documents, and
+one gives the PIXCFG readback of the two case generators one helper, with
+byte-identical case files. The result of each target is listed below.
 
 ======================  ================================================================================================
 Make target             Result

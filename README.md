@@ -166,7 +166,9 @@ self-tests, which passed in a run of their own on this tree. Its mutant and
 coverage parts had not finished when this README was written, so those two
 rows are marked (7cba6c8), the last commit on which the whole CI ran, with
 202 passed and none failed in 46.5 minutes and 2.6 GB at most. The later
-commits touch only the README and the documents. The other rows were measured on the RTL of
+commits touch the README and the documents, and one gives the PIXCFG
+readback of the two case generators one helper, with byte-identical case
+files. The other rows were measured on the RTL of
 this tree (commit 80c87b0) but for those marked (89dbdf1), measured on the
 tree before the guard restart, those marked (fine time), measured on the
 fine-time tree before its two repairs (e47901b), and those marked (1.0),
