@@ -573,10 +573,10 @@ ft_off                   FT_BITS = 0 build, ft_en written 1 reads back 0, VERSIO
                          0x0102, every frame in the release 1.0 format
 =======================  ==========================================================  ===========
 
-The fine-time cases passed ``make stream`` on the merged tree of the fine-time
-branches, together with every other STREAM case, the lane self-test and the
-full-chip load, in 8 min 21 s with the simulators built again and 0.74 GB
-at most. A copy of the stimulus of
+On commit 2cdd3e5, a fine-time tree before the two repairs, ``make stream``
+passed with every fine-time case, every other STREAM case, the lane
+self-test and the full-chip load, in 8 min 21 s with the simulators built
+and 0.74 GB at most. A copy of the stimulus of
 ft_rate and of ft_storm with every bin moved up by one failed at the first
 hit, in the line comparison and in the bin check of the hits file. STREAM
 has no spill pool, so the spill-pool case of fine time exists in TRIG alone
@@ -584,13 +584,12 @@ has no spill pool, so the spill-pool case of fine time exists in TRIG alone
 bin with every hit sent (``BINS_ALL``), and every frame must carry fine time
 exactly as the model's mode for its crossing gives it.
 
-Every STREAM case has been run against the design and passes. On the RTL
-before the matrix reset tree, reset_bx, reset_bx_1 to reset_bx_7 and
-reset_bx_leaf failed with the model of the later release, each at a frame
-of edge b + 3, which that RTL recorded.
-Every STREAM case was last run with ``make stream`` on the merged tree of
-the fine-time branches. The model, the decoder and the checker have also
-been run on the model's own lane words for every case (``stream-lanes``).
+Every STREAM case runs in ``make test``, whose result on the present RTL
+is given in :doc:`release` (section CI targets). On the RTL before the
+matrix reset tree, reset_bx, reset_bx_1 to reset_bx_7 and reset_bx_leaf
+failed with the model of the later release, each at a frame of edge b + 3,
+which that RTL recorded. The model, the decoder and the checker also run on
+the model's own lane words for every case (``stream-lanes``).
 For cluster_regions, reset_bx, ft_rate and ft_storm four planted faults (a
 wrong BCID, a hit moved to the next crossing, two frames swapped and a
 frame left out) must each fail that run, and for ft_rate and ft_storm so
@@ -621,7 +620,7 @@ output_lag      15      114 crossings
 The cases run 2 x 4 cores, where a crossing holds at most 128 region
 entries, so a frame ahead of a waiting late frame drains in about 25
 crossings. The STREAM slice at twice the rated flow reached a lag of 492
-crossings to the last bit of a frame (STREAM slice below). A top-level case
+crossings to the last bit of a frame on release 1.0 (STREAM slice below). A top-level case
 that passes 512 needs a long frame ahead of a late entry that reached
 erc_sort more than 460 crossings old, or a calendar backlog of the same
 length. No such case has been written.
@@ -663,17 +662,17 @@ case carries (the double case carries twice that rate). The rated case at
 a given rate is the measure of whether the link carries it with fine time.
 The link fits when that case passes, that is when every hit is sent with
 its bin in its own crossing's frame, no frame is late, and every drop
-counter, SORT_LATE, SORT_STALLS and EOC_OVF read 0. On the reference model
-(``make stream-ft-rates``) the full chip with fine time uses 101.3 % of the
-link at 80 MHz/cm2, stays within the 85 % budget up to 66.0 MHz/cm2 and
-within the link up to 79.0 MHz/cm2, so the slice is to be run at and around
-those rates. At 79 MHz/cm2 (``make stream-slice STREAM_SLICE_FT_EN=1
-STREAM_SLICE_RATE=79``, seeds 1 to 4) the rated case sent every hit with
-its bin in its own crossing's frame, in 22,045 frames none late, at 96.93 %
-of the link, and the double case passed (:doc:`release`). The 66 and
-75 MHz/cm2 points have not been run with fine time. The double case runs in conservation
-mode. Every hit must be sent once or counted once by the balance of the drop
-counters, frames not flagged late must keep crossing order, SORT_LATE and
+counter, SORT_LATE, SORT_STALLS and EOC_OVF read 0. The slice is run at
+and around the highest rates at which the full chip with fine time stays
+within the 85 % budget and within the link on the reference model
+(``make stream-ft-rates``, :doc:`reference_model`). The run at 79 MHz/cm2,
+the higher of the two (``make stream-slice STREAM_SLICE_FT_EN=1
+STREAM_SLICE_RATE=79``, seeds 1 to 4), is given in :doc:`release` (section
+Measured results). The 66 and 75 MHz/cm2 points have not been run with fine
+time.
+
+The double case runs in conservation mode. Every hit must be sent once or
+counted once by the balance of the drop counters, frames not flagged late must keep crossing order, SORT_LATE and
 SORT_FRAMES must equal the late and all frames decoded, and the run must
 finish before the cycle watchdog. The link load and the pixel hits sent per
 32-bit link word are printed for both cases beside the model's full-chip
@@ -692,13 +691,13 @@ less than 20,000 or when a seed's warm-up is shorter than 1,500 crossings.
 ``make targets-figures`` does the same for the TRIG seeds.
 
 The slice is built like the TRIG slice (see Slice run), with the core
-library verilated for STREAM and linked through the stand-in. Both cases
-pass ``make stream-slice`` on the STREAM RTL and slice testbench of the
-release tree, with seeds 1 to 4 of each case side by side, each with 5,000
-measured crossings after 1,500 of warm-up. The whole target took 19 min
-55 s with the slice build and 1.8 GB at most. The figures are listed below,
-with the full chip's load on the reference model (``make stream-load``,
-4,000 crossings) for comparison.
+library verilated for STREAM and linked through the stand-in. The runs of
+the present RTL are given in :doc:`release` (section Measured results).
+Both cases passed ``make stream-slice`` on the STREAM RTL and slice
+testbench of release 1.0 (commit c51f0f2), with seeds 1 to 4 of each case
+side by side, each with 5,000 measured crossings after 1,500 of warm-up.
+That target took 19 min 55 s with the slice build and 1.8 GB at most. Its
+figures are listed below, the counts of the measured crossings among them.
 
 ======================================  ===================  ===================
 Item                                    rated                double
@@ -720,25 +719,27 @@ Simulation wall time of a seed          at most 4.4 min      at most 4.1 min
 Peak memory of a seed                   0.04 GB              0.04 GB
 ======================================  ===================  ===================
 
-The rated case uses 80.1 % of the link, against 82.5 % for the full chip on
-the reference model. Every hit was sent in the frame of its own crossing,
-and no counter moved. A link word is one of the two 32-bit words of a data
-block. An earlier run, on a build that kept erc_core as a hierarchical
-block of Verilator, gave the same rated figures at 13.7 to 25.0 minutes a
-seed.
+On release 1.0 the rated case used 80.1 % of the link, below the full
+chip's load on the reference model (``make stream-load``, :doc:`release`).
+Every hit was sent in the frame of its own crossing, and no counter moved.
+A link word is one of the two 32-bit words of a data block. On commit
+b9050a6, a tree before release 1.0, a build that kept erc_core as a
+hierarchical block of Verilator took 13.7 to 25.0 minutes a seed of the
+rated case.
 
 At twice the flow the link is full, and from the end of the warm-up on every
 frame is late. Each late entry reaches erc_sort after its slot was released
-and leaves as a late frame of about two hits, so the slice sends 23 % of the
-hits of the measured crossings, fewer than at the rated flow, and the rest
+and leaves as a late frame of about two hits, so on release 1.0 the slice
+sent 23 % of the hits of the measured crossings, fewer than at the rated
+flow, and the rest
 age out in the regions (DROP_ALIAS) and in erc_sort (SORT_DROP_AGE), where
 they are counted. Every hit was sent once or counted once, frames not
 flagged late kept crossing order and no run hung, so the case passes.
 Because every measured frame is late, that order check acts only on the
-frames of the first crossings of each seed. ``make stream-slice-short``
-gives 1.090 pixel hits per link word over its 3,000 crossings on this tree,
-as it did on the same stimulus before the late buffer, so the late buffer
-shows no gain at this flow.
+frames of the first crossings of each seed. The double case of
+``make stream-slice-short`` gave 1.090 pixel hits per link word over its
+3,000 crossings on release 1.0, as on the same stimulus before the late
+buffer, so the late buffer shows no gain at this flow.
 
 Guard decision unit test
 ========================
