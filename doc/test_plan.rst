@@ -779,8 +779,12 @@ bounded at 15 cycles. A task assumes the invariants of the tasks named in
 its row, each proved without it. The tasks are listed below. Run time is
 the wall time of the make target, and peak memory is the largest sum of the
 resident sets of its processes (Yosys, smtbmc and the solver), sampled
-every half second. Each is the larger of two runs on the shared eight-core
-machine at a load average of about 23.
+every half second. Each is the larger of two runs on commit 4483584, before
+the frame drop of :doc:`sort` (Frame flags), on the shared eight-core
+machine at a load average of about 23. The harness of that tree had six
+covers. The results of the present tree are those of ``make formal``
+(:doc:`release`, section CI targets), and the run times after the frame
+drop are in the formal table below.
 
 ====================  ===============  ==========================  ==============  ========  ===========
 Make target           Engine           Assumes                     Result          Run time  Peak memory
@@ -796,17 +800,10 @@ formal-sort_order     smtbmc bitwuzla  frames, release, sorter,    proved       
 formal-sort_reach     smtbmc yices                                 6 of 6 reached  16 s      363 MB
 ====================  ===============  ==========================  ==============  ========  ===========
 
-The harness and erc_sort changed with the frame drop of :doc:`sort` (Frame
-flags), which the harness reaches with its table of eight crossings. Every
-task above was then run again alone with ``make formal-<task>`` on the
-shared machine at a load average of about 20 and gave the same result, and
-sort_reach reached its two new covers (a dropped late frame and the dropped
-second group of a frame), 8 of 8. Those run times are in the formal table
-below, and the times and memory in this table are from before the change.
-The bcid_err bit of the slot head moved the head pointer up by one bit, which
-the harness now reads past that bit. Every task above, trig_evq,
-trig_accept and evb_order were then run again with ``make formal-<task>``
-and gave the same results.
+The harness reaches the frame drop with its table of eight crossings, and
+sort_reach has two covers for it, a dropped late frame and the dropped
+second group of a frame, eight in all. The harness reads the head pointer
+of a slot past its bcid_err bit.
 
 With yices the lists task did not decide in three minutes, the output step
 in five and the order step in ten, and the sorter step took two and a half
@@ -1393,73 +1390,61 @@ whole-core hit proof that no engine has decided, is listed in
 prove its property by parts. ``make formal`` leaves it out, and
 ``make formal-core_hits`` runs it.
 
-The tasks are listed below. The ``make formal`` run inside ``make ci`` on
-this tree ran 32 tasks, and all passed, 30 proved and 2 bounded. The two
-guard_window rows give ``make formal-<task>`` run alone at a load average
-of about 15. The
-other wall times and peak memory in the table come from
-an earlier ``make -j8 ci`` run of 24 tasks on the shared eight-core machine
-beside other jobs, and the rows of ``core_split``, ``core_split_reach`` and
-``region_contract`` from ``make formal-<task>`` run alone on the same shared
-machine at a load average of 15 to 35. The eight erc_sort rows give
-``make formal-<task>`` run again after the frame drop of erc_sort, one after
-another beside a simulator build, at a load average of about 20. The two
-eoc_fifo rows give ``make formal-<task>`` run alone beside simulator builds
-at a load average of about 15. Peak memory is that of the largest process
-of the task.
+The tasks are listed below. The result of ``make formal`` on the present
+tree is given in :doc:`release` (section CI targets). The wall time and
+peak memory of each row come from one run on the tree of the commit in its
+last column, on the shared eight-core machine beside other jobs. The rows
+of commit 00152ed come from a ``make -j8 ci`` run of 24 tasks, and the
+others from ``make formal-<task>`` run alone at a load average of 15 to 35.
+Peak memory is that of the largest process of the task.
 
-======================  ======================  =================  ==========  ===========
-Task                    Result                  Engine             Wall time   Peak memory
-======================  ======================  =================  ==========  ===========
-cmd_sym                 proved                  smtbmc bitwuzla    10 s        38 MB
-core_split              proved                  smtbmc bitwuzla    99 s        223 MB
-core_split_reach        proved, 10 of 10        smtbmc yices       94 s        225 MB
-dcol_bus                proved                  abc pdr            16 s        50 MB
-dcol_bus_stream         proved                  abc pdr            2 s         40 MB
-dcol_eoc                bounded at 28           smtbmc boolector   13 s        45 MB
-dcol_eoc_credit         bounded at 28           smtbmc boolector   13 s        48 MB
-dcol_eoc_order          proved                  smtbmc yices       23 s        41 MB
-dcol_eoc_order_credit   proved                  smtbmc yices       3 s         40 MB
-eoc_fifo_credit         proved                  smtbmc yices       1 s         39 MB
-eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       929 s       39 MB
-evb_node                proved                  abc pdr            96 s        179 MB
-evb_order               proved                  abc pdr            417 s       430 MB
-guard_errq              proved                  smtbmc yices       4 s         39 MB
-guard_window            proved                  smtbmc yices       2 s         43 MB
-guard_window_reach      proved, 3 of 3 covers   smtbmc yices       2 s         43 MB
-link_gearbox            proved                  abc pdr            2 s         47 MB
-region_contract         proved                  smtbmc bitwuzla    13 s        47 MB
-region_keys             proved                  smtbmc bitwuzla    31 s        63 MB
-region_reads            proved                  abc pdr            21 s        67 MB
-rst_stretch             proved                  smtbmc yices       1 s         38 MB
-sort_count              proved                  smtbmc yices       9 s         50 MB
-sort_frames             proved                  smtbmc yices       5 s         48 MB
-sort_lists              proved                  smtbmc bitwuzla    33 s        49 MB
-sort_order              proved                  smtbmc bitwuzla    259 s       48 MB
-sort_output             proved                  smtbmc bitwuzla    34 s        48 MB
-sort_reach              proved, 8 of 8 covers   smtbmc yices       13 s        47 MB
-sort_release            proved                  smtbmc yices       29 s        47 MB
-sort_sorter             proved                  smtbmc bitwuzla    63 s        48 MB
-trig_accept             proved                  smtbmc bitwuzla    3 s         49 MB
-trig_dec                proved                  smtbmc bitwuzla    117 s       55 MB
-trig_evq                proved                  abc pdr            4 s         60 MB
-core_hits               outside, not run        smtbmc yices       -           -
-======================  ======================  =================  ==========  ===========
+======================  ======================  =================  ==========  ===========  =======
+Task                    Result                  Engine             Wall time   Peak memory  Commit
+======================  ======================  =================  ==========  ===========  =======
+cmd_sym                 proved                  smtbmc bitwuzla    10 s        38 MB        00152ed
+core_split              proved                  smtbmc bitwuzla    99 s        223 MB       705f85c
+core_split_reach        proved, 10 of 10        smtbmc yices       94 s        225 MB       705f85c
+dcol_bus                proved                  abc pdr            16 s        50 MB        00152ed
+dcol_bus_stream         proved                  abc pdr            2 s         40 MB        00152ed
+dcol_eoc                bounded at 28           smtbmc boolector   13 s        45 MB        00152ed
+dcol_eoc_credit         bounded at 28           smtbmc boolector   13 s        48 MB        00152ed
+dcol_eoc_order          proved                  smtbmc yices       23 s        41 MB        00152ed
+dcol_eoc_order_credit   proved                  smtbmc yices       3 s         40 MB        00152ed
+eoc_fifo_credit         proved                  smtbmc yices       1 s         39 MB        0f63135
+eoc_fifo_reach          proved, 1 of 1 covers   smtbmc yices       929 s       39 MB        70ee1cc
+evb_node                proved                  abc pdr            96 s        179 MB       00152ed
+evb_order               proved                  abc pdr            417 s       430 MB       00152ed
+guard_errq              proved                  smtbmc yices       4 s         39 MB        00152ed
+guard_window            proved                  smtbmc yices       2 s         43 MB        ebf41ea
+guard_window_reach      proved, 3 of 3 covers   smtbmc yices       2 s         43 MB        ebf41ea
+link_gearbox            proved                  abc pdr            2 s         47 MB        00152ed
+region_contract         proved                  smtbmc bitwuzla    13 s        47 MB        705f85c
+region_keys             proved                  smtbmc bitwuzla    31 s        63 MB        00152ed
+region_reads            proved                  abc pdr            21 s        67 MB        00152ed
+rst_stretch             proved                  smtbmc yices       1 s         38 MB        eff7d3a
+sort_count              proved                  smtbmc yices       9 s         50 MB        3efb32a
+sort_frames             proved                  smtbmc yices       5 s         48 MB        3efb32a
+sort_lists              proved                  smtbmc bitwuzla    33 s        49 MB        3efb32a
+sort_order              proved                  smtbmc bitwuzla    259 s       48 MB        3efb32a
+sort_output             proved                  smtbmc bitwuzla    34 s        48 MB        3efb32a
+sort_reach              proved, 8 of 8 covers   smtbmc yices       13 s        47 MB        3efb32a
+sort_release            proved                  smtbmc yices       29 s        47 MB        3efb32a
+sort_sorter             proved                  smtbmc bitwuzla    63 s        48 MB        3efb32a
+trig_accept             proved                  smtbmc bitwuzla    3 s         49 MB        00152ed
+trig_dec                proved                  smtbmc bitwuzla    117 s       55 MB        00152ed
+trig_evq                proved                  abc pdr            4 s         60 MB        00152ed
+core_hits               outside, not run        smtbmc yices       -           -            -
+======================  ======================  =================  ==========  ===========  =======
 
-Each proved task is unbounded (abc pdr or k-induction), and sort_reach,
-core_split_reach and eoc_fifo_reach are cover runs whose cover statements
-are all reached, within 15, 12 and 185 cycles. The report of the CI run printed five of five for
-sort_reach, which then had six, because the SymbiYosys summary lists five
-traces at most. ``scripts/formal_report.py`` now counts the engine's own
-lines, and ``make formal-sort_reach`` run alone reports all eight reached. The
-bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
+Each proved task is unbounded (abc pdr or k-induction). sort_reach,
+core_split_reach, eoc_fifo_reach and guard_window_reach are cover runs
+whose cover statements are all reached, the first three within 15, 12 and
+185 cycles. ``scripts/formal_report.py`` counts the reached covers from the
+engine's own lines, because the SymbiYosys summary lists five traces at
+most. The bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
 as shown below. The erc_sort tasks are described in the sorter proofs above,
 and core_split, core_split_reach, region_contract and core_hits in the core
 hit proof below.
-
-The rst_stretch row was added after that CI run and gives
-``make formal-rst_stretch`` on the stretch with its pin synchronizer, run
-alone at a load average of about 15.
 
 Periphery reset stretch
 -----------------------
@@ -1482,7 +1467,7 @@ between resets.
 #. From the ninth edge on, the output is low exactly while the pin is low or
    within seven edges of a fall.
 
-The proof cannot see a metastable flop. The module of the release tree,
+The proof cannot see a metastable flop. The module of release 1.0,
 whose hold logic sampled the pin directly, proves all four rules under this
 harness. The script of the task therefore first checks the flattened
 netlist: inside the stretch the pin must reach the data input of the first
@@ -1496,11 +1481,11 @@ case. All but one copy fail.
 ==========================================================  ===========================
 Fault in the copy                                           Result
 ==========================================================  ===========================
-module of the release tree, no synchronizer                 netlist check
+module of release 1.0, no synchronizer                      netlist check
 hold fed from the raw pin (``fall`` from ``i_rst_n``)       netlist check, and rule 1
                                                             without the check
-hold fed from the raw pin with the count of the release     netlist check, and rules 1
-tree (samples and fall from the pin, count from 1)          and 4 without the check
+hold fed from the raw pin with the count of release 1.0     netlist check, and rules 1
+(samples and fall from the pin, count from 1)               and 4 without the check
 hold ends one edge late (count starts at 2)                 4
 hold ends one edge early (count starts at 4)                1, 4
 hold never ends (``hold_r <= 1'b1``)                        3, 4
