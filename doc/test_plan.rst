@@ -897,6 +897,7 @@ pool overflow (hits_lost, DROP_FULL) is the matrix's own limit and is
 counted against the inefficiency target. ``make slice-rate-model`` gives
 the model's estimate of that rate (:doc:`reference_model`).
 
+On commit 5862bfa, a fine-time tree before the two repairs,
 ``make slice-short FT_EN=1`` (2,000 crossings, seed 1) sent every one of
 49 events with fine time and every event, readback and counter as the
 model, with 0 of 1,708 hits in measured windows lost, 15.38 bits per pixel
@@ -914,8 +915,9 @@ slice. The DC request and bus chains were one variable each, which the
 optimizer had to cut into links and which the scheduler settled in a loop
 with the optimizer off, so the chains are now split per link. The
 optimizer's synthesis step still grew from 9 s at 16 core rows to 97 s at
-48, so it is turned off for the slice build. The runs were made on a shared machine at a load of 25 to 30 on
-8 cores, where a process got 30 to 50 % of a core.
+48, so it is turned off for the slice build. The runs were made on commit
+c1b4210, on a shared machine at a load of 25 to 30 on 8 cores, where a
+process got 30 to 50 % of a core.
 
 ==========================================  ===================  ===========
 Front end run (Verilator 5.052)             Wall time            Peak memory
@@ -990,24 +992,25 @@ Guard                       no storm, hot or stuck region, no auto-mask
 ==========================  =====================================================
 
 The build and run of ``make targets`` with Verilator's own library wrapper
-on two threads took the time and memory listed below, measured with
-``/usr/bin/time -v`` on the shared machine described above. The C++ of the
-slice is four compile units of up to 36 MB, built at -Os with three jobs.
+on two threads took the time and memory listed below, each row on the tree
+of the commit in its last column, measured with ``/usr/bin/time -v`` on the
+shared machine described above. The C++ of the slice is four compile units
+of up to 36 MB, built at -Os with three jobs.
 
-============================================  =========  ============  ============
-Step                                          Wall time  CPU time      Peak memory
-============================================  =========  ============  ============
-Core library, Verilator                       15 s       7 s           0.12 GB
-Core library, C++                             2.0 min    1.1 min       not recorded
-Slice, Verilator                              8.5 min    3.8 min       0.66 GB
-Slice, C++                                    38.5 min   18.9 min      1.39 GB
-Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB
-Slice build again, ``JOBS=3``                 23.7 min   26.9 min      1.16 GB
-Run of ``make slice-short`` again,            5.0 min    7.0 min       0.03 GB
+============================================  =========  ============  ============  =======
+Step                                          Wall time  CPU time      Peak memory   Commit
+============================================  =========  ============  ============  =======
+Core library, Verilator                       15 s       7 s           0.12 GB       c1b4210
+Core library, C++                             2.0 min    1.1 min       not recorded  c1b4210
+Slice, Verilator                              8.5 min    3.8 min       0.66 GB       c1b4210
+Slice, C++                                    38.5 min   18.9 min      1.39 GB       c1b4210
+Run of ``make slice-short``, 5,116 crossings  21.2 min   not recorded  0.08 GB       c1b4210
+Slice build, ``JOBS=3``                       23.7 min   26.9 min      1.16 GB       7de9f11
+Run of ``make slice-short``,                  5.0 min    7.0 min       0.03 GB       7de9f11
 5,378 crossings
-Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB
+Run of one seed of ``make targets``,          41.5 to    29.3 to       0.03 GB       0e8b93d
 17,283 crossings, four side by side           43.3 min   30.6 min
-============================================  =========  ============  ============
+============================================  =========  ============  ============  =======
 
 With that wrapper most of the Verilator time of the slice (320 s of 507 s)
 was spent in the scheduler on the loop of the grant. A seed of
@@ -1016,7 +1019,8 @@ was spent in the scheduler on the loop of the grant. A seed of
 on that build it ran at about 7 crossings per second, with the four seeds
 side by side at a machine load of 30 to 40 on 8 cores, 48 minutes in all.
 
-The stand-in was measured against that wrapper on a slice of 2 x 8 cores,
+On commit 71f3599 the stand-in was measured against that wrapper on a
+slice of 2 x 8 cores,
 built by ``make build/slice/sim`` with ``SLICE_PARAMS="-GN_CCOL=2 -GN_CROW=8
 -GTAG_BITS=6"`` and ``SLICE_THREADS`` as listed. Each build ran the stimulus
 of ``targets.py generate --crossings 2000 --core-cols 2 --core-rows 8``
@@ -1051,8 +1055,8 @@ for the same reason. The core library was compiled at -Os in these builds. The b
 was not built for one thread, so its own share of the gain is not measured
 apart.
 
-The 48-column slice with the stand-in was built by ``make build/slice/sim``
-(one thread) while the machine ran at a load of 15 to 38, with the build
+On commit 76f2ed2 the 48-column slice with the stand-in was built by
+``make build/slice/sim`` (one thread) while the machine ran at a load of 15 to 38, with the build
 processes at a lower priority than the others. Its run was timed on the
 stimulus of ``targets.py generate --crossings 300`` cut after edge 600 and
 run with ``+watchdog=50``, so that it ends at crossing 651 with a watchdog
@@ -1078,7 +1082,8 @@ At 21.4 crossings per CPU second the 53,116 crossings of ``make targets``
 take about 41 minutes of CPU time, against the 3.7 hours measured before
 with the wrapper on an idler machine.
 
-The same cut run was repeated on variants of the 48-column stand-in, which
+On commit 4985ae8 the same cut run was made on variants of the 48-column
+stand-in, which
 differ only in the core library and were linked to the same slice objects.
 All wrote the same events, readbacks, blocks and event times.
 
@@ -1094,10 +1099,9 @@ Same, -O2                                      26.2 s, 26.8  24.8, 24.3
 The slice is built with the library at -O2 (``SLICE_CORE_OPT``). The
 compile of the library at -O2 took 1.6 min of CPU time and 0.35 GB.
 
-``make slice-short`` passed on the stand-in built for one thread, with the
-library at -Os and again at -O2. Its figures equal those of the build with
-Verilator's wrapper (see Measured results) and were the same at both
-levels. The simulation of its 5,360 crossings took 324 s of wall time and
+On commit b99c61f ``make slice-short`` passed on the stand-in built for one
+thread, with the library at -Os and at -O2, and gave the figures of the
+build with Verilator's wrapper at both levels. The simulation of its 5,360 crossings took 324 s of wall time and
 239 s of CPU time at -Os, and 330 s and 223 s at -O2, which is 16 to 17
 crossings per second. The run listed above on the wrapper took 21.2 min
 for 5,116 crossings.
@@ -1105,13 +1109,16 @@ for 5,116 crossings.
 Results
 -------
 
-``make targets`` was run with its defaults (seeds 1 to 4, 12,500 measured
-crossings each after 1,500 of warm-up) on the RTL and slice testbench of
-the release tree, slice build included. It took 26 min 21 s in all and 1.3
-GB at most, of which 10.1 to 10.3 min a seed at 0.03 GB. Every seed's
+The results of ``make targets`` on the present RTL are given in
+:doc:`release` (section Measured results). On release 1.0 (commit c51f0f2)
+the target ran with its defaults (seeds 1 to 4, 12,500 measured crossings
+each after 1,500 of warm-up) and the slice build, in 26 min 21 s in all and
+1.3 GB at most, of which 10.1 to 10.3 min a seed at 0.03 GB. Every seed's
 events, readbacks and counters matched the model, and the BITS and LATENCY
 lines of every run were reproduced from the decoded events and their times.
-The seeds gave the figures below.
+Combined, the four seeds gave the figures that the release document gives
+for the present RTL, but for the latency, 0.950 us at the 99.9th percentile
+and 1.000 us at most. The seeds gave the figures below.
 
 ====  ======  ===========  ====  ===============  ============  =========
 Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
@@ -1123,32 +1130,13 @@ Seed  Events  Hits in      Lost  Bits per pixel   Latency       Wall time
 4     298     10,098       0     12.15            0.925 us      10.1 min
 ====  ======  ===========  ====  ===============  ============  =========
 
-Earlier runs of the same seeds, on the build with Verilator's library
-wrapper and on the stand-in, both on a tree before the two-crossing flush
-and the periphery reset stretch, gave the same events and counts, and 0.975 us
-at the 99.9th percentile.
-
-The combined figures are listed below against the targets. All three
-targets are met. No hit of a measured window was lost, so the drop
-breakdown by cause is zero in every row (overflow, column limit,
-truncation, timeout, dead time). The matrix counters recorded 9 hits lost
-to a full region and pool (DROP_FULL) over the whole runs, warm-up
-included, and none of them fell in a triggered window.
-
-=====================================  ====================================  ==========
-Figure                                 Result over 50,000 measured           Target
-                                       crossings
-=====================================  ====================================  ==========
-Triggers measured (events sent)        1,146 (1,146), none rejected or lost
-Pixel hits in measured windows, sent   38,865, 38,865
-Inefficiency, measured events          0.0000 % (0 hits lost)                below 0.1 %
-Inefficiency, matrix counters          0.0005 % (9 of 1,909,425 pixel hits   below 0.1 %
-                                       of the whole runs, all DROP_FULL)
-Encoded bits per pixel hit             12.19                                 at most 14
-Latency, 99.9th percentile             0.950 us (maximum 1.000 us) over      under 25 us
-                                       1,146 events
-Command relock                         132 crossings (``make unit-cmd``)     256 crossings
-=====================================  ====================================  ==========
+On commit 7de9f11, a tree before the two-crossing flush and the periphery
+reset stretch, the same seeds gave the same events and counts on the build
+with Verilator's library wrapper and on the stand-in, with 0.975 us at the
+99.9th percentile. On release 1.0 no hit of a measured window was lost, so
+the drop breakdown by cause (overflow, column limit, truncation, timeout,
+dead time) was zero, and none of the hits that the matrix counters
+recorded as DROP_FULL fell in a triggered window.
 
 Figures
 -------
@@ -1269,46 +1257,36 @@ the played command stream.
 Measured results
 ----------------
 
-The figures measured so far are listed below, with the make target that
-measured them.
+The results of ``make targets``, ``make slice-short``, ``make unit-cmd``
+(command relock) and ``make coverage`` on the present tree are given in
+:doc:`release` (section Measured results), and the bits per pixel hit of
+the model in :doc:`reference_model`. On commit c1b4210 the 2,000-crossing
+run of ``make slice-short`` had all 49 events and 21 readbacks as the
+model, 3 of them in conservation mode and none short.
 
-=============================  =======================================  =====================
-Figure                         Result                                   Measured by
-=============================  =======================================  =====================
-Bits per pixel hit, model      12.16 over 1,254 events and 42,885       ``make targets``, its
-                               pixel hits (target 14)                   ``targets.py model``
-                                                                        step
-Command relock                 worst 132 crossings (127 after a loss,   ``make unit-cmd``,
-                               132 after a slip) over three runs of     3 seeds
-                               100,000 symbols, limit 256 crossings
-Line coverage                  99.5 % (1,288 of 1,294)                  ``make coverage``
-Branch coverage                98.4 % (1,081 of 1,099)                  ``make coverage``
-Cover point bins               37 of 37 hit                             ``make coverage``
-Slice, 2,000 crossings         0 of 1,676 hits in triggered windows     ``make slice-short``
-                               lost, 12.27 bits per pixel hit,
-                               0.875 us at the 99.9th percentile, all
-                               49 events and 21 readbacks as the model
-                               (3 in conservation mode, none short)
-Inefficiency, bits per hit     0 of 38,865 hits in measured windows     ``make targets``,
-and latency on the RTL slice   lost (0.0005 % on the whole-run drop     seeds 1 to 4
-                               counters), 12.19 bits per pixel hit,
-                               0.975 us at the 99.9th percentile, over
-                               4 x 12,500 measured crossings
-=============================  =======================================  =====================
+On commit 9a51d4d, before release 1.0, ``make coverage`` ran inside
+``make ci`` on a clean clone, over every seed of the 15 unit testbenches
+and every TRIG and STREAM top-level case, each of which passed, on 8 cores
+shared with the other targets of ``make ci`` and with other jobs. Its
+figures are listed below. Every file was at or above the goal.
 
-The coverage figures come from one run of ``make coverage`` inside
-``make ci`` on a clean clone of this tree, over every seed of the 15 unit
-testbenches and every TRIG and STREAM top-level case, each of which passed.
-On 8 cores, shared with the other targets of ``make ci`` and with other
-jobs, the unit part took 743 s, the TRIG top-level part 407 s and the
-STREAM part 400 s, and the whole ``bash .ci/run`` took 1,772 s
-(29.5 minutes).
-The run gave 1,288 of 1,294 lines (99.5 %), 1,081 of 1,099 branches
-(98.4 %) and 37 of 37 bins. Every file is at or above the goal.
+================================  ========================
+Figure                            Result
+================================  ========================
+Lines                             1,288 of 1,294 (99.5 %)
+Branches                          1,081 of 1,099 (98.4 %)
+Cover point bins                  37 of 37
+Unit part                         743 s
+TRIG top-level part               407 s
+STREAM top-level part             400 s
+Whole ``bash .ci/run``            1,772 s
+================================  ========================
 
-The files that the run before this one found below the goal are listed
-below with the lines and branches it missed, with the line numbers of this
-tree, and what was done about each.
+The files that a run before commit 9a51d4d found below the goal are listed
+below with the lines and branches it missed, and what was done about each.
+The line numbers are those of trees before release 1.0 and no longer match
+the present files, and ``scripts/coverage_report.py`` finds each exclusion
+by the text of its line.
 
 ==================  ===================  ====================================================
 File                Missed               Outcome
@@ -1362,11 +1340,10 @@ its ``if`` and the text of that line, leaves out the arm taken when the
 condition holds and keeps the other, and the report fails when the line no
 longer holds the text. The report lists every exclusion with its reason.
 
-Every cover point bin is hit. The bins missed before (evq_full, evq_ovf,
-budget, errq_ovf, cmd_bit_flips and cmd_slip) are hit by evq_overflow,
-errq_overflow, noisy_stuck_budget, cmd_errors and cmd_slip. The cmd_slip
-flag and error bins, added with the slip report, are hit by cmd_slip and
-cmd_errors. Five files (erc_top, erc_periph, erc_eoc, erc_evb_tree and
+The bins evq_full, evq_ovf, budget, errq_ovf, cmd_bit_flips and cmd_slip
+are hit by evq_overflow, errq_overflow, noisy_stuck_budget, cmd_errors and
+cmd_slip, and the cmd_slip flag and error bins by cmd_slip and cmd_errors.
+Five files (erc_top, erc_periph, erc_eoc, erc_evb_tree and
 erc_rst_tree) hold no point that Verilator counts and are listed in the
 report as such.
 
