@@ -2080,15 +2080,15 @@ compared, and it fails for M153 and M155.
 ran into the result column of the table. Runs of single rows side by side
 write the column under a lock on its folder.
 
-The rows of the table are listed below by the test that must kill them, with
-the state of each on this tree, as ``make mutants`` gave them in the
-``bash .ci/run`` of this tree: 184 rows run in 1,238 s, 161 killed, 21
-proved equivalent, 2 waived, none open and none failing. The rows from M176
-to M190 were first run one by one with ``MUTANT_RECORD=1
-scripts/mutants_run.sh``. The rows from M191 to M206 came later and are
-counted as ``MUTANT_RECORD=1 scripts/mutants_run.sh`` gave them on two lanes,
-with their proofs run as ``make mutant-equiv`` runs them. No CI run has
-covered them yet.
+The state of every row on the present tree is given in :doc:`release`
+(section CI targets). The rows up to M206 are listed below by the test that
+must kill them, with the state of each on an older tree. Rows M01 to M190
+are counted as ``make mutants`` gave them in the ``bash .ci/run`` of
+release 1.0 (commit f2cfb2d), 184 rows run in 1,238 s, 161 killed, 21
+proved equivalent, 2 waived, none open and none failing. Rows M191 to M206
+are counted as ``MUTANT_RECORD=1 scripts/mutants_run.sh`` gave them on two
+lanes on the tree before fine time (commit 77cf370), with their proofs run
+as ``make mutant-equiv`` runs them.
 
 ====================  =====  =======  ===========  =======  =====  =========
 Test                  Rows   Killed   Equivalent   Waived   Open   No result
@@ -2312,9 +2312,10 @@ Rows M191 to M206 were drawn for the files that the column distribution, the
 reset stretch and the BCID line code changed. M194 left the table because it
 does not build. It is M179 drawn again, because the draw passes over only the
 lines of rows still in the table, so a later fill draw will give the same row
-once more. Ten rows were killed by the tests they were drawn with. The
-last run of the 15 rows took 357 s on two lanes, with 13 killed and 2 proved
-equivalent, and each of the two new proofs takes less than 3 s.
+once more. Ten rows were killed by the tests they were drawn with. On
+commit 77cf370 the run of the 15 rows took 357 s on two lanes, with 13
+killed and 2 proved equivalent, and each of the two new proofs takes less
+than 3 s.
 
 M196 widens the cast of the wrap bit in the erc_tbase crossing count from
 BX_W - TS_W to BX_W + TS_W bits. The cast sits in a concatenation, where it
@@ -2375,24 +2376,24 @@ its first run, M235, M236 and M238 by ``unit-guard``, M237 and M239 by
 ``unit-region``, and M240 by ``top-guard_restart_rearm``, whose pixel rises
 between a strobe and the restart after it.
 
-After the overall parity bit of the BCID table code and the bcid_err flag
-were added, the 48 rows on the files that change touched (erc_pkg,
-erc_enc_pkg, erc_enc, erc_evb, erc_cfg, erc_trig, erc_trig_evq,
-erc_trig_bcid, erc_sort, erc_sort_cal, erc_sort_frame and erc_sort_bcid)
-were run again with ``scripts/mutants_run.sh`` on one lane. No row's line
-was changed, and the table points at the lines' new numbers. 42 were killed,
-and M23, M53, M154, M164, M165 and M174 survived as before. Their proofs
-and those of M19_M26, M40_M42, M84, M143, M151 and M169 were run again one
-by one with sby as ``make mutant-equiv`` runs them, and each passed. The M154
-proof now also compares ``o_bcid_err``.
+The overall parity bit of the BCID table code and the bcid_err flag
+changed no row's line, and the table points at the lines' new numbers. On
+the tree with them (commit 64866a4) the 48 rows on the files that change
+touched (erc_pkg, erc_enc_pkg, erc_enc, erc_evb, erc_cfg, erc_trig,
+erc_trig_evq, erc_trig_bcid, erc_sort, erc_sort_cal, erc_sort_frame and
+erc_sort_bcid) gave 42 killed with ``scripts/mutants_run.sh`` on one lane,
+and M23, M53, M154, M164, M165 and M174 survived. Their proofs and those of
+M19_M26, M40_M42, M84, M143, M151 and M169, each run with sby as
+``make mutant-equiv`` runs it, passed. The M154 proof also compares
+``o_bcid_err``.
 
-Before the Hamming code of the BCID tables, the whole table was run as one
-call of ``scripts/mutants_run.sh`` on six lanes (rows M01 to M173, before
-M174 and M175 came back). It ran 168 rows in 2,030 s with a peak of 1.2 GB, while
-four other jobs shared the machine, and the rows took 3.3 lane-hours in all.
-It printed 146 killed, 20 proved equivalent, 2 waived, none open and none
-failing, and every row was found on its own line. This run was made before
-the rows were ordered by test and before ccache was added. The wall times of
+On commit e0459c7, a tree before release 1.0 and the Hamming code of the
+BCID tables, the whole table of rows M01 to M173 ran as one call of
+``scripts/mutants_run.sh`` on six lanes, without the order by test and
+without ccache. It ran 168 rows in 2,030 s with a peak of 1.2 GB, while
+four other jobs shared the machine, and the rows took 3.3 lane-hours in
+all. It printed 146 killed, 20 proved equivalent, 2 waived, none open and
+none failing, and every row was found on its own line. The wall times of
 its rows are listed below by test.
 
 ====================  =====  ===============  =========
