@@ -2483,29 +2483,29 @@ it with rising edges aligned. Both resets are held low together for 20
 crossings, and the check then covers
 ``o_inj``, ``o_cal`` and ``o_lane`` on each of 2,000 clk_per cycles. The lane
 words are sent on every crossing and are checked with the control outputs.
-Until this tree the erc_trig check left ``i_cmd_anchor`` and ``i_cmd_slip``
-unconnected, so they floated at Z. They are now tied to zero with the other
-inputs.
+The erc_trig check ties ``i_cmd_anchor`` and ``i_cmd_slip`` to zero with the
+other inputs. On trees before commit ffcc1e4 it left them unconnected, so
+they floated at Z.
 
-The runs made so far are listed below. Wall times are from a machine shared
-with other jobs (load 12 to 27 on eight cores), where a run often had a
-fifth of a core. Every passing netlist run made as many checks as the RTL run
-of the same line, except the two ``+done_skew`` lines on the platform's
-flip-flops (see below). The rows marked "earlier tree" were made on erc_trig
-netlists from before erc_trig sent each flush in two crossings. Seeds 1, 2,
-3 and 7 there come from a ``make gate-trig`` that was stopped after its
-fourth run, and the other runs from invocations with ``GATE_ONLY``. On this
-tree ``make gate-trig`` was run first with the platform's flip-flops on the
-lines picked by ``GATE_ONLY``, and then in full with the models of
-``cells_dff.v``. The RTL check counts come from ``build/unit/trig/sim`` run by
-hand on each line. The rows marked "prior RTL" were made on the RTL before
-the BCID table walk was triplicated and erc_cmd sent the held-lock report.
-On the RTL of this tree ``make gate-trig`` was run once more in full with
-the models of ``cells_dff.v``. Every one of the 11 lines of 64 tags and the
-7 lines of 4 tags passed with the check count of the RTL run of the same
-line (26,663 to 138,891 checks), on netlists of 45,018 and 9,985 cells, and
-the reset from X passed, in 5 min 17 s for the target with its synthesis
-and builds, 0.83 GB at most.
+The gate-level runs of the present RTL are given in :doc:`release`
+(section Gate-level runs). The runs listed below were made on older trees,
+and they set the choices of this section: the flip-flop models, the order
+of the files and the eight-edge power-up reset. Wall times are from a
+machine shared with other jobs (load 12 to 27 on eight cores), where a run
+often had a fifth of a core. Every passing netlist run made as many checks
+as the RTL run of the same line, except the two ``+done_skew`` lines on the
+platform's flip-flops (see below). The rows marked "earlier tree" were made
+on erc_trig netlists from before erc_trig sent each flush in two crossings
+(commit 2175659), those marked "prior RTL" on the tree of commit ffcc1e4,
+before the BCID table walk was triplicated and erc_cmd sent the held-lock
+report. The ``make gate-trig`` runs of the earlier tree and of the prior RTL
+on the platform's flip-flops took the lines picked by ``GATE_ONLY``. The RTL
+check counts come from ``build/unit/trig/sim`` run on each line outside the
+target. On commit 3de1fc4, a tree before release 1.0, ``make gate-trig``
+passed every one of the 11 lines of 64 tags and the 7 lines of 4 tags with
+the check count of the RTL run of the same line (26,663 to 138,891 checks),
+on netlists of 45,018 and 9,985 cells, and the reset from X, in 5 min 17 s
+for the target with its synthesis and builds, 0.83 GB at most.
 
 =====================  ==========================  ==========================  ======================
 Run                    Netlist                     Result                      Wall time, memory
@@ -2544,9 +2544,9 @@ nominal                above                       the RTL run's (430 events,
 nominal,               above                       readbacks, blocks, times
 ``cells_dff.v`` with                               and lane words equal to
 ``DFFASRHQNx1``                                    those of the RTL run
-``gate-top``, case     erc_top and erc_core, tree  fails. PASS line, events,   95.7 min with
-nominal, four-edge     with the reset stretch      readbacks and blocks equal  synthesis, 4.67 GB
-power-up reset                                     to the RTL run, the times
+``gate-top``, case     erc_top and erc_core,       fails. PASS line, events,   95.7 min with
+nominal, four-edge     commit 83d5e3a, with the    readbacks and blocks equal  synthesis, 4.67 GB
+power-up reset         reset stretch               to the RTL run, the times
                                                    of 415 of 430 events not
 ``gate-top``, case     as above                    passes. PASS line, events,  275 s, 24 MB
 nominal, eight-edge                                readbacks, blocks, times
@@ -2566,19 +2566,20 @@ unit-trig, 4 tags,     erc_trig, N_DC 3,           all six seeds pass          1
 earlier tree           TAG_BITS 2, 8,163 cells                                 24 s a seed, 6 MB
 Reset from X,          erc_trig, N_DC 6,           passes                      1 min 7 s, 0.15 GB
 earlier tree           TAG_BITS 6, 42,693 cells
-Reset from X           erc_trig, N_DC 200, the     passed on an earlier        not timed
-                       netlist of ``make pnr``     netlist, not rerun
-Reset from X           erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
+Reset from X,          erc_trig, N_DC 200, the     passes                      not timed
+earlier tree           netlist of ``make pnr``
+Reset from X,          erc_core, 45,861 cells      passes                      1 min 5 s, 0.18 GB
+earlier tree
 Reset from X           erc_core, 41,437 cells,     passes                      2 min 25 s, 0.17 GB
                        prior RTL
 unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 fail at        7 s to 12 s a seed,
-                       platform flip-flops         cycle 11 with the clocks    41 to 42 MB
-                                                   right, each with fewer
+                       prior RTL, platform         cycle 11 with the clocks    41 to 42 MB
+                       flip-flops                  right, each with fewer
                                                    accepted hits in the
                                                    status of crossing 5 than
                                                    the RTL run
 unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 pass, each     4 min 5 s to 10 min
-                       flip-flops of               with the RTL run's counts   41 s a seed, 18 MB,
+                       prior RTL, flip-flops of    with the RTL run's counts   41 s a seed, 18 MB,
                        ``cells_dff.v``             (32,032 to 33,475 checks)   two at once
 ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
                        8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
@@ -2594,41 +2595,43 @@ Flip-flop chains       ``make gate-dff``, three    passes on ``cells_dff.v``   3
                                                    without a verdict
 =====================  ==========================  ==========================  ======================
 
-The double-column run on the core netlist failed in its first status check
-after reset. The status of double column 0 for cycle 5 counted one accepted
-hit where the testbench expected none. The failure comes from the build of
-the testbench. ``tb_bx_clocks.sv`` and ``tb_dcol.sv`` carry no timescale,
-and Verilator gave them the 1 ns unit of the cell models. The 1250 ps half
-period of clk_per was then rounded to 1 ns and the 12,500 ps half period of
-clk_bx to 12 ns, so clk_bx ran at 12 clk_per cycles instead of 10 and the
-crossing strobe drifted against it. The failure times fit this (26,500 and
-223,300 in units of 10 ps are rising edges of the 24 ns clk_bx), and a probe
-of ``tb_bx_clocks`` built after the cell models gave exactly these periods.
+The testbench files are read with ``--timescale 1ps/1ps`` and ahead of the
+netlist and the cell models. ``tb_bx_clocks.sv`` and ``tb_dcol.sv`` carry
+no timescale, and Verilator carries the 1 ns unit of the cell models from
+one file to the next. With that unit the 1250 ps half period of clk_per is
+rounded to 1 ns and the 12,500 ps half period of clk_bx to 12 ns, so clk_bx
+runs at 12 clk_per cycles instead of 10 and the crossing strobe drifts
+against it. The runs below were made on the tree of commit 3276f11, with
+the flat erc_core netlist that the flow's synthesis made for the layout of
+that tree with ``syn/pnr.mk`` and ``STREAM 0``, the parameters of the core
+build, copied in as ``netlist.v``.
+
+Built after the cell models without the option, the double-column run on
+the core netlist failed in its first status check after reset. The status
+of double column 0 for cycle 5 counted one accepted hit where the testbench
+expected none. The failure times fit the rounded clocks (26,500 and 223,300
+in units of 10 ps are rising edges of the 24 ns clk_bx), and a probe of
+``tb_bx_clocks`` built after the cell models gave exactly these periods.
 The RTL double-column run with ``ERC_ASAP7_CG`` and the cell models had the
-same fault, and built again with ``--timescale 1ps/1ps`` it passes seeds 1
-to 5 (32,032 to 33,475 checks, 5 min 3 s and 0.83 GB to build, 25 s to 32 s
-a seed). That build is made by hand and has no make target.
+same fault, and built with ``--timescale 1ps/1ps`` it passes seeds 1 to 5
+(32,032 to 33,475 checks, 5 min 3 s and 0.83 GB to build, 25 s to 32 s a
+seed). That build has no make target.
 
-The core netlist build then passed ``--timescale 1ps/1ps``, and
-``make gate-core`` was run again on this tree with it. All five seeds failed
-at cycle 11 in the same status check (seed 1 with one accepted hit too many,
-seeds 2 to 5 with one or two too few), at 265,000 ps, which is a rising edge
-of a 24 ns clk_bx. The option did not take effect, because the testbench
-files came after the cell models on the command line and took their
-timescale of 1 ns, which Verilator carries from one file to the next. A probe of ``tb_bx_clocks`` behind the sequential cell models gave the
-eleventh clk_bx edge at 265,000 ps, and read before them at 276,250 ps, as in
-the RTL run. The build now reads the testbench files ahead of the netlist
-and the cell models. The netlist was not synthesized again for these runs.
-It is the flat erc_core netlist that the flow's synthesis made for the
-layout of the same tree with ``syn/pnr.mk`` and ``STREAM 0``, the parameters
-of the core build, copied in as ``netlist.v``.
+With the option but the testbench files after the cell models,
+``make gate-core`` failed all five seeds at cycle 11 in the same status
+check (seed 1 with one accepted hit too many, seeds 2 to 5 with one or two
+too few), at 265,000 ps, which is a rising edge of a 24 ns clk_bx. The
+testbench files took the timescale of 1 ns from the cell models before
+them. A probe of ``tb_bx_clocks`` behind the sequential cell models gave
+the eleventh clk_bx edge at 265,000 ps, and read before them at
+276,250 ps, as in the RTL run.
 
-Rebuilt in this order, the netlist still fails all five seeds at cycle 11,
-now at 276,250 ps, the eleventh edge of a 25 ns clk_bx, so the clocks are
-right. Each failure is the first status check after reset. The
-``accepted`` count of one double column for crossing 5 is lower in the
-netlist than the testbench expects, where the RTL passes the same seeds.
-The failures are listed below.
+With the testbench files first, the netlist on the platform's flip-flops
+fails all five seeds at cycle 11 at 276,250 ps, the eleventh edge of a
+25 ns clk_bx, so the clocks are right. Each failure is the first status
+check after reset. The ``accepted`` count of one double column for
+crossing 5 is lower in the netlist than the testbench expects, where the
+RTL passes the same seeds. The failures are listed below.
 
 ====  ===========  ========  ============
 Seed  DC           Expected  Netlist
@@ -2640,21 +2643,20 @@ Seed  DC           Expected  Netlist
 5     1            1         0
 ====  ===========  ========  ============
 
-The cause was found in the simulation of the netlist, not in the netlist
-or the RTL. The ports of the four cores were written on every falling edge
-of clk_bx for the first 400 crossings of RTL runs of seeds 1 to 5, built
-from a copy of ``tb_dcol.sv`` with the record added. These runs pass with
-32,032 to 33,475 checks, as ``make unit-dcol`` last recorded, which was not
-run again. A replay testbench
+The cause lies in the simulation of the netlist, not in the netlist or the
+RTL. The ports of the four cores were written on every falling edge of
+clk_bx for the first 400 crossings of RTL runs of seeds 1 to 5, built from
+a copy of ``tb_dcol.sv`` with the record added. These runs pass with the
+32,032 to 33,475 checks of ``make unit-dcol``. A replay testbench
 drove the recorded inputs of each crossing into four instances of the core
 netlist in Icarus, started from X, with the platform's own cell models, and
 compared every output with the record. For each of seeds 1 to 5 every one
 of the 1,596 recorded port lines matched (399 crossings of four cores, every
 output compared from the second crossing after reset, and seed 5, the one
-timed, in 62 s and 0.65 GB), and the same replay on the RTL core in Verilator matched
-the record of seeds 1 and 3. The netlist therefore gives the RTL's outputs for these
-inputs, including the accepted counts of crossing 5 that the Verilator
-runs got wrong.
+timed, in 62 s and 0.65 GB), and the same replay on the RTL core in
+Verilator matched the record of seeds 1 and 3. The netlist therefore gives
+the RTL's outputs for these inputs, including the accepted counts of
+crossing 5 that the Verilator runs got wrong.
 
 The failures fit a netlist that takes the testbench's inputs of a clk_bx
 edge at that same edge, one crossing early and the end of reset with them.
@@ -2673,24 +2675,20 @@ right, so the early take was not watched inside the full build, and the
 cause rests on the replay and the computed counts.
 
 The core build therefore reads the platform's sequential file without its
-flip-flops and ``dv/gate/cells_dff.v`` in their place. Each of its eight
-flip-flops (rising and falling edge, with Q or QN) writes with a nonblocking
-assignment, as a flop of the RTL does, and the ICG cells and latches keep the
-platform's models, as in the RTL runs with ``ERC_ASAP7_CG``. The flip-flop
-with asynchronous set and reset was added to the file later (see the erc_top
-run below). The models were
-checked in a small Verilator test for 200 cycles, one of each kind and one
-behind the platform's ICG cell, against flops of the testbench. That test is
-not kept in the suite, and ``make gate-dff`` now checks every model. No RTL
-was changed. The trigger table build used the
-platform's flip-flops until this tree and now uses these models too (see
-below).
+flip-flops and ``dv/gate/cells_dff.v`` in their place. Each of its
+flip-flops (rising and falling edge, with Q or QN, and the flip-flop with
+asynchronous set and reset of the erc_top runs below) writes with a
+nonblocking assignment, as a flop of the RTL does, and the ICG cells and
+latches keep the platform's models, as in the RTL runs with
+``ERC_ASAP7_CG``. ``make gate-dff`` checks every model. The trigger table
+build uses the same models (see below).
 
-With these models ``make gate-core GATE_PAR=2`` was run on this tree's
-netlist and passed in 21 min 44 s with its reset check. Seeds 1 to 5 pass, and the PASS line of each run, with its counts of
-checks, words, markers, sweeps, status checks, stalled and full crossings, is
-the same as that of the RTL run of the seed. The reset check from X passes on
-the same netlist.
+With these models ``make gate-core GATE_PAR=2`` passed on the netlist of
+the prior RTL (commit 3efb32a) in 21 min 44 s with its reset check. Seeds 1
+to 5 pass, and the PASS line of each run, with its counts of checks, words,
+markers, sweeps, status checks, stalled and full crossings, is the same as
+that of the RTL run of the seed. The reset check from X passes on the same
+netlist.
 
 In a small Verilator test the platform cells changed the values that
 ``$urandom`` gave the testbench after the same seed. A gate-level run can
@@ -2701,47 +2699,53 @@ runs' counts of checks, words, markers, sweeps and status checks, but their
 stimulus was not compared.
 
 On the platform's flip-flops the two ``+done_skew`` lines of erc_trig
-passed with fewer checks than their RTL runs, so their stimulus had left that
-of the RTL run. Seed 62 at four tags was traced on both flip-flop models with
-a copy of ``tb_trig_env.sv`` that writes every input and output of erc_trig
-on each falling edge. The two traces agree on every input up to cycle 233.
-The last column report of a sweep arrives at cycle 220, a strobe cycle, and
-``o_sweep`` ends the sweep at cycle 224 and starts the next at 225 on the
-platform's flip-flops, but at 225 and 226 with ``cells_dff.v``. From cycle
-234 the testbench draws other stimulus. With ``cells_dff.v`` the trace run
-and ``make gate-trig`` give 107,787 checks, the RTL count. The early edge
-fits the fault of the core runs above, a platform flip-flop that takes a
-value written at the same clock edge, by another flop of the netlist or by
-the testbench. The trace shows values at the falling edge and cannot tell
-the two apart, and the flop that took the value early was not identified. The
-trig build now reads ``cells_dff.v`` as the core build does, every line of
-``unit-trig`` but the ``+upset`` runs was run again, and each run makes the
-RTL count. No RTL was changed.
+passed with fewer checks than their RTL runs on the prior RTL, so their
+stimulus had left that of the RTL run. Seed 62 at four tags was traced on
+both flip-flop models with a copy of ``tb_trig_env.sv`` that writes every
+input and output of erc_trig on each falling edge. The two traces agree on
+every input up to cycle 233. The last column report of a sweep arrives at
+cycle 220, a strobe cycle, and ``o_sweep`` ends the sweep at cycle 224 and
+starts the next at 225 on the platform's flip-flops, but at 225 and 226
+with ``cells_dff.v``. From cycle 234 the testbench draws other stimulus.
+With ``cells_dff.v`` the trace run and ``make gate-trig`` give 107,787
+checks, the RTL count. The early edge fits the fault of the core runs
+above, a platform flip-flop that takes a value written at the same clock
+edge, by another flop of the netlist or by the testbench. The trace shows
+values at the falling edge and cannot tell the two apart, and the flop that
+took the value early was not identified. The trig build reads
+``cells_dff.v`` as the core build does, and with it every line of
+``unit-trig`` but the ``+upset`` runs makes the RTL count.
 
-The first netlist run of the case nominal made the RTL run's PASS line, and
-its events, readbacks and blocks as received (``got_events.txt``,
-``got_ctrl.txt``, ``got_blocks.txt``) were the same files byte for byte. The
-crossing at which each event's last bit left (``got_times.txt``) differed for
-every one of the 430 events. The netlist was one crossing late for 198
-events, two for 14 and three for one, and one crossing early for 217, and the
-latency maximum rose from 0.700 us to 0.725 us. An RTL run with another seed
-of the initial state (``+verilator+seed+7``) gave the RTL times exactly.
+The erc_top runs below were made on the netlists of the prior RTL, and the
+reference is the RTL run of that tree. Their simulation was built with the
+recipe's two commands outside the target, the front end with three jobs,
+and the case was played with the recipe's command line and the stimulus
+and expected files of the RTL run.
+
+With the platform's model of ``DFFASRHQNx1``, the netlist run of the case
+nominal made the RTL run's PASS line, and its events, readbacks and blocks
+as received (``got_events.txt``, ``got_ctrl.txt``, ``got_blocks.txt``)
+were the same files byte for byte. The crossing at which each event's last
+bit left (``got_times.txt``) differed for every one of the 430 events. The
+netlist was one crossing late for 198 events, two for 14 and three for one,
+and one crossing early for 217, and the latency maximum rose from 0.700 us
+to 0.725 us. An RTL run with another seed of the initial state
+(``+verilator+seed+7``) gave the RTL times exactly.
 
 The cause is the platform's model of ``DFFASRHQNx1``, the flip-flop with
-asynchronous set and reset, which ``cells_dff.v`` did not replace. The
-netlist of erc_top holds 31 of them, in the three reset synchronizers of
-erc_periph (``u_rst_bx``, ``u_rst_per`` and ``u_rst_per_bx``) and in the
-rows of the clk_per reset tree, and the core netlist holds none. In
-Verilator 5.052 a chain of these cells
-leaves reset at one edge. At the first clock edge after RESETN rises, every
-stage takes the value of the stage before it, where Icarus on the same models
-and the RTL take one edge a stage. ``make gate-dff`` shows this on a chain of
+asynchronous set and reset. The netlist of erc_top holds 31 of them, in the
+three reset synchronizers of erc_periph (``u_rst_bx``, ``u_rst_per`` and
+``u_rst_per_bx``) and in the rows of the clk_per reset tree, and the core
+netlist holds none. In Verilator 5.052 a chain of these cells leaves reset
+at one edge. At the first clock edge after RESETN rises, every stage takes
+the value of the stage before it, where Icarus on the same models and the
+RTL take one edge a stage. ``make gate-dff`` shows this on a chain of
 three cells, which on the platform's models in Verilator reads 111 where 001
 is expected (107 of 19,950 checks fail, all of them on that chain), and
-passes in Icarus. A copy of ``cells_dff.v`` with the new model written as a
-blocking assignment fails in the same way. A copy with every other
-flip-flop written as a blocking assignment passes, so the chain test does
-not guard against the early take of the core runs above.
+passes in Icarus. A copy of ``cells_dff.v`` with the model of that cell
+written as a blocking assignment fails in the same way. A copy with every
+other flip-flop written as a blocking assignment passes, so the chain test
+does not guard against the early take of the core runs above.
 
 In the case nominal the periphery reset pin rises at 90,000 ps, at a clk_per
 edge. On the RTL the clk_per units leave reset at 97,500 ps, and the matrix
@@ -2762,71 +2766,62 @@ instead of 135,000 ps, and the chain from ``u_periph.u_rst_per.sync_r[1]``
 through the two rows of the clk_per tree, which releases at 90,000 ps
 instead of 97,500 ps.
 
-The first lane difference was not recorded on the netlist itself, because a
-second build of the faulty netlist simulation did not fit in the time. It
-was found on a copy of the RTL of the netlist's tree in which the first
-stage of each synchronizer stays a flop and every later stage and every row
-of the reset tree follows it at once, as the chain of cells does. That copy
-gives ``got_times.txt`` equal byte for byte to that of the faulty netlist
-run, with the same maximum of 0.725 us, and the unchanged RTL of the same
-tree gives that of the RTL run. The lane words of both were written with
+The first lane difference was found on a copy of the RTL of the netlist's
+tree, not on the netlist itself. In that copy the first stage of each
+synchronizer stays a flop and every later stage and every row of the reset
+tree follows it at once, as the chain of cells does. The copy gives
+``got_times.txt`` equal byte for byte to that of the faulty netlist run,
+with the same maximum of 0.725 us, and the unchanged RTL of the same tree
+gives that of the RTL run. The lane words of both were written with
 ``+lane_log``, and the release times above are from both runs with a probe
 bound to ``erc_rst_sync`` and ``erc_rst_pipe``. The copies are not kept in
 the repository.
 
-With ``DFFASRHQNx1`` modelled in ``cells_dff.v`` as well, the netlist run of
-the case nominal passes. Its PASS line, ``got_events.txt``,
-``got_ctrl.txt``, ``got_blocks.txt`` and ``got_times.txt`` are equal to
-those of the RTL run, and the lane words of all 19,834 crossings are equal
-to those of the RTL of the same tree. No RTL was changed. The player drives
-the reset pins 5 ns after a clk_bx edge, at the same time as a clk_per edge,
-so the order of the two in the simulator sets the edge at which the first
-synchronizer stage is released. In a copy of the player that drives the
-resets 1.25 ns later, the clk_per units leave reset one edge later
-(100,000 ps), and the lane words and ``got_times.txt`` of the RTL run are
-unchanged. A first copy that drove every output of the player 1.25 ns later
-failed the case, because the command CDR samples its nibble 6 ns after the
-edge and took each nibble one crossing late.
+With ``DFFASRHQNx1`` modelled in ``cells_dff.v``, the netlist run of the
+case nominal passes. Its PASS line, ``got_events.txt``, ``got_ctrl.txt``,
+``got_blocks.txt`` and ``got_times.txt`` are equal to those of the RTL run,
+and the lane words of all 19,834 crossings are equal to those of the RTL of
+the same tree. The player drives the reset pins 5 ns after a clk_bx edge,
+at the same time as a clk_per edge, so the order of the two in the
+simulator sets the edge at which the first synchronizer stage is released.
+In a copy of the player that drives the resets 1.25 ns later, the clk_per
+units leave reset one edge later (100,000 ps), and the lane words and
+``got_times.txt`` of the RTL run are unchanged. A copy that drove every
+output of the player 1.25 ns later failed the case, because the command CDR
+samples its nibble 6 ns after the edge and took each nibble one crossing
+late.
 
-The netlists of this run are those of the first run, made from the RTL
-before the periphery reset stretch, the held-lock report and the
-triplicated BCID walk, and the reference is the RTL run of that tree.
-``make gate-top`` on this tree would synthesize erc_top again, and it was
-not run. The simulation was built by hand with the recipe's two commands, the
-front end with three jobs, and the case was played with the recipe's command
-line and the stimulus and expected files of the RTL run.
-
-``make gate-top`` was then run on the tree with the periphery reset stretch
-and the line code of the TRIG BCID table, with the new model, and the
-times of 415 of the 430 events differed from the RTL run (215 one crossing
-late, 180 one early and 20 two early). The cause is the power-up reset of
-the testbench, which lasts four edges where the interface asks for eight.
-The reset stretch then ends at an edge set by its own start state, and
-the RTL alone shows it: a run from a zero start state and one from a random
+On the tree of commit 83d5e3a, with the periphery reset stretch and the
+line code of the TRIG BCID table, ``make gate-top`` with the new model gave
+times that differed from the RTL run for 415 of the 430 events (215 one
+crossing late, 180 one early and 20 two early). The cause is a power-up
+reset of four edges in the testbench, where the interface asks for eight.
+The reset stretch then ends at an edge set by its own start state, and the
+RTL alone shows it: a run from a zero start state and one from a random
 start state (``+verilator+rand+reset+2``) differ in the times of 428 of the
 430 events, with the same events, readbacks and blocks. With the stimulus
 of the case given an eight-edge power-up reset, RTL runs from a zero start
 state and from two random ones give the same times, and the netlist run
 equals the RTL run in every event, readback, block and time and in the lane
 words of all 19,834 crossings (``+lane_log``). The model gives the same
-events and readbacks for both reset lengths.
-
-``make gate-top`` now generates the case nominal with
-``gen.py --reset-edges 8`` twice, plays one copy on the RTL simulator of
-``make top-nominal`` and the other on the netlist, and compares the two. On
-the netlists of that tree it passed (netlist run 275 s, 24 MB), but from X
-in Icarus the top netlist failed: o_cal and o_lane stayed unknown in every
-one of the 2,000 cycles after a reset of 200 clk_per cycles (3,938
-failures). The flops of ``erc_rst_stretch`` have no reset, and with the pin
-low from power up the first low sample found the previous sample X, so the
-hold flop and its count stayed X and held the reset tree at X. The stretch
-now clears its hold once the pin has been sampled low at eight edges in a
-row (section on the reset stretch proof). On the RTL of the release tree
-``make gate-top`` passes both parts: the netlist plays nominal as the RTL
-does (netlist run 190 s, 24 MB), and from X every control output is known
-in all 2,000 cycles after reset. The whole target took 45 min 13 s with
-its synthesis and builds, at 4.65 GB. The model now writes the eight-edge
+events and readbacks for both reset lengths, and it writes the eight-edge
 power-up reset for every top-level case and slice run.
+
+``make gate-top`` generates the case nominal with ``gen.py --reset-edges 8``
+twice, plays one copy on the RTL simulator of ``make top-nominal`` and the
+other on the netlist, and compares the two. On the netlists of commit
+83d5e3a it passed (netlist run 275 s, 24 MB), but from X in Icarus the top
+netlist failed: o_cal and o_lane stayed unknown in every one of the 2,000
+cycles after a reset of 200 clk_per cycles (3,938 failures). The flops of
+``erc_rst_stretch`` have no reset, and with the pin low from power up the
+first low sample found the previous sample X, so the hold flop and its
+count stayed X and held the reset tree at X. The stretch clears its hold
+once the pin has been sampled low at eight edges in a row (section on the
+reset stretch proof). On release 1.0 (commit 6e3679b) ``make gate-top``
+passed both parts: the netlist played nominal as the RTL does (netlist run
+190 s, 24 MB), and from X every control output was known in all 2,000
+cycles after reset. That target took 45 min 13 s with its synthesis and
+builds, at 4.65 GB.
 
 ``make gate-cg`` checks the ICG cell model (``ICGx1_ASAP7_75t_R``) in
 ``erc_cg_reg`` against an enable flop in both simulators. The cell is a
@@ -2857,82 +2852,76 @@ in every 37. The target passes when the models of ``cells_dff.v`` pass in
 Verilator and the platform's models pass in Icarus. It also runs the
 platform's models in Verilator and prints their result without a verdict.
 
-The builds are listed below. Verilator and the C++ compile run as two steps
-with every C++ file compiled alone, because the Verilator front end held
-3.1 GB on the core netlist and the two combined files of the core took 2 to
-3 GB each at -O0.
+The builds are listed below, each with the commit of its tree. Verilator
+and the C++ compile run as two steps with every C++ file compiled alone,
+because the Verilator front end held 3.1 GB on the core netlist and the two
+combined files of the core took 2 to 3 GB each at -O0.
 
-=========================  =========================================  ==============================
-Build                      Step                                       Wall time, memory
-=========================  =========================================  ==============================
-erc_trig, 64 tags          synthesis                                  9 min 6 s, 0.24 GB
-erc_trig, 64 tags          Verilator in one step, combined C++ files  7 min 13 s, 0.97 GB
-erc_trig, 4 tags           synthesis                                  1 min 44 s, 0.18 GB
-erc_trig, 4 tags           Verilator and compile in two steps,        7 min 32 s, 0.30 GB
+=========================  =========================================  ==============================  =======
+Build                      Step                                       Wall time, memory               Commit
+=========================  =========================================  ==============================  =======
+erc_trig, 64 tags          synthesis                                  9 min 6 s, 0.24 GB              2bb5579
+erc_trig, 64 tags          Verilator in one step, combined C++ files  7 min 13 s, 0.97 GB             2bb5579
+erc_trig, 4 tags           synthesis                                  1 min 44 s, 0.18 GB             2bb5579
+erc_trig, 4 tags           Verilator and compile in two steps,        7 min 32 s, 0.30 GB             2bb5579
                            each file alone, one job
-erc_core                   synthesis                                  16 min 1 s, 0.42 GB
-erc_core                   Verilator front end                        about 18 min, 3.1 GB
-erc_core                   C++ compile, each file alone, two jobs     41 min 15 s, 1.8 GB
-erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB
-erc_core, this tree        Verilator front end                        about 7 min, not measured
-erc_core, this tree        C++ compile, each file alone, two jobs     59 min 57 s, 1.8 GB, at a load
+erc_core                   synthesis                                  16 min 1 s, 0.42 GB             2bb5579
+erc_core                   Verilator front end                        about 18 min, 3.1 GB            2bb5579
+erc_core                   C++ compile, each file alone, two jobs     41 min 15 s, 1.8 GB             2bb5579
+erc_core                   Icarus build of the reset check            1 min 10 s, 0.53 GB             2bb5579
+erc_core                   Verilator front end                        about 7 min, not measured       ad535e8
+erc_core                   C++ compile, each file alone, two jobs     59 min 57 s, 1.8 GB, at a load  ad535e8
                                                                       of about 30
-erc_core, this tree,       Verilator front end and C++ compile,       about 24 min and 28 min, 2.9 GB
-testbench read first       each file alone, two jobs                  in the front end
-erc_core, this tree        synthesis, the same netlist byte for       27 min 30 s, 0.38 GB
+erc_core, testbench read   Verilator front end and C++ compile,       about 24 min and 28 min,        3276f11
+first                      each file alone, two jobs                  2.9 GB in the front end
+erc_core                   synthesis, the same netlist byte for       27 min 30 s, 0.38 GB            3efb32a
                            byte as the one copied from the layout
-erc_core, this tree        Icarus build of the reset check            1 min 19 s, 0.49 GB
-erc_trig, 64 tags, this    synthesis and Icarus build of the reset    11 min 48 s, 0.43 GB
-tree                       check
-erc_core, flip-flop        Verilator front end and C++ compile,       20 min 26 s in all, of which
+erc_core                   Icarus build of the reset check            1 min 19 s, 0.49 GB             3efb32a
+erc_trig, 64 tags          synthesis and Icarus build of the reset    11 min 48 s, 0.43 GB            3efb32a
+                           check
+erc_core, flip-flop        Verilator front end and C++ compile,       20 min 26 s in all, of which    3efb32a
 models                     each file alone, two jobs                  8 min 25 s in the front end,
                                                                       2.2 GB
-erc_trig, 64 tags, this    synthesis, 42,702 cells                    2 min 7 s, 0.25 GB
-tree
-erc_trig, 64 tags, this    Verilator and compile, one job, platform   12 min 31 s, from file times
-tree                       flip-flops
-erc_trig, 64 tags, this    Verilator and compile, one job,            6 min 8 s, 0.79 GB
-tree                       ``cells_dff.v``
-erc_trig, 4 tags, this     synthesis, 8,169 cells                     1 min 31 s, 0.18 GB
-tree
-erc_trig, 4 tags, this     Verilator and compile, one job,            2 min 20 s, 0.30 GB
-tree                       ``cells_dff.v``
-erc_core, this tree        synthesis, 41,437 cells                    11 min 54 s, 0.38 GB
-erc_top, this tree         synthesis with erc_core a black box,       27 min 43 s, 0.66 GB
+erc_trig, 64 tags          synthesis, 42,702 cells                    2 min 7 s, 0.25 GB              ffcc1e4
+erc_trig, 64 tags          Verilator and compile, one job, platform   12 min 31 s, from file times    ffcc1e4
+                           flip-flops
+erc_trig, 64 tags          Verilator and compile, one job,            6 min 8 s, 0.79 GB              ffcc1e4
+                           ``cells_dff.v``
+erc_trig, 4 tags           synthesis, 8,169 cells                     1 min 31 s, 0.18 GB             ffcc1e4
+erc_trig, 4 tags           Verilator and compile, one job,            2 min 20 s, 0.30 GB             ffcc1e4
+                           ``cells_dff.v``
+erc_core                   synthesis, 41,437 cells                    11 min 54 s, 0.38 GB            ffcc1e4
+erc_top                    synthesis with erc_core a black box,       27 min 43 s, 0.66 GB            ffcc1e4
                            153,047 cells
-erc_top, this tree         Icarus build of the reset check with four  54 s to 3 min 53 s in three
+erc_top                    Icarus build of the reset check with four  54 s to 3 min 53 s in three     ffcc1e4
                            core netlists                              builds, 3.2 GB
-erc_top, this tree         reset check in Icarus, 2,200 clk_per       2 min 38 s, 1.20 GB
+erc_top                    reset check in Icarus, 2,200 clk_per       2 min 38 s, 1.20 GB             ffcc1e4
                            cycles
-erc_top, this tree         Verilator front end of ``gate-top``, one   45 min 24 s, 4.57 GB, 198 C++
+erc_top                    Verilator front end of ``gate-top``, one   45 min 24 s, 4.57 GB, 198 C++   ffcc1e4
                            job                                        files of 151 MB
-erc_top, this tree         C++ compile of ``gate-top``, each file     2 min 59 s, 1.02 GB
+erc_top                    C++ compile of ``gate-top``, each file     2 min 59 s, 1.02 GB             ffcc1e4
                            alone, two jobs
-erc_top RTL                ``make top-nominal``, build and run, one   17 min 9 s, 1.12 GB, PASS with
+erc_top RTL                ``make top-nominal``, build and run, one   17 min 9 s, 1.12 GB, PASS with  ffcc1e4
                            job                                        430 events and 7 readbacks
-erc_top, ``DFFASRHQNx1``   Verilator front end of ``gate-top``,       27 min 39 s, 4.57 GB
+erc_top, ``DFFASRHQNx1``   Verilator front end of ``gate-top``,       27 min 39 s, 4.57 GB            f55f043
 in ``cells_dff.v``         three jobs
-erc_top, ``DFFASRHQNx1``   C++ compile of ``gate-top``, each file     1 min 55 s, 1.02 GB
+erc_top, ``DFFASRHQNx1``   C++ compile of ``gate-top``, each file     1 min 55 s, 1.02 GB             f55f043
 in ``cells_dff.v``         alone, three jobs
-erc_top RTL of the         ``tb_top`` build, one job, five copies     2 min 51 s to 4 min 8 s, 1.12 GB
-netlist's tree             (as it is, reset chains released at one    each, 6 s to 7 s a run
+erc_top RTL of the         ``tb_top`` build, one job, five copies     2 min 51 s to 4 min 8 s, 1.12   f55f043
+netlist's tree             (as it is, reset chains released at one    GB each, 6 s to 7 s a run
                            edge, both with the probe, resets driven
                            later)
-=========================  =========================================  ==============================
+=========================  =========================================  ==============================  =======
 
-The ``gate-top`` build on this tree was run by hand as the recipe's two
-commands, the front end with one job and the compile with two, each under
-``/usr/bin/time``. The case was first played by hand with the recipe's
-command lines, with the same stimulus file as the RTL run, and then by
-``make gate-top``, which gave the same times and stopped at the comparison
-before its reset check. The reset check was run apart with the recipe's
-commands.
-
-The erc_core front end was timed from the process list, not with
-``/usr/bin/time``, and its C++ compile was started by hand on the generated
-files after the combined build had been stopped. On this tree the front end
-ran from a dry run of make, which still runs a recipe line that calls make,
-and the compile was then started by hand with the recipe's own command.
+The erc_top builds and runs of commit ffcc1e4 were made with the recipe's
+two commands outside the target, the front end with one job and the
+compile with two, each under ``/usr/bin/time``, and the reset check with
+the recipe's commands apart from the target. The erc_core front end of
+commit 2bb5579 was timed from the process list, not with
+``/usr/bin/time``, and its C++ compile was run on the generated files apart
+from the combined build. On commit ad535e8 the front end ran from a dry run
+of make, which still runs a recipe line that calls make, and the compile
+with the recipe's own command.
 
 STREAM top at gate level
 ------------------------
