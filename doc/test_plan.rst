@@ -2959,18 +2959,20 @@ results.txt       frame, late-frame and hit counts, link load and lag
 lanes.txt         the four lane words of every crossing (``+lane_log``)
 ================  ==========================================================
 
-With the eight-edge reset the RTL outputs did not depend on the start
-state. RTL runs of the same files with ``+verilator+seed`` 1 to 11 were
-made, and the seven that passed gave the four files equal to those of the
-RTL run of the target. The runs with seeds 4, 5, 7 and 10 stopped at
+The runs of the present RTL are given in :doc:`release` (section
+Gate-level runs), and the runs below were made on commit cffff0b, a tree
+before release 1.0. With the eight-edge reset the RTL outputs did not
+depend on the start state. Of RTL runs of the same files with
+``+verilator+seed`` 1 to 11, the seven that passed gave the four files
+equal to those of the RTL run of the target. The runs with seeds 4, 5, 7 and 10 stopped at
 10,000 ps, the first clock edge of the run, on an assertion (``a_occ_bound``
 and ``a_occ_sum`` of erc_eoc_buf, ``a_one_report_per_crossing`` of
 erc_guard_dec). Seeds 4, 5 and 10 stop in the same way on the files with the
 four-edge reset, and the default seed of ``make stream-late64`` does not. No
 reset can have passed its synchronizers at that edge, so these assertions
-judged the random start state. The top testbenches now switch assertions
-on at the second clk_bx edge, and ``make start-states`` plays late64 from
-start seeds 1 to 8 (section 1).
+judged the random start state. The top testbenches switch assertions on at
+the second clk_bx edge, and ``make start-states`` plays late64 from start
+seeds 1 to 8 (section 1).
 
 The eight-edge reset is needed for the lane words. On the files with the
 four-edge reset of ``make stream-late64``, RTL runs with seeds 1, 2, 3 and
@@ -2992,10 +2994,10 @@ failed at crossing 489 on a frame whose crossing lay outside its reset
 epoch. The testbench stopped both runs by itself, so neither fault shows a
 difference that only the comparison of files would find.
 
-The runs and builds are listed below, each timed with ``/usr/bin/time`` on
-a machine shared with a layout and other jobs. For the first run the
-netlists and the two simulators were made by the target's own rules, each
-invoked alone, and ``make gate-stream`` then found them up to date.
+The runs and builds of commit cffff0b are listed below, each timed with
+``/usr/bin/time`` on a machine shared with a layout and other jobs. The
+netlists and the two simulators of the first run were made by the target's
+own rules, each invoked alone.
 
 ==========================  ================================  ========================
 Step                        Result                            Wall time, memory
@@ -3008,14 +3010,13 @@ erc_stream_top, 2 x 4       synthesis with erc_core a black   7 min 35 s, 0.92 G
 Netlist simulation          Verilator front end and C++       12 min 5 s, 4.51 GB
                             compile, one job each
 Reset check                 Icarus build                      38 s, 3.23 GB
-late64 on the netlist       passes. PASS line (203 frames, 2  43 s, 24 MB
-                            of them late, 453 hits, 14
-                            readbacks) and the four files
+late64 on the netlist       passes, with 2 late frames.       43 s, 24 MB
+                            PASS line and the four files
                             equal to those of the RTL run
 Reset from X                passes, 2,000 clk_per cycles      part of the target's
                             checked                           2 min 14 s, 1.23 GB
-``make gate-stream`` again  passes as above                   2 min 23 s, 1.23 GB,
-with the builds made                                          netlist run 40 s
+``make gate-stream`` with   passes as above                   2 min 23 s, 1.23 GB,
+the builds made                                               netlist run 40 s
 Planted faults, each on     fail as described above           10 min 14 s and 9 min
 its copy of the netlist                                       28 s with the builds,
                                                               4.51 GB
@@ -3077,17 +3078,17 @@ count exactly 17 macros. Its power covers the glue only, because the
 timing models carry no power, and the power of the units is that of their
 own runs.
 
-Both units pass the report. The hierarchical core has not been routed to
-the end. Its detailed router grew with every part of its first iteration
-that it finished (3.8 GB at 10 % and 7.2 GB at 20 % on two threads), and
-it was stopped at 9 GB, once at 10 % of that iteration on four threads and
-once past 20 % on two. Its best figures are
-those of global routing (``make pnr-report PNR_BLOCK=erc_core PNR_HIER=1
-PNR_STAGE=5_1_grt``).
+The runs of both units and of the hierarchical core are given in
+:doc:`release` (section Layout). On commit 8b9bbd5 the detailed router of
+the hierarchical core grew with every part of its first iteration that it
+finished, to 3.8 GB at 10 % and 7.2 GB at 20 % on two threads, so the
+figures of the core come from global routing (``make pnr-report
+PNR_BLOCK=erc_core PNR_HIER=1 PNR_STAGE=5_1_grt``).
 
 The sizes of erc_trig are given below. ``make pnr-synth`` runs the flow's
 synthesis alone and counts the cells, the three register files included.
-The runs shared the machine with a layout and several simulations.
+The runs were made on commit 3efb32a, a tree before release 1.0, and shared
+the machine with a layout and several simulations.
 
 ============  =====================  ======  ==============================
 PNR_SIZE      Parameters             Cells   ``make pnr-synth``, wall time
@@ -3113,7 +3114,7 @@ tags every tag-indexed structure keeps its form with one select level less,
 so the tag select paths of the reduced layout are one mux level shorter than
 at full size, where ``make synth-periph`` times them before placement. The
 reduced size was counted by ``make pnr-synth`` with its parameters given on
-the command line, before it became the default, and has not been laid out.
+the command line. Its layout is given in :doc:`release` (section Layout).
 
 The run passes when every net is routed, detailed routing ends with no
 violation, and setup and hold slack of every clock are at least zero at both
@@ -3129,17 +3130,14 @@ parasitics, and such a report always fails. The figures are in the
 release document (section on layout).
 
 The part of the report that reads a routed layout (the annotation check,
-the unrouted nets and the router DRC count) has not run, because no layout
-has finished. A layout of erc_trig at the size of the 4-tag gate-level
-runs, N_DC 3 and TAG_BITS 2, was started for it with
-``make pnr ERC_PARAMS="N_DC 3 TAG_BITS 2" PNR_CORES=1`` and a ``PNR_DIR`` of
-its own, at low priority beside a layout of erc_core that held 10 to
-13 GB. It was paused whenever less than 6 GB of memory was available, and it
-was stopped in macro placement after 92 minutes, when the available memory
-fell to 1.2 GB. Started again from its floorplan when more memory was
-free, it ran for 31 minutes and was stopped unfinished in the pin access of
-global routing, after 9 minutes there. Its completed steps are listed
-below, with the processor time that each took.
+the unrouted nets and the router DRC count) gives the figures of every
+layout that passed (:doc:`release`, section Layout). On commit 3efb32a a
+layout of erc_trig at the size of the 4-tag gate-level runs, N_DC 3 and
+TAG_BITS 2, ran with ``make pnr ERC_PARAMS="N_DC 3 TAG_BITS 2"
+PNR_CORES=1`` and a ``PNR_DIR`` of its own, at low priority beside a layout
+of erc_core that held 10 to 13 GB. It did not finish global routing for
+lack of memory. Its completed steps are listed below, with the processor
+time that each took.
 
 =========================  =====  ============  ==============  ===========
 Step                       Cells  Wall time     Processor time  Peak memory
@@ -3161,8 +3159,8 @@ failed on the hold slack at WC and on routing not reached. The flow's hold
 repair after the clock tree left the slow corner negative, which the
 layouts of the full blocks may meet as well.
 
-The rest of the report ran on this tree at the synthesis stage of erc_trig
-at N_DC 40 and TAG_BITS 5 (``make pnr-report PNR_STAGE=1_synth`` with that
+On commit 3efb32a the rest of the report ran at the synthesis stage of
+erc_trig at N_DC 40 and TAG_BITS 5 (``make pnr-report PNR_STAGE=1_synth`` with that
 run's ``ERC_PARAMS`` and ``PNR_DIR``, 111 s, 0.40 GB). It gave the slack
 of both corners, the cells, the three macros, the area and the power, and it
 failed as it must, on the hold slack of -1.9 ps at BC with ideal clocks, on
