@@ -49,19 +49,19 @@ R7     high      Erlang loss of an 8-entry region alone is       A 4-entry spill
 R8     high      STREAM at 80 MHz/cm2 needs more than the        Frames only for crossings with hits, BCID       stream-rate (80 MHz/cm2 in Poisson bursts, none
                  link carries.                                   increments, absolute core addresses, a budget   dropped, link load logged) and stream-load
                                                                  of 85 % of the link on the reference model.     (full-chip link load on the reference model).
-R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth-region: the TRIG region alone is 2,091
-                 slice too large to lay out.                     layout by slice or unit.                        cells, over its budget (listed in the README).
+R9     medium    A region of about 900 cells makes a 16-DC       Clock-gate wrappers on entry storage and        make synth-region: the TRIG region alone is over
+                 slice too large to lay out.                     layout by slice or unit.                        its budget (:doc:`release`, Known issues).
                                                                                                                  make pnr passes for erc_region and erc_pool
                                                                                                                  alone. The whole erc_core reached global routing
                                                                                                                  flat and from the unit abstracts, and its glue
                                                                                                                  is routed by no finished run.
 R10    medium    Two 32-bit adds per 2.5 ns stage leave no       One 32-bit add or compare per stage, and nets   make synth and make synth-periph BUILD_KIND=trig
-                 margin for wires across the periphery.          across the periphery registered.                at the slow corner before placement: worst
-                                                                                                                 clk_per setup slack +1,295 ps on the core column
-                                                                                                                 and +347.6 ps on the periphery at N_DC = 200.
+                 margin for wires across the periphery.          across the periphery registered.                at the slow corner before placement: setup met
+                                                                                                                 on the core column and on the periphery at
+                                                                                                                 N_DC = 200 (:doc:`release`, Synthesis).
 R11    medium    A burst wipes two syncs, and lock needed two    Lock on two syncs a multiple of 32 symbols      unit-cmd: 100,000 symbols at BER 1e-4 with
-                 syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, worst relock 127 crossings after
-                                                                                                                 a loss and 134 after a slip, limit 256.
+                 syncs exactly 32 symbols apart.                 apart within the last four intervals.           bursts and slips, relock within the limit of 256
+                                                                                                                 crossings (:doc:`release`, Measured results).
 R12    medium    A timeout purge took reads owed to the next     A purge takes one read only from entries not    unit-region purge test, unit-evb timeout with
                  overlapping tag.                                yet served in the aborted sweep.                overlapping windows, top-timeout (purges over
                                                                                                                  overlapping windows, every unflagged event
@@ -176,17 +176,17 @@ The request line and the bus word chain of a DC were timed over a column of
 ID     Severity  Failing case                                    Fix                                             Test or run
 =====  ========  ==============================================  ==============================================  =================================================
 T1     high      The regions request in the crossing of the      The chain nets are specified as column wires    make synth-dcbus (TRIG and DCBUS_BUILD=stream,
-                 registered broadcast, so a request of row 0     on M7 with BUFx12f repeaters every 200 um, a    WC, 48 core rows, the required wiring: +1,553 ps
-                 runs up the request line, a take of row 47      requirement on the chip integration (section    and +1,292 ps). The M5 wiring runs of the same
-                 and its word down the bus chain to the foot     2.5 of the readout document). A register every  target fail (-5,700 ps and -16,389 ps), which
-                 with no register. On M5 wires this takes 30.7   16 core rows is the fallback if the             shows that the target can fail.
-                 to 41.4 ns at WC.                               integration cannot meet it.
+                 registered broadcast, so a request of row 0     on M7 with BUFx12f repeaters every 200 um, a    WC, 48 core rows, the required wiring) passes,
+                 runs up the request line, a take of row 47      requirement on the chip integration (section    and its M5 wiring runs fail, which shows that
+                 and its word down the bus chain to the foot     2.5 of the readout document). A register every  the target can fail (:doc:`release`,
+                 with no register. On M5 wires this misses the   16 core rows is the fallback if the             Synthesis).
+                 25 ns crossing at WC.                           integration cannot meet it.
 =====  ========  ==============================================  ==============================================  =================================================
 
 Release review
 ==============
 
-The release tree was reviewed again before the later features. The findings
+Release 1.0 was reviewed again before the later features. The findings
 are listed below.
 
 =====  ========  ==============================================  ==============================================  =================================================
