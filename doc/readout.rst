@@ -265,45 +265,45 @@ a pi model with the Elmore delay to its far end. Nets from a core to the feet
 that touch no bus slice (status and readback) are left without wire and are
 not reported. Clocks are ideal, and only setup at WC is timed.
 
-The results are listed below. A hop is one core row crossed, and its figure
-is the mean over the leg. The worst hop holds the core's arc from
-``i_bcast`` to ``o_req`` and the take of the slice, about 0.6 ns. The two M5
-columns are wiring that does not meet the requirement, timed with
-``DCBUS_LAYER=M5`` and, for BUFx4, ``DCBUS_REPEATER=BUFx4_ASAP7_75t_R``, and
-the make target fails on both.
+The runs of the TRIG and STREAM columns with the required wiring and of
+the TRIG column on two M5 wirings, which do not meet the requirement, are
+given in :doc:`release` (section Synthesis). They were taken on release
+1.0. The M5 wirings are timed with ``DCBUS_LAYER=M5`` and, for BUFx4,
+``DCBUS_REPEATER=BUFx4_ASAP7_75t_R``, and the make target fails on both. A
+hop is one core row crossed, and its figure is the mean over the leg. The
+worst hop holds the core's arc from ``i_bcast`` to ``o_req`` and the take
+of the slice, about 0.6 ns. The figures of these runs that the release
+document does not list are given below.
 
-===========================  ============  ============  ============  ============
-Path, at WC                  TRIG, M7,     STREAM, M7,   TRIG, M5,     TRIG, M5,
-                             BUFx12f       BUFx12f       BUFx12f       BUFx4
-===========================  ============  ============  ============  ============
-Chain into the foot, slack   +1,553 ps     +1,292 ps     -5,700 ps     -16,389 ps
-Chain into the foot, delay   23,439 ps     23,699 ps     30,690 ps     41,368 ps
-Up leg, 48 hops              226 ps a hop  229 ps a hop  295 ps a hop  431 ps a hop
-Down leg, 48 hops            259 ps a hop  261 ps a hop  341 ps a hop  427 ps a hop
-Worst hop, up and down       740, 364 ps   708, 533 ps   295, 979 ps   950, 589 ps
-Chain into a grant, slack    +13,381 ps    +4,702 ps     +9,584 ps     +3,585 ps
-Broadcast to a core, slack   +12,615 ps    +12,842 ps    +6,809 ps     +357 ps
-===========================  ============  ============  ============  ============
+=================  ==========================  ==========
+TRIG wiring        Path, at WC                 Figure
+=================  ==========================  ==========
+M7, BUFx12f        worst hop down              364 ps
+M5, BUFx12f        worst hop up                295 ps
+M5, BUFx12f        worst hop down              979 ps
+M5, BUFx12f        chain into a grant, slack   +9,584 ps
+M5, BUFx12f        broadcast to a core, slack  +6,809 ps
+M5, BUFx4          worst hop down              589 ps
+=================  ==========================  ==========
 
-With the required wiring the TRIG chain meets the crossing with 1,553 ps to
-spare and the STREAM chain with 1,292 ps, 6.2 % and 5.2 % of the crossing.
-The margin is thin. It rests on the Elmore delay of pi segments, on the
-timing model of erc_core, on ideal clocks and on pins at the middle of each
-core row, and none of these has been compared with a routed and extracted
-column. The worst STREAM path into the foot has the same shape as the TRIG
-one, a request of row 0 up the request lines, the take of row 47 and the bus
-word chain, and is 260 ps longer. Its worst grant lands at row 0, after the
-top of the request lines has come back down the column.
-The required wiring places 25,816 repeaters in a TRIG column and 26,568 in a
-STREAM column, about 7,000 um2 of cells, and the track demand on M7 has not
-been checked.
+With the required wiring both chains meet the crossing with 6.2 % (TRIG) and
+5.2 % (STREAM) of it to spare. The margin is thin. It rests on the Elmore
+delay of pi segments, on the timing model of erc_core, on ideal clocks and
+on pins at the middle of each core row, and none of these has been compared
+with a routed and extracted column. The worst STREAM path into the foot has
+the same shape as the TRIG one, a request of row 0 up the request lines, the
+take of row 47 and the bus word chain, and is 260 ps longer. Its worst grant
+lands at row 0, after the top of the request lines has come back down the
+column. The required wiring places 25,816 repeaters in a TRIG column and
+26,568 in a STREAM column, about 7,000 um2 of cells, and the track demand on
+M7 has not been checked.
 
-On M5 the TRIG chain misses the crossing by 16.4 ns with BUFx4 repeaters and
-by 5.7 ns with BUFx12f, and with BUFx4 the broadcast alone takes 24.2 ns to
-reach row 47. If the integration cannot meet the wiring requirement, a
-register in the chain every 16 core rows, with the broadcast delayed to
-match, would bound the path to a third of the column. It changes the grant
-bound of section 2.2 and the credit of section 2.4.
+On M5 the TRIG chain misses the crossing with either repeater, and with
+BUFx4 the broadcast alone takes 24.2 ns to reach row 47. If the integration
+cannot meet the wiring requirement, a register in the chain every 16 core
+rows, with the broadcast delayed to match, would bound the path to a third
+of the column. It changes the grant bound of section 2.2 and the credit of
+section 2.4.
 
 Status chain
 ============
