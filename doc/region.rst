@@ -363,7 +363,7 @@ up to about ten percent. ``make synth`` maps each of the 16 regions of a core as
 module of its own, so its region figures spread around this one.
 
 The table gives the TRIG region by function before and after the reductions
-described below.
+described below, which commit 69cc5a8 made.
 
 =============================================  ============  ============  =====  ====
 Function, TRIG                                 Cells before  Cells after   Flops  ICG
@@ -413,8 +413,8 @@ Fine time
 (default 3). Fine time adds the sample register (4 FT_BITS flops), the live
 flop and 4 FT_BITS bits per entry in the bank it shares with the hit map,
 so it adds no ICG cell. The table gives the region mapped as one module,
-the rows at FT_BITS = 3 and 0 on the RTL of this tree and those without
-fine time on release 1.0.
+the rows at FT_BITS = 3 and 0 on the RTL of commit 80c87b0 and those
+without fine time on release 1.0.
 
 =================================  ======  =====  ====  ========
 Region                             Cells   Flops  ICG   Area um2

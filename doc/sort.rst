@@ -458,18 +458,20 @@ No path needs a pipeline stage at this clock, so the arrival stage, the
 list walk, the arbiter and the flag update keep their structure. The arbiter
 is written as two loops over N_DC requests, and synthesis builds them as
 trees. The output o_ready has the least margin, because the pick and the
-classification both end there. Wire delay is not included, and layout has
-not been run. The BCID table write enable comes straight from a flop and
+classification both end there. Wire delay is not included, and erc_sort is
+laid out only unit by unit (:doc:`release`, section Layout). The BCID table
+write enable comes straight from a flop and
 misses the hold time of the register file macro by 2.3 ps, which is left to
 the hold repair of layout.
 
-These figures were taken before the frame drop of Frame flags. The drop
+These figures were taken on commit a4aef39, before the frame drop of Frame
+flags. The drop
 adds a 16-bit age compare to the load of the output buffer, beside the
 handshake of ``i_ready``, and counts late frames and drops a cycle after
 the event, so no counter adder follows the compare.
 
-make synth-sort was then run on the tree before the sorter carried fine time
-and on the tree with it, at FT_BITS of 3. The fine time adds 12 bits to the
+make synth-sort was run on the tree before the sorter carried fine time
+and on the tree with it (commit 2dcd71b), at FT_BITS of 3. The fine time adds 12 bits to the
 arrival stage and to every entry of the sorter group, the output buffer and
 the late buffer, 588 flops in all, and widens the payload within its four
 macros. The results are listed below.
@@ -490,8 +492,8 @@ Run time and peak memory                 7 minutes, 0.65 GB  12 minutes, 0.65 GB
 The worst hold path of both runs ends at an address input of the free list
 macro and is left to the hold repair of layout.
 
-They were also taken before the code of the BCID table (Upsets of the
-table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
+The figures of commit a4aef39 were also taken before the code of the BCID
+table (Upsets of the table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
 after the table RAM, ahead of the head RAM and late buffer inputs, and a
 check bit tree and a line merge between the BCID subtractor and the table
 write data. erc_sort_bcid was synthesized alone with the same flow,
@@ -517,7 +519,8 @@ of each slot on the write side, three flops to the line buffer and one bit
 to each table line, which uses 55 of the 64 bits of its macro. The flag
 adds one flop to the crossing held by the list walk, the late buffer, the
 sorter group and the output buffer, and one to each of the 128 slot heads,
-which stay flops at 128 x 22 bits. Synthesis has not been run again.
+which stay flops at 128 x 22 bits. The figures of erc_sort_bcid alone do
+not include them.
 
 Verification
 ============
