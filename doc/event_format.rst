@@ -283,9 +283,9 @@ Bit budget
 The budget below is for the 48-column slice (N_CCOL = 6, N_CROW = 48) at
 75 kHz per pixel, window 1, with Poisson clusters of four pixels at random
 offsets, 34.6 pixel hits per event on average. It is an estimate. The
-figure that counts is the one measured by the reference model
-(``make targets``), which gives 12.16 bits per pixel hit on the same slice
-with window 1 over 50,000 crossings (:doc:`reference_model`).
+figure that counts is the one that the reference model measures on the
+same slice with window 1 over 50,000 crossings (``make targets``,
+:doc:`reference_model`), which :doc:`release` gives.
 
 ==========================  =================  ==================
 Bits per event              2 x 2 clusters     1 x 4 column

@@ -603,7 +603,9 @@ Targets
 encodes the events of the 48-column slice (N_CCOL = 6, N_CROW = 48) at
 3 GHz/cm2 with the cluster mix above, 1 MHz Poisson triggers, window 1 and
 latency 500 over 50,000 crossings, seed 1. It fails when the encoded bits
-per pixel hit exceed the specification's 14. Its results are given below.
+per pixel hit exceed the specification's 14. Its bits per pixel hit on the
+present tree are given in :doc:`release` (section Measured results), and its
+other results on commit e79cb39 below.
 
 =========================  ==========
 Figure                     Result
@@ -611,7 +613,6 @@ Figure                     Result
 Pixel hits per crossing    34.0
 Triggers                   1,254
 Pixel hits in events       42,885
-Bits per pixel hit         12.16
 Bits per event             416
 Payload load of the link   8.4 %
 Data blocks of all blocks  8.9 %
@@ -622,14 +623,15 @@ The payload load is the encoded bits over the data capacity of four lanes
 markers every 1,024 blocks. Status and readback blocks are not included.
 
 With ``--ft-en 1`` (``make targets FT_EN=1``) every event carries the option
-field and three fine-time bits per pixel hit. The model then gives the
-figures below, and fails its bits-per-hit check, whose target of 14 is that
-of the release 1.0 format.
+field and three fine-time bits per pixel hit. The model then fails its
+bits-per-hit check, whose target of 14 is that of the release 1.0 format.
+Its bits per pixel hit are given in :doc:`release` (section Measured
+results, ``make targets FT_EN=1``), and its payload load on commit 1e86ad0
+below.
 
 =========================  ==========
 Figure                     Result
 =========================  ==========
-Bits per pixel hit         15.34
 Payload load of the link   10.6 %
 =========================  ==========
 
@@ -962,7 +964,8 @@ with the cluster mix above over 4,000 crossings, seed 1, and fails when the
 load of the link exceeds the specification's 85 %. The load is the frame
 bits over the data capacity of four lanes with alignment markers every
 1,024 blocks. Readback and status blocks and fill are not included. Its
-results are given below.
+link load on the present tree is given in :doc:`release` (section Measured
+results), and its other results on commit a9e90f2 below.
 
 =========================  ==========
 Figure                     Result
@@ -971,14 +974,13 @@ Pixel hits                 30,609
 Frames                     3,402
 Payload bits               409,195
 Bits per pixel hit         13.37
-Link load                  82.5 %
 =========================  ==========
 
 ``make stream-ft-rates`` encodes the same hits with a 3-bit bin on every hit
 (a generator of its own gives the bins) and finds, by bisection on a grid of
 0.5 MHz/cm2 with the same seed, the highest hit rate whose load stays within
 the 85 % budget and the highest one that the link carries at all. Its
-results are given below.
+results on commit 8b24611 are given below.
 
 =========================================  ===================================
 Figure                                     Result

@@ -1259,8 +1259,8 @@ Measured results
 
 The results of ``make targets``, ``make slice-short``, ``make unit-cmd``
 (command relock) and ``make coverage`` on the present tree are given in
-:doc:`release` (section Measured results), and the bits per pixel hit of
-the model in :doc:`reference_model`. On commit c1b4210 the 2,000-crossing
+:doc:`release` (section Measured results), the model's bits per pixel hit
+among them. On commit c1b4210 the 2,000-crossing
 run of ``make slice-short`` had all 49 events and 21 readbacks as the
 model, 3 of them in conservation mode and none short.
 
