@@ -363,7 +363,7 @@ up to about ten percent. ``make synth`` maps each of the 16 regions of a core as
 module of its own, so its region figures spread around this one.
 
 The table gives the TRIG region by function before and after the reductions
-described below, which commit 69cc5a8 made.
+described below, on the trees of commits 622496f and 69cc5a8.
 
 =============================================  ============  ============  =====  ====
 Function, TRIG                                 Cells before  Cells after   Flops  ICG
@@ -381,7 +381,8 @@ Region mapped as one module                    2,623         2,091         346  
 
 The count group held 18 flops before, so the region had 364. The STREAM
 region is 1,215 cells mapped as one module (192 flops, 24 ICG cells), 1,223
-before. One run of both builds takes about one minute and 0.2 GB.
+before. The run time and memory of ``make synth-region`` are given in
+:doc:`release` (section Synthesis).
 
 The reductions change no behaviour of this document at the ports of
 erc_core.
