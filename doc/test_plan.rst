@@ -1942,10 +1942,10 @@ purge, flushes with a new latency and matrix resets, and in half of the
 crossings it points the pick at a pixel with a leading edge.
 Each run lasts 40,000 crossings and must see picked, kept and read hits, last
 reads and counts of each kind that its settings allow. The six runs are
-listed in ``dv/unit/core_hits/seeds``, and they pass. ``make unit-core_hits``
-took 605 s and 0.35 GB on the shared machine at a load average of about 35,
-nearly all of it the Verilator build, which took about 150 s at a lower load
-before.
+listed in ``dv/unit/core_hits/seeds``, and they pass. On commit 705f85c
+``make unit-core_hits`` took 605 s and 0.35 GB on the shared machine at a
+load average of about 35, nearly all of it the Verilator build, which
+takes about 150 s at a lower load.
 
 To show that the checks can fail, three deliberate test bugs were planted by
 hand in copies of the RTL and run with seeds 1 and 3. They are listed below
@@ -2581,11 +2581,11 @@ unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 fail at        7
 unit-dcol              erc_core, 41,437 cells,     seeds 1 to 5 pass, each     4 min 5 s to 10 min
                        prior RTL, flip-flops of    with the RTL run's counts   41 s a seed, 18 MB,
                        ``cells_dff.v``             (32,032 to 33,475 checks)   two at once
-ICG bank               ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
-                       8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
+ICG bank,              ``make gate-cg``, three     passes in Icarus and in     25 s for both builds
+earlier tree           8-bit banks, RTL with the   Verilator (5,978 and 5,979  and runs
                        ICG cell model              checks)
-Flip-flop chains       ``make gate-dff``, three    passes on ``cells_dff.v``   35 s for the three
-                       of each of the nine cells   in Verilator and on the     builds and runs,
+Flip-flop chains,      ``make gate-dff``, three    passes on ``cells_dff.v``   35 s for the three
+commit f55f043         of each of the nine cells   in Verilator and on the     builds and runs,
                        of ``cells_dff.v``          platform's models in        0.31 GB
                                                    Icarus (19,950 checks
                                                    each). The platform's
