@@ -1874,18 +1874,11 @@ the pool and into a full drop, a grant of a region entry and of a pool entry,
 the last read, and each of ``drop_full``, ``drop_alias``, ``drop_purge`` and
 ``drop_flush`` reaching ``o_st``.
 
-The results are listed below. Each task ran alone with
-``make formal-<task>`` on the shared machine at a load average of 15 to 35,
-under a 4 GB address limit. Both proofs are unbounded, so no completeness argument
-is needed.
-
-==================  ====================  ===============================  ==========  ===========
-Task                Engine                Result                           Wall time   Peak memory
-==================  ====================  ===============================  ==========  ===========
-region_contract     smtbmc bitwuzla       proved by 1-induction            13 s        47 MB
-core_split          smtbmc bitwuzla       proved by 1-induction            99 s        223 MB
-core_split_reach    smtbmc yices          10 of 10 covers, depth 16        94 s        225 MB
-==================  ====================  ===============================  ==========  ===========
+region_contract and core_split are proved by 1-induction, and
+core_split_reach reaches its ten covers at depth 16. Both proofs are
+unbounded, so no completeness argument is needed. Their run times are in
+the formal table (Formal proofs), from runs on commit 705f85c under a 4 GB
+address limit.
 
 To show that the checks can fail, the deliberate test bugs below were
 planted by hand in copies of the RTL, and each copy was run in bmc mode to
