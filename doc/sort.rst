@@ -470,11 +470,11 @@ adds a 16-bit age compare to the load of the output buffer, beside the
 handshake of ``i_ready``, and counts late frames and drops a cycle after
 the event, so no counter adder follows the compare.
 
-make synth-sort was run on the tree before the sorter carried fine time
-and on the tree with it (commit 2dcd71b), at FT_BITS of 3. The fine time adds 12 bits to the
-arrival stage and to every entry of the sorter group, the output buffer and
-the late buffer, 588 flops in all, and widens the payload within its four
-macros. The results are listed below.
+make synth-sort was run on the tree before the sorter carried fine time and
+on the tree with it (commit 2dcd71b), at FT_BITS of 3. The fine time adds 12
+bits to the arrival stage and to every entry of the sorter group, the output
+buffer and the late buffer, 588 flops in all, and widens the payload within
+its four macros. The results are listed below.
 
 =======================================  ==================  ==================
 Quantity                                 Without fine time   FT_BITS = 3
@@ -493,13 +493,13 @@ The worst hold path of both runs ends at an address input of the free list
 macro and is left to the hold repair of layout.
 
 The figures of commit a4aef39 were also taken before the code of the BCID
-table (Upsets of the table). The code adds a 54-bit syndrome, a slot decode and a 12-bit XOR
-after the table RAM, ahead of the head RAM and late buffer inputs, and a
-check bit tree and a line merge between the BCID subtractor and the table
-write data. erc_sort_bcid was synthesized alone with the same flow,
-settings and constraints, before and after the change, and timed at WC. The
-results are listed below. The unit's output has the external delay of
-20 % of the period, and the path on from it through erc_sort has not been
+table (Upsets of the table). The code adds a 54-bit syndrome, a slot decode
+and a 12-bit XOR after the table RAM, ahead of the head RAM and late buffer
+inputs, and a check bit tree and a line merge between the BCID subtractor
+and the table write data. erc_sort_bcid was synthesized alone with the same
+flow, settings and constraints, before and after the change, and timed at
+WC. The results are listed below. The unit's output has the external delay
+of 20 % of the period, and the path on from it through erc_sort has not been
 timed.
 
 =====================================  ==============  ==============

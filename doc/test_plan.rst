@@ -620,10 +620,10 @@ output_lag      15      114 crossings
 The cases run 2 x 4 cores, where a crossing holds at most 128 region
 entries, so a frame ahead of a waiting late frame drains in about 25
 crossings. The STREAM slice at twice the rated flow reached a lag of 492
-crossings to the last bit of a frame on release 1.0 (STREAM slice below). A top-level case
-that passes 512 needs a long frame ahead of a late entry that reached
-erc_sort more than 460 crossings old, or a calendar backlog of the same
-length. No such case has been written.
+crossings to the last bit of a frame on release 1.0 (STREAM slice below). A
+top-level case that passes 512 needs a long frame ahead of a late entry that
+reached erc_sort more than 460 crossings old, or a calendar backlog of the
+same length. No such case has been written.
 
 STREAM slice
 ------------
@@ -672,11 +672,11 @@ Measured results). The 66 and 75 MHz/cm2 points have not been run with fine
 time.
 
 The double case runs in conservation mode. Every hit must be sent once or
-counted once by the balance of the drop counters, frames not flagged late must keep crossing order, SORT_LATE and
-SORT_FRAMES must equal the late and all frames decoded, and the run must
-finish before the cycle watchdog. The link load and the pixel hits sent per
-32-bit link word are printed for both cases beside the model's full-chip
-load of ``make stream-load``.
+counted once by the balance of the drop counters, frames not flagged late
+must keep crossing order, SORT_LATE and SORT_FRAMES must equal the late and
+all frames decoded, and the run must finish before the cycle watchdog. The
+link load and the pixel hits sent per 32-bit link word are printed for both
+cases beside the model's full-chip load of ``make stream-load``.
 
 The testbench checks every hit of a seed, warm-up included. ``targets.py
 stream`` then adds the seeds of a case. It counts the stimulus hits, the
@@ -1055,15 +1055,15 @@ for the same reason. The core library was compiled at -Os in these builds. The b
 was not built for one thread, so its own share of the gain is not measured
 apart.
 
-On commit 76f2ed2 the 48-column slice with the stand-in was built by
-``make build/slice/sim`` (one thread) while the machine ran at a load of 15 to 38, with the build
-processes at a lower priority than the others. Its run was timed on the
-stimulus of ``targets.py generate --crossings 300`` cut after edge 600 and
-run with ``+watchdog=50``, so that it ends at crossing 651 with a watchdog
-failure. The same stimulus on the build with Verilator's wrapper (two
-threads) was stopped after 9 minutes and 78 s of CPU time before it reached
-the end. The table gives both beside the build of Verilator's wrapper made
-on the same day at a lower load.
+On commit 76f2ed2 the 48-column slice with the stand-in was built by ``make
+build/slice/sim`` (one thread) while the machine ran at a load of 15 to 38,
+with the build processes at a lower priority than the others. Its run was
+timed on the stimulus of ``targets.py generate --crossings 300`` cut after
+edge 600 and run with ``+watchdog=50``, so that it ends at crossing 651 with
+a watchdog failure. The same stimulus on the build with Verilator's wrapper
+(two threads) was stopped after 9 minutes and 78 s of CPU time before it
+reached the end. The table gives both beside the build of Verilator's
+wrapper made on the same day at a lower load.
 
 =================================  ====================  ====================
 Item                               Verilator's wrapper,  Stand-in, one thread
@@ -1101,10 +1101,10 @@ compile of the library at -O2 took 1.6 min of CPU time and 0.35 GB.
 
 On commit b99c61f ``make slice-short`` passed on the stand-in built for one
 thread, with the library at -Os and at -O2, and gave the figures of the
-build with Verilator's wrapper at both levels. The simulation of its 5,360 crossings took 324 s of wall time and
-239 s of CPU time at -Os, and 330 s and 223 s at -O2, which is 16 to 17
-crossings per second. The run listed above on the wrapper took 21.2 min
-for 5,116 crossings.
+build with Verilator's wrapper at both levels. The simulation of its 5,360
+crossings took 324 s of wall time and 239 s of CPU time at -Os, and 330 s
+and 223 s at -O2, which is 16 to 17 crossings per second. The run listed
+above on the wrapper took 21.2 min for 5,116 crossings.
 
 Results
 -------
@@ -1414,14 +1414,14 @@ core_hits               outside, not run        smtbmc yices       -           -
 ======================  ======================  =================  ==========  ===========  =======
 
 Each proved task is unbounded (abc pdr or k-induction). sort_reach,
-core_split_reach, eoc_fifo_reach and guard_window_reach are cover runs
-whose cover statements are all reached, the first three within 15, 12 and
-185 cycles. ``scripts/formal_report.py`` counts the reached covers from the
+core_split_reach, eoc_fifo_reach and guard_window_reach are cover runs whose
+cover statements are all reached, the first three within 15, 12 and 185
+cycles. ``scripts/formal_report.py`` counts the reached covers from the
 engine's own lines, because the SymbiYosys summary lists five traces at
-most. The bounds of dcol_eoc and dcol_eoc_credit do not suffice for a complete proof,
-as shown below. The erc_sort tasks are described in the sorter proofs above,
-and core_split, core_split_reach, region_contract and core_hits in the core
-hit proof below.
+most. The bounds of dcol_eoc and dcol_eoc_credit do not suffice for a
+complete proof, as shown below. The erc_sort tasks are described in the
+sorter proofs above, and core_split, core_split_reach, region_contract and
+core_hits in the core hit proof below.
 
 Periphery reset stretch
 -----------------------
@@ -2952,20 +2952,19 @@ results.txt       frame, late-frame and hit counts, link load and lag
 lanes.txt         the four lane words of every crossing (``+lane_log``)
 ================  ==========================================================
 
-The runs of the present RTL are given in :doc:`release` (section
-Gate-level runs), and the runs below were made on commit cffff0b, a tree
-before release 1.0. With the eight-edge reset the RTL outputs did not
-depend on the start state. Of RTL runs of the same files with
-``+verilator+seed`` 1 to 11, the seven that passed gave the four files
-equal to those of the RTL run of the target. The runs with seeds 4, 5, 7 and 10 stopped at
-10,000 ps, the first clock edge of the run, on an assertion (``a_occ_bound``
-and ``a_occ_sum`` of erc_eoc_buf, ``a_one_report_per_crossing`` of
-erc_guard_dec). Seeds 4, 5 and 10 stop in the same way on the files with the
-four-edge reset, and the default seed of ``make stream-late64`` does not. No
-reset can have passed its synchronizers at that edge, so these assertions
-judged the random start state. The top testbenches switch assertions on at
-the second clk_bx edge, and ``make start-states`` plays late64 from start
-seeds 1 to 8 (section 1).
+The runs of the present RTL are given in :doc:`release` (section Gate-level
+runs), and the runs below were made on commit cffff0b, a tree before release
+1.0. With the eight-edge reset the RTL outputs did not depend on the start
+state. Of RTL runs of the same files with ``+verilator+seed`` 1 to 11, the
+seven that passed gave the four files equal to those of the RTL run of the
+target. The runs with seeds 4, 5, 7 and 10 stopped at 10,000 ps, the first
+clock edge of the run, on an assertion (``a_occ_bound`` and ``a_occ_sum`` of
+erc_eoc_buf, ``a_one_report_per_crossing`` of erc_guard_dec). Seeds 4, 5 and
+10 stop in the same way on the files with the four-edge reset, and the
+default seed of ``make stream-late64`` does not. No reset can have passed
+its synchronizers at that edge, so these assertions judged the random start
+state. The top testbenches switch assertions on at the second clk_bx edge,
+and ``make start-states`` plays late64 from start seeds 1 to 8 (section 1).
 
 The eight-edge reset is needed for the lane words. On the files with the
 four-edge reset of ``make stream-late64``, RTL runs with seeds 1, 2, 3 and
@@ -3153,10 +3152,10 @@ repair after the clock tree left the slow corner negative, which the
 layouts of the full blocks may meet as well.
 
 On commit 3efb32a the rest of the report ran at the synthesis stage of
-erc_trig at N_DC 40 and TAG_BITS 5 (``make pnr-report PNR_STAGE=1_synth`` with that
-run's ``ERC_PARAMS`` and ``PNR_DIR``, 111 s, 0.40 GB). It gave the slack
-of both corners, the cells, the three macros, the area and the power, and it
-failed as it must, on the hold slack of -1.9 ps at BC with ideal clocks, on
-the missing core area before the floorplan and on routing not reached. On
-the same netlist the SPEF commands of the report were tried with a SPEF of
-one net, and the annotation count of each corner was read.
+erc_trig at N_DC 40 and TAG_BITS 5 (``make pnr-report PNR_STAGE=1_synth``
+with that run's ``ERC_PARAMS`` and ``PNR_DIR``, 111 s, 0.40 GB). It gave the
+slack of both corners, the cells, the three macros, the area and the power,
+and it failed as it must, on the hold slack of -1.9 ps at BC with ideal
+clocks, on the missing core area before the floorplan and on routing not
+reached. On the same netlist the SPEF commands of the report were tried with
+a SPEF of one net, and the annotation count of each corner was read.
