@@ -2488,8 +2488,8 @@ machine shared with other jobs (load 12 to 27 on eight cores), where a run
 often had a fifth of a core. Every passing netlist run made as many checks
 as the RTL run of the same line, except the two ``+done_skew`` lines on the
 platform's flip-flops (see below). The rows marked "earlier tree" were made
-on erc_trig netlists from before erc_trig sent each flush in two crossings
-(commit 2175659), those marked "prior RTL" on the tree of commit ffcc1e4,
+on trees from before erc_trig sent each flush in two crossings (commit
+2175659), those marked "prior RTL" on the tree of commit ffcc1e4,
 before the BCID table walk was triplicated and erc_cmd sent the held-lock
 report. The ``make gate-trig`` runs of the earlier tree and of the prior RTL
 on the platform's flip-flops took the lines picked by ``GATE_ONLY``. The RTL
