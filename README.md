@@ -48,26 +48,20 @@ holds its done sequence through a matrix reset between sweeps, so the
 first sweep after the reset reads its hits, and GUARD_WINDOW 0 turns the
 rate guard off. After a periphery reset or a write of GUARD_WINDOW from 0
 the first crossing restarts the guard windows without ending one, so it
-flags no pixel stuck. Both builds pass every top-level case on this tree,
-and the TRIG slice targets, the gate-level runs of erc_trig and erc_core
-and the layouts of erc_guard and erc_region were taken again on its RTL
-(commit 80c87b0, which later commits leave unchanged). The layouts of
-erc_pool and erc_eoc were taken on commit 89dbdf1, and their RTL has not
-changed since. The STREAM slice runs and the gate-level runs of both tops
-also come from commit 89dbdf1, because their runs on this RTL did not
-finish. The tree holds no ECO
-or metal-change script, because every layout was made by a full run.
+flags no pixel stuck. Both builds pass every top-level case on this tree.
 
 Three release conditions of the requirements are unmet:
 
 - `make pnr` must pass for each block. It passes for the trigger table at
-  its reduced size, the core's region and spill pool, the end-of-column
-  buffer, the event builder at 8 DCs and most periphery units, but no
-  finished run routes the core's glue logic or the encoder, and two units
-  of erc_sort miss setup on a path from port to port.
-- Every mutant must be killed or proved equivalent. Of the 227 rows of the
-  last whole run, 197 are killed, 27 proved equivalent and 2 waived, and
-  M77 is open. The 6 rows added since are killed.
+  its reduced size, the core's region and spill pool [[FIG pnr-erc_pool]],
+  the end-of-column buffer, the event builder at 8 DCs and most periphery
+  units, but no finished run routes the core's glue logic or the encoder,
+  and two units of erc_sort miss setup on a path from port to port. Every
+  layout was made by a full run, and the tree holds no ECO or metal-change
+  script.
+- Every mutant must be killed or proved equivalent. [[FIG mutants]] Of
+  the 227 rows of the last whole run, 197 are killed, 27 proved equivalent
+  and 2 waived, and M77 is open. The 6 rows added since are killed.
 - The full-size design must be synthesized and timed. `make synth-full`
   passes at one column of 48 core rows and at 50 columns of two rows before
   placement, but at 50 x 48 its synthesis has not run to the end.
@@ -158,39 +152,37 @@ listed in `KNOWN_FAIL` of the Makefile and print XFAIL. The list is empty.
 
 ## Measured results
 
-The headline figure of each make target is listed below. The CI targets
-were run by `bash .ci/run` on a clean clone of commit 7aca43c with an empty
-HOME, on eight cores shared with a layout run. Lint, elab, formal and every
-part of `make test` passed there with none failed, but for the model
-self-tests, which passed in a run of their own on this tree. Its mutant and
-coverage parts had not finished when this README was written, so those two
-rows are marked (7cba6c8), the last commit on which the whole CI ran, with
-202 passed and none failed in 46.5 minutes and 2.6 GB at most. The later
-commits touch the README and the documents, and one gives the PIXCFG
-readback of the two case generators one helper, with byte-identical case
-files. The other rows were measured on the RTL of
-this tree (commit 80c87b0) but for those marked (89dbdf1), measured on the
-tree before the guard restart, those marked (fine time), measured on the
-fine-time tree before its two repairs (e47901b), and those marked (1.0),
-measured on the release 1.0 tree. `doc/release.rst`
-(section 2) gives every target in full with its conditions, run time and
-peak memory.
+The headline figure of each make target is listed below. The figures were
+measured on the RTL of this tree (commit 80c87b0) but for those marked
+(89dbdf1), measured on the tree before the guard restart, those marked
+(fine time), measured on the fine-time tree before its two repairs
+(e47901b), those marked (1.0), measured on the release 1.0 tree, and those
+that name another tree. `doc/release.rst` (section 2) gives every target in
+full with its conditions, run time and peak memory.
+
+[[FIG ci]] The CI targets were run by `bash .ci/run` on a clean clone of
+commit 7aca43c with an empty HOME, on eight cores shared with a layout run.
+Lint, elab, formal and every part of `make test` passed there with none
+failed, but for the model self-tests, which passed in a run of their own.
+The rows marked (7cba6c8) come from the whole CI run on that commit, whose
+RTL is that of 89dbdf1, with 202 passed and none failed in 46.5 minutes and
+2.6 GB at most.
 
 | Target | Headline figure |
 |---|---|
-| `make lint` | Verilator -Wall and slang clean on both builds |
-| `make elab` | no latch, loop, undriven or multiply driven net in either build |
-| `make test` | 16 unit testbenches (147 seeded runs), 57 TRIG and 38 STREAM top-level cases, start states 1 to 8 of nominal and late64, the lane and frame decoder self-tests and 113 model self-tests pass |
-| `make formal` | 32 tasks, 30 proved and 2 bounded, none failed |
-| `make mutants` | (7cba6c8) 227 rows, 197 killed, 27 proved equivalent, 2 waived, 1 open (M77). The 6 rows added since, M235 to M240, were each killed in a run of their own |
-| `make coverage` | (7cba6c8) 98.9 % of lines (1,467 of 1,483), 98.2 % of branches (1,119 of 1,140), 37 of 37 cover point bins, against a gate of 90 % and every bin. The bin added since, guard_restart_high, was hit by the four guard_restart cases of TRIG in runs of their own |
+| `make lint` | [[FIG ci]] Verilator -Wall and slang clean on both builds |
+| `make elab` | [[FIG ci]] no latch, loop, undriven or multiply driven net in either build |
+| `make test` | [[FIG ci]] 16 unit testbenches (147 seeded runs), 57 TRIG and 38 STREAM top-level cases, start states 1 to 8 of nominal and late64, the lane and frame decoder self-tests and 113 model self-tests pass |
+| `make formal` | [[FIG ci]] 32 tasks, 30 proved and 2 bounded, none failed |
+| `make mutants` | [[FIG mutants]] (7cba6c8) 227 rows, 197 killed, 27 proved equivalent, 2 waived, 1 open (M77). The 6 rows added since, M235 to M240, were each killed in a run of their own |
+| `make coverage` | [[FIG coverage]] (7cba6c8) 98.9 % of lines (1,467 of 1,483), 98.2 % of branches (1,119 of 1,140), 37 of 37 cover point bins, against a gate of 90 % and every bin. The bin added since, guard_restart_high, was hit by the four guard_restart cases of TRIG in runs of their own |
 | `make targets` | 0 of 38,865 hits lost, 12.19 bits per pixel hit, 0.975 us at the 99.9th percentile, 57.8 % full-chip link load |
 | `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load |
 | `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile |
 | `make unit-cmd` | worst relock 132 crossings at BER 1e-4 (limit 256) |
-| `make stream-slice` | (89dbdf1) 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.12 % of the link |
-| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | (89dbdf1) rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, none late, 96.93 % of the link |
-| `make stream-slice-short` | (89dbdf1) 22,967 hits at the rated flow, each in its own crossing's frame, none late |
+| `make stream-slice` | [[FIG stream-slice]] (89dbdf1) 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.12 % of the link |
+| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | [[FIG stream-slice-ft79]] (89dbdf1) rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, none late, 96.93 % of the link |
+| `make stream-slice-short` | [[FIG stream-slice-short]] (89dbdf1) 22,967 hits at the rated flow, each in its own crossing's frame, none late |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
 | `make targets FT_EN=1 SLICE_RATE=1.15` | 83.4 % full-chip link load from the one seed that ran (fine time) |
 | `make synth` | core 47,734 cells, column of 48 cores 2,552,703 cells, 376,915 um2, clk_per setup +1,184.9 ps |
@@ -200,11 +192,11 @@ peak memory.
 | `make synth-chip` | full TRIG chip 108,048,684 cells, 15,507,554 um2 (1.0) |
 | `make synth-full` | PASS at 1 x 48 and 50 x 2 before placement, every edge into the core models within 320 ps; 50 x 48 not run to the end (tree before fine time) |
 | `make synth-sort` | erc_sort 61,239 cells, +606.2 ps at `o_ready` (1.0) |
-| `make pnr` | PASS for erc_guard at 8 DCs and erc_region, for erc_pool and erc_eoc (89dbdf1), and (earlier trees) for erc_trig at its reduced size, erc_evb at 8 DCs, erc_cmd, erc_cfg, erc_link, erc_sort_group and erc_sort_bcid. erc_enc stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame miss setup on a port-to-port path, and the whole erc_core did not finish detailed routing |
+| `make pnr` | PASS for erc_guard at 8 DCs, erc_region and erc_pool [[FIG pnr-erc_pool]], for erc_eoc (89dbdf1), and (earlier trees) for erc_trig at its reduced size, erc_evb at 8 DCs, erc_cmd, erc_cfg, erc_link, erc_sort_group and erc_sort_bcid. erc_enc stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame miss setup on a port-to-port path, and the whole erc_core did not finish detailed routing |
 | `make gate-trig` | all 12 unit-trig lines of 64 tags and 7 of 4 tags pass with the RTL's check counts, reset from X known |
 | `make gate-core` | unit-dcol seeds 1 to 5 pass with the RTL's check counts, reset from X known |
-| `make gate-top` | (89dbdf1) nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
-| `make gate-stream` | (89dbdf1) late64 equals the RTL run byte for byte (203 frames), reset from X known |
+| `make gate-top` | [[FIG gate-top]] (89dbdf1) nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
+| `make gate-stream` | [[FIG gate-stream]] (89dbdf1) late64 equals the RTL run byte for byte (203 frames), reset from X known |
 | `make gate-cg` | clock-gated bank matches an enable flop in Icarus and Verilator |
 | `make gate-dff` | each flip-flop chain releases one stage a clock edge (19,950 checks each) |
 
@@ -214,14 +206,16 @@ Each known issue is listed below in short. `doc/release.rst` (section 4)
 gives each in full.
 
 - Mutant M77 (an out-of-range pool read) is open: Verilator reads entry 0
-  again, so no test can see it. `make synth-full` at 50 x 48 was killed for
-  memory a third time (9.8 GB, after 44 minutes). The TRIG fine-time rate
-  run at 1.15 x stopped in the model on one seed. erc_enc loses about 71 ps
-  of setup margin with fine time before placement.
+  again, so no test can see it. `make synth-full` at 50 x 48 has not run to
+  the end, and its run on the fine-time tree was killed for memory at
+  9.8 GB after 44 minutes. The TRIG fine-time rate run at 1.15 x stopped in
+  the model on one seed. erc_enc loses about 71 ps of setup margin with
+  fine time before placement.
 - The targets run as four seeds rather than one long run, and the slice
   targets stay outside `make test`.
-- The STREAM slice runs, `make gate-top` and `make gate-stream` were not
-  repeated on the RTL of this tree and come from commit 89dbdf1.
+- [[FIG known-rerun]] The STREAM slice runs, `make gate-top` and
+  `make gate-stream` were not repeated on the RTL of this tree and come
+  from commit 89dbdf1.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
   rated flow, with every frame late after the warm-up.
 - No top-level case reaches the SORT_DROP_AGE drop, and the erc_sort
@@ -245,12 +239,11 @@ gives each in full.
 - The guard samples about 12,400 status flops at full size.
 - The glue of erc_core is routed by no finished run, and erc_trig is laid
   out to the end only at its reduced size.
-- erc_enc was stopped for memory in detailed routing at 9.5 GB, and
+- erc_enc was killed for memory in detailed routing at 9.5 GB, and
   erc_sort_cal and erc_sort_frame miss setup at WC on a combinational path
   from an input port to an output port, which needs registered outputs or
-  another cut of erc_sort. The core from its unit abstracts was not started
-  again with a power grid clear of the unit pins, and `make synth-full` at
-  50 x 48 was not run again, because the machine was never free for it.
+  another cut of erc_sort. The power grid of the core laid out from its
+  unit abstracts partly covers the power pins of the units.
 - An earlier layout report read parasitics that the timing did not use. No
   figure of it was published.
 - The netlists pass in Verilator only with nonblocking flip-flop models.
