@@ -57,8 +57,8 @@ Three release conditions of the requirements are unmet:
   the end-of-column buffer, the event builder at 8 DCs and most periphery
   units, but no finished run routes the core's glue logic or the encoder,
   and two units of erc_sort miss setup on a path from port to port. Every
-  layout was made by a full run, and the tree holds no ECO or metal-change
-  script.
+  layout was made by the whole flow, and the tree holds no ECO or
+  metal-change script.
 - Every mutant must be killed or proved equivalent. [[FIG mutants]] Of
   the 227 rows of the last whole run, 197 are killed, 27 proved equivalent
   and 2 waived, and M77 is open. The 6 rows added since are killed.
@@ -216,8 +216,9 @@ gives each in full.
 - [[FIG known-rerun]] The STREAM slice runs, `make gate-top` and
   `make gate-stream` were not repeated on the RTL of this tree and come
   from commit 89dbdf1.
-- At twice the rated flow the STREAM slice sends fewer hits than at the
-  rated flow, with every frame late after the warm-up.
+- [[FIG stream-slice]] At twice the rated flow the STREAM slice sends
+  fewer hits than at the rated flow, with every frame late after the
+  warm-up.
 - No top-level case reaches the SORT_DROP_AGE drop, and the erc_sort
   synthesis figures predate it.
 - The TRIG region is more than twice the specification's cell budget.
