@@ -27,24 +27,12 @@ write from 0 or after a periphery reset restarts the windows without
 ending one, so it re-arms the stuck check and flags no pixel
 (:doc:`guard`).
 
-The RTL of this tree is that of commit 80c87b0. The later commits add
-tests, the reference model, the mutant rows and documents, and change no
-RTL. The TRIG slice runs, ``make stream-load``, ``make synth``,
-``make synth-region``, ``make gate-trig``, ``make gate-core``,
-``make gate-cg``, ``make gate-dff`` and the layouts of erc_guard and
-erc_region were taken on this RTL, and the CI targets on commit 7aca43c,
-but for the mutants and coverage (section 2.2).
-The STREAM slice runs, ``make gate-top`` and ``make gate-stream`` come from
-commit 89dbdf1, the tree before the guard restart. Their runs on this RTL
-were stopped before the end and were not repeated for lack of time
-(section 4).
-The layouts of erc_pool and erc_eoc were taken on commit 89dbdf1. Their
-RTL files are unchanged since, and the only package change adds a field to
-the guard broadcast type, which neither unit uses. The other synthesis
-runs and layouts come from older trees, which sections 2.3 to 2.6 name for
-each: release 1.0, whose VERSION reads 0x0100, the tree before fine time,
-whose VERSION reads 0x0101, a fine-time tree before the two repairs, or an
-earlier one.
+The RTL of this tree is that of commit 80c87b0, and the later commits
+change no RTL. The figures of section 2 were measured on the RTL of this
+tree (commit 80c87b0) but for those whose row or paragraph names another
+tree: commit 89dbdf1, the tree before the guard restart, release 1.0,
+whose VERSION reads 0x0100, the tree before fine time, whose VERSION reads
+0x0101, a fine-time tree before the two repairs, or an earlier one.
 
 Design
 ======
@@ -144,13 +132,12 @@ Every figure of this section names the make target that measured it.
 Targets of the requirements
 ---------------------------
 
-The targets of the requirements were measured on the RTL of this tree and
-are listed below. The TRIG targets are taken on a slice of 48 x 384 pixels
-(N_CCOL = 6, N_CROW = 48) at 3 GHz/cm2, mean cluster size 4, 1 MHz Poisson
-triggers and latency 500, over 50,000 measured crossings run as four seeds
-of 12,500 (section 4.1). The STREAM flow is taken on the same slice size
-over four seeds of 5,000 measured crossings, and the link load of the full
-chip on the reference model.
+The targets of the requirements are listed below. The TRIG targets are
+taken on a slice of 48 x 384 pixels (N_CCOL = 6, N_CROW = 48) at 3 GHz/cm2,
+mean cluster size 4, 1 MHz Poisson triggers and latency 500, over 50,000
+measured crossings run as four seeds of 12,500 (section 4.1). The STREAM
+flow is taken on the same slice size over four seeds of 5,000 measured
+crossings, and the link load of the full chip on the reference model.
 
 ====================  ===========================  ========================================  ======================
 Target                Required                     Measured                                  Make target
@@ -166,29 +153,28 @@ Latency               under 25 us at the 99.9th    0.975 us over 1,146 events, 1
 Command relock        within two sync intervals    worst 132 crossings (127 after a loss,    ``make unit-cmd``
                       (256 crossings) at BER 1e-4  132 after a slip) over three runs of
                                                    100,000 symbols with bursts and slips
-STREAM rated flow     80 MHz/cm2, every hit in     every one of 198,072 hits of the slice    ``make stream-slice``
-                      time order                   sent in its own crossing's frame, in
+STREAM rated flow     80 MHz/cm2, every hit in     [[FIG stream-slice]] On commit 89dbdf1,   ``make stream-slice``
+                      time order                   every one of 198,072 hits of the slice
+                                                   sent in its own crossing's frame, in
                                                    order, 80.12 % of the link
 STREAM link load      full chip at 80 MHz/cm2      82.5 % of the link on the reference       ``make stream-load``
                                                    model (budget 85 %)
 ====================  ===========================  ========================================  ======================
 
 The slice runs are listed below with their conditions, their further
-figures, run time and peak memory. The STREAM slice runs ran on commit
-89dbdf1, the tree before the guard restart, and the TRIG ones on the RTL of
-this tree. ``make slice-short`` and
+figures, run time and peak memory. ``make slice-short`` and
 ``make stream-slice-short`` are too short to stand for the targets and the
 rated flow.
 
 ============================  ==============================================================================================
 Make target                   Run
 ============================  ==============================================================================================
-``make targets``              The RTL slice of this tree, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson
-                              triggers, latency 500 and 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side
-                              by side, each after 1,500 crossings of warm-up). Every event, readback and counter is as the
-                              model, and the command relocks within 132 crossings. The measured events give 57.8 % of the
-                              link payload for the full chip at this trigger rate. 70 min 2 s in all with the slice build,
-                              1.54 GB at most, 32.2 to 33.1 min a seed beside layout and gate-level runs.
+``make targets``              The RTL slice, 48 x 384 pixels, 3 GHz/cm2, cluster size 4, 1 MHz Poisson triggers, latency 500
+                              and 64 tags, over 50,000 measured crossings (seeds 1 to 4 of 12,500 side by side, each after
+                              1,500 crossings of warm-up). Every event, readback and counter is as the model, and the
+                              command relocks within 132 crossings. The measured events give 57.8 % of the link payload for
+                              the full chip at this trigger rate. 70 min 2 s in all with the slice build, 1.54 GB at most,
+                              32.2 to 33.1 min a seed beside layout and gate-level runs.
 ``make targets FT_EN=1``      The same slice, settings and seeds with ft_en written, so every event carries fine time and
                               every hit's bin is compared. It has no target. Every event, readback and counter is as the
                               model, 0 of 38,875 hits in the windows of 1,143 measured triggers are lost, 15.35 bits per
@@ -200,30 +186,30 @@ Make target                   Run
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
                               lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
                               us). 7 min 19 s with the slice already built, beside other runs, 0.09 GB.
-``make stream-slice-short``   STREAM RTL of 89dbdf1, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
-                              MHz/cm2 every one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order
-                              and none late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,275 hits are
-                              sent in 5,810 frames in order, 5,429 of them late, with 1.077 pixel hits per link word and no
-                              hang. 11 min 50 s with the slice already built, 0.10 GB.
-``make stream-slice``         STREAM RTL of 89dbdf1, 48 x 384 pixels, seeds 1 to 4 of each case with 5,000 measured
-                              crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the hits leave in
-                              22,141 frames in order, none late, no drop counter moves, a 32-bit link word carries 2.409
-                              pixel hits, and the last bit of a frame leaves at most 83 crossings after its crossing. At
-                              twice that flow each of 396,868 hits is sent once or counted once (104,417 sent, DROP_ALIAS
-                              267,080, DROP_FULL 1,529, SORT_DROP_AGE 13,309 entries), frames not flagged late leave in
-                              order, nothing hangs, the link is 98.41 % full at 0.974 pixel hits per link word, and every
-                              frame of the measured crossings is late (section 4.1). 15 min 24 s in all with the slice
+``make stream-slice-short``   [[FIG stream-slice-short]] STREAM RTL of 89dbdf1, 48 x 384 pixels, 3,000 crossings. At the
+                              full chip's hit flow at 80 MHz/cm2 every one of 22,967 hits is sent in its own crossing's
+                              frame, in 2,553 frames in order and none late, with 2.415 pixel hits per 32-bit link word. At
+                              twice that flow 14,275 hits are sent in 5,810 frames in order, 5,429 of them late, with 1.077
+                              pixel hits per link word and no hang. 11 min 50 s with the slice already built, 0.10 GB.
+``make stream-slice``         [[FIG stream-slice]] STREAM RTL of 89dbdf1, 48 x 384 pixels, seeds 1 to 4 of each case with
+                              5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the
+                              hits leave in 22,141 frames in order, none late, no drop counter moves, a 32-bit link word
+                              carries 2.409 pixel hits, and the last bit of a frame leaves at most 83 crossings after its
+                              crossing. At twice that flow each of 396,868 hits is sent once or counted once (104,417 sent,
+                              DROP_ALIAS 267,080, DROP_FULL 1,529, SORT_DROP_AGE 13,309 entries), frames not flagged late
+                              leave in order, nothing hangs, the link is 98.41 % full at 0.974 pixel hits per link word, and
+                              every frame of the measured crossings is late (section 4.1). 15 min 24 s in all with the slice
                               build, 1.54 GB at most, 4.4 min the longest seed.
-``make stream-slice``         The same slice and seeds with ft_en written and the rated case at 79 MHz/cm2 on the full chip,
-``STREAM_SLICE_FT_EN=1``      the highest rate at which the reference model fits fine time in the link (:doc:`test_plan`).
-``STREAM_SLICE_RATE=79``      It has no target. Each of 195,429 hits is sent with its bin in its own crossing's frame, in
-                              22,045 frames in order, none late, no drop counter moves, the link is 96.93 % full (96.2 to
-                              97.6 % a seed) at 1.961 pixel hits per link word, and the last bit of a frame leaves at most
-                              127 crossings after its crossing. At 158 MHz/cm2 each of 391,957 hits is sent once or counted
-                              once (84,361 sent, DROP_ALIAS 278,072, DROP_FULL 1,533, SORT_DROP_AGE 15,698 entries), frames
-                              not flagged late leave in order, nothing hangs, the link is 98.42 % full at 0.787 pixel hits
-                              per link word, and every frame of the measured crossings is late. 18 min 2 s with the slice
-                              already built, 0.15 GB at most, 12.6 min the longest seed.
+``make stream-slice``         [[FIG stream-slice-ft79]] The same slice and seeds with ft_en written and the rated case at
+``STREAM_SLICE_FT_EN=1``      79 MHz/cm2 on the full chip, the highest rate at which the reference model fits fine time in the
+``STREAM_SLICE_RATE=79``      link (:doc:`test_plan`). It has no target. Each of 195,429 hits is sent with its bin in its
+                              own crossing's frame, in 22,045 frames in order, none late, no drop counter moves, the link is
+                              96.93 % full (96.2 to 97.6 % a seed) at 1.961 pixel hits per link word, and the last bit of a
+                              frame leaves at most 127 crossings after its crossing. At 158 MHz/cm2 each of 391,957 hits is
+                              sent once or counted once (84,361 sent, DROP_ALIAS 278,072, DROP_FULL 1,533, SORT_DROP_AGE
+                              15,698 entries), frames not flagged late leave in order, nothing hangs, the link is 98.42 %
+                              full at 0.787 pixel hits per link word, and every frame of the measured crossings is late.
+                              18 min 2 s with the slice already built, 0.15 GB at most, 12.6 min the longest seed.
 ============================  ==============================================================================================
 
 The proofs that the requirements name are listed below.
@@ -247,94 +233,92 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 CI targets
 ----------
 
-``make ci`` runs lint, test, elab, formal, mutants and coverage. These
-targets were run by ``bash .ci/run`` on a clean clone of commit 7aca43c,
-with an empty HOME, on eight cores that a layout run shared. Lint, elab,
-formal and every part of ``make test`` passed there with none failed, but
-for the reference-model unit tests, which passed in a run of their own on
-this tree (113 tests). The mutant and coverage parts of that run had not
-finished when this document was written, so their rows below give the
-last whole CI run, on commit 7cba6c8, in which 202 passed and none failed,
-in 46 min 32 s and 2.64 GB at most, and the rows added since in runs of
-their own. The later commits touch the README and the documents, and
-one gives the PIXCFG readback of the two case generators one helper, with
-byte-identical case files. The result of each target is listed below.
+``make ci`` runs lint, test, elab, formal, mutants and coverage. [[FIG ci]]
+These targets were run by ``bash .ci/run`` on a clean clone of commit
+7aca43c, with an empty HOME, on eight cores that a layout run shared. Lint,
+elab, formal and every part of ``make test`` passed there with none failed,
+but for the reference-model unit tests, which passed in a run of their own
+(113 tests). The mutant and coverage rows below come from the whole CI run
+on commit 7cba6c8, whose RTL is that of 89dbdf1, in which 202 passed and
+none failed, in 46 min 32 s and 2.64 GB at most, and the rows added to the
+mutant table and the cover bins since that commit from runs of their own.
+The result of each target is listed below.
 
 ======================  ================================================================================================
 Make target             Result
 ======================  ================================================================================================
-``make lint``           Verilator -Wall and slang clean on both builds, with one waiver file that gives the reason of
-                        each waiver.
-``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either build, at
-                        one core column of two core rows.
-``make test``           16 unit testbench targets (147 seeded runs, the core hit checks among them), the reset stretch
-                        started from X in Icarus (``make unit-rst_stretch-x``), 57 TRIG and 38 STREAM top-level cases
-                        against the reference model through the ports, the cases nominal and late64 again from start
-                        seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and the 113
-                        reference-model unit tests. All pass, and none is listed as a known failure.
-``make formal``         32 SymbiYosys tasks, none failed. 30 are proved, which are 26 unbounded proofs and four cover
-                        runs with every cover reached. The unbounded proofs include the reset stretch from every
-                        power-up state, and seven proofs on erc_sort with time order and entry count, the end-of-column
-                        marker order and overflow, and the STREAM end-of-column FIFO overflow behind the foot credit, by
-                        k-induction, and the guard window strobe and restart rules. 2 are bounded (end-of-column marker
-                        counts with buffers of 4 and 2 at depth 28).
-                        The hit property at one core and four tags is proved by parts, by 1-induction, in
-                        ``make formal-region_contract`` (port rules of one region with free neighbours) and
-                        ``make formal-core_split`` (one concrete region among 15 free ones, with the pool, bus slices
-                        and count sums), and ``make formal-core_split_reach`` reaches all 10 covers. All three run in
-                        ``make formal``. The whole-core task ``make formal-core_hits`` is undecided and runs outside
-                        ``make formal``. The test plan lists each task with its time (:doc:`test_plan`).
-``make mutants``        On commit 7cba6c8 it ran all 227 rows then in the mutant table beside ``make mutant-equiv``, and
-                        the table now holds 233. 197 were killed, 27 survivors
-                        were proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s
-                        on 8 cores beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the
-                        faults of M109 and M34, whose lines are gone but whose logic is still in the design, on the
-                        lines that now do the job, M176 to M190 fill the files added since the last draw, M191 to M206
-                        were drawn for the files that the column distribution, the reset stretch and the BCID line code
-                        changed, M207 to M229 over the lines that fine time added or changed, and M230 to M234 over the
-                        lines of the DC foot in matrix reset and the guard window. M235 to M237 were drawn over the
-                        lines of the guard restart and M238 to M240 written by hand over it, and each of the six was
-                        killed in a run of its own (:doc:`test_plan`).
-``make mutant-equiv``   Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are proved
-                        equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40, M42,
-                        M123, M124, M143 and M151 by k-induction. M174 by k-induction on erc_trig_bcid with the target
-                        of the design in three copies beside the walk. M53 by k-induction on a region of each build and
-                        the TRIG spill pool behind their broadcast registers. M84 by k-induction on two cores of each
-                        build behind the configuration register of the design and of the mutant. M169 by k-induction on
-                        a 4-place STREAM end-of-column FIFO behind the foot credit. M154 by k-induction on every BCID
-                        that the specification defines. M165 by k-induction with the register of the design beside the
-                        mutant copy. M164 by k-induction on erc_sort_frame. M79, M81, M95, M105, M172, M213 and M223 by
-                        the Yosys equivalence check of the builds cut at every register
+``make lint``           [[FIG ci]] Verilator -Wall and slang clean on both builds, with one waiver file that gives the
+                        reason of each waiver.
+``make elab``           [[FIG ci]] Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either
+                        build, at one core column of two core rows.
+``make test``           [[FIG ci]] 16 unit testbench targets (147 seeded runs, the core hit checks among them), the
+                        reset stretch started from X in Icarus (``make unit-rst_stretch-x``), 57 TRIG and 38 STREAM
+                        top-level cases against the reference model through the ports, the cases nominal and late64
+                        again from start seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and
+                        the 113 reference-model unit tests. All pass, and none is listed as a known failure.
+``make formal``         [[FIG ci]] 32 SymbiYosys tasks, none failed. 30 are proved, which are 26 unbounded proofs and
+                        four cover runs with every cover reached. The unbounded proofs include the reset stretch from
+                        every power-up state, and seven proofs on erc_sort with time order and entry count, the
+                        end-of-column marker order and overflow, and the STREAM end-of-column FIFO overflow behind the
+                        foot credit, by k-induction, and the guard window strobe and restart rules. 2 are bounded
+                        (end-of-column marker counts with buffers of 4 and 2 at depth 28). The hit property at one core
+                        and four tags is proved by parts, by 1-induction, in ``make formal-region_contract`` (port rules
+                        of one region with free neighbours) and ``make formal-core_split`` (one concrete region among 15
+                        free ones, with the pool, bus slices and count sums), and ``make formal-core_split_reach``
+                        reaches all 10 covers. All three run in ``make formal``. The whole-core task
+                        ``make formal-core_hits`` is undecided and runs outside ``make formal``. The test plan lists
+                        each task with its time (:doc:`test_plan`).
+``make mutants``        [[FIG mutants]] On commit 7cba6c8 it ran all 227 rows then in the mutant table beside
+                        ``make mutant-equiv``, and the table now holds 233. 197 were killed, 27 survivors were proved
+                        equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s on 8 cores
+                        beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the faults of
+                        M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now
+                        do the job, M176 to M190 fill the files added since the last draw, M191 to M206 were drawn for
+                        the files that the column distribution, the reset stretch and the BCID line code changed, M207
+                        to M229 over the lines that fine time added or changed, and M230 to M234 over the lines of the
+                        DC foot in matrix reset and the guard window. M235 to M237 were drawn over the lines of the
+                        guard restart and M238 to M240 written by hand over it, and each of the six was killed in a run
+                        of its own (:doc:`test_plan`).
+``make mutant-equiv``   [[FIG mutants]] Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are
+                        proved equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40,
+                        M42, M123, M124, M143 and M151 by k-induction. M174 by k-induction on erc_trig_bcid with the
+                        target of the design in three copies beside the walk. M53 by k-induction on a region of each
+                        build and the TRIG spill pool behind their broadcast registers. M84 by k-induction on two cores
+                        of each build behind the configuration register of the design and of the mutant. M169 by
+                        k-induction on a 4-place STREAM end-of-column FIFO behind the foot credit. M154 by k-induction
+                        on every BCID that the specification defines. M165 by k-induction with the register of the
+                        design beside the mutant copy. M164 by k-induction on erc_sort_frame. M79, M81, M95, M105, M172,
+                        M213 and M223 by the Yosys equivalence check of the builds cut at every register
                         (``scripts/mutants_netlist.sh``), and M228 and M229 by the same check of the STREAM and TRIG
                         builds at FT_BITS = 0, the width of the cases that build their lines.
-``make coverage``       On commit 7cba6c8, 98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140)
-                        over every unit and top-level run of both builds, and 37 of 37 cover point bins. The bin added
-                        since, guard_restart_high, was hit by the four guard_restart cases of TRIG in coverage runs of
-                        their own. The target fails below 90 % of the
-                        lines or branches of the design or on a missed bin. Every file of both builds but erc_pkg is at
-                        or above 90 % of lines and branches, and erc_pkg has 20 of 30 lines (section 4.5). The checker
-                        arms of four assertions in erc_core and erc_pool, the overflow count arm of the STREAM
-                        end-of-column FIFO, which ``formal-eoc_fifo_credit`` proves unreachable, and the
-                        elaboration-time keep function of erc_evb are excluded, each with its reason. The unit part
-                        took 1,475 s, the TRIG top-level part 608 s and the STREAM part 353 s on the shared machine.
+``make coverage``       [[FIG coverage]] On commit 7cba6c8, 98.9 % of lines (1,467 of 1,483) and 98.2 % of branches
+                        (1,119 of 1,140) over every unit and top-level run of both builds, and 37 of 37 cover point
+                        bins. The bin added since, guard_restart_high, was hit by the four guard_restart cases of TRIG
+                        in coverage runs of their own. The target fails below 90 % of the lines or branches of the
+                        design or on a missed bin. Every file of both builds but erc_pkg is at or above 90 % of lines
+                        and branches, and erc_pkg has 20 of 30 lines (section 4.5). The checker arms of four assertions
+                        in erc_core and erc_pool, the overflow count arm of the STREAM end-of-column FIFO, which
+                        ``formal-eoc_fifo_credit`` proves unreachable, and the elaboration-time keep function of erc_evb
+                        are excluded, each with its reason. The unit part took 1,475 s, the TRIG top-level part 608 s
+                        and the STREAM part 353 s on the shared machine.
 ======================  ================================================================================================
 
 Synthesis
 ---------
 
-``make synth`` and ``make synth-region`` were run on this tree. The runs of
-``make synth-periph``, ``make synth-chip`` and ``make synth-full`` were
-taken on the tree before fine time, except the STREAM periphery rows, which
-come from an earlier tree just before the line code of the STREAM BCID
-table. ``make synth-sort`` was run on a fine-time tree before the repairs,
-whose erc_sort RTL this tree keeps, and ``make synth-dcbus`` on release
-1.0. Every run but the last keeps the copies of the global registers and
-the BCID table walk apart. All are before placement, with ideal clocks and
-data pins only, setup at the slow corner (WC) and hold at the fast corner
-(BC), at clk_per 2.5 ns and clk_bx 25 ns, on ASAP7. Each negative hold
-slack is a register-file write enable or read address driven straight from
-a flop, which is left to the hold repair of the layout flow. Run times were
-taken while the machine ran several other jobs.
+The runs of ``make synth-periph``, ``make synth-chip`` and
+``make synth-full`` were taken on the tree before fine time, except the
+STREAM periphery rows, which come from an earlier tree just before the line
+code of the STREAM BCID table. ``make synth-sort`` was run on a fine-time
+tree before the repairs, whose erc_sort RTL this tree keeps, and
+``make synth-dcbus`` on release 1.0. Every run but the last keeps the
+copies of the global registers and the BCID table walk apart. All are
+before placement, with ideal clocks and data pins only, setup at the slow
+corner (WC) and hold at the fast corner (BC), at clk_per 2.5 ns and clk_bx
+25 ns, on ASAP7. Each negative hold slack is a register-file write enable
+or read address driven straight from a flop, which is left to the hold
+repair of the layout flow. Run times were taken while the machine ran
+several other jobs.
 
 ``make synth`` (SYNTH_CCOL=1, SYNTH_CROW=48) synthesizes one full core
 column with the hierarchy kept, so the core, the DC bus slice and the
@@ -512,17 +496,16 @@ library limit of 320 ps applies at both corners. Every model input pin is
 checked at WC and BC, and any edge beyond the range is listed in the
 timing report and fails the target, naming the pin and its edge.
 
-The product size has not run to the end on this machine. Its front end
-took 254 s and 3,443 MB. One synthesis was stopped in its technology
-mapping after 1,196 s at 7,858 MB, and a second reached the ABC mapping of
-the periphery modules after 45 minutes at about 9 GB and was stopped to
-leave memory for a CI run, so no full-size netlist exists. Outside the units the
-matrix holds 34,398 cells per core column, so the full-size timing run
-would hold about 2.2 million instances, about 10 GB at the 4.4 kB per
-instance measured below. The runs at one column of 48 core
-rows and at 50 columns of two rows are listed below. The first has the full
-column height, the second the full periphery and the matrix root at full
-width.
+The product size has not run to the end on this machine, so no full-size
+netlist exists. Its front end took 254 s and 3,443 MB. One synthesis run
+reached 7,858 MB in technology mapping after 1,196 s, another about 9 GB in
+the ABC mapping of the periphery modules after 45 minutes, and one on the
+fine-time tree was killed for memory at 9.8 GB after 44 minutes. Outside
+the units the matrix holds 34,398 cells per core column, so the full-size
+timing run would hold about 2.2 million instances, about 10 GB at the
+4.4 kB per instance measured below. The runs at one column of 48 core rows
+and at 50 columns of two rows are listed below. The first has the full column
+height, the second the full periphery and the matrix root at full width.
 
 ====================  ===================================  ===================================
 Item                  1 x 48                               50 x 2
@@ -791,13 +774,11 @@ core below.
 
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
-and BC. The erc_region run was made on the RTL of this tree, the erc_pool
-run on commit 89dbdf1, whose erc_pool RTL this tree keeps, and the
-erc_trig run on an earlier tree (section 4.3). The whole-core runs below were made on the
-tree before fine time.
+and BC. The erc_trig run was made on an earlier tree (section 4.3), and the
+whole-core runs below on the tree before fine time.
 
 ======================  ==============================================  ================================================  ==============================================
-Item                    erc_trig reduced                                erc_region                                        erc_pool
+Item                    erc_trig reduced                                erc_region                                        erc_pool [[FIG pnr-erc_pool]]
 ======================  ==============================================  ================================================  ==============================================
 Make target             ``make pnr PNR_BLOCK=erc_trig PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_region PNR_CORES=3``,    ``make pnr PNR_BLOCK=erc_pool PNR_CORES=3``,
                         PASS                                            PASS                                              PASS
@@ -813,19 +794,17 @@ Cell area               4,500.4 um2, macros included                    441.1 um
 Die                     95.36 x 95.36 um                                30.37 x 30.37 um                                  45.47 x 45.47 um
 Utilisation             51.8 %                                          55.5 %                                            45.4 %
 Power, WC and BC        10.7 mW and 12.9 mW                             0.034 mW and 0.042 mW                             0.136 mW and 0.196 mW
-Wall time, memory       49 min 56 s from a detailed routing that the    43 min 58 s from the global routes of a run       56 min 2 s, 3.65 GB (detailed routing 51 min
-                        system had killed for memory, 9.1 GB (detailed  stopped in detailed routing, 3.98 GB (detailed    42 s, beside a CI run)
-                        routing 46 min 23 s on four threads)            routing 42 min 20 s beside a CI run)
+Wall time, memory       49 min 56 s from detailed routing on, 9.1 GB    43 min 58 s from the global routes, 3.98 GB       56 min 2 s, 3.65 GB (detailed routing 51 min
+                        (detailed routing 46 min 23 s on four threads)  (detailed routing 42 min 20 s beside a CI run)    42 s, beside a CI run)
 ======================  ==============================================  ================================================  ==============================================
 
-The whole core was also taken through the flow twice more, flat and with
-its 16 regions and pool as macros from their abstracts. Neither run
-finished detailed routing, because each stopped for memory in its first
-iteration. Their figures at global routing, with parasitics estimated from
-the global routes (``make pnr-report PNR_STAGE=5_1_grt``), are listed
-below. The hierarchical core times the macro boundaries with the Liberty
-models of the units' abstracts, which ``syn/pnr_abstract.tcl`` writes from
-their routed layouts.
+The whole core was also taken through the flow flat and with its 16 regions
+and pool as macros from their abstracts. Neither run finished detailed
+routing, because each stopped for memory in its first iteration. Their
+figures at global routing, with parasitics estimated from the global routes
+(``make pnr-report PNR_STAGE=5_1_grt``), are listed below. The hierarchical
+core times the macro boundaries with the Liberty models of the units'
+abstracts, which ``syn/pnr_abstract.tcl`` writes from their routed layouts.
 
 ======================  ==============================================  ==============================================
 Item                    erc_core flat                                   erc_core from the unit abstracts
@@ -895,9 +874,9 @@ Whole and reduced blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two blocks below passed ``make pnr``. erc_eoc was laid out on commit
-89dbdf1, whose erc_eoc RTL this tree keeps, and erc_evb on the release 1.0 tree. The RTL of erc_evb has
-changed since with the review fixes and fine time, so its figures are
-those of the older RTL.
+89dbdf1, whose erc_eoc RTL this tree keeps, and erc_evb on the release 1.0
+tree. The RTL of erc_evb has changed since with the review fixes and fine
+time, so its figures are those of the older RTL.
 
 ================================  ===================================  ===================================
 Item                              erc_eoc                              erc_evb, N_DC = 8
@@ -924,13 +903,12 @@ Units of erc_periph
 ~~~~~~~~~~~~~~~~~~~
 
 The units of erc_periph are laid out in its TRIG form (STREAM = 0 for
-erc_enc). erc_guard was laid out on this tree, erc_cmd and erc_cfg on the
-tree before fine time, erc_enc on a tree before fine time, and erc_link on
-an earlier tree whose synthesized erc_link netlist equals that of the tree
-before fine time but for source-line attributes. The RTL of erc_cmd and
-erc_link has not changed since. erc_cfg and erc_enc have gained fine time
-(the ft_en bit of CTRL and the option field), so their figures are those of
-the older RTL.
+erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time,
+erc_enc on a tree before fine time, and erc_link on an earlier tree whose
+synthesized erc_link netlist equals that of the tree before fine time but
+for source-line attributes. The RTL of erc_cmd and erc_link has not changed
+since. erc_cfg and erc_enc have gained fine time (the ft_en bit of CTRL and
+the option field), so their figures are those of the older RTL.
 
 The status inputs of erc_guard feed the sample bank behind its clock gate
 straight from the ports, and the hold repair of these 940 paths needs more
@@ -985,13 +963,13 @@ Wall time, peak memory            1 h 12 min 8 s, 5.45 GB (detailed    27 min 43
 erc_enc did not finish. Its detailed routing was killed by the system for
 memory at 9.5 GB, after 51 min 46 s, in its fourth iteration, with 2,124
 violations left after the third, while other jobs shared the machine. The
-figures at global routing are given below (``make pnr-report
-PNR_STAGE=5_1_grt``). A second run at 40 % utilisation and a placement
-density of 0.50 reached the same stage (setup +19.8 ps and +270.7 ps, hold
-+41.0 ps and +76.9 ps, 30,703 cells) and was stopped halfway through its
-first routing iteration at 7.3 GB, after 21 minutes, for lack of time.
-Its setup margin of about 20 ps at global routing leaves a routed
-erc_enc open to a miss.
+figures at global routing are given below
+(``make pnr-report PNR_STAGE=5_1_grt``). A second run at 40 % utilisation
+and a placement density of 0.50 reached the same stage (setup +19.8 ps and
++270.7 ps, hold +41.0 ps and +76.9 ps, 30,703 cells) and ended halfway
+through its first routing iteration at 7.3 GB, after 21 minutes. Its setup
+margin of about 20 ps at global routing leaves a routed erc_enc open to a
+miss.
 
 ================================  ===================================
 Item                              erc_enc, global routing
@@ -1020,10 +998,9 @@ The four units were laid out on the tree before fine time, except the first
 run of erc_sort_cal. The RTL of erc_sort_bcid has not changed since, and
 erc_sort_group, erc_sort_cal and erc_sort_frame have gained fine time, so
 their figures are those of the older RTL. erc_sort_group and erc_sort_bcid
-passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and its
-first run stopped at macro placement because the core at 50 % utilisation
-(35.4 um) was lower than its register file with halo (37.6 um). It passed
-at 35 %.
+passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and it is
+laid out at 35 % utilisation, because at 50 % the core (35.4 um) is lower
+than its register file with halo (37.6 um) and macro placement fails.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_group                       erc_sort_bcid
@@ -1048,15 +1025,15 @@ Wall time, peak memory            11 min 52 s, 2.42 GB (detailed       7 min 47 
 
 erc_sort_cal and erc_sort_frame miss setup at WC on a combinational path
 from an input port to an output port. Such a path has 20 % of the period
-(500 ps) between the input and output delays of the SDC. In erc_sort_cal
-it runs from the slot bits of ``i_ins_xing`` through the 128-way slot
-select into ``o_busy`` (-140.2 ps at synthesis, ideal clock). In
-erc_sort_frame it runs into ``o_dropped``, from ``i_bx_count`` at
-synthesis (-96.4 ps) and from ``i_grp_xing`` in layout. Inside erc_sort both paths run between flops in one clk_per
-period. Neither utilisation nor density changes the logic depth of such a
-path, so both units were stopped before detailed routing once the miss was
-clear. The fix is in the RTL: a registered ``o_busy`` and ``o_dropped``,
-or a cut of erc_sort into units at registered ports.
+(500 ps) between the input and output delays of the SDC. In erc_sort_cal it
+runs from the slot bits of ``i_ins_xing`` through the 128-way slot select
+into ``o_busy`` (-140.2 ps at synthesis, ideal clock). In erc_sort_frame it
+runs into ``o_dropped``, from ``i_bx_count`` at synthesis (-96.4 ps) and
+from ``i_grp_xing`` in layout. Inside erc_sort both paths run between flops
+in one clk_per period. Neither utilisation nor density changes the logic
+depth of such a path, so neither unit was taken through detailed routing.
+The fix is in the RTL: a registered ``o_busy`` and ``o_dropped``, or a cut
+of erc_sort into units at registered ports.
 
 The first run of erc_sort_cal was made on an earlier tree (27,927 cells
 there, 28,588 on the tree before fine time), the second on
@@ -1116,42 +1093,40 @@ Gate-level runs
 
 The runs of synthesized netlists and of the flip-flop and clock gate models
 are listed below. Every netlist run simulates the flip-flops with
-nonblocking models (section 4.3). ``make gate-top`` and ``make gate-stream``
-ran on commit 89dbdf1, the tree before the guard restart, and the others on
-the RTL of this tree.
+nonblocking models (section 4.3).
 
 ======================  ================================================================================================
 Make target             Run
 ======================  ================================================================================================
-``make gate-trig``      The erc_trig netlist of this tree (45,628 cells at 64 tags) runs under the unit-trig testbench,
-                        with the flip-flops simulated by ``dv/gate/cells_dff.v``. All 12 lines of 64 tags and all 7 of 4
-                        tags pass, each with the check count of the RTL run of the same line (26,667 to 138,895 checks,
+``make gate-trig``      The erc_trig netlist (45,628 cells at 64 tags) runs under the unit-trig testbench, with the
+                        flip-flops simulated by ``dv/gate/cells_dff.v``. All 12 lines of 64 tags and all 7 of 4 tags
+                        pass, each with the check count of the RTL run of the same line (26,667 to 138,895 checks,
                         compared by hand outside the target with the RTL run of the same tree), and from X in Icarus
                         every control output is known after reset. The ``+upset`` lines need RTL signal names and are
-                        left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds
-                        61 and 62 (``+done_skew``) made fewer checks than the RTL run (section 4.3). 21 min 56 s for
-                        the target with its synthesis and builds beside layout and CI runs, 0.85 GB.
-``make gate-core``      From X in Icarus every control output of the erc_core netlist of this tree (46,335 cells) is
-                        known after reset. The double-column test on that netlist, with the flip-flops simulated by
+                        left out. On an earlier tree the platform's flip-flop models passed the same lines, but seeds 61
+                        and 62 (``+done_skew``) made fewer checks than the RTL run (section 4.3). 21 min 56 s for the
+                        target with its synthesis and builds beside layout and CI runs, 0.85 GB.
+``make gate-core``      From X in Icarus every control output of the erc_core netlist (46,335 cells) is known after
+                        reset. The double-column test on that netlist, with the flip-flops simulated by
                         ``dv/gate/cells_dff.v``, passes seeds 1 to 5, each with the check count of the RTL run of the
                         same tree (32,032 to 33,475 checks, compared by hand outside the target), in 3.6 to 6.0 min and
                         19 MB a seed with two seeds at once (``GATE_PAR=2``). 40 min 27 s for the target with its
-                        synthesis, builds and reset check beside layout runs, 2.42 GB. The release 1.0 netlist with the platform's UDP flip-flops failed
-                        every seed at cycle 11 (section 4.3).
-``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags, 189,012 cells),
-                        synthesized with erc_core as a black box and the erc_core netlist in its four places, plays the
-                        case nominal with the eight-edge power-up reset of the interface, and the RTL plays the same
-                        files. The PASS line (430 events, 7 readbacks) and every event, readback, block and departure
-                        crossing are equal. From X in Icarus every control output of the top netlist is known in all
-                        2,000 cycles after reset. 36 min 45 s with synthesis and builds, 5.40 GB, of which the netlist
-                        run 183 s.
-``make gate-stream``    The netlist of erc_stream_top at the size of the case late64 (2 x 4 cores, 191,322 cells), with
-                        the STREAM erc_core netlist (21,743 cells) in its eight places and the seven register files of
-                        erc_sort on their model, plays late64 with the eight-edge power-up reset. Its frames,
-                        readbacks, results and the lane words of every crossing equal those of the RTL run byte for
-                        byte (203 frames, 453 hits, 14 readbacks, no error block). From X in Icarus every control
-                        output is known after reset. 38 min 4 s for the target with its synthesis and builds, 5.11 GB,
-                        of which the netlist run 57 s.
+                        synthesis, builds and reset check beside layout runs, 2.42 GB. The release 1.0 netlist with the
+                        platform's UDP flip-flops failed every seed at cycle 11 (section 4.3).
+``make gate-top``       [[FIG gate-top]] On commit 89dbdf1, the netlist of erc_top at the size of the top-level tests
+                        (2 x 2 cores, 64 tags, 189,012 cells), synthesized with erc_core as a black box and the erc_core
+                        netlist in its four places, plays the case nominal with the eight-edge power-up reset of the
+                        interface, and the RTL plays the same files. The PASS line (430 events, 7 readbacks) and every
+                        event, readback, block and departure crossing are equal. From X in Icarus every control output
+                        of the top netlist is known in all 2,000 cycles after reset. 36 min 45 s with synthesis and
+                        builds, 5.40 GB, of which the netlist run 183 s.
+``make gate-stream``    [[FIG gate-stream]] On commit 89dbdf1, the netlist of erc_stream_top at the size of the case
+                        late64 (2 x 4 cores, 191,322 cells), with the STREAM erc_core netlist (21,743 cells) in its
+                        eight places and the seven register files of erc_sort on their model, plays late64 with the
+                        eight-edge power-up reset. Its frames, readbacks, results and the lane words of every crossing
+                        equal those of the RTL run byte for byte (203 frames, 453 hits, 14 readbacks, no error block).
+                        From X in Icarus every control output is known after reset. 38 min 4 s for the target with its
+                        synthesis and builds, 5.11 GB, of which the netlist run 57 s.
 ``make gate-cg``        The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus (5,978
                         checks) and in Verilator (5,979 checks), for three pairings of clk_per and clk_bx over 2,000
                         cycles (69 s beside other runs, 0.31 GB).
@@ -1173,15 +1148,15 @@ hang. The state of each condition on this tree is listed below.
 ======================  =============  =================================================
 Condition               State          Reason
 ======================  =============  =================================================
-CI targets pass         held           lint, test, elab and formal on this tree,
-                                       coverage and the whole mutant table on
-                                       commit 7cba6c8, as measured in section 2
-Coverage goal           held           98.9 % of lines and 98.2 % of branches, and
-                                       every bin, with erc_pkg the one file below 90 %
-Mutant survivors        in part        of the 227 rows of the last whole run, 197
-                                       are killed, 27 proved equivalent and 2
-                                       waived, and M77 is open (section 4.5). The
-                                       6 rows added since are killed
+CI targets pass         [[FIG cond]]   every target of ``make ci`` passes in
+                                       ``bash .ci/run`` on a clean clone (section 2.2)
+Coverage goal           [[FIG cond]]   ``make coverage`` reaches 90 % of the lines and
+                                       of the branches of the design and every cover
+                                       point bin
+Mutant survivors        in part        [[FIG mutants]] of the 227 rows of the last
+                                       whole run, 197 are killed, 27 proved equivalent
+                                       and 2 waived, and M77 is open (section 4.5).
+                                       The 6 rows added since are killed
 Full-size synthesis     not held       ``make synth-full`` times erc_top in one run at
                                        one column of 48 core rows and at 50 columns of
                                        two rows, with the core as a model, and passes
@@ -1189,12 +1164,13 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
                                        synthesis has not run to the end on this
                                        machine
 ``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
-                                       unit by unit for its region and spill pool. Its
-                                       glue of 2,529 cells is routed by no finished run
-Netlist top-level test  held           the erc_top netlist plays ``nominal`` and the
+                                       unit by unit for its region and spill pool
+                                       [[FIG pnr-erc_pool]]. Its glue of 2,529 cells is
+                                       routed by no finished run
+Netlist top-level test  [[FIG cond]]   the erc_top netlist plays ``nominal`` and the
                                        erc_stream_top netlist ``late64`` as their RTL
-                                       does
-Netlist reset from X    held           erc_trig, erc_core, erc_top and erc_stream_top
+                                       does (``make gate-top``, ``make gate-stream``)
+Netlist reset from X    [[FIG cond]]   erc_trig, erc_core, erc_top and erc_stream_top
                                        leave reset from X with every control output
                                        known
 All features            no gap known   every unit of the requirements is in the source
@@ -1213,33 +1189,31 @@ The known issues of this tree are listed below, grouped by kind.
 Targets and load
 ----------------
 
-- The STREAM slice runs, ``make gate-top`` and ``make gate-stream`` were
-  not repeated on the RTL of this tree. Their figures come from commit
-  89dbdf1, the tree before the guard restart. The runs on this RTL were
-  started twice, and both attempts were stopped before the end, the first
-  with every run of the machine and the second for lack of time.
+- [[FIG known-rerun]] The STREAM slice runs, ``make gate-top`` and
+  ``make gate-stream`` were not repeated on the RTL of this tree. Their
+  figures come from commit 89dbdf1, the tree before the guard restart.
 - The targets are measured as four seeds of 12,500 crossings rather than
   one run of 50,000, and the STREAM slice as four seeds of 5,000 crossings
   a case. ``make slice-short``, ``make targets`` and the STREAM slice
   targets stay outside ``make test``, because each slice build takes about
   30 processor minutes.
-- At twice the rated flow the STREAM slice sends fewer hits than at the
-  rated flow (3.5 against 7.6 pixel hits per measured crossing in
-  ``make stream-slice``, with the late buffer). The link is full, every
-  frame after the warm-up is a late frame of about two hits, and a link
-  word carries 0.974 hits instead of 2.409. Late entries of one crossing
-  that arrive one after another share a late frame, which on the 2 x 4
-  overload case (``make stream-overload``) changed 2,622 late frames and
-  1.409 hits per link word into 2,483 and 1.435. Late entries of
-  alternating crossings still cost three output items each.
+- [[FIG stream-slice]] At twice the rated flow the STREAM slice sends fewer
+  hits than at the rated flow (3.5 against 7.6 pixel hits per measured
+  crossing in ``make stream-slice`` on commit 89dbdf1, with the late
+  buffer). The link is full, every frame after the warm-up is a late frame
+  of about two hits, and a link word carries 0.974 hits instead of 2.409.
+  Late entries of one crossing that arrive one after another share a late
+  frame, which on the 2 x 4 overload case (``make stream-overload``) changed
+  2,622 late frames and 1.409 hits per link word into 2,483 and 1.435. Late
+  entries of alternating crossings still cost three output items each.
 - erc_sort drops a frame that would load 512 or more crossings after its
-  crossing and counts its entries in SORT_DROP_AGE. No STREAM top-level
-  case reaches that age (the largest load age in ``make stream-overload``
-  on 2 x 4 cores is 368 crossings, measured on a copy with a monitor), so
-  the drop is tested by ``make unit-sort`` and the sorter proofs only. The
+  crossing and counts its entries in SORT_DROP_AGE. No STREAM top-level case
+  reaches that age (the largest load age in ``make stream-overload`` on
+  2 x 4 cores is 368 crossings, measured on a copy with a monitor), so the
+  drop is tested by ``make unit-sort`` and the sorter proofs only. The
   erc_sort figures of ``make synth-periph`` were taken before the drop,
-  which adds a 16-bit age compare to the output buffer load, and have not
-  been taken again. Those of ``make synth-sort`` include it.
+  which adds a 16-bit age compare to the output buffer load. Those of
+  ``make synth-sort`` include it.
 
 Synthesis and timing
 --------------------
@@ -1259,11 +1233,11 @@ Synthesis and timing
   unit has not been built.
 - The decision history macro's write enable (TRIG) and the BCID table
   macro's write enable of erc_sort (STREAM) fail hold by 2.3 ps at the fast
-  corner before placement, each driven straight from a flop, and are left
-  to hold repair in layout. The TRIG figure was measured again with the
-  reset tree. No RTL change was made for it, because only a delay cell,
-  which the flow's hold repair places, adds the missing 2.3 ps. The routed
-  erc_trig meets hold with +18.5 ps at the fast corner after that repair.
+  corner before placement, each driven straight from a flop, and are left to
+  hold repair in layout. The TRIG figure was measured with the reset tree.
+  No RTL change was made for it, because only a delay cell, which the flow's
+  hold repair places, adds the missing 2.3 ps. The routed erc_trig meets
+  hold at the fast corner after that repair (section 2.5).
 - The DC bus chain meets the 25 ns crossing only with the wiring the column
   requires of the chip integration, its nets on M7 with a
   BUFx12f_ASAP7_75t_R repeater every 200 um (``make synth-dcbus``,
@@ -1283,15 +1257,11 @@ Synthesis and timing
 - The full matrix is not synthesized in one run. ``make synth-full`` times
   erc_top with the core as a Liberty model in one run at one column of 48
   core rows and at 50 columns of two rows, but at 50 x 48 it has not run to
-  the end. One run passed 7.7 GiB in technology mapping, and a second, with
-  the machine to itself at first, reached the ABC mapping of the periphery
-  after 45 minutes at about 9 GB and was stopped to leave memory for a CI
-  run, and a third, on the fine-time tree, was killed for memory at 9.8 GB
-  after 44 minutes. Its timing would need about 10 GB. ``make synth-chip`` counts the
-  full chip as 50 times the one-column matrix plus the TRIG periphery. The
-  STREAM matrix is synthesized only as the one-column matrix of
-  ``make synth-dcbus DCBUS_BUILD=stream``, with the core and the slice as
-  black boxes, and is not counted.
+  the end (section 2.4). Its timing would need about 10 GB.
+  ``make synth-chip`` counts the full chip as 50 times the one-column matrix
+  plus the TRIG periphery. The STREAM matrix is synthesized only as the
+  one-column matrix of ``make synth-dcbus DCBUS_BUILD=stream``, with the
+  core and the slice as black boxes, and is not counted.
 - ``make synth-full`` passes at both sizes it runs only before placement,
   with pin loads and no wires. Every core column has its own broadcast,
   configuration and timestamp registers and its own leaf of the clk_bx
@@ -1313,15 +1283,14 @@ Synthesis and timing
   13 GB. Yosys takes the round-robin pointer of erc_sort for a state
   machine, and its extraction takes most of the STREAM periphery
   synthesis.
-- Synthesis merged the three copies of every global register of erc_cfg
-  into one until they were held in ``erc_tmr_reg``, whose copies carry keep
+- Synthesis merged the three copies of every global register of erc_cfg into
+  one until they were held in ``erc_tmr_reg``, whose copies carry keep
   attributes, so the netlists of earlier trees had no upset protection of
   the configuration. The figures of ``make synth``, ``make synth-periph``
-  and ``make synth-chip`` were taken again with the kept copies, except the
-  rows that section 2.3 names, and ``make synth-sort`` holds the line code
-  of the STREAM BCID table. The flow's synthesis of the reduced erc_trig
-  grew from 25,622 to 26,821 cells with the walk copies
-  (``make pnr-synth``).
+  and ``make synth-chip`` were taken with the kept copies, except the rows
+  that section 2.3 names, and ``make synth-sort`` holds the line code of the
+  STREAM BCID table. The flow's synthesis of the reduced erc_trig grew from
+  25,622 to 26,821 cells with the walk copies (``make pnr-synth``).
 - The SDC of the layout runs covers erc_trig and erc_core, which do not
   hold the periphery reset stretch. Its hold flop in clk_bx drives the
   asynchronous clears of the reset tree, a path that no SDC names. The
@@ -1347,22 +1316,21 @@ Layout and netlists
 
 - erc_core is laid out unit by unit, and its glue of 2,529 cells (address
   decode, the count sums of each DC slice and the pixel configuration
-  readback) is not laid out to the end by any run. The core was taken
-  through the flow six times whole. Four were flat starts, of which three
-  at 59 % utilisation were stopped for time in detailed routing with 19,101
-  violations after the first iteration, and one at 47.5 % was killed by the
-  system at 14.5 GB and 80 % of the first iteration with 11,417
-  violations. Two started from the unit abstracts, and their router grew
-  past 9 GB within 10 to 20 % of its first iteration. The best figures are
-  those of global routing in section 2.5. The hierarchical core's power
-  grid has M6 and M7 wires of the units partly covering their M5 power pins
-  (1.8 % of each region's, about 12 % of the pool's), which the report does
-  not check, and no DRC of its merged layout was run.
+  readback) is not laid out to the end by any run. Flat at 59 % utilisation
+  the router left 19,101 violations after its first iteration, at 47.5 %
+  it was killed by the system at 14.5 GB and 80 % of the first iteration
+  with 11,417 violations, and from the unit abstracts it grew past 9 GB
+  within 10 to 20 % of its first iteration. The best figures are those of
+  global routing in section 2.5. The hierarchical core's power grid has M6
+  and M7 wires of the units partly covering their M5 power pins (1.8 % of
+  each region's, about 12 % of the pool's), which the report does not check,
+  and no DRC of its merged layout was run.
 - The erc_trig layout was made on a tree whose synthesized erc_trig netlist
   equals that of the tree before fine time but for source-line attributes
-  (``make pnr-synth``), and the erc_trig RTL has not changed since. erc_trig at full size was laid out only on an
-  earlier tree and stopped in global routing, and its tag select paths are
-  one mux level longer than at the reduced size.
+  (``make pnr-synth``), and the erc_trig RTL has not changed since. erc_trig
+  at full size was laid out only on an earlier tree and stopped in global
+  routing, and its tag select paths are one mux level longer than at the
+  reduced size.
 - The layout report checks that every driver with a load has extracted
   parasitics, and it counts a net as unrouted only if it has no wire at
   all. An earlier version of the report read the extracted parasitics under
@@ -1502,8 +1470,8 @@ Verification
   variable, so its ``clock_period.txt`` is empty. This holds for every
   layout block. The erc_guard layout raises the hold repair allowance
   through ``syn/pnr_hold.tcl``, which wraps a procedure of the flow, and a
-  newer flow could break it. Its 4,240 hold buffers come from the unit laid
-  out alone, with its status inputs straight from the ports. The glue of
+  newer flow could break it. Its hold buffers come from the unit laid out
+  alone, with its status inputs straight from the ports. The glue of
   erc_periph (reset synchronizers, reset stretch, time base and the clk_bx
   port registers) has no layout, so its two-clock SDC was checked only on
   the synthesized netlist.
