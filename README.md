@@ -206,11 +206,9 @@ Each known issue is listed below in short. `doc/release.rst` (section 4)
 gives each in full.
 
 - Mutant M77 (an out-of-range pool read) is open: Verilator reads entry 0
-  again, so no test can see it. `make synth-full` at 50 x 48 has not run to
-  the end, and its run on the fine-time tree was killed for memory at
-  9.8 GB after 44 minutes. The TRIG fine-time rate run at 1.15 x stopped in
-  the model on one seed. erc_enc loses about 71 ps of setup margin with
-  fine time before placement.
+  again, so no test can see it. The TRIG fine-time rate run at 1.15 x
+  stopped in the model on one seed. erc_enc loses about 71 ps of setup
+  margin with fine time before placement.
 - The targets run as four seeds rather than one long run, and the slice
   targets stay outside `make test`.
 - [[FIG known-rerun]] The STREAM slice runs, `make gate-top` and
