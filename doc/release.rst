@@ -774,8 +774,11 @@ core below.
 
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
-and BC. The erc_trig run was made on an earlier tree (section 4.3), and the
-whole-core runs below on the tree before fine time.
+and BC. erc_region was laid out on this tree, erc_trig on commit 542d897
+and the whole core below on the tree before fine time. The erc_trig RTL of
+542d897 (section 4.3) and the erc_core RTL of the tree before fine time,
+which lacks fine time and the guard restart, differ from this tree's, so
+their figures are those of the older RTL.
 
 ======================  ==============================================  ================================================  ==============================================
 Item                    erc_trig reduced                                erc_region                                        erc_pool [[FIG pnr-erc_pool]]
@@ -842,11 +845,11 @@ stages are those of the full tree.
 
 The shared periphery (erc_periph) and the STREAM sorter (erc_sort) are both
 past 40,000 cells at N_DC = 8, so each is laid out unit by unit, as the
-table below gives (cell counts of ``make pnr-synth``). Only erc_guard grows
-with N_DC in erc_periph, and it is laid out at N_DC = 8 for the same reason
-as erc_evb. In erc_sort only the round-robin input grows with N_DC, so the
-sorter stays past 40,000 cells at any size, and its units are laid out at
-their full size. The glue of both blocks is not laid out on its own. That
+table below gives (cell counts of ``make pnr-synth`` on the tree before
+fine time). Only erc_guard grows with N_DC in erc_periph, and it is laid
+out at N_DC = 8 for the same reason as erc_evb. In erc_sort only the
+round-robin input grows with N_DC, so the sorter stays past 40,000 cells at
+any size, and its units are laid out at their full size. The glue of both blocks is not laid out on its own. That
 of erc_periph holds the reset synchronizers, the reset stretch, the time
 base and the clk_bx port registers, the only logic of the periphery in
 clk_bx.
@@ -875,8 +878,8 @@ Whole and reduced blocks
 
 The two blocks below passed ``make pnr``. erc_eoc was laid out on commit
 89dbdf1, whose erc_eoc RTL this tree keeps, and erc_evb on the release 1.0
-tree. The RTL of erc_evb has changed since with the review fixes and fine
-time, so its figures are those of the older RTL.
+tree, whose erc_evb RTL lacks the review fixes and fine time of this tree,
+so its figures are those of the older RTL.
 
 ================================  ===================================  ===================================
 Item                              erc_eoc                              erc_evb, N_DC = 8
@@ -903,12 +906,12 @@ Units of erc_periph
 ~~~~~~~~~~~~~~~~~~~
 
 The units of erc_periph are laid out in its TRIG form (STREAM = 0 for
-erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time,
-erc_enc on a tree before fine time, and erc_link on an earlier tree whose
-synthesized erc_link netlist equals that of the tree before fine time but
-for source-line attributes. The RTL of erc_cmd and erc_link has not changed
-since. erc_cfg and erc_enc have gained fine time (the ft_en bit of CTRL and
-the option field), so their figures are those of the older RTL.
+erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time.
+erc_enc and erc_link were laid out on trees before fine time whose commits
+were not recorded. The RTL of erc_cmd and erc_link is that of this tree.
+The RTL of erc_cfg and erc_enc differs from this tree's, where erc_cfg has
+the ft_en bit of CTRL and VERSION 0x0102 and erc_enc the fine-time option
+field, so their figures are those of the older RTL.
 
 The status inputs of erc_guard feed the sample bank behind its clock gate
 straight from the ports, and the hold repair of these 940 paths needs more
@@ -995,10 +998,10 @@ Units of erc_sort
 ~~~~~~~~~~~~~~~~~
 
 The four units were laid out on the tree before fine time, except the first
-run of erc_sort_cal. The RTL of erc_sort_bcid has not changed since, and
-erc_sort_group, erc_sort_cal and erc_sort_frame have gained fine time, so
-their figures are those of the older RTL. erc_sort_group and erc_sort_bcid
-passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and it is
+run of erc_sort_cal. The RTL of erc_sort_bcid is that of this tree. The
+RTL of erc_sort_group, erc_sort_cal and erc_sort_frame differs from this
+tree's, where each carries fine time, so their figures are those of the
+older RTL. erc_sort_group and erc_sort_bcid passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and it is
 laid out at 35 % utilisation, because at 50 % the core (35.4 um) is lower
 than its register file with halo (37.6 um) and macro placement fails.
 
@@ -1035,10 +1038,10 @@ depth of such a path, so neither unit was taken through detailed routing.
 The fix is in the RTL: a registered ``o_busy`` and ``o_dropped``, or a cut
 of erc_sort into units at registered ports.
 
-The first run of erc_sort_cal was made on an earlier tree (27,927 cells
-there, 28,588 on the tree before fine time), the second on
-the tree before fine time at 40 % utilisation and a placement density of
-0.50.
+The first run of erc_sort_cal was made on an older tree before fine time
+whose commit was not recorded (27,927 cells there, 28,588 on the tree
+before fine time), the second on the tree before fine time at 40 %
+utilisation and a placement density of 0.50.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_cal, first run              erc_sort_cal, second run
@@ -1163,10 +1166,19 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
                                        at both before placement. At 50 x 48 its
                                        synthesis has not run to the end on this
                                        machine
-``make pnr`` passes     in part        erc_trig passes at its reduced size, and erc_core
+``make pnr`` passes     in part        erc_trig passes at its reduced size on commit
+                                       542d897, whose erc_trig RTL differs from this
+                                       tree's (section 4.3), and erc_core
                                        unit by unit for its region and spill pool
                                        [[FIG pnr-erc_pool]]. Its glue of 2,529 cells is
-                                       routed by no finished run
+                                       routed by no finished run. erc_region, erc_eoc,
+                                       erc_guard, erc_cmd, erc_link and erc_sort_bcid
+                                       pass as the units of this tree, and erc_evb,
+                                       erc_cfg and erc_sort_group on RTL that
+                                       differs from it.
+                                       erc_enc, erc_sort_cal, erc_sort_frame and the
+                                       whole erc_core, on such older RTL, do not pass
+                                       (sections 2.5 and 2.6)
 Netlist top-level test  [[FIG cond]]   the erc_top netlist plays ``nominal`` and the
                                        erc_stream_top netlist ``late64`` as their RTL
                                        does (``make gate-top``, ``make gate-stream``)
@@ -1325,9 +1337,10 @@ Layout and netlists
   and M7 wires of the units partly covering their M5 power pins (1.8 % of
   each region's, about 12 % of the pool's), which the report does not check,
   and no DRC of its merged layout was run.
-- The erc_trig layout was made on a tree whose synthesized erc_trig netlist
-  equals that of the tree before fine time but for source-line attributes
-  (``make pnr-synth``), and the erc_trig RTL has not changed since. erc_trig
+- The erc_trig layout was made on commit 542d897, whose erc_trig RTL
+  differs from this tree's. The BCID table of this tree flags double
+  errors, which adds bcid_err to ``o_evq`` and bcid_derr to ``o_stat``, and
+  ``i_cfg`` is one bit wider for ft_en, which erc_trig does not use. erc_trig
   at full size was laid out only on an earlier tree and stopped in global
   routing, and its tag select paths are one mux level longer than at the
   reduced size.
