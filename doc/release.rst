@@ -153,9 +153,8 @@ Latency               under 25 us at the 99.9th    0.975 us over 1,146 events, 1
 Command relock        within two sync intervals    worst 132 crossings (127 after a loss,    ``make unit-cmd``
                       (256 crossings) at BER 1e-4  132 after a slip) over three runs of
                                                    100,000 symbols with bursts and slips
-STREAM rated flow     80 MHz/cm2, every hit in     [[FIG stream-slice]] On commit 89dbdf1,   ``make stream-slice``
-                      time order                   every one of 198,072 hits of the slice
-                                                   sent in its own crossing's frame, in
+STREAM rated flow     80 MHz/cm2, every hit in     every one of 198,072 hits of the slice    ``make stream-slice``
+                      time order                   sent in its own crossing's frame, in
                                                    order, 80.12 % of the link
 STREAM link load      full chip at 80 MHz/cm2      82.5 % of the link on the reference       ``make stream-load``
                                                    model (budget 85 %)
@@ -186,21 +185,21 @@ Make target                   Run
                               crossings. Every event and readback is as the model, 0 of 1,676 hits in triggered windows are
                               lost, 12.27 bits per pixel hit (target 14) and 0.875 us at the 99.9th percentile (target 25
                               us). 7 min 19 s with the slice already built, beside other runs, 0.09 GB.
-``make stream-slice-short``   [[FIG stream-slice-short]] STREAM RTL of 89dbdf1, 48 x 384 pixels, 3,000 crossings. At the
-                              full chip's hit flow at 80 MHz/cm2 every one of 22,967 hits is sent in its own crossing's
-                              frame, in 2,553 frames in order and none late, with 2.415 pixel hits per 32-bit link word. At
-                              twice that flow 14,275 hits are sent in 5,810 frames in order, 5,429 of them late, with 1.077
-                              pixel hits per link word and no hang. 11 min 50 s with the slice already built, 0.10 GB.
-``make stream-slice``         [[FIG stream-slice]] STREAM RTL of 89dbdf1, 48 x 384 pixels, seeds 1 to 4 of each case with
-                              5,000 measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the
+``make stream-slice-short``   The STREAM RTL slice, 48 x 384 pixels, 3,000 crossings. At the full chip's hit flow at 80
+                              MHz/cm2 every one of 22,967 hits is sent in its own crossing's frame, in 2,553 frames in order
+                              and none late, with 2.415 pixel hits per 32-bit link word. At twice that flow 14,275 hits are
+                              sent in 5,810 frames in order, 5,429 of them late, with 1.077 pixel hits per link word and no
+                              hang. 5 min 10 s with the slice already built, 0.10 GB.
+``make stream-slice``         The STREAM RTL slice, 48 x 384 pixels, seeds 1 to 4 of each case side by side with 5,000
+                              measured crossings after 1,500 of warm-up. At the full chip's hit flow (80 MHz/cm2) the
                               hits leave in 22,141 frames in order, none late, no drop counter moves, a 32-bit link word
                               carries 2.409 pixel hits, and the last bit of a frame leaves at most 83 crossings after its
                               crossing. At twice that flow each of 396,868 hits is sent once or counted once (104,417 sent,
                               DROP_ALIAS 267,080, DROP_FULL 1,529, SORT_DROP_AGE 13,309 entries), frames not flagged late
                               leave in order, nothing hangs, the link is 98.41 % full at 0.974 pixel hits per link word, and
-                              every frame of the measured crossings is late (section 4.1). 15 min 24 s in all with the slice
-                              build, 1.54 GB at most, 4.4 min the longest seed.
-``make stream-slice``         [[FIG stream-slice-ft79]] The same slice and seeds with ft_en written and the rated case at
+                              every frame of the measured crossings is late (section 4.1). 26 min 57 s in all with the slice
+                              build, 1.54 GB at most, 9.5 min the longest seed, beside layout, gate-level and CI runs.
+``make stream-slice``         The same slice and seeds with ft_en written and the rated case at
 ``STREAM_SLICE_FT_EN=1``      79 MHz/cm2 on the full chip, the highest rate at which the reference model fits fine time in the
 ``STREAM_SLICE_RATE=79``      link (:doc:`test_plan`). It has no target. Each of 195,429 hits is sent with its bin in its
                               own crossing's frame, in 22,045 frames in order, none late, no drop counter moves, the link is
@@ -209,7 +208,7 @@ Make target                   Run
                               sent once or counted once (84,361 sent, DROP_ALIAS 278,072, DROP_FULL 1,533, SORT_DROP_AGE
                               15,698 entries), frames not flagged late leave in order, nothing hangs, the link is 98.42 %
                               full at 0.787 pixel hits per link word, and every frame of the measured crossings is late.
-                              18 min 2 s with the slice already built, 0.15 GB at most, 12.6 min the longest seed.
+                              15 min 43 s with the slice already built, 0.15 GB at most, 7.8 min the longest seed.
 ============================  ==============================================================================================
 
 The proofs that the requirements name are listed below.
@@ -774,31 +773,31 @@ core below.
 
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
-and BC. erc_region was laid out on this tree, erc_trig on commit 542d897
+and BC. erc_region and erc_pool were laid out on this tree, erc_trig on commit 542d897
 and the whole core below on the tree before fine time. The erc_trig RTL of
 542d897 (section 4.3) and the erc_core RTL of the tree before fine time,
 which lacks fine time and the guard restart, differ from this tree's, so
 their figures are those of the older RTL.
 
 ======================  ==============================================  ================================================  ==============================================
-Item                    erc_trig reduced                                erc_region                                        erc_pool [[FIG pnr-erc_pool]]
+Item                    erc_trig reduced                                erc_region                                        erc_pool
 ======================  ==============================================  ================================================  ==============================================
 Make target             ``make pnr PNR_BLOCK=erc_trig PNR_CORES=4``,    ``make pnr PNR_BLOCK=erc_region PNR_CORES=3``,    ``make pnr PNR_BLOCK=erc_pool PNR_CORES=3``,
                         PASS                                            PASS                                              PASS
 Clock                   clk_per, 2,500 ps                               clk_bx, 25,000 ps                                 clk_bx, 25,000 ps
-Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,155.7 ps and +4,608.9 ps                       +3,692.5 ps and +4,413.1 ps
-Hold, BC and WC         +2.7 ps and +62.0 ps                            +30.6 ps and +67.0 ps                             +51.4 ps and +104.2 ps
+Setup, WC and BC        +738.7 ps and +1,102.7 ps                       +4,155.7 ps and +4,608.9 ps                       +3,688.0 ps and +4,408.8 ps
+Hold, BC and WC         +2.7 ps and +62.0 ps                            +30.6 ps and +67.0 ps                             +51.6 ps and +104.4 ps
 Parasitics              extracted, every driver with a load annotated   extracted, every driver with a load annotated     extracted, every driver with a load annotated
 Unrouted nets           0                                               0                                                 0
 Router violations       0 after five iterations                         0 after six iterations                            0 after six iterations
-Standard cells          28,367                                          2,859                                             7,266
+Standard cells          28,367                                          2,859                                             7,260
 Macros                  3 register files, 128 x 64                      none                                              none
-Cell area               4,500.4 um2, macros included                    441.1 um2                                         851.9 um2
+Cell area               4,500.4 um2, macros included                    441.1 um2                                         850.1 um2
 Die                     95.36 x 95.36 um                                30.37 x 30.37 um                                  45.47 x 45.47 um
-Utilisation             51.8 %                                          55.5 %                                            45.4 %
-Power, WC and BC        10.7 mW and 12.9 mW                             0.034 mW and 0.042 mW                             0.136 mW and 0.196 mW
-Wall time, memory       49 min 56 s from detailed routing on, 9.1 GB    43 min 58 s from the global routes, 3.98 GB       56 min 2 s, 3.65 GB (detailed routing 51 min
-                        (detailed routing 46 min 23 s on four threads)  (detailed routing 42 min 20 s beside a CI run)    42 s, beside a CI run)
+Utilisation             51.8 %                                          55.5 %                                            45.3 %
+Power, WC and BC        10.7 mW and 12.9 mW                             0.034 mW and 0.042 mW                             0.134 mW and 0.193 mW
+Wall time, memory       49 min 56 s from detailed routing on, 9.1 GB    43 min 58 s from the global routes, 3.98 GB       45 min 26 s, 3.56 GB (detailed routing
+                        (detailed routing 46 min 23 s on four threads)  (detailed routing 42 min 20 s beside a CI run)    38 min 18 s, beside other runs)
 ======================  ==============================================  ================================================  ==============================================
 
 The whole core was also taken through the flow flat and with its 16 regions
@@ -1116,20 +1115,20 @@ Make target             Run
                         19 MB a seed with two seeds at once (``GATE_PAR=2``). 40 min 27 s for the target with its
                         synthesis, builds and reset check beside layout runs, 2.42 GB. The release 1.0 netlist with the
                         platform's UDP flip-flops failed every seed at cycle 11 (section 4.3).
-``make gate-top``       [[FIG gate-top]] On commit 89dbdf1, the netlist of erc_top at the size of the top-level tests
-                        (2 x 2 cores, 64 tags, 189,012 cells), synthesized with erc_core as a black box and the erc_core
+``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags, 189,966
+                        cells), synthesized with erc_core as a black box and the erc_core
                         netlist in its four places, plays the case nominal with the eight-edge power-up reset of the
                         interface, and the RTL plays the same files. The PASS line (430 events, 7 readbacks) and every
                         event, readback, block and departure crossing are equal. From X in Icarus every control output
-                        of the top netlist is known in all 2,000 cycles after reset. 36 min 45 s with synthesis and
-                        builds, 5.40 GB, of which the netlist run 183 s.
-``make gate-stream``    [[FIG gate-stream]] On commit 89dbdf1, the netlist of erc_stream_top at the size of the case
-                        late64 (2 x 4 cores, 191,322 cells), with the STREAM erc_core netlist (21,743 cells) in its
+                        of the top netlist is known in all 2,000 cycles after reset. 34 min 19 s with synthesis and
+                        builds beside layout, slice and CI runs, 5.39 GB, of which the netlist run 229 s.
+``make gate-stream``    The netlist of erc_stream_top at the size of the case late64 (2 x 4 cores, 191,807 cells), with
+                        the STREAM erc_core netlist (21,745 cells) in its
                         eight places and the seven register files of erc_sort on their model, plays late64 with the
                         eight-edge power-up reset. Its frames, readbacks, results and the lane words of every crossing
                         equal those of the RTL run byte for byte (203 frames, 453 hits, 14 readbacks, no error block).
-                        From X in Icarus every control output is known after reset. 38 min 4 s for the target with its
-                        synthesis and builds, 5.11 GB, of which the netlist run 57 s.
+                        From X in Icarus every control output is known after reset. 27 min 12 s for the target with its
+                        synthesis and builds beside CI runs, 5.11 GB, of which the netlist run 42 s.
 ``make gate-cg``        The clock-gated bank with the ASAP7 ICG cell model matches an enable flop in Icarus (5,978
                         checks) and in Verilator (5,979 checks), for three pairings of clk_per and clk_bx over 2,000
                         cycles (69 s beside other runs, 0.31 GB).
@@ -1169,9 +1168,9 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
 ``make pnr`` passes     in part        erc_trig passes at its reduced size on commit
                                        542d897, whose erc_trig RTL differs from this
                                        tree's (section 4.3), and erc_core
-                                       unit by unit for its region and spill pool
-                                       [[FIG pnr-erc_pool]]. Its glue of 2,529 cells is
-                                       routed by no finished run. erc_region, erc_eoc,
+                                       unit by unit for its region and spill pool.
+                                       Its glue of 2,529 cells is
+                                       routed by no finished run. erc_region, erc_pool, erc_eoc,
                                        erc_guard, erc_cmd, erc_link and erc_sort_bcid
                                        pass as the units of this tree, and erc_evb,
                                        erc_cfg and erc_sort_group on RTL that
@@ -1179,10 +1178,10 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
                                        erc_enc, erc_sort_cal, erc_sort_frame and the
                                        whole erc_core, on such older RTL, do not pass
                                        (sections 2.5 and 2.6)
-Netlist top-level test  [[FIG cond]]   the erc_top netlist plays ``nominal`` and the
+Netlist top-level test  held           the erc_top netlist plays ``nominal`` and the
                                        erc_stream_top netlist ``late64`` as their RTL
                                        does (``make gate-top``, ``make gate-stream``)
-Netlist reset from X    [[FIG cond]]   erc_trig, erc_core, erc_top and erc_stream_top
+Netlist reset from X    held           erc_trig, erc_core, erc_top and erc_stream_top
                                        leave reset from X with every control output
                                        known
 All features            no gap known   every unit of the requirements is in the source
@@ -1201,18 +1200,14 @@ The known issues of this tree are listed below, grouped by kind.
 Targets and load
 ----------------
 
-- [[FIG known-rerun]] The STREAM slice runs, ``make gate-top`` and
-  ``make gate-stream`` were not repeated on the RTL of this tree. Their
-  figures come from commit 89dbdf1, the tree before the guard restart.
 - The targets are measured as four seeds of 12,500 crossings rather than
   one run of 50,000, and the STREAM slice as four seeds of 5,000 crossings
   a case. ``make slice-short``, ``make targets`` and the STREAM slice
   targets stay outside ``make test``, because each slice build takes about
   30 processor minutes.
-- [[FIG stream-slice]] At twice the rated flow the STREAM slice sends fewer
-  hits than at the rated flow (3.5 against 7.6 pixel hits per measured
-  crossing in ``make stream-slice`` on commit 89dbdf1, with the late
-  buffer). The link is full, every frame after the warm-up is a late frame
+- At twice the rated flow the STREAM slice sends fewer hits than at the
+  rated flow (3.5 against 7.6 pixel hits per measured crossing in
+  ``make stream-slice``, with the late buffer). The link is full, every frame after the warm-up is a late frame
   of about two hits, and a link word carries 0.974 hits instead of 2.409.
   Late entries of one crossing that arrive one after another share a late
   frame, which on the 2 x 4 overload case (``make stream-overload``) changed

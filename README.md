@@ -53,11 +53,11 @@ flags no pixel stuck. Both builds pass every top-level case on this tree.
 Three release conditions of the requirements are unmet:
 
 - `make pnr` must pass for each block. It passes for the trigger table at
-  its reduced size, the core's region and spill pool [[FIG pnr-erc_pool]],
-  the end-of-column buffer, the event builder at 8 DCs and most periphery
+  its reduced size, the core's region and spill pool, the end-of-column
+  buffer, the event builder at 8 DCs and most periphery
   units, but no finished run routes the core's glue logic or the encoder,
   and two units of erc_sort miss setup on a path from port to port. The
-  region, the end-of-column buffer, erc_guard, erc_cmd, erc_link and
+  region, the spill pool, the end-of-column buffer, erc_guard, erc_cmd, erc_link and
   erc_sort_bcid were laid out as the units of this tree. The trigger table
   (commit 542d897), the event builder (release 1.0) and erc_cfg, erc_enc,
   the other erc_sort units and the whole core, each on a tree before fine
@@ -188,9 +188,9 @@ RTL is that of 89dbdf1, with 202 passed and none failed in 46.5 minutes and
 | `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load |
 | `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile |
 | `make unit-cmd` | worst relock 132 crossings at BER 1e-4 (limit 256) |
-| `make stream-slice` | [[FIG stream-slice]] (89dbdf1) 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.12 % of the link |
-| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | [[FIG stream-slice-ft79]] (89dbdf1) rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, none late, 96.93 % of the link |
-| `make stream-slice-short` | [[FIG stream-slice-short]] (89dbdf1) 22,967 hits at the rated flow, each in its own crossing's frame, none late |
+| `make stream-slice` | 198,072 hits at the rated flow, each in its own crossing's frame, none late, 80.12 % of the link |
+| `make stream-slice STREAM_SLICE_FT_EN=1 STREAM_SLICE_RATE=79` | rated case passes with fine time at 79 MHz/cm2, every hit in its own frame, none late, 96.93 % of the link |
+| `make stream-slice-short` | 22,967 hits at the rated flow, each in its own crossing's frame, none late |
 | `make stream-load` | 82.5 % of the link for the full chip at 80 MHz/cm2 (budget 85 %) |
 | `make targets FT_EN=1 SLICE_RATE=1.15` | 83.4 % full-chip link load from the one seed that ran (fine time) |
 | `make synth` | core 47,734 cells, column of 48 cores 2,552,703 cells, 376,915 um2, clk_per setup +1,184.9 ps |
@@ -200,11 +200,11 @@ RTL is that of 89dbdf1, with 202 passed and none failed in 46.5 minutes and
 | `make synth-chip` | full TRIG chip 108,048,684 cells, 15,507,554 um2 (1.0) |
 | `make synth-full` | PASS at 1 x 48 and 50 x 2 before placement, every edge into the core models within 320 ps; 50 x 48 not run to the end (tree before fine time) |
 | `make synth-sort` | erc_sort 61,239 cells, +606.2 ps at `o_ready` (1.0) |
-| `make pnr` | PASS for erc_guard at 8 DCs, erc_region and erc_pool [[FIG pnr-erc_pool]], for erc_eoc (89dbdf1), erc_cmd and erc_sort_bcid (tree before fine time) and erc_link (a tree before fine time), each the same unit as in this tree, and on RTL that differs from this tree's for erc_trig at its reduced size (commit 542d897), erc_evb at 8 DCs (1.0), and erc_cfg and erc_sort_group (tree before fine time). On such older RTL erc_enc (a tree before fine time) stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame (tree before fine time) miss setup on a port-to-port path, and the whole erc_core (tree before fine time) did not finish detailed routing |
+| `make pnr` | PASS for erc_guard at 8 DCs, erc_region and erc_pool, for erc_eoc (89dbdf1), erc_cmd and erc_sort_bcid (tree before fine time) and erc_link (a tree before fine time), each the same unit as in this tree, and on RTL that differs from this tree's for erc_trig at its reduced size (commit 542d897), erc_evb at 8 DCs (1.0), and erc_cfg and erc_sort_group (tree before fine time). On such older RTL erc_enc (a tree before fine time) stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame (tree before fine time) miss setup on a port-to-port path, and the whole erc_core (tree before fine time) did not finish detailed routing |
 | `make gate-trig` | all 12 unit-trig lines of 64 tags and 7 of 4 tags pass with the RTL's check counts, reset from X known |
 | `make gate-core` | unit-dcol seeds 1 to 5 pass with the RTL's check counts, reset from X known |
-| `make gate-top` | [[FIG gate-top]] (89dbdf1) nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
-| `make gate-stream` | [[FIG gate-stream]] (89dbdf1) late64 equals the RTL run byte for byte (203 frames), reset from X known |
+| `make gate-top` | nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
+| `make gate-stream` | late64 equals the RTL run byte for byte (203 frames), reset from X known |
 | `make gate-cg` | clock-gated bank matches an enable flop in Icarus and Verilator |
 | `make gate-dff` | each flip-flop chain releases one stage a clock edge (19,950 checks each) |
 
@@ -219,10 +219,7 @@ gives each in full.
   margin with fine time before placement.
 - The targets run as four seeds rather than one long run, and the slice
   targets stay outside `make test`.
-- [[FIG known-rerun]] The STREAM slice runs, `make gate-top` and
-  `make gate-stream` were not repeated on the RTL of this tree and come
-  from commit 89dbdf1.
-- [[FIG stream-slice]] At twice the rated flow the STREAM slice sends
+- At twice the rated flow the STREAM slice sends
   fewer hits than at the rated flow, with every frame late after the
   warm-up.
 - No top-level case reaches the SORT_DROP_AGE drop, and the erc_sort
