@@ -232,30 +232,26 @@ STREAM order  frames leave in time order              ``make formal-sort_order``
 CI targets
 ----------
 
-``make ci`` runs lint, test, elab, formal, mutants and coverage. [[FIG ci]]
-These targets were run by ``bash .ci/run`` on a clean clone of commit
-7aca43c, with an empty HOME, on eight cores that a layout run shared. Lint,
-elab, formal and every part of ``make test`` passed there with none failed,
-but for the reference-model unit tests, which passed in a run of their own
-(113 tests). The mutant and coverage rows below come from the whole CI run
-on commit 7cba6c8, whose RTL is that of 89dbdf1, in which 202 passed and
-none failed, in 46 min 32 s and 2.64 GB at most, and the rows added to the
-mutant table and the cover bins since that commit from runs of their own.
-The result of each target is listed below.
+``make ci`` runs lint, test, elab, formal, mutants and coverage. These
+targets were run by ``bash .ci/run`` on a clean clone of commit 12dfff0,
+whose RTL, tests, checks and flow this tree keeps, with an empty HOME, on
+eight cores shared with layout, gate-level and slice runs. 219 passed and
+none failed, in 77 min 29 s, with 2.64 GB in the largest process. The
+result of each target is listed below.
 
 ======================  ================================================================================================
 Make target             Result
 ======================  ================================================================================================
-``make lint``           [[FIG ci]] Verilator -Wall and slang clean on both builds, with one waiver file that gives the
+``make lint``           Verilator -Wall and slang clean on both builds, with one waiver file that gives the
                         reason of each waiver.
-``make elab``           [[FIG ci]] Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either
+``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either
                         build, at one core column of two core rows.
-``make test``           [[FIG ci]] 16 unit testbench targets (147 seeded runs, the core hit checks among them), the
+``make test``           16 unit testbench targets (147 seeded runs, the core hit checks among them), the
                         reset stretch started from X in Icarus (``make unit-rst_stretch-x``), 57 TRIG and 38 STREAM
                         top-level cases against the reference model through the ports, the cases nominal and late64
                         again from start seeds 1 to 8 (``make start-states``), the lane and frame decoder self-tests and
                         the 113 reference-model unit tests. All pass, and none is listed as a known failure.
-``make formal``         [[FIG ci]] 32 SymbiYosys tasks, none failed. 30 are proved, which are 26 unbounded proofs and
+``make formal``         32 SymbiYosys tasks, none failed. 30 are proved, which are 26 unbounded proofs and
                         four cover runs with every cover reached. The unbounded proofs include the reset stretch from
                         every power-up state, and seven proofs on erc_sort with time order and entry count, the
                         end-of-column marker order and overflow, and the STREAM end-of-column FIFO overflow behind the
@@ -267,18 +263,16 @@ Make target             Result
                         reaches all 10 covers. All three run in ``make formal``. The whole-core task
                         ``make formal-core_hits`` is undecided and runs outside ``make formal``. The test plan lists
                         each task with its time (:doc:`test_plan`).
-``make mutants``        [[FIG mutants]] On commit 7cba6c8 it ran all 227 rows then in the mutant table beside
-                        ``make mutant-equiv``, and the table now holds 233. 197 were killed, 27 survivors were proved
-                        equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,293 s on 8 cores
-                        beside the rest of ``make ci`` and layout runs. The rows M174 and M175 bring back the faults of
+``make mutants``        All 233 rows of the mutant table ran beside ``make mutant-equiv``. 203 were killed, 27 survivors
+                        were proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 3,720
+                        s on 8 cores beside the rest of ``make ci`` and other runs. The rows M174 and M175 bring back the faults of
                         M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now
                         do the job, M176 to M190 fill the files added since the last draw, M191 to M206 were drawn for
                         the files that the column distribution, the reset stretch and the BCID line code changed, M207
                         to M229 over the lines that fine time added or changed, and M230 to M234 over the lines of the
                         DC foot in matrix reset and the guard window. M235 to M237 were drawn over the lines of the
-                        guard restart and M238 to M240 written by hand over it, and each of the six was killed in a run
-                        of its own (:doc:`test_plan`).
-``make mutant-equiv``   [[FIG mutants]] Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are
+                        guard restart and M238 to M240 written by hand over it (:doc:`test_plan`).
+``make mutant-equiv``   Runs within ``make mutants``, and every proof passed in the CI run. 27 rows are
                         proved equivalent. M196 and M201 by k-induction on erc_tbase and erc_cfg. M19, M23, M26, M40,
                         M42, M123, M124, M143 and M151 by k-induction. M174 by k-induction on erc_trig_bcid with the
                         target of the design in three copies beside the walk. M53 by k-induction on a region of each
@@ -290,16 +284,14 @@ Make target             Result
                         M213 and M223 by the Yosys equivalence check of the builds cut at every register
                         (``scripts/mutants_netlist.sh``), and M228 and M229 by the same check of the STREAM and TRIG
                         builds at FT_BITS = 0, the width of the cases that build their lines.
-``make coverage``       [[FIG coverage]] On commit 7cba6c8, 98.9 % of lines (1,467 of 1,483) and 98.2 % of branches
-                        (1,119 of 1,140) over every unit and top-level run of both builds, and 37 of 37 cover point
-                        bins. The bin added since, guard_restart_high, was hit by the four guard_restart cases of TRIG
-                        in coverage runs of their own. The target fails below 90 % of the lines or branches of the
+``make coverage``       98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140) over every unit and
+                        top-level run of both builds, and 38 of 38 cover point bins. The target fails below 90 % of the lines or branches of the
                         design or on a missed bin. Every file of both builds but erc_pkg is at or above 90 % of lines
-                        and branches, and erc_pkg has 20 of 30 lines (section 4.5). The checker arms of four assertions
+                        and branches, and erc_pkg has 20 of 30 lines and 0 of 2 branches (section 4.5). The checker arms of four assertions
                         in erc_core and erc_pool, the overflow count arm of the STREAM end-of-column FIFO, which
                         ``formal-eoc_fifo_credit`` proves unreachable, and the elaboration-time keep function of erc_evb
-                        are excluded, each with its reason. The unit part took 1,475 s, the TRIG top-level part 608 s
-                        and the STREAM part 353 s on the shared machine.
+                        are excluded, each with its reason. The unit part took 2,918 s, the TRIG top-level part 695 s
+                        and the STREAM part 330 s on the shared machine.
 ======================  ================================================================================================
 
 Synthesis
@@ -1150,15 +1142,14 @@ hang. The state of each condition on this tree is listed below.
 ======================  =============  =================================================
 Condition               State          Reason
 ======================  =============  =================================================
-CI targets pass         [[FIG cond]]   every target of ``make ci`` passes in
+CI targets pass         held           every target of ``make ci`` passes in
                                        ``bash .ci/run`` on a clean clone (section 2.2)
-Coverage goal           [[FIG cond]]   ``make coverage`` reaches 90 % of the lines and
+Coverage goal           held           ``make coverage`` reaches 90 % of the lines and
                                        of the branches of the design and every cover
                                        point bin
-Mutant survivors        in part        [[FIG mutants]] of the 227 rows of the last
-                                       whole run, 197 are killed, 27 proved equivalent
-                                       and 2 waived, and M77 is open (section 4.5).
-                                       The 6 rows added since are killed
+Mutant survivors        in part        of the 233 rows of the mutant table, 203 are
+                                       killed, 27 proved equivalent and 2 waived,
+                                       and M77 is open (section 4.5)
 Full-size synthesis     not held       ``make synth-full`` times erc_top in one run at
                                        one column of 48 core rows and at 50 columns of
                                        two rows, with the core as a model, and passes

@@ -64,9 +64,9 @@ Three release conditions of the requirements are unmet:
   time, were laid out on RTL that differs from this tree's. Every layout
   was made by the whole flow, and the tree holds no ECO or metal-change
   script.
-- Every mutant must be killed or proved equivalent. [[FIG mutants]] Of
-  the 227 rows of the last whole run, 197 are killed, 27 proved equivalent
-  and 2 waived, and M77 is open. The 6 rows added since are killed.
+- Every mutant must be killed or proved equivalent. Of the 233 rows of the
+  mutant table, 203 are killed, 27 proved equivalent and 2 waived, and M77
+  is open.
 - The full-size design must be synthesized and timed. `make synth-full`
   passes at one column of 48 core rows and at 50 columns of two rows before
   placement, but at 50 x 48 its synthesis has not run to the end.
@@ -168,22 +168,19 @@ measured on a tree before fine time whose commit was not recorded, and
 those that name a commit. `doc/release.rst` (section 2) gives every target
 in full with its conditions, run time and peak memory.
 
-[[FIG ci]] The CI targets were run by `bash .ci/run` on a clean clone of
-commit 7aca43c with an empty HOME, on eight cores shared with a layout run.
-Lint, elab, formal and every part of `make test` passed there with none
-failed, but for the model self-tests, which passed in a run of their own.
-The rows marked (7cba6c8) come from the whole CI run on that commit, whose
-RTL is that of 89dbdf1, with 202 passed and none failed in 46.5 minutes and
-2.6 GB at most.
+The CI targets were run by `bash .ci/run` on a clean clone of commit
+12dfff0, whose RTL, tests, checks and flow this tree keeps, with an empty
+HOME, on eight cores shared with layout, gate-level and slice runs. 219
+passed and none failed in 77.5 minutes, with 2.6 GB in the largest process.
 
 | Target | Headline figure |
 |---|---|
-| `make lint` | [[FIG ci]] Verilator -Wall and slang clean on both builds |
-| `make elab` | [[FIG ci]] no latch, loop, undriven or multiply driven net in either build |
-| `make test` | [[FIG ci]] 16 unit testbenches (147 seeded runs), 57 TRIG and 38 STREAM top-level cases, start states 1 to 8 of nominal and late64, the lane and frame decoder self-tests and 113 model self-tests pass |
-| `make formal` | [[FIG ci]] 32 tasks, 30 proved and 2 bounded, none failed |
-| `make mutants` | [[FIG mutants]] (7cba6c8) 227 rows, 197 killed, 27 proved equivalent, 2 waived, 1 open (M77). The 6 rows added since, M235 to M240, were each killed in a run of their own |
-| `make coverage` | [[FIG coverage]] (7cba6c8) 98.9 % of lines (1,467 of 1,483), 98.2 % of branches (1,119 of 1,140), 37 of 37 cover point bins, against a gate of 90 % and every bin. The bin added since, guard_restart_high, was hit by the four guard_restart cases of TRIG in runs of their own |
+| `make lint` | Verilator -Wall and slang clean on both builds |
+| `make elab` | no latch, loop, undriven or multiply driven net in either build |
+| `make test` | 16 unit testbenches (147 seeded runs), 57 TRIG and 38 STREAM top-level cases, start states 1 to 8 of nominal and late64, the lane and frame decoder self-tests and 113 model self-tests pass |
+| `make formal` | 32 tasks, 30 proved and 2 bounded, none failed |
+| `make mutants` | 233 rows, 203 killed, 27 proved equivalent, 2 waived, 1 open (M77) |
+| `make coverage` | 98.9 % of lines (1,467 of 1,483), 98.2 % of branches (1,119 of 1,140), 38 of 38 cover point bins, against a gate of 90 % and every bin |
 | `make targets` | 0 of 38,865 hits lost, 12.19 bits per pixel hit, 0.975 us at the 99.9th percentile, 57.8 % full-chip link load |
 | `make targets FT_EN=1` | fine time on, no target: 0 of 38,875 hits lost, 15.35 bits per pixel hit, 0.925 us at the 99.9th percentile, 73.5 % full-chip link load |
 | `make slice-short` | 0 of 1,676 hits lost, 12.27 bits per pixel hit, 0.875 us at the 99.9th percentile |
