@@ -756,8 +756,8 @@ with N_DC, at about 14 cells a DC, so fewer DCs alone leave the block above
 40,000 cells. The reduced size halves the tags, which keeps every
 tag-indexed structure with one select level less, so its tag select paths
 are one mux level shorter than at full size (:doc:`test_plan`, section on
-layout). The core (erc_core, 42,566 cells in the flow's synthesis on the
-tree before fine time) is laid out unit by unit, its
+layout). The core (erc_core, 42,566 cells in the flow's synthesis on a
+tree before release 1.0) is laid out unit by unit, its
 region (``make pnr PNR_BLOCK=erc_region``) and its spill pool
 (``make pnr PNR_BLOCK=erc_pool``) each alone on clk_bx. Its glue, 2,529
 cells of the 42,566, is placed and globally routed only in the hierarchical
@@ -765,11 +765,13 @@ core below.
 
 The runs that passed ``make pnr`` are listed below. Every net is routed,
 the router leaves no violation, and setup and hold are non-negative at WC
-and BC. erc_region and erc_pool were laid out on this tree, erc_trig on commit 542d897
-and the whole core below on the tree before fine time. The erc_trig RTL of
-542d897 (section 4.3) and the erc_core RTL of the tree before fine time,
-which lacks fine time and the guard restart, differ from this tree's, so
-their figures are those of the older RTL.
+and BC. erc_region and erc_pool were laid out on this tree and erc_trig on
+commit 542d897. The whole core below was laid out flat on a tree before
+release 1.0 whose commit was not recorded, and from the unit abstracts on
+commit 8b9bbd5, which also comes before release 1.0. The erc_trig RTL of
+542d897 (section 4.3) and the erc_core RTL of both core trees, which lacks
+fine time and the guard restart, differ from this tree's, so their figures
+are those of the older RTL.
 
 ======================  ==============================================  ================================================  ==============================================
 Item                    erc_trig reduced                                erc_region                                        erc_pool
@@ -897,9 +899,10 @@ Units of erc_periph
 ~~~~~~~~~~~~~~~~~~~
 
 The units of erc_periph are laid out in its TRIG form (STREAM = 0 for
-erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time.
-erc_enc and erc_link were laid out on trees before fine time whose commits
-were not recorded. The RTL of erc_cmd and erc_link is that of this tree.
+erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time
+and erc_link on release 1.0. Each erc_enc run was made on one of these two
+trees, but which one was not recorded. The RTL of erc_cmd and erc_link is
+that of this tree.
 The RTL of erc_cfg and erc_enc differs from this tree's, where erc_cfg has
 the ft_en bit of CTRL and VERSION 0x0102 and erc_enc the fine-time option
 field, so their figures are those of the older RTL.
@@ -1029,10 +1032,9 @@ depth of such a path, so neither unit was taken through detailed routing.
 The fix is in the RTL: a registered ``o_busy`` and ``o_dropped``, or a cut
 of erc_sort into units at registered ports.
 
-The first run of erc_sort_cal was made on an older tree before fine time
-whose commit was not recorded (27,927 cells there, 28,588 on the tree
-before fine time), the second on the tree before fine time at 40 %
-utilisation and a placement density of 0.50.
+The first run of erc_sort_cal was made on release 1.0 (27,927 cells there,
+28,588 on the tree before fine time), the second on the tree before fine
+time at 40 % utilisation and a placement density of 0.50.
 
 ================================  ===================================  ===================================
 Item                              erc_sort_cal, first run              erc_sort_cal, second run

@@ -59,11 +59,12 @@ Three release conditions of the requirements are unmet:
   and two units of erc_sort miss setup on a path from port to port. The
   region, the spill pool, the end-of-column buffer, erc_guard, erc_cmd, erc_link and
   erc_sort_bcid were laid out as the units of this tree. The trigger table
-  (commit 542d897), the event builder (release 1.0) and erc_cfg, erc_enc,
-  the other erc_sort units and the whole core, each on a tree before fine
-  time, were laid out on RTL that differs from this tree's. Every layout
-  was made by the whole flow, and the tree holds no ECO or metal-change
-  script.
+  (commit 542d897), the whole core (trees before release 1.0), the event
+  builder and the first erc_sort_cal run (release 1.0), erc_cfg and the
+  other erc_sort runs (the tree before fine time) and erc_enc (one of
+  these two trees) were laid out on RTL that differs from this tree's.
+  Every layout was made by the whole flow, and the tree holds no ECO or
+  metal-change script.
 - Every mutant must be killed or proved equivalent. Of the 233 rows of the
   mutant table, 203 are killed, 27 proved equivalent and 2 waived, and M77
   is open.
@@ -163,10 +164,11 @@ measured on the RTL of this tree (commit 80c87b0) but for those marked
 (fine time), measured on the fine-time tree before its two repairs
 (e47901b), those marked (1.0), measured on the release 1.0 tree, those
 marked (tree before fine time), measured on the tree before fine time,
-whose VERSION reads 0x0101, those marked (a tree before fine time),
-measured on a tree before fine time whose commit was not recorded, and
-those that name a commit. `doc/release.rst` (section 2) gives every target
-in full with its conditions, run time and peak memory.
+whose VERSION reads 0x0101, those marked (1.0 or tree before fine time),
+measured on one of these two trees without a record of which, those marked
+(before 1.0), measured on trees before release 1.0, and those that name a
+commit. `doc/release.rst` (section 2) gives every target in full with its
+conditions, run time and peak memory.
 
 The CI targets were run by `bash .ci/run` on a clean clone of commit
 12dfff0, whose RTL, tests, checks and flow this tree keeps, with an empty
@@ -197,7 +199,7 @@ passed and none failed in 77.5 minutes, with 2.6 GB in the largest process.
 | `make synth-chip` | full TRIG chip 108,048,684 cells, 15,507,554 um2 (1.0) |
 | `make synth-full` | PASS at 1 x 48 and 50 x 2 before placement, every edge into the core models within 320 ps; 50 x 48 not run to the end (tree before fine time) |
 | `make synth-sort` | erc_sort 61,239 cells, +606.2 ps at `o_ready` (1.0) |
-| `make pnr` | PASS for erc_guard at 8 DCs, erc_region and erc_pool, for erc_eoc (89dbdf1), erc_cmd and erc_sort_bcid (tree before fine time) and erc_link (a tree before fine time), each the same unit as in this tree, and on RTL that differs from this tree's for erc_trig at its reduced size (commit 542d897), erc_evb at 8 DCs (1.0), and erc_cfg and erc_sort_group (tree before fine time). On such older RTL erc_enc (a tree before fine time) stopped for memory in detailed routing, erc_sort_cal and erc_sort_frame (tree before fine time) miss setup on a port-to-port path, and the whole erc_core (tree before fine time) did not finish detailed routing |
+| `make pnr` | PASS for erc_guard at 8 DCs, erc_region and erc_pool, for erc_eoc (89dbdf1), erc_cmd and erc_sort_bcid (tree before fine time) and erc_link (1.0), each the same unit as in this tree, and on RTL that differs from this tree's for erc_trig at its reduced size (commit 542d897), erc_evb at 8 DCs (1.0), and erc_cfg and erc_sort_group (tree before fine time). On such older RTL erc_enc (1.0 or tree before fine time) stopped for memory in detailed routing, erc_sort_cal (1.0 and tree before fine time) and erc_sort_frame (tree before fine time) miss setup on a port-to-port path, and the whole erc_core (before 1.0) did not finish detailed routing |
 | `make gate-trig` | all 12 unit-trig lines of 64 tags and 7 of 4 tags pass with the RTL's check counts, reset from X known |
 | `make gate-core` | unit-dcol seeds 1 to 5 pass with the RTL's check counts, reset from X known |
 | `make gate-top` | nominal equals the RTL run (430 events, 7 readbacks), reset from X known |
