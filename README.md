@@ -52,18 +52,15 @@ flags no pixel stuck. Both builds pass every top-level case on this tree.
 
 Three release conditions of the requirements are unmet:
 
-- `make pnr` must pass for each block. It passes for the trigger table at
-  its reduced size, the core's region and spill pool, the end-of-column
-  buffer, the event builder at 8 DCs and most periphery
-  units, but no finished run routes the core's glue logic or the encoder,
-  and two units of erc_sort miss setup on a path from port to port. The
-  region, the spill pool, the end-of-column buffer, erc_guard, erc_cmd, erc_link and
-  erc_sort_bcid were laid out as the units of this tree. The trigger table
-  (commit 542d897), the whole core (trees before release 1.0), the event
-  builder and the first erc_sort_cal run (release 1.0), erc_cfg and the
-  other erc_sort runs (the tree before fine time) and erc_enc (one of
-  these two trees) were laid out on RTL that differs from this tree's.
-  Every layout was made by the whole flow, and the tree holds no ECO or
+- `make pnr` must pass for each block. It passes for the core's region
+  and spill pool, the end-of-column buffer, erc_guard, erc_cmd, erc_link and
+  erc_sort_bcid as the units of this tree, and for the trigger table at its
+  reduced size (commit 542d897), the event builder at 8 DCs (release 1.0),
+  erc_cfg and erc_sort_group (the tree before fine time) on RTL that
+  differs from this tree's. No finished run routes the core's glue logic
+  or the encoder, and two units of erc_sort miss setup on a path from port
+  to port, each on an older tree that the results table names. Every
+  layout was made by the whole flow, and the tree holds no ECO or
   metal-change script.
 - Every mutant must be killed or proved equivalent. Of the 233 rows of the
   mutant table, 203 are killed, 27 proved equivalent and 2 waived, and M77
