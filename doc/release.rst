@@ -233,11 +233,11 @@ CI targets
 ----------
 
 ``make ci`` runs lint, test, elab, formal, mutants and coverage. These
-targets were run by ``bash .ci/run`` on a clean clone of commit 12dfff0,
+targets were run by ``bash .ci/run`` on a clean clone of commit 4d14f9d,
 whose RTL, tests, checks and flow this tree keeps, with an empty HOME, on
-eight cores shared with layout, gate-level and slice runs. 219 passed and
-none failed, in 77 min 29 s, with 2.64 GB in the largest process. The
-result of each target is listed below.
+eight cores and no other job. 219 passed and none failed, in 45 min 57 s,
+with 2.65 GB in the largest process. The result of each target is listed
+below.
 
 ======================  ================================================================================================
 Make target             Result
@@ -264,8 +264,8 @@ Make target             Result
                         ``make formal-core_hits`` is undecided and runs outside ``make formal``. The test plan lists
                         each task with its time (:doc:`test_plan`).
 ``make mutants``        All 233 rows of the mutant table ran beside ``make mutant-equiv``. 203 were killed, 27 survivors
-                        were proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 3,720
-                        s on 8 cores beside the rest of ``make ci`` and other runs. The rows M174 and M175 bring back the faults of
+                        were proved equivalent, 2 are waived (M55 and M133) and 1 is open (M77), none failing, in 2,248
+                        s on 8 cores beside the rest of ``make ci``. The rows M174 and M175 bring back the faults of
                         M109 and M34, whose lines are gone but whose logic is still in the design, on the lines that now
                         do the job, M176 to M190 fill the files added since the last draw, M191 to M206 were drawn for
                         the files that the column distribution, the reset stretch and the BCID line code changed, M207
@@ -290,8 +290,8 @@ Make target             Result
                         and branches, and erc_pkg has 20 of 30 lines and 0 of 2 branches (section 4.5). The checker arms of four assertions
                         in erc_core and erc_pool, the overflow count arm of the STREAM end-of-column FIFO, which
                         ``formal-eoc_fifo_credit`` proves unreachable, and the elaboration-time keep function of erc_evb
-                        are excluded, each with its reason. The unit part took 2,918 s, the TRIG top-level part 695 s
-                        and the STREAM part 330 s on the shared machine.
+                        are excluded, each with its reason. The unit part took 1,458 s, the TRIG top-level part 707 s
+                        and the STREAM part 342 s beside the rest of ``make ci``.
 ======================  ================================================================================================
 
 Synthesis

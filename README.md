@@ -168,9 +168,9 @@ commit. `doc/release.rst` (section 2) gives every target in full with its
 conditions, run time and peak memory.
 
 The CI targets were run by `bash .ci/run` on a clean clone of commit
-12dfff0, whose RTL, tests, checks and flow this tree keeps, with an empty
-HOME, on eight cores shared with layout, gate-level and slice runs. 219
-passed and none failed in 77.5 minutes, with 2.6 GB in the largest process.
+4d14f9d, whose RTL, tests, checks and flow this tree keeps, with an empty
+HOME, on eight cores and no other job. 219 passed and none failed in 46
+minutes, with 2.6 GB in the largest process.
 
 | Target | Headline figure |
 |---|---|
