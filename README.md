@@ -155,17 +155,19 @@ listed in `KNOWN_FAIL` of the Makefile and print XFAIL. The list is empty.
 
 ## Measured results
 
-The headline figure of each make target is listed below. The figures were
-measured on the RTL of this tree (commit 80c87b0) but for those marked
-(89dbdf1), measured on the tree before the guard restart, those marked
-(fine time), measured on the fine-time tree before its two repairs
-(e47901b), those marked (1.0), measured on the release 1.0 tree, those
-marked (tree before fine time), measured on the tree before fine time,
-whose VERSION reads 0x0101, those marked (1.0 or tree before fine time),
-measured on one of these two trees without a record of which, those marked
-(before 1.0), measured on trees before release 1.0, and those that name a
-commit. `doc/release.rst` (section 2) gives every target in full with its
-conditions, run time and peak memory.
+The headline figure of each make target is listed below. Every figure was
+measured on the RTL of this tree (commit 80c87b0) unless the row names a
+commit or carries one of the marks below. `doc/release.rst` (section 2)
+gives every target in full with its conditions, run time and peak memory.
+
+| Mark | Tree |
+|---|---|
+| (89dbdf1) | the tree before the guard restart |
+| (fine time) | the fine-time tree before its two repairs (e47901b) |
+| (tree before fine time) | the tree before fine time, whose VERSION reads 0x0101 |
+| (1.0) | the release 1.0 tree, whose VERSION reads 0x0100 |
+| (1.0 or tree before fine time) | one of these two trees, without a record of which |
+| (before 1.0) | trees before release 1.0 |
 
 The CI targets were run by `bash .ci/run` on a clean clone of commit
 4d14f9d, whose RTL, tests, checks and flow this tree keeps, with an empty
@@ -215,9 +217,8 @@ gives each in full.
   margin with fine time before placement.
 - The targets run as four seeds rather than one long run, and the slice
   targets stay outside `make test`.
-- At twice the rated flow the STREAM slice sends
-  fewer hits than at the rated flow, with every frame late after the
-  warm-up.
+- At twice the rated flow the STREAM slice sends fewer hits than at the
+  rated flow, with every frame late after the warm-up.
 - No top-level case reaches the SORT_DROP_AGE drop, and the erc_sort
   synthesis figures predate it.
 - The TRIG region is more than twice the specification's cell budget.
