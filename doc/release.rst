@@ -199,9 +199,9 @@ Make target                   Run
                               leave in order, nothing hangs, the link is 98.41 % full at 0.974 pixel hits per link word, and
                               every frame of the measured crossings is late (section 4.1). 26 min 57 s in all with the slice
                               build, 1.54 GB at most, 9.5 min the longest seed, beside layout, gate-level and CI runs.
-``make stream-slice``         The same slice and seeds with ft_en written and the rated case at
-``STREAM_SLICE_FT_EN=1``      79 MHz/cm2 on the full chip, the highest rate at which the reference model fits fine time in the
-``STREAM_SLICE_RATE=79``      link (:doc:`test_plan`). It has no target. Each of 195,429 hits is sent with its bin in its
+``make stream-slice``         The same slice and seeds with ft_en written and the rated case at 79 MHz/cm2 on the full chip,
+``STREAM_SLICE_FT_EN=1``      the highest rate at which the reference model fits fine time in the link (:doc:`test_plan`).
+``STREAM_SLICE_RATE=79`` It has no target. Each of 195,429 hits is sent with its bin in its
                               own crossing's frame, in 22,045 frames in order, none late, no drop counter moves, the link is
                               96.93 % full (96.2 to 97.6 % a seed) at 1.961 pixel hits per link word, and the last bit of a
                               frame leaves at most 127 crossings after its crossing. At 158 MHz/cm2 each of 391,957 hits is
@@ -242,10 +242,10 @@ below.
 ======================  ================================================================================================
 Make target             Result
 ======================  ================================================================================================
-``make lint``           Verilator -Wall and slang clean on both builds, with one waiver file that gives the
-                        reason of each waiver.
-``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either
-                        build, at one core column of two core rows.
+``make lint``           Verilator -Wall and slang clean on both builds, with one waiver file that gives the reason of
+                        each waiver.
+``make elab``           Yosys with read_slang finds no latch, loop, undriven or multiply driven net in either build, at
+                        one core column of two core rows.
 ``make test``           16 unit testbench targets (147 seeded runs, the core hit checks among them), the
                         reset stretch started from X in Icarus (``make unit-rst_stretch-x``), 57 TRIG and 38 STREAM
                         top-level cases against the reference model through the ports, the cases nominal and late64
@@ -285,10 +285,10 @@ Make target             Result
                         (``scripts/mutants_netlist.sh``), and M228 and M229 by the same check of the STREAM and TRIG
                         builds at FT_BITS = 0, the width of the cases that build their lines.
 ``make coverage``       98.9 % of lines (1,467 of 1,483) and 98.2 % of branches (1,119 of 1,140) over every unit and
-                        top-level run of both builds, and 38 of 38 cover point bins. The target fails below 90 % of the lines or branches of the
-                        design or on a missed bin. Every file of both builds but erc_pkg is at or above 90 % of lines
-                        and branches, and erc_pkg has 20 of 30 lines and 0 of 2 branches (section 4.5). The checker arms of four assertions
-                        in erc_core and erc_pool, the overflow count arm of the STREAM end-of-column FIFO, which
+                        top-level run of both builds, and 38 of 38 cover point bins. The target fails below 90 % of
+                        the lines or branches of the design or on a missed bin. Every file of both builds but erc_pkg
+                        is at or above 90 % of lines and branches, and erc_pkg has 20 of 30 lines and 0 of 2 branches
+                        (section 4.5). The checker arms of four assertions in erc_core and erc_pool, the overflow count arm of the STREAM end-of-column FIFO, which
                         ``formal-eoc_fifo_credit`` proves unreachable, and the elaboration-time keep function of erc_evb
                         are excluded, each with its reason. The unit part took 1,458 s, the TRIG top-level part 707 s
                         and the STREAM part 342 s beside the rest of ``make ci``.
@@ -842,7 +842,8 @@ table below gives (cell counts of ``make pnr-synth`` on the tree before
 fine time). Only erc_guard grows with N_DC in erc_periph, and it is laid
 out at N_DC = 8 for the same reason as erc_evb. In erc_sort only the
 round-robin input grows with N_DC, so the sorter stays past 40,000 cells at
-any size, and its units are laid out at their full size. The glue of both blocks is not laid out on its own. That
+any size, and its units are laid out at their full size. The glue of both
+blocks is not laid out on its own. That
 of erc_periph holds the reset synchronizers, the reset stretch, the time
 base and the clk_bx port registers, the only logic of the periphery in
 clk_bx.
@@ -902,8 +903,7 @@ The units of erc_periph are laid out in its TRIG form (STREAM = 0 for
 erc_enc). erc_cmd and erc_cfg were laid out on the tree before fine time
 and erc_link on release 1.0. Each erc_enc run was made on one of these two
 trees, but which one was not recorded. The RTL of erc_cmd and erc_link is
-that of this tree.
-The RTL of erc_cfg and erc_enc differs from this tree's, where erc_cfg has
+that of this tree. The RTL of erc_cfg and erc_enc differs from this tree's, where erc_cfg has
 the ft_en bit of CTRL and VERSION 0x0102 and erc_enc the fine-time option
 field, so their figures are those of the older RTL.
 
@@ -963,8 +963,8 @@ violations left after the third, while other jobs shared the machine. The
 figures at global routing are given below
 (``make pnr-report PNR_STAGE=5_1_grt``). A second run at 40 % utilisation
 and a placement density of 0.50 reached the same stage (setup +19.8 ps and
-+270.7 ps, hold +41.0 ps and +76.9 ps, 30,703 cells) and ended halfway
-through its first routing iteration at 7.3 GB, after 21 minutes. Its setup
++270.7 ps, hold +41.0 ps and +76.9 ps, 30,703 cells) and was stopped
+halfway through its first routing iteration at 7.3 GB, after 21 minutes. Its setup
 margin of about 20 ps at global routing leaves a routed erc_enc open to a
 miss.
 
@@ -995,8 +995,8 @@ The four units were laid out on the tree before fine time, except the first
 run of erc_sort_cal. The RTL of erc_sort_bcid is that of this tree. The
 RTL of erc_sort_group, erc_sort_cal and erc_sort_frame differs from this
 tree's, where each carries fine time, so their figures are those of the
-older RTL. erc_sort_group and erc_sort_bcid passed. The BCID table unit takes the sorter's BCR lag (LAG = 4), and it is
-laid out at 35 % utilisation, because at 50 % the core (35.4 um) is lower
+older RTL. erc_sort_group and erc_sort_bcid passed. The BCID table unit
+takes the sorter's BCR lag (LAG = 4), and it is laid out at 35 % utilisation, because at 50 % the core (35.4 um) is lower
 than its register file with halo (37.6 um) and macro placement fails.
 
 ================================  ===================================  ===================================
@@ -1110,16 +1110,15 @@ Make target             Run
                         synthesis, builds and reset check beside layout runs, 2.42 GB. The release 1.0 netlist with the
                         platform's UDP flip-flops failed every seed at cycle 11 (section 4.3).
 ``make gate-top``       The netlist of erc_top at the size of the top-level tests (2 x 2 cores, 64 tags, 189,966
-                        cells), synthesized with erc_core as a black box and the erc_core
-                        netlist in its four places, plays the case nominal with the eight-edge power-up reset of the
-                        interface, and the RTL plays the same files. The PASS line (430 events, 7 readbacks) and every
+                        cells), synthesized with erc_core as a black box and the erc_core netlist in its four places,
+                        plays the case nominal with the eight-edge power-up reset of the interface, and the RTL plays
+                        the same files. The PASS line (430 events, 7 readbacks) and every
                         event, readback, block and departure crossing are equal. From X in Icarus every control output
                         of the top netlist is known in all 2,000 cycles after reset. 34 min 19 s with synthesis and
                         builds beside layout, slice and CI runs, 5.39 GB, of which the netlist run 229 s.
 ``make gate-stream``    The netlist of erc_stream_top at the size of the case late64 (2 x 4 cores, 191,807 cells), with
-                        the STREAM erc_core netlist (21,745 cells) in its
-                        eight places and the seven register files of erc_sort on their model, plays late64 with the
-                        eight-edge power-up reset. Its frames, readbacks, results and the lane words of every crossing
+                        the STREAM erc_core netlist (21,745 cells) in its eight places and the seven register files of
+                        erc_sort on their model, plays late64 with the eight-edge power-up reset. Its frames, readbacks, results and the lane words of every crossing
                         equal those of the RTL run byte for byte (203 frames, 453 hits, 14 readbacks, no error block).
                         From X in Icarus every control output is known after reset. 27 min 12 s for the target with its
                         synthesis and builds beside CI runs, 5.11 GB, of which the netlist run 42 s.
@@ -1158,18 +1157,15 @@ Full-size synthesis     not held       ``make synth-full`` times erc_top in one 
                                        at both before placement. At 50 x 48 its
                                        synthesis has not run to the end on this
                                        machine
-``make pnr`` passes     in part        erc_trig passes at its reduced size on commit
-                                       542d897, whose erc_trig RTL differs from this
-                                       tree's (section 4.3), and erc_core
-                                       unit by unit for its region and spill pool.
-                                       Its glue of 2,529 cells is
-                                       routed by no finished run. erc_region, erc_pool, erc_eoc,
-                                       erc_guard, erc_cmd, erc_link and erc_sort_bcid
-                                       pass as the units of this tree, and erc_evb,
-                                       erc_cfg and erc_sort_group on RTL that
-                                       differs from it.
-                                       erc_enc, erc_sort_cal, erc_sort_frame and the
-                                       whole erc_core, on such older RTL, do not pass
+``make pnr`` passes     in part        erc_region, erc_pool, erc_eoc, erc_guard,
+                                       erc_cmd, erc_link and erc_sort_bcid pass as the
+                                       units of this tree. erc_trig at its reduced
+                                       size (commit 542d897, section 4.3), erc_evb,
+                                       erc_cfg and erc_sort_group pass on RTL that
+                                       differs from it. erc_enc, erc_sort_cal,
+                                       erc_sort_frame and the whole erc_core, on such
+                                       older RTL, do not pass, so the glue of 2,529
+                                       cells of erc_core is routed by no finished run
                                        (sections 2.5 and 2.6)
 Netlist top-level test  held           the erc_top netlist plays ``nominal`` and the
                                        erc_stream_top netlist ``late64`` as their RTL
@@ -1200,8 +1196,9 @@ Targets and load
   30 processor minutes.
 - At twice the rated flow the STREAM slice sends fewer hits than at the
   rated flow (3.5 against 7.6 pixel hits per measured crossing in
-  ``make stream-slice``, with the late buffer). The link is full, every frame after the warm-up is a late frame
-  of about two hits, and a link word carries 0.974 hits instead of 2.409.
+  ``make stream-slice``, with the late buffer). The link is full, every
+  frame after the warm-up is a late frame of about two hits, and a link
+  word carries 0.974 hits instead of 2.409.
   Late entries of one crossing that arrive one after another share a late
   frame, which on the 2 x 4 overload case (``make stream-overload``) changed
   2,622 late frames and 1.409 hits per link word into 2,483 and 1.435. Late
